@@ -1,0 +1,91 @@
+# Martingale-OFDMRX build targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+TOP := mgo_ofdmrx
+DESIGN_LIST := rtl/mgo_ofdmrx.f
+CHECK_LIST := rtl/mgo_chk.f
+COMMON_LIST := rtl/mgo_common.f
+COMMON_TOPS := mgo_sram_sp mgo_clock_gate mgo_reset_sync mgo_cordic mgo_cmul mgo_recip mgo_fifo
+CHECKERS := rtl/chk/mgo_handshake_chk.sv rtl/chk/mgo_fifo_chk.sv
+BUILD := build
+
+VERILATOR_LINT := verilator --lint-only --quiet -Wall
+
+# A checker's disable iff samples the reset on the clock, which Verilator counts as a
+# synchronous use of an asynchronous reset. The design alone is checked for that warning first.
+CHECKER_WAIVERS := -Wno-SYNCASYNCNET
+YOSYS := TMPDIR=/tmp yosys -q -l
+
+.PHONY: all lint lint-common lint-design elab elab-common elab-design test test-% clean
+
+all: lint elab test
+
+lint: lint-common lint-design
+
+elab: elab-common elab-design
+
+# Check that every file list named on the line exists
+define require_lists
+for list in $(1); do \
+  if [[ ! -f $$list ]]; then echo "ERROR: file list $$list is missing"; exit 1; fi; \
+done
+endef
+
+# The common blocks import nothing from mgo_pkg, so its constants are unused when they are
+# linted alone. The waiver covers that file only and is kept out of lint-design.
+PKG_WAIVER := $(BUILD)/lint/pkg_unused.vlt
+
+lint-common:
+	@$(call require_lists,$(COMMON_LIST))
+	@mkdir -p $(dir $(PKG_WAIVER))
+	@printf '`verilator_config\nlint_off -rule UNUSEDPARAM -file "*/mgo_pkg.sv"\n' >$(PKG_WAIVER)
+	@for top in $(COMMON_TOPS); do \
+	  echo "verilator lint: $$top"; \
+	  $(VERILATOR_LINT) --top-module $$top $(PKG_WAIVER) -f $(COMMON_LIST); \
+	done
+	@for checker in $(CHECKERS); do \
+	  echo "verilator lint: $$checker"; \
+	  $(VERILATOR_LINT) $$checker; \
+	done
+	@echo "slang: $(COMMON_LIST) and checkers"
+	@slang -q -f $(COMMON_LIST) $(CHECKERS)
+
+lint-design:
+	@$(call require_lists,$(DESIGN_LIST) $(CHECK_LIST))
+	@echo "verilator lint: $(TOP) reset usage without checkers"
+	@verilator --lint-only --quiet -Wwarn-SYNCASYNCNET --top-module $(TOP) -f $(DESIGN_LIST)
+	@echo "verilator lint: $(TOP) with checkers"
+	@$(VERILATOR_LINT) $(CHECKER_WAIVERS) --top-module $(TOP) -f $(DESIGN_LIST) -f $(CHECK_LIST)
+	@echo "slang: $(TOP)"
+	@slang -q --top $(TOP) -f $(DESIGN_LIST)
+	@echo "slang: $(TOP) with checkers"
+	@slang -q --top $(TOP) -f $(DESIGN_LIST) -f $(CHECK_LIST)
+
+elab-common:
+	@$(call require_lists,$(COMMON_LIST))
+	@mkdir -p $(BUILD)/elab
+	@for top in $(COMMON_TOPS); do \
+	  echo "yosys elab: $$top (latches outside mgo_clock_gate, loops, undriven and multiple drivers)"; \
+	  $(YOSYS) $(BUILD)/elab/$$top.log \
+	    -p "read_slang -f $(COMMON_LIST) --top $$top; hierarchy -check -top $$top; script syn/elab.ys" \
+	    || { echo "ERROR: elab of $$top failed, see $(BUILD)/elab/$$top.log"; exit 1; }; \
+	done
+
+elab-design:
+	@$(call require_lists,$(DESIGN_LIST))
+	@mkdir -p $(BUILD)/elab
+	@echo "yosys elab: $(TOP) (latches outside mgo_clock_gate, loops, undriven and multiple drivers)"
+	@$(YOSYS) $(BUILD)/elab/$(TOP).log \
+	  -p "read_slang -f $(DESIGN_LIST) --top $(TOP); hierarchy -check -top $(TOP); script syn/elab.ys" \
+	  || { echo "ERROR: elab of $(TOP) failed, see $(BUILD)/elab/$(TOP).log"; exit 1; }
+
+test:
+	@MGO_TEST_BUILD=$(BUILD)/test dv/run_tests.sh
+
+test-%:
+	@MGO_TEST_BUILD=$(BUILD)/test dv/run_tests.sh $*
+
+clean:
+	rm -rf $(BUILD)

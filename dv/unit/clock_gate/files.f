@@ -1,0 +1,3 @@
+--top-module tb_clock_gate
+rtl/mgo_clock_gate.sv
+dv/unit/clock_gate/tb_clock_gate.sv

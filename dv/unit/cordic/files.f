@@ -1,0 +1,3 @@
+--top-module tb_cordic
+rtl/mgo_cordic.sv
+dv/unit/cordic/tb_cordic.sv

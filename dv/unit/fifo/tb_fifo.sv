@@ -1,0 +1,209 @@
+// FIFO testbench
+module tb_fifo;
+
+  localparam int NumCycles = 200000;
+  localparam int WatchdogCycles = NumCycles + 1000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+  int   full_both = 0;
+  int   popped = 0;
+  int   flushes = 0;
+
+  always #5 clk = !clk;
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL fifo: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Stimulus bias per phase, in percent
+  int push_bias = 50;
+  int pop_bias = 50;
+  int flush_bias = 0;
+
+  initial begin
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    for (int phase = 0; phase < 20; phase++) begin
+      case (phase % 5)
+        0: begin
+          push_bias  = 90;
+          pop_bias   = 20;
+          flush_bias = 0;
+        end
+        1: begin
+          push_bias  = 20;
+          pop_bias   = 90;
+          flush_bias = 0;
+        end
+        2: begin
+          push_bias  = 95;
+          pop_bias   = 95;
+          flush_bias = 0;
+        end
+        3: begin
+          push_bias  = 60;
+          pop_bias   = 50;
+          flush_bias = 2;
+        end
+        default: begin
+          push_bias  = 100;
+          pop_bias   = 100;
+          flush_bias = 0;
+        end
+      endcase
+      $display("phase %0d: push %0d%%, pop %0d%%, flush %0d%%", phase, push_bias, pop_bias,
+               flush_bias);
+      repeat (NumCycles / 20) @(posedge clk);
+    end
+    $display("popped %0d, %0d full cycles with push and pop, %0d flushes, %0d errors", popped,
+             full_both, flushes, errors);
+    if (errors != 0) begin
+      $display("FAIL fifo: %0d mismatches", errors);
+      $fatal(1);
+    end
+    if (full_both == 0 || flushes == 0) begin
+      $display("FAIL fifo: full throughput or flush not exercised");
+      $fatal(1);
+    end
+    $display("PASS fifo");
+    $finish;
+  end
+
+  tb_fifo_lane #(
+      .Width(32),
+      .Depth(8)
+  ) u_lane_8 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_bias (push_bias),
+      .pop_bias  (pop_bias),
+      .flush_bias(flush_bias)
+  );
+
+  tb_fifo_lane #(
+      .Width(5),
+      .Depth(3)
+  ) u_lane_3 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_bias (push_bias),
+      .pop_bias  (pop_bias),
+      .flush_bias(flush_bias)
+  );
+
+  always @(posedge clk) begin
+    errors    <= u_lane_8.errors + u_lane_3.errors;
+    popped    <= u_lane_8.popped + u_lane_3.popped;
+    full_both <= u_lane_8.full_both + u_lane_3.full_both;
+    flushes   <= u_lane_8.flushes + u_lane_3.flushes;
+  end
+
+endmodule
+
+// One FIFO with its reference queue
+module tb_fifo_lane #(
+    parameter int Width = 32,
+    parameter int Depth = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input int   push_bias,
+    input int   pop_bias,
+    input int   flush_bias
+);
+
+  logic flush;
+  logic push_valid;
+  logic push_ready;
+  logic [Width-1:0] push_data;
+  logic pop_valid;
+  logic pop_ready;
+  logic [Width-1:0] pop_data;
+  logic [$clog2(Depth+1)-1:0] count;
+  logic [Width-1:0] model[$];
+  int errors = 0;
+  int popped = 0;
+  int full_both = 0;
+  int flushes = 0;
+  logic push_taken = 1'b0;
+
+  mgo_fifo #(
+      .Width(Width),
+      .Depth(Depth)
+  ) u_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .push_valid(push_valid),
+      .push_ready(push_ready),
+      .push_data (push_data),
+      .pop_valid (pop_valid),
+      .pop_ready (pop_ready),
+      .pop_data  (pop_data),
+      .count     (count)
+  );
+
+  mgo_handshake_chk #(
+      .Width(Width)
+  ) u_push_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(push_valid),
+      .ready(push_ready),
+      .data (push_data)
+  );
+
+  // Drive between clock edges, holding an offered word until it is taken
+  initial begin
+    flush = 1'b0;
+    push_valid = 1'b0;
+    pop_ready = 1'b0;
+    push_data = '0;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) continue;
+      flush = $urandom_range(0, 99) < flush_bias;
+      if (!push_valid || push_taken) begin
+        push_valid = $urandom_range(0, 99) < push_bias;
+        push_data  = Width'($urandom);
+      end
+      pop_ready = $urandom_range(0, 99) < pop_bias;
+    end
+  end
+
+  // Compare against the queue just before each edge
+  always @(posedge clk) begin
+    push_taken <= push_valid && push_ready;
+    if (rst_n) begin
+      if (int'(count) != model.size() || pop_valid != (model.size() != 0) ||
+          push_ready != (model.size() < Depth || pop_ready) ||
+          (pop_valid && pop_data != model[0])) begin
+        errors++;
+        if (errors < 10) begin
+          $display("depth %0d mismatch at %0t: count %0d model %0d", Depth, $time, count,
+                   model.size());
+        end
+      end
+      if (flush) begin
+        model.delete();
+        flushes++;
+      end else begin
+        if (model.size() == Depth && push_valid && pop_ready) full_both++;
+        if (pop_valid && pop_ready) begin
+          void'(model.pop_front());
+          popped++;
+        end
+        if (push_valid && push_ready) model.push_back(push_data);
+      end
+    end
+  end
+
+endmodule
