@@ -50,7 +50,7 @@ package mgo_pkg;
   localparam int ToneReadLatency = 1;
 
   // Egress tone FIFO entries, excluding the closing-record slots
-  localparam int EgressToneDepth = 16;
+  localparam int EgressToneDepth = 32;
 
   // Output stream
   localparam int OutDataWidth = 48;
@@ -296,6 +296,8 @@ package mgo_pkg;
   localparam logic [RxWindowWidth-1:0] RegHdrCfg = 13'h038;
   localparam logic [RxWindowWidth-1:0] RegHdrTimeout = 13'h03C;
   localparam logic [RxWindowWidth-1:0] RegStallTimeout = 13'h040;
+  localparam logic [RxWindowWidth-1:0] RegCeWeights = 13'h044;
+  localparam logic [RxWindowWidth-1:0] RegPilotLoop = 13'h048;
   localparam logic [RxWindowWidth-1:0] RegMeasCoarse = 13'h080;
   localparam logic [RxWindowWidth-1:0] RegMeasFine = 13'h084;
   localparam logic [RxWindowWidth-1:0] RegMeasPower = 13'h088;
@@ -305,6 +307,7 @@ package mgo_pkg;
   localparam logic [RxWindowWidth-1:0] RegCountAbort = 13'h098;
   localparam logic [RxWindowWidth-1:0] RegCountSat = 13'h09C;
   localparam logic [RxWindowWidth-1:0] RegCountTrigger = 13'h0A0;
+  localparam logic [RxWindowWidth-1:0] RegMeasTones = 13'h0A4;
   localparam logic [RxWindowWidth-1:0] TableSpTaps = 13'h200;
   localparam logic [RxWindowWidth-1:0] TableLtsTaps = 13'h300;
   localparam logic [RxWindowWidth-1:0] TablePilots = 13'h400;

@@ -571,6 +571,7 @@ module mgo_rx_core
   mgo_eq u_eq (
     .clk                  (eq_clk),
     .rst_n                (core_rst_n),
+    .blk_rst_n            (rst_n),
     .cfg_eq_size          (cfg_x_active.fft.size),
     .cfg_eq_num_pilots    (cfg_x_active.pilot.num_pilots),
     .cfg_eq_pilots        (cfg_x_pilots),

@@ -1,0 +1,110 @@
+Egress
+======
+
+The egress (``mgo_egress``) buffers the equalized tones, adds one closing record per packet and drives the
+receiver's AXI4-Stream output. It runs on the block reset only, so its FIFO, its record slots and its output
+register keep their contents through a soft reset and an output transfer in progress is never dropped.
+
+Tone path
+---------
+
+Tones from the equalizer enter a first-word fall-through FIFO (``mgo_fifo``) of ``EgressToneDepth`` entries. The
+equalizer issues a tone only against a credit, so the FIFO cannot overflow and the egress never drops or repeats a
+tone. A tone moves from the FIFO into the output register whenever the register is empty or its beat is taken,
+and ``egr_eq_credit`` pulses in the next cycle. The output register holds ``tdata``, ``tuser`` and ``tlast``
+stable while ``tvalid`` is high and ``tready`` is low.
+
+.. list-table:: Tone beat
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Signal
+     - Value
+   * - ``tdata[15:0]``, ``tdata[31:16]``, ``tdata[47:32]``
+     - I, Q (Q3.12) and reliability (UQ10.6)
+   * - ``tuser``
+     - Bin, first tone, last tone, header, first symbol and packet from the equalizer. End and abort flags are 0
+   * - ``tlast``
+     - 0
+
+Closing records
+---------------
+
+Every packet number has one record slot. ``seq_egr_reserve`` takes the slot of its packet
+(``egr_seq_slot_free`` goes low in the next cycle) and clears the packet's tone and symbol counts. The egress
+counts every tone it receives for the packet, and every tone with ``last_tone`` as one symbol.
+``seq_egr_close_valid`` stores the cause and the measurements in the slot.
+
+A closed record is queued when both of these hold:
+
+* ``eq_egr_pending`` of its packet is low, evaluated from the cycle after the close, so the tones that were issued
+  before an abort go out first
+* every packet reserved before it has had its record queued, so records leave in the order of the reservations,
+  which is packet order
+
+When a record is queued, ``egr_cfg_record_valid`` pulses with the record and its counts, and the record takes its
+place in the output stream behind every tone received up to that cycle. It leaves as five beats with the packet
+number in ``tuser.pkt``, the beat number in ``tuser.bin``, ``end_record`` for cause End or ``abort_record`` for any
+other cause on every beat, and ``tlast`` on beat 4. The output register stays empty for one cycle after a record.
+The slot is free again in the cycle after beat 4 is taken.
+
+.. list-table:: Record beats
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Beat
+     - ``tdata``
+   * - 0
+     - [31:0] tones, [47:32] symbols with their last tone
+   * - 1
+     - [31:0] coarse frequency word, [35:32] cause, [47:36] zero
+   * - 2
+     - [31:0] fine frequency word, [47:32] zero
+   * - 3
+     - [31:0] power, [47:32] zero
+   * - 4
+     - [31:0] noise, [47:32] zero
+
+Note that a record is placed behind the tones that reached the egress before it was queued. A tone of a newer
+packet that arrives before the older packet's record is queued therefore leaves ahead of that record. The
+sequencer's ordering keeps this from happening in normal operation, because a newer packet's first data symbol
+comes thousands of cycles after the older packet's close.
+
+Busy and clock gate
+-------------------
+
+``egr_x_busy`` is high while the output register, the FIFO or a record beat is occupied, while a slot is closed
+or queued, and while a credit or status pulse is pending. Together with the unit's own inputs in the gate enable,
+this keeps the egress clock running whenever state can change.
+
+Unit test
+---------
+
+``make test-egress`` runs ``dv/unit/egress``. Its equalizer model issues tones only against credits and pushes them
+after a pipeline delay with the pending flags of the contract, and its sequencer model reserves and closes slots.
+The scoreboard checks every beat against the tones pushed and the records closed. It covers these cases:
+
+* back-to-back packets with the output always ready
+* overlapping packets with the output ready 30% of the cycles
+* an abort record of a newer packet closed before the older packet's end record, which waits
+* an abort with tones still in the equalizer pipeline, and output stalls of 100 cycles
+* packets with no tones and all four slots reserved at once, closed newest first
+* slot free and busy timing, the status record pulses, the credits (all back at the end) and the checker
+  assertions
+* the egress clock behind ``mgo_clock_gate`` with the receiver's enable terms
+
+.. list-table:: Measured with ``make test-egress``
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Tones checked
+     - 1,431
+   * - Records checked
+     - 18
+   * - Records that waited for an older record
+     - 5
+
+The egress is not reset by a soft reset, so there is no soft-reset case in this test. Its interaction with a
+soft reset of the equalizer is described in the equalizer document.

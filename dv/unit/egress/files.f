@@ -1,0 +1,9 @@
+--top-module tb_egress
+rtl/mgo_pkg.sv
+rtl/mgo_clock_gate.sv
+rtl/mgo_fifo.sv
+rtl/mgo_egress.sv
+rtl/chk/mgo_handshake_chk.sv
+rtl/chk/mgo_egress_chk.sv
+rtl/chk/mgo_egress_bind.sv
+dv/unit/egress/tb_egress.sv

@@ -1,0 +1,10 @@
+--top-module tb_eq
+rtl/mgo_pkg.sv
+rtl/mgo_clock_gate.sv
+rtl/mgo_cmul.sv
+rtl/mgo_cordic.sv
+rtl/mgo_eq_scale.sv
+rtl/mgo_eq.sv
+rtl/chk/mgo_eq_chk.sv
+rtl/chk/mgo_eq_bind.sv
+dv/unit/eq/tb_eq.sv

@@ -1,0 +1,72 @@
+// Equalizer checker
+
+module mgo_eq_chk
+  import mgo_pkg::*;
+#(
+    parameter int CreditWidth = $clog2(EgressToneDepth + 1)
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    eq_fft_sym_ready,
+    input logic                    eq_seq_symbol_done,
+    input logic                    eq_egr_valid,
+    // Only the packet field of a tone is checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tone_t                   eq_egr_tone,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic  [NumPktSlots-1:0] eq_egr_pending,
+    input logic                    eq_pilot_valid,
+    input logic                    eq_fft_rd_valid,
+    input logic                    s0_spend,
+    input logic                    s1_tone,
+    input logic  [CreditWidth-1:0] credit_q,
+    input logic  [CreditWidth-1:0] inflight_q,
+    input logic                    desc_aborted
+);
+
+  // Credits and tones in flight
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditWidth'(EgressToneDepth))
+  else $error("mgo_eq_chk: credit count %0d above the egress depth", credit_q);
+
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight_q <= CreditWidth'(EgressToneDepth))
+  else $error("mgo_eq_chk: %0d tones in flight", inflight_q);
+
+  a_spend_covered :
+  assert property (@(posedge clk) disable iff (!rst_n) s0_spend |-> credit_q != '0)
+  else $error("mgo_eq_chk: tone issued without a credit");
+
+  a_push_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_egr_valid |-> eq_egr_pending[eq_egr_tone.pkt])
+  else $error("mgo_eq_chk: pushed tone of packet %0d not marked pending", eq_egr_tone.pkt);
+
+  a_issue_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_tone |=> eq_egr_pending != '0)
+  else $error("mgo_eq_chk: issued tone not marked pending");
+
+  // Abort stops issue
+  a_no_issue_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_aborted |-> !s1_tone)
+  else $error("mgo_eq_chk: tone issued for an aborted packet");
+
+  // Pop and symbol done
+  a_ready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_fft_sym_ready |=> !eq_fft_sym_ready)
+  else $error("mgo_eq_chk: descriptor ready held for two cycles");
+
+  a_done_with_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_seq_symbol_done |-> eq_fft_sym_ready)
+  else $error("mgo_eq_chk: symbol done without a pop");
+
+  a_pop_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_fft_sym_ready |-> inflight_q == '0)
+  else $error("mgo_eq_chk: descriptor popped with tones in flight");
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {eq_fft_sym_ready, eq_seq_symbol_done, eq_egr_valid, eq_pilot_valid, eq_fft_rd_valid}
+  ))
+  else $error("mgo_eq_chk: control output unknown");
+
+endmodule
