@@ -1,0 +1,247 @@
+Sequencer and configuration
+===========================
+
+The sequencer (``mgo_seq``) runs the packet flow of one receiver. It takes detector triggers, starts and stops
+the front-end units, opens their clock gates, counts data symbols against the length returned by the header
+decoder, decides every abort and sends exactly one closing record per packet to the egress. The configuration
+block (``mgo_cfg``) is the APB slave of the receiver. It holds the shadow and active registers, the tables, the
+interrupt logic and the soft-reset sequence. The register map is given in the interface specification.
+
+States
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Meaning
+   * - DISABLED
+     - CTRL.ENABLE is low. The input is not accepted and nothing but the sequencer and APB logic is clocked
+   * - LISTEN
+     - Only the detector runs. A trigger starts a packet
+   * - ACQUIRE
+     - A trigger has been taken. Waits for the short-preamble confirmation and the LTS1 window
+   * - TRAIN
+     - The window is decided. Waits for ``fft_seq_lts_done``
+   * - TRACK
+     - Data windows are captured until the last window of the packet
+   * - ABORT
+     - Closing records of aborted packets are being sent. Lasts a few cycles
+   * - SOFT_RESET
+     - A soft reset has been requested. Open packets are aborted and the sequencer waits for an idle back end
+
+The packet in ACQUIRE, TRAIN or TRACK is the front packet (``seq_x_front_pkt``). A packet stays open after it
+leaves the front, until the equalizer reports its last symbol. Up to four packets can be open, one per egress
+record slot, and packet ids are taken modulo 4.
+
+Packet start
+------------
+
+In LISTEN a trigger is taken when ``det_seq_trigger`` is high, ``egr_seq_slot_free`` is set for the next id, the
+ingress is not gain-busy, no gain restore is in progress and no detector clear is being issued in that cycle. A
+trigger that is not taken leaves the detector armed, because ``seq_det_take`` is not sent. The start sequence is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Outputs
+   * - t + 1
+     - ``seq_det_take``, ``seq_cfg_trigger``, ``seq_egr_reserve`` with the new id, state ACQUIRE
+   * - t + 2
+     - ``seq_ing_start``, ``seq_derot_start`` and ``seq_ft_start`` together, one cycle after the take so that the
+       detector has latched its DC estimate
+   * - later
+     - ``seq_derot_coarse_load`` one cycle after each ``det_seq_coarse_valid`` in ACQUIRE. A coarse value that
+       arrives while a start is in flight is loaded one cycle after the start pulses. The load is never in the
+       cycle of ``seq_derot_start``
+
+``seq_fft_circ_start`` follows the first ``ft_seq_confirm`` by one cycle. ``ft_seq_window_valid`` moves the state
+to TRAIN and ``fft_seq_lts_done`` to TRACK.
+
+Symbol counting
+---------------
+
+At the start, ``seq_eq_limit[p]`` is H (HDR_CFG.HEADER_SYMBOLS) with ``seq_eq_limit_final[p]`` low, so the
+equalizer holds symbol H until the header result is accepted. A result is accepted only in TRACK, for the front
+packet, before a result has been accepted, and only when ``hdr_packet`` equals the front id. Anything else is
+discarded. An accepted result with ``hdr_ok`` low aborts with HEADER_ERROR, a length below H or above
+HDR_CFG.MAX_LENGTH with BAD_LENGTH. A valid length L sets ``seq_eq_limit[p]`` to L with the final flag and
+``seq_fft_window_limit`` to L with ``seq_fft_limit_valid``, both one cycle after the result.
+
+The front packet leaves TRACK for LISTEN at the ``fft_seq_window_done`` whose count reaches L. When the result
+arrives after L windows were already captured (a header-only packet, for example), a window may still be in
+capture, so the packet stays in TRACK until the next ``fft_seq_window_done``, an overrun, an input stall or
+1,282 input samples (N + N/4 + 2 at N = 1,024), whichever comes first. Triggers are not taken during that time.
+
+A packet ends with an END record at ``eq_seq_symbol_done`` for symbol L − 1. If symbols 0 to H − 1 are already
+done when a result with L = H is accepted (also in the same cycle), the END record is sent at once.
+
+The header timeout counts cycles from the ``eq_seq_symbol_done`` of symbol H − 1 and fires after HDR_TIMEOUT
+cycles (zero disables it). An ``fft_seq_overrun`` that arrives while the result is pending after symbol H − 1 is
+done is reported as HEADER_TIMEOUT, because the held symbol H is what blocks the buffer.
+
+Aborts and closing records
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 54
+
+   * - Cause
+     - States
+     - Rule
+   * - NOT_CONFIRMED, NO_LTS
+     - ACQUIRE, TRAIN
+     - ``ft_seq_abort`` with its cause
+   * - PREEMPTED
+     - ACQUIRE, TRAIN
+     - ``ft_seq_candidate_confirm`` of a pending candidate
+   * - HEADER_ERROR, BAD_LENGTH
+     - TRACK
+     - Accepted header result, see above
+   * - HEADER_TIMEOUT
+     - TRACK
+     - Timer, or overrun while the result is pending after symbol H − 1
+   * - OVERRUN
+     - ACQUIRE, TRAIN, TRACK
+     - ``fft_seq_overrun``
+   * - INPUT_STALL
+     - ACQUIRE, TRAIN, TRACK
+     - STALL_TIMEOUT cycles without ``ing_seq_sample_valid`` (zero disables it)
+   * - HOST_ABORT
+     - any
+     - ``cfg_seq_host_abort``, ``cfg_seq_enable`` low, or ``cfg_seq_soft_req``, for every open packet
+
+When several causes hit the front packet in one cycle, the lowest cause code is used. An END in the same cycle as
+an abort cause wins. A packet that already has its record pending takes no further cause.
+
+Each decided close is queued in a per-slot pending bit. One pending close is sent per cycle, oldest id first,
+with ``seq_egr_close_valid`` and, for an abort, ``seq_fft_abort`` and ``seq_eq_abort`` for the same packet in the
+same cycle. The record is sent two cycles after its cause. An abort of the front packet also pulses
+``seq_ft_stop`` one cycle after the cause. Only the named packet's work is cancelled, so an older packet that
+finishes in the back end is not touched. The sequencer returns to LISTEN (or DISABLED) at most 2 + 4 cycles after
+a cause, far inside the 64-cycle bound.
+
+Preemption
+----------
+
+In ACQUIRE and TRAIN a trigger that passes the take rules is taken as a candidate: ``seq_det_take`` is sent, but no
+slot is reserved and the packet id does not advance. From then on the front packet's coarse value is frozen,
+because the detector has restarted its sums for the candidate. The first ``det_seq_coarse_valid`` that follows
+the take by two cycles or more starts the candidate search with ``seq_ft_candidate``.
+
+* ``ft_seq_candidate_confirm``: the front packet is closed with PREEMPTED, the candidate gets the next id and its
+  reserve in the same cycle, and it starts as a new packet in ACQUIRE (start pulses one cycle later, coarse load
+  one cycle after those).
+* ``ft_seq_candidate_fail``: the candidate is dropped. Nothing was reserved, so the egress needs no unreserve.
+* The front packet fails (NOT_CONFIRMED, NO_LTS, OVERRUN or INPUT_STALL) while a candidate is pending: the front
+  packet is closed with its cause and the candidate starts as a new packet, as on a confirmation. This covers a
+  false alarm followed by a real packet.
+* The front packet enters TRACK, or is aborted by the host: the candidate is dropped and a late answer is ignored.
+
+Gain restore and clock gates
+----------------------------
+
+When the front packet leaves the front for any reason other than a preemption, ``seq_ing_restore`` and
+``seq_ft_stop`` pulse. Triggers are then ignored for 4 cycles and for as long as ``ing_seq_gain_busy`` is high.
+If the ingress was busy, ``seq_det_clear`` pulses when it settles. ``seq_det_clear`` also pulses on the step
+from DISABLED to LISTEN, which covers enable and the end of a soft reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Gate enable
+     - Condition
+   * - ``seq_x_det_en``
+     - CTRL.ENABLE or state not DISABLED
+   * - ``seq_x_front_en``
+     - ACQUIRE, TRAIN or TRACK, any start, stop, restore or coarse-load pulse, 4 cycles after a restore, and
+       ``ing_seq_gain_busy``
+   * - ``seq_x_capture_en``
+     - From the circular capture start until the front packet leaves, and with ``seq_fft_circ_start`` or
+       ``seq_fft_abort``
+
+``seq_ing_accept`` is high while CTRL.ENABLE is set and the state is neither DISABLED nor SOFT_RESET.
+
+Commit and soft reset
+---------------------
+
+``seq_cfg_commit_ok`` is high in LISTEN (except in a cycle that takes a trigger) and in DISABLED, with no open
+packet, an idle back end, no gain restore and no gain step in progress. The configuration block copies the
+shadows in the first such cycle after CTRL.COMMIT, unless a soft reset is in progress.
+
+CTRL.SOFT_RESET raises ``cfg_seq_soft_req``, which stays high until ``seq_cfg_soft_ready``. The sequencer enters
+SOFT_RESET, aborts every open packet with HOST_ABORT, and raises ``seq_cfg_soft_ready`` once no packet is open, the
+back end is idle and any gain restore has settled. The configuration block then holds ``cfg_x_soft_reset`` for 16
+cycles and waits 2 more for the core reset synchronizer. Packet ids restart at 0 after a soft reset.
+
+Measurements
+------------
+
+The measurements of each packet are kept in its slot and travel with its closing record. The coarse frequency is
+the value of each coarse load, the fine frequency and noise are taken at ``ft_seq_fine_valid``, and the power at
+every ``ing_seq_power_valid`` in ACQUIRE, so the last update before the window decision is kept. Fields the packet
+did not reach are zero.
+
+Listen power
+------------
+
+The slot storage (limits, final flags, FFT limit and measurements) sits behind a clock gate inside the sequencer
+that opens only for the cycles that write it. In the configuration block, shadows, active copies and the tap and
+pilot tables sit behind a gate opened by APB writes to them and by commits, and interrupt status, measurements and
+counters behind a gate opened by their events and by APB writes. Flop bits after elaboration with Yosys:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Free-running clock
+     - Gated
+   * - ``mgo_seq``
+     - 126
+     - 597
+   * - ``mgo_cfg``
+     - 21
+     - 3,584
+
+No scan enable reaches either unit, so their internal gates are tied to ``test_en`` low.
+
+Checkers
+--------
+
+``mgo_seq_chk`` asserts legal states, a reserve only on a free slot, one close per reserve, that no close stays
+pending and no ABORT state lasts 64 cycles, that every FFT or equalizer abort comes with its abort record, takes
+only after a trigger and never from TRACK, open gates for every command, start pulses together, commits only in
+LISTEN or DISABLED without open packets, and no input acceptance while disabled or in soft reset.
+``mgo_cfg_chk`` asserts the APB request rules, PSLVERR only in the completing cycle, at most one wait state and
+exactly the address-determined timing, no meeting of the host and the back end on the tone table, commits only in
+allowed cycles, no change of the active configuration without a commit, a 16-cycle soft reset and
+``irq = |(IRQ_STATUS & IRQ_MASK)``.
+
+Unit tests
+----------
+
+``make test-seq`` drives the sequencer directly with an egress slot model and a scoreboard that pairs every
+reserve with one close. Its directed cases cover every state transition, every abort cause in each state where it
+can arrive, stale and foreign header results, header-only packets (result after extra windows, with and without a
+window in capture, before the last header symbol and in the same cycle), simultaneous causes, an abort in the cycle
+of the last symbol, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed
+candidate, promotion of a candidate after a failed front packet, gain restore, trigger refusal (TRACK, no free
+slot, gain busy) and soft reset from TRACK and from DISABLED. A random phase on the runner's fixed seed then
+sends 400 packets down random paths (abort in any front state by any cause that can arrive there, or a header
+result in TRACK that ends the packet, aborts it or is stale), and checks each record's cause against the injected
+event. The run passes with 439 packets, each closed once, and every cause except PREEMPTED (covered by the
+directed cases) produced at least 6 times.
+
+``make test-cfg`` is a C++ testbench that takes every offset, field mask and reset value from
+``sw/mgo_ofdmrx_regs.h``. It checks reset values, an access started in reset and one in the first cycle after
+reset, RW masks and byte strobes of every configuration register, read-only and unmapped addresses, the wait
+states by address, all tables through APB and the unit ports, table refusal in every non-open state, commit
+timing and the write in the copy cycle, every interrupt event with mask and W1C (including an event in the clear
+cycle), measurement registers and counters, host abort, and a soft reset with the first access after it. It
+passes.

@@ -1,0 +1,1062 @@
+// Sequencer testbench
+
+// Drive a one-cycle pulse from one falling edge to the next
+`define PULSE(signal) \
+  signal = 1'b1; \
+  @(negedge clk); \
+  signal = 1'b0;
+
+module tb_seq;
+  import mgo_pkg::*;
+
+  localparam int WatchdogCycles = 400000;
+  localparam int HeaderSymbols = 2;
+  localparam int MaxLength = 20;
+  localparam int HeaderTimeout = 500;
+  localparam int StallTimeout = 200;
+  localparam int DrainSamples = NMax + NMax / 4 + 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  int cycle = 0;
+  int errors = 0;
+
+  // Sequencer inputs
+  seq_cfg_t cfg_seq;
+  logic cfg_seq_enable = 1'b0;
+  logic cfg_seq_host_abort = 1'b0;
+  logic cfg_seq_soft_req = 1'b0;
+  logic be_seq_idle = 1'b1;
+  logic det_seq_trigger = 1'b0;
+  logic det_seq_coarse_valid = 1'b0;
+  freq_t det_seq_coarse_freq = '0;
+  logic ing_seq_gain_busy = 1'b0;
+  logic ing_seq_sample_valid = 1'b0;
+  logic ing_seq_power_valid = 1'b0;
+  logic [PowerWidth-1:0] ing_seq_power = '0;
+  logic ft_seq_candidate_confirm = 1'b0;
+  logic ft_seq_candidate_fail = 1'b0;
+  logic ft_seq_confirm = 1'b0;
+  logic ft_seq_abort = 1'b0;
+  cause_e ft_seq_abort_cause = CauseNotConfirmed;
+  logic ft_seq_window_valid = 1'b0;
+  logic ft_seq_fine_valid = 1'b0;
+  freq_t ft_seq_fine_freq = '0;
+  logic [NoiseWidth-1:0] ft_seq_noise = '0;
+  logic fft_seq_overrun = 1'b0;
+  logic fft_seq_lts_done = 1'b0;
+  logic fft_seq_window_done = 1'b0;
+  logic [SymCountWidth-1:0] fft_seq_window_count = '0;
+  logic eq_seq_symbol_done = 1'b0;
+  pkt_id_t eq_seq_symbol_pkt = '0;
+  logic [SymCountWidth-1:0] eq_seq_symbol_number = '0;
+  logic [NumPktSlots-1:0] egr_seq_slot_free;
+  logic [NumPktSlots-1:0] slot_free_model = '1;
+  logic [NumPktSlots-1:0] slot_blocked = '0;
+  logic hdr_valid = 1'b0;
+  logic hdr_ok = 1'b0;
+  logic [SymCountWidth-1:0] hdr_length = '0;
+  pkt_id_t hdr_packet = '0;
+
+  // Sequencer outputs
+  logic seq_cfg_soft_ready;
+  rx_state_e seq_cfg_state;
+  logic seq_cfg_commit_ok;
+  logic seq_cfg_trigger;
+  logic seq_x_det_en;
+  logic seq_x_front_en;
+  logic seq_x_capture_en;
+  pkt_id_t seq_x_front_pkt;
+  logic seq_det_take;
+  logic seq_det_clear;
+  logic seq_ing_accept;
+  logic seq_ing_start;
+  logic seq_ing_restore;
+  logic seq_derot_start;
+  logic seq_derot_coarse_load;
+  logic seq_ft_start;
+  logic seq_ft_stop;
+  logic seq_ft_candidate;
+  logic seq_fft_circ_start;
+  logic seq_fft_limit_valid;
+  logic [SymCountWidth-1:0] seq_fft_window_limit;
+  logic seq_fft_abort;
+  pkt_id_t seq_fft_abort_pkt;
+  logic [NumPktSlots-1:0][SymCountWidth-1:0] seq_eq_limit;
+  logic [NumPktSlots-1:0] seq_eq_limit_final;
+  logic seq_eq_abort;
+  pkt_id_t seq_eq_abort_pkt;
+  logic seq_egr_reserve;
+  pkt_id_t seq_egr_reserve_pkt;
+  logic seq_egr_close_valid;
+  close_t seq_egr_close;
+
+  always #5 clk = !clk;
+
+  assign egr_seq_slot_free = slot_free_model & ~slot_blocked;
+
+  mgo_seq u_seq (.*);
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL seq: watchdog after %0d cycles", cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors <= 30) $display("  error at cycle %0d: %s", cycle, what);
+  endtask
+
+  // Input samples every 8 cycles while enabled
+  logic samples_on = 1'b1;
+  int   sample_phase = 0;
+  int   samples_seen = 0;
+  always @(negedge clk) begin
+    sample_phase = (sample_phase + 1) % 8;
+    ing_seq_sample_valid <= samples_on && (sample_phase == 0) && seq_ing_accept;
+    if (samples_on && (sample_phase == 0) && seq_ing_accept) samples_seen++;
+  end
+
+  // Egress model: a slot frees some cycles after its record
+  close_t closes[$];
+  int slot_timer[NumPktSlots];
+  int reserves = 0;
+  int closes_seen = 0;
+  logic [NumPktSlots-1:0] open_slots = '0;
+  logic hold_slots = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_slots = '0;
+      slot_free_model <= '1;
+      for (int slot = 0; slot < NumPktSlots; slot++) slot_timer[slot] = 0;
+    end else begin
+      for (int slot = 0; slot < NumPktSlots; slot++) begin
+        if (slot_timer[slot] > 0 && !hold_slots) begin
+          slot_timer[slot]--;
+          if (slot_timer[slot] == 0) slot_free_model[slot] <= 1'b1;
+        end
+      end
+      if (seq_egr_reserve) begin
+        reserves++;
+        if (!egr_seq_slot_free[seq_egr_reserve_pkt]) fail("reserve of a busy slot");
+        slot_free_model[seq_egr_reserve_pkt] <= 1'b0;
+        open_slots[seq_egr_reserve_pkt] = 1'b1;
+      end
+      if (seq_egr_close_valid) begin
+        closes_seen++;
+        if (!open_slots[seq_egr_close.pkt])
+          fail($sformatf("close of packet %0d without a reserve", seq_egr_close.pkt));
+        open_slots[seq_egr_close.pkt] = 1'b0;
+        slot_timer[seq_egr_close.pkt] = 10;
+        closes.push_back(seq_egr_close);
+        $display("  close: packet %0d cause %0d at cycle %0d", seq_egr_close.pkt,
+                 seq_egr_close.cause, cycle);
+      end
+    end
+  end
+
+  // Pulse counters
+  int takes = 0, starts = 0, loads = 0, restores = 0, clears = 0, candidates = 0, circ_starts = 0;
+  int stops = 0, aborts = 0;
+  always @(negedge clk) begin
+    if (seq_det_take) takes++;
+    if (seq_derot_start) starts++;
+    if (seq_derot_coarse_load) loads++;
+    if (seq_ing_restore) restores++;
+    if (seq_det_clear) clears++;
+    if (seq_ft_candidate) candidates++;
+    if (seq_fft_circ_start) circ_starts++;
+    if (seq_ft_stop) stops++;
+    if (seq_fft_abort) aborts++;
+  end
+
+  // Stimulus helpers, all driven at the falling edge
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+
+  pkt_id_t next_pkt = '0;
+  close_t  last_close;
+
+  task automatic expect_state(input rx_state_e state, input string where);
+    if (seq_cfg_state != state)
+      fail($sformatf("%s: state %0d, expected %0d", where, seq_cfg_state, state));
+  endtask
+
+  // Wait for a closing record and compare it
+  task automatic expect_close(input pkt_id_t pkt, input cause_e cause, input string where,
+                              input int limit = 20);
+    int waited = 0;
+    while (closes.size() == 0 && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (closes.size() == 0) begin
+      fail($sformatf("%s: no close within %0d cycles", where, limit));
+    end else begin
+      close_t record = closes.pop_front();
+      last_close = record;
+      if (record.pkt != pkt || record.cause != cause) begin
+        fail($sformatf(
+             "%s: close packet %0d cause %0d, expected packet %0d cause %0d",
+             where,
+             record.pkt,
+             record.cause,
+             pkt,
+             cause
+             ));
+      end
+    end
+  endtask
+
+  task automatic expect_no_close(input string where);
+    if (closes.size() != 0) begin
+      fail($sformatf(
+           "%s: unexpected close of packet %0d cause %0d", where, closes[0].pkt, closes[0].cause));
+      closes.delete();
+    end
+  endtask
+
+  // Cycles from a cause to a state without the aborted packet in front
+  task automatic expect_return(input string where, input bit to_acquire = 1'b0);
+    int waited = 0;
+    while (!((seq_cfg_state == StListen) || (seq_cfg_state == StDisabled) ||
+             (to_acquire && seq_cfg_state == StAcquire && seq_x_front_pkt == next_pkt - 1'b1)) &&
+           waited <= AbortBound) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited > AbortBound) fail($sformatf("%s: not back within %0d cycles", where, AbortBound));
+  endtask
+
+  // Take a trigger in listen and check the start sequence
+  task automatic take_packet(input freq_t coarse);
+    int guard = 0;
+    det_seq_trigger = 1'b1;
+    while (!seq_det_take && guard < 50) begin
+      @(negedge clk);
+      guard++;
+    end
+    det_seq_trigger = 1'b0;
+    if (!seq_det_take) begin
+      fail("trigger not taken");
+      return;
+    end
+    if (!seq_egr_reserve || seq_egr_reserve_pkt != next_pkt) fail("reserve not with the take");
+    @(negedge clk);
+    if (!(seq_ing_start && seq_derot_start && seq_ft_start))
+      fail("start pulses not one cycle after the take");
+    if (seq_x_front_pkt != next_pkt) fail("front packet id");
+    if (seq_eq_limit[next_pkt] != SymCountWidth'(HeaderSymbols) || seq_eq_limit_final[next_pkt])
+      fail("initial eq limit");
+    if (seq_fft_limit_valid) fail("fft limit valid at start");
+    expect_state(StAcquire, "after take");
+    next_pkt++;
+    det_seq_coarse_freq = coarse;
+    `PULSE(det_seq_coarse_valid)
+    wait_cycles(3);
+  endtask
+
+  task automatic confirm_packet();
+    `PULSE(ft_seq_confirm)
+    if (!seq_fft_circ_start || !seq_x_capture_en) fail("no circular capture start at the confirm");
+  endtask
+
+  task automatic train_packet(input freq_t fine, input logic [NoiseWidth-1:0] noise,
+                              input logic [PowerWidth-1:0] power);
+    ing_seq_power = power;
+    `PULSE(ing_seq_power_valid)
+    `PULSE(ft_seq_window_valid)
+    expect_state(StTrain, "after window");
+    ing_seq_power = 32'hDEAD_BEEF;
+    `PULSE(ing_seq_power_valid)
+    ft_seq_fine_freq = fine;
+    ft_seq_noise = noise;
+    `PULSE(ft_seq_fine_valid)
+    `PULSE(fft_seq_lts_done)
+    expect_state(StTrack, "after LTS done");
+  endtask
+
+  task automatic window_done(input int count);
+    fft_seq_window_count = SymCountWidth'(count);
+    `PULSE(fft_seq_window_done)
+  endtask
+
+  task automatic symbol_done(input pkt_id_t pkt, input int number);
+    eq_seq_symbol_pkt = pkt;
+    eq_seq_symbol_number = SymCountWidth'(number);
+    `PULSE(eq_seq_symbol_done)
+  endtask
+
+  task automatic header(input logic ok, input int length, input pkt_id_t pkt);
+    hdr_ok = ok;
+    hdr_length = SymCountWidth'(length);
+    hdr_packet = pkt;
+    `PULSE(hdr_valid)
+  endtask
+
+  // Packet in track with its header symbols done
+  task automatic packet_to_header(output pkt_id_t pkt);
+    pkt = next_pkt;
+    take_packet(32'h0100_0000 + 32'(pkt));
+    confirm_packet();
+    train_packet(32'h10, 32'h20, 32'h30);
+    window_done(1);
+    window_done(2);
+    symbol_done(pkt, 0);
+    symbol_done(pkt, 1);
+  endtask
+
+  task automatic settle_restore();
+    int guard = 0;
+    while ((u_seq.restore_q || seq_cfg_state == StAbort) && guard < 100) begin
+      @(negedge clk);
+      guard++;
+    end
+    wait_cycles(12);
+  endtask
+
+  // Scenarios
+  task automatic normal_packet();
+    pkt_id_t pkt = next_pkt;
+    int restores_before;
+    $display("normal packet with measurements");
+    take_packet(32'h1234_5678);
+    if (loads == 0) fail("coarse not loaded");
+    confirm_packet();
+    train_packet(32'hFFFF_F000, 32'h0000_0777, 32'h0004_0000);
+    if (seq_eq_limit[pkt] != SymCountWidth'(HeaderSymbols)) fail("eq limit before header");
+    window_done(1);
+    window_done(2);
+    symbol_done(pkt, 0);
+    window_done(3);
+    symbol_done(pkt, 1);
+    header(1'b1, 5, pkt);
+    @(negedge clk);
+    if (seq_eq_limit[pkt] != 5 || !seq_eq_limit_final[pkt]) fail("eq limit after header");
+    if (!seq_fft_limit_valid || seq_fft_window_limit != 5) fail("fft limit after header");
+    window_done(4);
+    restores_before = restores;
+    expect_state(StTrack, "before last window");
+    window_done(5);
+    @(negedge clk);
+    expect_state(StListen, "after last window");
+    if (restores != restores_before + 1) fail("no gain restore at the last window");
+    for (int symbol = 2; symbol < 5; symbol++) symbol_done(pkt, symbol);
+    expect_close(pkt, CauseEnd, "normal end");
+    if (last_close.meas.coarse_freq != 32'h1234_5678 ||
+        last_close.meas.fine_freq != 32'hFFFF_F000 ||
+        last_close.meas.noise != 32'h0000_0777 ||
+        last_close.meas.power != 32'h0004_0000) begin
+      fail($sformatf(
+           "end record measurements %h %h %h %h",
+           last_close.meas.coarse_freq,
+           last_close.meas.fine_freq,
+           last_close.meas.power,
+           last_close.meas.noise
+           ));
+    end
+    settle_restore();
+  endtask
+
+  task automatic gain_restore();
+    pkt_id_t pkt;
+    int clears_before;
+    $display("gain restore holds the front gate and clears the detector");
+    packet_to_header(pkt);
+    header(1'b1, 2, pkt);
+    expect_close(pkt, CauseEnd, "two-symbol packet");
+    window_done(3);
+    clears_before = clears;
+    wait_cycles(1);
+    ing_seq_gain_busy = 1'b1;
+    wait_cycles(30);
+    if (!seq_x_front_en) fail("front gate closed while gain busy");
+    det_seq_trigger = 1'b1;
+    wait_cycles(5);
+    if (seq_cfg_state != StListen) fail("trigger taken while gain busy");
+    det_seq_trigger = 1'b0;
+    wait_cycles(2);
+    ing_seq_gain_busy = 1'b0;
+    wait_cycles(3);
+    if (clears != clears_before + 1) fail("no detector clear after the restore step");
+    if (seq_x_front_en) fail("front gate still open after the restore");
+    wait_cycles(4);
+  endtask
+
+  task automatic header_only();
+    pkt_id_t pkt;
+    int drain_start;
+    $display("header-only packet, result after extra windows");
+    packet_to_header(pkt);
+    window_done(3);
+    header(1'b1, HeaderSymbols, pkt);
+    expect_close(pkt, CauseEnd, "header only");
+    expect_state(StTrack, "draining the window in capture");
+    window_done(4);
+    @(negedge clk);
+    expect_state(StListen, "after the drained window");
+    settle_restore();
+
+    $display("header-only packet, no window in capture");
+    packet_to_header(pkt);
+    window_done(3);
+    window_done(4);
+    header(1'b1, HeaderSymbols, pkt);
+    expect_close(pkt, CauseEnd, "header only, drain by count");
+    drain_start = samples_seen;
+    while (seq_cfg_state == StTrack && samples_seen - drain_start < DrainSamples + 10)
+      @(negedge clk);
+    if (seq_cfg_state != StListen) fail("drain did not end");
+    if (samples_seen - drain_start < DrainSamples - 2) fail("drain ended early");
+    settle_restore();
+
+    $display("header-only packet, result before the last header symbol");
+    pkt = next_pkt;
+    take_packet(32'h55);
+    confirm_packet();
+    train_packet(1, 2, 3);
+    window_done(1);
+    symbol_done(pkt, 0);
+    header(1'b1, HeaderSymbols, pkt);
+    window_done(2);
+    @(negedge clk);
+    expect_state(StListen, "last window of a header-only packet");
+    expect_no_close("before the last header symbol");
+    symbol_done(pkt, 1);
+    expect_close(pkt, CauseEnd, "header only, early result");
+    settle_restore();
+
+    $display("header result in the cycle of the last header symbol");
+    pkt = next_pkt;
+    take_packet(32'h66);
+    confirm_packet();
+    train_packet(1, 2, 3);
+    window_done(1);
+    window_done(2);
+    symbol_done(pkt, 0);
+    eq_seq_symbol_pkt = pkt;
+    eq_seq_symbol_number = 1;
+    hdr_ok = 1'b1;
+    hdr_length = SymCountWidth'(HeaderSymbols);
+    hdr_packet = pkt;
+    eq_seq_symbol_done = 1'b1;
+    hdr_valid = 1'b1;
+    @(negedge clk);
+    eq_seq_symbol_done = 1'b0;
+    hdr_valid = 1'b0;
+    expect_close(pkt, CauseEnd, "result with the last header symbol");
+    window_done(3);
+    settle_restore();
+  endtask
+
+  task automatic header_rules();
+    pkt_id_t pkt;
+    $display("stale and foreign header results are discarded");
+    packet_to_header(pkt);
+    header(1'b0, 3, pkt + 2'd1);
+    header(1'b1, 1000, pkt - 2'd1);
+    wait_cycles(3);
+    expect_no_close("foreign results");
+    if (seq_eq_limit_final[pkt]) fail("foreign result accepted");
+    header(1'b0, 3, pkt);
+    expect_close(pkt, CauseHeaderError, "header error");
+    expect_return("header error");
+    header(1'b1, 4, pkt);
+    wait_cycles(3);
+    expect_no_close("late result of an aborted packet");
+    settle_restore();
+
+    $display("bad lengths");
+    packet_to_header(pkt);
+    header(1'b1, HeaderSymbols - 1, pkt);
+    expect_close(pkt, CauseBadLength, "length below H");
+    expect_return("bad length");
+    settle_restore();
+    packet_to_header(pkt);
+    header(1'b1, MaxLength + 1, pkt);
+    expect_close(pkt, CauseBadLength, "length above max");
+    settle_restore();
+    packet_to_header(pkt);
+    header(1'b1, MaxLength, pkt);
+    wait_cycles(3);
+    expect_no_close("maximum length accepted");
+    cfg_seq_host_abort = 1'b1;
+    @(negedge clk);
+    cfg_seq_host_abort = 1'b0;
+    expect_close(pkt, CauseHostAbort, "host abort in track");
+    expect_return("host abort in track");
+    settle_restore();
+
+    $display("header timeout by cycles and by a needed buffer");
+    packet_to_header(pkt);
+    wait_cycles(HeaderTimeout - 10);
+    expect_no_close("before the header timeout");
+    expect_close(pkt, CauseHeaderTimeout, "header timeout", 40);
+    settle_restore();
+    packet_to_header(pkt);
+    window_done(3);
+    wait_cycles(5);
+    `PULSE(fft_seq_overrun)
+    expect_close(pkt, CauseHeaderTimeout, "overrun while the header result is pending");
+    settle_restore();
+  endtask
+
+  task automatic abort_causes();
+    pkt_id_t pkt;
+    $display("fine-timing aborts in acquire");
+    pkt = next_pkt;
+    take_packet(1);
+    ft_seq_abort_cause = CauseNotConfirmed;
+    `PULSE(ft_seq_abort)
+    expect_close(pkt, CauseNotConfirmed, "not confirmed");
+    expect_return("not confirmed");
+    settle_restore();
+    pkt = next_pkt;
+    take_packet(1);
+    confirm_packet();
+    ft_seq_abort_cause = CauseNoLts;
+    `PULSE(ft_seq_abort)
+    expect_close(pkt, CauseNoLts, "no LTS");
+    expect_return("no LTS");
+    settle_restore();
+
+    $display("overrun in acquire, train and track");
+    pkt = next_pkt;
+    take_packet(1);
+    confirm_packet();
+    `PULSE(fft_seq_overrun)
+    expect_close(pkt, CauseOverrun, "overrun in acquire");
+    expect_return("overrun in acquire");
+    settle_restore();
+    pkt = next_pkt;
+    take_packet(1);
+    confirm_packet();
+    `PULSE(ft_seq_window_valid)
+    `PULSE(fft_seq_overrun)
+    expect_close(pkt, CauseOverrun, "overrun in train");
+    settle_restore();
+    pkt = next_pkt;
+    take_packet(1);
+    confirm_packet();
+    train_packet(1, 1, 1);
+    window_done(1);
+    `PULSE(fft_seq_overrun)
+    expect_close(pkt, CauseOverrun, "overrun in track");
+    settle_restore();
+
+    $display("input stall in acquire, train and track");
+    for (int where = 0; where < 3; where++) begin
+      pkt = next_pkt;
+      take_packet(1);
+      confirm_packet();
+      if (where >= 1) `PULSE(ft_seq_window_valid)
+      if (where >= 2) `PULSE(fft_seq_lts_done)
+      samples_on = 1'b0;
+      wait_cycles(StallTimeout - 20);
+      expect_no_close("before the stall timeout");
+      expect_close(pkt, CauseInputStall, "input stall", 40);
+      samples_on = 1'b1;
+      expect_return("input stall");
+      settle_restore();
+    end
+
+    $display("two causes in one cycle: lower code wins");
+    pkt = next_pkt;
+    take_packet(1);
+    confirm_packet();
+    ft_seq_abort_cause = CauseNoLts;
+    ft_seq_abort = 1'b1;
+    fft_seq_overrun = 1'b1;
+    cfg_seq_host_abort = 1'b1;
+    @(negedge clk);
+    ft_seq_abort = 1'b0;
+    fft_seq_overrun = 1'b0;
+    cfg_seq_host_abort = 1'b0;
+    expect_close(pkt, CauseNoLts, "simultaneous causes");
+    settle_restore();
+  endtask
+
+  task automatic host_and_enable();
+    pkt_id_t first;
+    pkt_id_t second;
+    $display("host abort in acquire and train, ignored when idle");
+    for (int where = 0; where < 2; where++) begin
+      first = next_pkt;
+      take_packet(1);
+      confirm_packet();
+      if (where == 1) `PULSE(ft_seq_window_valid)
+      `PULSE(cfg_seq_host_abort)
+      expect_close(first, CauseHostAbort, "host abort");
+      expect_return("host abort");
+      settle_restore();
+    end
+    `PULSE(cfg_seq_host_abort)
+    wait_cycles(4);
+    expect_no_close("host abort while idle");
+    expect_state(StListen, "host abort while idle");
+
+    $display("host abort closes a finishing packet and the front packet, oldest first");
+    packet_to_header(first);
+    header(1'b1, 4, first);
+    window_done(3);
+    window_done(4);
+    @(negedge clk);
+    expect_state(StListen, "first packet captured");
+    settle_restore();
+    second = next_pkt;
+    take_packet(7);
+    `PULSE(cfg_seq_host_abort)
+    expect_close(first, CauseHostAbort, "older packet first");
+    expect_close(second, CauseHostAbort, "then the front packet");
+    expect_return("host abort of two packets");
+    settle_restore();
+
+    $display("abort in the cycle of the last symbol: end wins");
+    packet_to_header(first);
+    header(1'b1, 3, first);
+    window_done(3);
+    @(negedge clk);
+    expect_state(StListen, "captured");
+    settle_restore();
+    eq_seq_symbol_pkt = first;
+    eq_seq_symbol_number = 2;
+    eq_seq_symbol_done = 1'b1;
+    cfg_seq_host_abort = 1'b1;
+    @(negedge clk);
+    eq_seq_symbol_done = 1'b0;
+    cfg_seq_host_abort = 1'b0;
+    expect_close(first, CauseEnd, "end with a host abort");
+    wait_cycles(4);
+    expect_no_close("second record for the same packet");
+
+    $display("host abort of a finishing packet in listen");
+    packet_to_header(first);
+    header(1'b1, 4, first);
+    window_done(3);
+    window_done(4);
+    @(negedge clk);
+    settle_restore();
+    expect_state(StListen, "finishing packet");
+    `PULSE(cfg_seq_host_abort)
+    expect_state(StAbort, "abort of a finishing packet");
+    expect_close(first, CauseHostAbort, "finishing packet");
+    expect_return("finishing packet");
+    wait_cycles(3);
+    expect_state(StListen, "after the abort of a finishing packet");
+
+    $display("disable while busy and while idle");
+    first = next_pkt;
+    take_packet(1);
+    confirm_packet();
+    cfg_seq_enable = 1'b0;
+    @(negedge clk);
+    if (seq_ing_accept) fail("input accepted after disable");
+    expect_close(first, CauseHostAbort, "disable in acquire");
+    expect_return("disable");
+    wait_cycles(3);
+    expect_state(StDisabled, "after disable");
+    cfg_seq_enable = 1'b1;
+    @(negedge clk);
+    if (!seq_det_clear) fail("no detector clear on enable");
+    @(negedge clk);
+    expect_state(StListen, "after enable");
+    settle_restore();
+    cfg_seq_enable = 1'b0;
+    wait_cycles(2);
+    expect_state(StDisabled, "disable while idle");
+    if (!seq_cfg_commit_ok) fail("commit not allowed while disabled and idle");
+    be_seq_idle = 1'b0;
+    @(negedge clk);
+    if (seq_cfg_commit_ok) fail("commit allowed with a busy back end");
+    be_seq_idle = 1'b1;
+    cfg_seq_enable = 1'b1;
+    wait_cycles(3);
+  endtask
+
+  task automatic trigger_rules();
+    pkt_id_t pkt;
+    int takes_before;
+    $display("triggers: ignored in track, without a free slot and while gain busy");
+    packet_to_header(pkt);
+    takes_before = takes;
+    det_seq_trigger = 1'b1;
+    wait_cycles(20);
+    if (takes != takes_before) fail("trigger taken in track");
+    det_seq_trigger = 1'b0;
+    header(1'b1, 2, pkt);
+    expect_close(pkt, CauseEnd, "after the ignored trigger");
+    window_done(3);
+    settle_restore();
+    hold_slots = 1'b1;
+    slot_blocked[next_pkt] = 1'b1;
+    takes_before = takes;
+    det_seq_trigger = 1'b1;
+    wait_cycles(20);
+    if (takes != takes_before) fail("trigger taken without a free slot");
+    slot_blocked = '0;
+    hold_slots = 1'b0;
+    ing_seq_gain_busy = 1'b1;
+    wait_cycles(20);
+    if (takes != takes_before) fail("trigger taken while gain busy");
+    ing_seq_gain_busy = 1'b0;
+    det_seq_trigger   = 1'b0;
+    wait_cycles(10);
+    if (seq_cfg_state == StListen && !seq_cfg_commit_ok) fail("commit not allowed in idle listen");
+  endtask
+
+  task automatic preemption();
+    pkt_id_t old_pkt;
+    pkt_id_t new_pkt;
+    int takes_before;
+    int loads_before;
+    $display("preemption confirmed in acquire");
+    old_pkt = next_pkt;
+    take_packet(32'h1111);
+    confirm_packet();
+    takes_before = takes;
+    det_seq_trigger = 1'b1;
+    wait_cycles(2);
+    det_seq_trigger = 1'b0;
+    if (takes != takes_before + 1) fail("candidate not taken");
+    if (seq_egr_reserve) fail("candidate reserved at the take");
+    wait_cycles(3);
+    det_seq_coarse_freq = 32'h2222;
+    `PULSE(det_seq_coarse_valid)
+    if (!seq_ft_candidate) fail("no candidate search after the coarse");
+    loads_before = loads;
+    wait_cycles(5);
+    if (loads != loads_before) fail("front coarse reloaded from the candidate");
+    new_pkt = next_pkt;
+    `PULSE(ft_seq_candidate_confirm)
+    expect_close(old_pkt, CausePreempted, "preempted");
+    next_pkt++;
+    wait_cycles(4);
+    expect_state(StAcquire, "new packet in acquire");
+    if (seq_x_front_pkt != new_pkt) fail("new packet id");
+    if (loads != loads_before + 1) fail("new coarse not loaded");
+    confirm_packet();
+    train_packet(5, 6, 7);
+    window_done(1);
+    window_done(2);
+    symbol_done(new_pkt, 0);
+    symbol_done(new_pkt, 1);
+    header(1'b1, 2, new_pkt);
+    expect_close(new_pkt, CauseEnd, "preempting packet ends");
+    window_done(3);
+    settle_restore();
+
+    $display("preemption confirmed in train");
+    old_pkt = next_pkt;
+    take_packet(32'h6666);
+    confirm_packet();
+    `PULSE(ft_seq_window_valid)
+    det_seq_trigger = 1'b1;
+    wait_cycles(2);
+    det_seq_trigger = 1'b0;
+    wait_cycles(2);
+    `PULSE(det_seq_coarse_valid)
+    new_pkt = next_pkt;
+    `PULSE(ft_seq_candidate_confirm)
+    expect_close(old_pkt, CausePreempted, "preempted in train");
+    next_pkt++;
+    wait_cycles(4);
+    expect_state(StAcquire, "preempting packet in acquire");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(new_pkt, CauseHostAbort, "cleanup after preemption in train");
+    settle_restore();
+
+    $display("preemption candidate fails in train");
+    old_pkt = next_pkt;
+    take_packet(32'h3333);
+    confirm_packet();
+    `PULSE(ft_seq_window_valid)
+    det_seq_trigger = 1'b1;
+    wait_cycles(2);
+    det_seq_trigger = 1'b0;
+    wait_cycles(2);
+    `PULSE(det_seq_coarse_valid)
+    wait_cycles(3);
+    `PULSE(ft_seq_candidate_fail)
+    wait_cycles(3);
+    expect_no_close("failed candidate");
+    expect_state(StTrain, "front continues after a failed candidate");
+    if (seq_x_front_pkt != old_pkt) fail("front id changed by a failed candidate");
+    `PULSE(fft_seq_lts_done)
+    window_done(1);
+    window_done(2);
+    symbol_done(old_pkt, 0);
+    symbol_done(old_pkt, 1);
+    header(1'b1, 2, old_pkt);
+    expect_close(old_pkt, CauseEnd, "front ends after a failed candidate");
+    window_done(3);
+    settle_restore();
+    take_packet(1);
+    if (seq_x_front_pkt != next_pkt - 1'b1) fail("packet id skipped after a failed candidate");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(next_pkt - 1'b1, CauseHostAbort, "cleanup");
+    settle_restore();
+
+    $display("front fails while a candidate is pending: the candidate starts");
+    old_pkt = next_pkt;
+    take_packet(32'h4444);
+    det_seq_trigger = 1'b1;
+    wait_cycles(2);
+    det_seq_trigger = 1'b0;
+    wait_cycles(2);
+    det_seq_coarse_freq = 32'h5555;
+    `PULSE(det_seq_coarse_valid)
+    wait_cycles(2);
+    new_pkt = next_pkt;
+    ft_seq_abort_cause = CauseNotConfirmed;
+    `PULSE(ft_seq_abort)
+    expect_close(old_pkt, CauseNotConfirmed, "front not confirmed");
+    next_pkt++;
+    wait_cycles(4);
+    expect_state(StAcquire, "candidate promoted");
+    if (seq_x_front_pkt != new_pkt) fail("promoted packet id");
+    `PULSE(ft_seq_candidate_confirm)
+    wait_cycles(2);
+    expect_no_close("late candidate answer after promotion");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(new_pkt, CauseHostAbort, "promoted packet");
+    if (last_close.meas.coarse_freq != 32'h5555) fail("promoted packet coarse");
+    settle_restore();
+  endtask
+
+  task automatic soft_reset();
+    pkt_id_t pkt;
+    int guard = 0;
+    $display("soft reset in track performs a host abort first");
+    packet_to_header(pkt);
+    be_seq_idle = 1'b0;
+    cfg_seq_soft_req = 1'b1;
+    @(negedge clk);
+    expect_close(pkt, CauseHostAbort, "soft reset abort");
+    expect_state(StSoftRst, "soft reset");
+    if (seq_ing_accept) fail("input accepted in soft reset");
+    wait_cycles(10);
+    if (seq_cfg_soft_ready) fail("soft ready with a busy back end");
+    be_seq_idle = 1'b1;
+    while (!seq_cfg_soft_ready && guard < 50) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!seq_cfg_soft_ready) fail("soft ready never raised");
+    cfg_seq_soft_req = 1'b0;
+    rst_n = 1'b0;
+    wait_cycles(16);
+    expect_state(StDisabled, "in soft reset");
+    if (seq_ing_accept || seq_x_front_en) fail("outputs active in soft reset");
+    rst_n = 1'b1;
+    next_pkt = '0;
+    @(negedge clk);
+    expect_state(StListen, "first cycle after soft reset");
+    if (!seq_det_clear) fail("no detector clear after soft reset");
+    take_packet(9);
+    if (seq_x_front_pkt != 0) fail("packet ids do not restart after a soft reset");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(0, CauseHostAbort, "after soft reset");
+    settle_restore();
+  endtask
+
+  // Random packet paths, each with the cause the bench expects
+  int random_causes[16];
+
+  task automatic random_abort_front(input int stage, input pkt_id_t pkt);
+    int choice = $urandom_range(0, 3);
+    cause_e cause;
+    wait_cycles($urandom_range(0, 40));
+    unique case (choice)
+      0: begin
+        if (stage == 0) begin
+          ft_seq_abort_cause = CauseNotConfirmed;
+          cause = CauseNotConfirmed;
+          `PULSE(ft_seq_abort)
+        end else if (stage == 1) begin
+          ft_seq_abort_cause = CauseNoLts;
+          cause = CauseNoLts;
+          `PULSE(ft_seq_abort)
+        end else begin
+          cause = CauseOverrun;
+          `PULSE(fft_seq_overrun)
+        end
+      end
+      1: begin
+        cause = CauseOverrun;
+        `PULSE(fft_seq_overrun)
+      end
+      2: begin
+        cause = CauseInputStall;
+        samples_on = 1'b0;
+      end
+      default: begin
+        cause = CauseHostAbort;
+        `PULSE(cfg_seq_host_abort)
+      end
+    endcase
+    expect_close(pkt, cause, $sformatf("random stage %0d choice %0d", stage, choice),
+                 StallTimeout + 20);
+    random_causes[cause]++;
+    samples_on = 1'b1;
+    expect_return("random abort");
+    settle_restore();
+  endtask
+
+  task automatic random_track(input pkt_id_t pkt);
+    int choice = $urandom_range(0, 6);
+    int length;
+    window_done(1);
+    window_done(2);
+    symbol_done(pkt, 0);
+    if ($urandom_range(0, 1) == 1) header(1'b1, 3, pkt + 2'd1);
+    symbol_done(pkt, 1);
+    wait_cycles($urandom_range(0, 20));
+    unique case (choice)
+      0: begin
+        header(1'b0, 4, pkt);
+        expect_close(pkt, CauseHeaderError, "random header error");
+        random_causes[CauseHeaderError]++;
+      end
+      1: begin
+        header(1'b1, ($urandom_range(0, 1) == 1) ? 1 : MaxLength + 1 + $urandom_range(0, 9), pkt);
+        expect_close(pkt, CauseBadLength, "random bad length");
+        random_causes[CauseBadLength]++;
+      end
+      2: begin
+        window_done(3);
+        `PULSE(fft_seq_overrun)
+        expect_close(pkt, CauseHeaderTimeout, "random overrun with the header pending");
+        random_causes[CauseHeaderTimeout]++;
+      end
+      3: begin
+        `PULSE(cfg_seq_host_abort)
+        expect_close(pkt, CauseHostAbort, "random host abort in track");
+        random_causes[CauseHostAbort]++;
+      end
+      default: begin
+        length = $urandom_range(HeaderSymbols, HeaderSymbols + 4);
+        header(1'b1, length, pkt);
+        if (length == HeaderSymbols) begin
+          expect_close(pkt, CauseEnd, "random header-only packet");
+          window_done(3);
+        end else begin
+          for (int window = 3; window <= length; window++) begin
+            window_done(window);
+            wait_cycles($urandom_range(0, 3));
+            symbol_done(pkt, window - 2);
+          end
+          @(negedge clk);
+          expect_state(StListen, "random packet captured");
+          expect_no_close("random packet before its last symbol");
+          symbol_done(pkt, length - 1);
+          expect_close(pkt, CauseEnd, "random packet end");
+        end
+        random_causes[CauseEnd]++;
+      end
+    endcase
+    expect_return("random track");
+    settle_restore();
+  endtask
+
+  task automatic random_packets(input int count);
+    pkt_id_t pkt;
+    int stage;
+    $display("random packet paths: %0d packets", count);
+    for (int index = 0; index < count; index++) begin
+      pkt = next_pkt;
+      take_packet($urandom);
+      stage = $urandom_range(0, 3);
+      if (stage == 0) begin
+        random_abort_front(0, pkt);
+        continue;
+      end
+      confirm_packet();
+      if (stage == 1) begin
+        random_abort_front(1, pkt);
+        continue;
+      end
+      `PULSE(ft_seq_window_valid)
+      if (stage == 2) begin
+        random_abort_front(2, pkt);
+        continue;
+      end
+      `PULSE(fft_seq_lts_done)
+      random_track(pkt);
+    end
+    for (int cause = 0; cause < 10; cause++) begin
+      $display("  cause %0d: %0d packets", cause, random_causes[cause]);
+      if (random_causes[cause] == 0 && cause != int'(CausePreempted)) begin
+        fail($sformatf("random phase never produced cause %0d", cause));
+      end
+    end
+  endtask
+
+  task automatic soft_reset_idle();
+    int guard = 0;
+    $display("soft reset while disabled");
+    cfg_seq_enable = 1'b0;
+    wait_cycles(3);
+    expect_state(StDisabled, "disabled before soft reset");
+    cfg_seq_soft_req = 1'b1;
+    while (!seq_cfg_soft_ready && guard < 10) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (!seq_cfg_soft_ready) fail("soft ready while disabled and idle");
+    cfg_seq_soft_req = 1'b0;
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    expect_state(StDisabled, "disabled after soft reset");
+    cfg_seq_enable = 1'b1;
+    wait_cycles(2);
+    expect_state(StListen, "enabled after soft reset");
+    next_pkt = '0;
+  endtask
+
+  initial begin
+    #1 rst_n = 1'b0;
+    cfg_seq.header_symbols = 4'(HeaderSymbols);
+    cfg_seq.max_length = 16'(MaxLength);
+    cfg_seq.header_timeout = 24'(HeaderTimeout);
+    cfg_seq.stall_timeout = 16'(StallTimeout);
+    wait_cycles(3);
+    rst_n = 1'b1;
+    @(negedge clk);
+    expect_state(StDisabled, "out of reset");
+    if (seq_ing_accept) fail("input accepted while disabled");
+    cfg_seq_enable = 1'b1;
+    wait_cycles(3);
+    expect_state(StListen, "enabled");
+    normal_packet();
+    gain_restore();
+    header_only();
+    header_rules();
+    abort_causes();
+    host_and_enable();
+    trigger_rules();
+    preemption();
+    soft_reset();
+    soft_reset_idle();
+    random_packets(400);
+    wait_cycles(50);
+    expect_no_close("end of test");
+    if (open_slots != '0) fail($sformatf("packets left open: %b", open_slots));
+    $display("%0d cycles, %0d reserves, %0d closes, %0d errors", cycle, reserves, closes_seen,
+             errors);
+    if (errors != 0) begin
+      $display("FAIL seq: %0d checks failed", errors);
+      $fatal(1);
+    end
+    $display("PASS seq");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+// Sequencer checker binding
+bind mgo_seq mgo_seq_chk u_seq_chk (.*);

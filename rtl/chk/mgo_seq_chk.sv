@@ -1,0 +1,163 @@
+// Sequencer checker
+
+module mgo_seq_chk
+  import mgo_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input rx_state_e                   state_q,
+    input logic                        cfg_seq_enable,
+    input logic                        det_seq_trigger,
+    input logic                        seq_det_take,
+    input logic                        seq_cfg_commit_ok,
+    input logic                        seq_ing_accept,
+    input logic                        seq_x_front_en,
+    input logic                        seq_x_capture_en,
+    input logic                        seq_ing_start,
+    input logic                        seq_ing_restore,
+    input logic                        seq_derot_start,
+    input logic                        seq_derot_coarse_load,
+    input logic                        seq_ft_start,
+    input logic                        seq_ft_stop,
+    input logic                        seq_ft_candidate,
+    input logic                        seq_fft_circ_start,
+    input logic                        seq_fft_abort,
+    input logic                        seq_eq_abort,
+    input logic                        seq_egr_reserve,
+    input pkt_id_t                     seq_egr_reserve_pkt,
+    input logic      [NumPktSlots-1:0] egr_seq_slot_free,
+    input logic                        seq_egr_close_valid,
+    // Only the packet and cause of a close are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input close_t                      seq_egr_close,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [NumPktSlots-1:0] pending_q,
+    input logic      [NumPktSlots-1:0] alive_q
+);
+
+  localparam int BoundWidth = $clog2(AbortBound + 2);
+
+  logic [NumPktSlots-1:0] reserved_q;
+  logic [ BoundWidth-1:0] abort_cycles_q;
+  logic [ BoundWidth-1:0] pending_cycles_q;
+
+  // Reserved slots seen at the egress port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NumPktSlots; slot++) begin
+        if (seq_egr_reserve && (seq_egr_reserve_pkt == pkt_id_t'(slot))) begin
+          reserved_q[slot] <= 1'b1;
+        end else if (seq_egr_close_valid && (seq_egr_close.pkt == pkt_id_t'(slot))) begin
+          reserved_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Cycles spent in abort and with a close outstanding
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_cycles_q   <= '0;
+      pending_cycles_q <= '0;
+    end else begin
+      if (state_q != StAbort) begin
+        abort_cycles_q <= '0;
+      end else if (abort_cycles_q != '1) begin
+        abort_cycles_q <= abort_cycles_q + 1'b1;
+      end
+      if (pending_q == '0) begin
+        pending_cycles_q <= '0;
+      end else if (pending_cycles_q != '1) begin
+        pending_cycles_q <= pending_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  // Legal states
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q inside {StDisabled, StListen, StAcquire, StTrain, StTrack, StAbort, StSoftRst})
+  else $error("mgo_seq_chk: illegal state %0d", state_q);
+
+  // One close per reserve
+  a_reserve_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_egr_reserve |-> egr_seq_slot_free[seq_egr_reserve_pkt] && !reserved_q[seq_egr_reserve_pkt])
+  else $error("mgo_seq_chk: packet %0d reserved twice", seq_egr_reserve_pkt);
+
+  a_close_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_egr_close_valid |-> reserved_q[seq_egr_close.pkt])
+  else $error("mgo_seq_chk: close of packet %0d without a reserve", seq_egr_close.pkt);
+
+  a_pending_alive :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_q & ~alive_q) == '0)
+  else $error("mgo_seq_chk: close pending for a closed packet");
+
+  // Abort bound
+  a_abort_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_cycles_q < BoundWidth'(AbortBound))
+  else $error("mgo_seq_chk: abort state held for %0d cycles", abort_cycles_q);
+
+  a_close_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_cycles_q < BoundWidth'(AbortBound))
+  else $error("mgo_seq_chk: close outstanding for %0d cycles", pending_cycles_q);
+
+  a_abort_with_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_fft_abort || seq_eq_abort) |-> seq_egr_close_valid && (seq_egr_close.cause != CauseEnd))
+  else $error("mgo_seq_chk: abort without its closing record");
+
+  // Triggers
+  a_take_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_det_take |-> $past(det_seq_trigger))
+  else $error("mgo_seq_chk: take without a trigger");
+
+  a_take_not_track :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_det_take |-> ($past(
+      state_q
+  ) inside {StListen, StAcquire, StTrain}))
+  else $error("mgo_seq_chk: take in state %0d", $past(state_q));
+
+  // Gates open for every command
+  a_front_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_ing_start || seq_ing_restore || seq_derot_start || seq_derot_coarse_load || seq_ft_start ||
+     seq_ft_stop || seq_ft_candidate) |-> seq_x_front_en)
+  else $error("mgo_seq_chk: front-end command with its gate closed");
+
+  a_capture_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_fft_circ_start || seq_fft_abort) |-> seq_x_capture_en)
+  else $error("mgo_seq_chk: FFT command with its gate closed");
+
+  a_start_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_ft_start == seq_derot_start) && (seq_ing_start == seq_derot_start))
+  else $error("mgo_seq_chk: start pulses split");
+
+  // Commit and input
+  a_commit_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_cfg_commit_ok |-> (state_q inside {StListen, StDisabled}) && (alive_q == '0))
+  else $error("mgo_seq_chk: commit allowed in state %0d", state_q);
+
+  a_accept_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_ing_accept |-> cfg_seq_enable && !(state_q inside {StDisabled, StSoftRst}))
+  else $error("mgo_seq_chk: input accepted while disabled or in soft reset");
+
+  // Invariants as immediate assertions for the formal flow
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      f_abort_bound : assert (abort_cycles_q < BoundWidth'(AbortBound));
+      f_close_bound : assert (pending_cycles_q < BoundWidth'(AbortBound));
+      f_pending_alive : assert ((pending_q & ~alive_q) == '0);
+      f_reserve_free : assert (!seq_egr_reserve || !reserved_q[seq_egr_reserve_pkt]);
+      f_close_reserved : assert (!seq_egr_close_valid || reserved_q[seq_egr_close.pkt]);
+    end
+  end
+
+endmodule

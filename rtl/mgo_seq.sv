@@ -1,0 +1,662 @@
+// Receiver control sequencer
+
+module mgo_seq
+  import mgo_pkg::*;
+(
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  seq_cfg_t                                         cfg_seq,
+    input  logic                                             cfg_seq_enable,
+    input  logic                                             cfg_seq_host_abort,
+    input  logic                                             cfg_seq_soft_req,
+    output logic                                             seq_cfg_soft_ready,
+    output rx_state_e                                        seq_cfg_state,
+    output logic                                             seq_cfg_commit_ok,
+    output logic                                             seq_cfg_trigger,
+    input  logic                                             be_seq_idle,
+    output logic                                             seq_x_det_en,
+    output logic                                             seq_x_front_en,
+    output logic                                             seq_x_capture_en,
+    output pkt_id_t                                          seq_x_front_pkt,
+    input  logic                                             det_seq_trigger,
+    output logic                                             seq_det_take,
+    output logic                                             seq_det_clear,
+    input  logic                                             det_seq_coarse_valid,
+    input  freq_t                                            det_seq_coarse_freq,
+    output logic                                             seq_ing_accept,
+    output logic                                             seq_ing_start,
+    output logic                                             seq_ing_restore,
+    input  logic                                             ing_seq_gain_busy,
+    input  logic                                             ing_seq_sample_valid,
+    input  logic                                             ing_seq_power_valid,
+    input  logic      [   PowerWidth-1:0]                    ing_seq_power,
+    output logic                                             seq_derot_start,
+    output logic                                             seq_derot_coarse_load,
+    output logic                                             seq_ft_start,
+    output logic                                             seq_ft_stop,
+    output logic                                             seq_ft_candidate,
+    input  logic                                             ft_seq_candidate_confirm,
+    input  logic                                             ft_seq_candidate_fail,
+    input  logic                                             ft_seq_confirm,
+    input  logic                                             ft_seq_abort,
+    input  cause_e                                           ft_seq_abort_cause,
+    input  logic                                             ft_seq_window_valid,
+    input  logic                                             ft_seq_fine_valid,
+    input  freq_t                                            ft_seq_fine_freq,
+    input  logic      [   NoiseWidth-1:0]                    ft_seq_noise,
+    output logic                                             seq_fft_circ_start,
+    output logic                                             seq_fft_limit_valid,
+    output logic      [SymCountWidth-1:0]                    seq_fft_window_limit,
+    output logic                                             seq_fft_abort,
+    output pkt_id_t                                          seq_fft_abort_pkt,
+    input  logic                                             fft_seq_overrun,
+    input  logic                                             fft_seq_lts_done,
+    input  logic                                             fft_seq_window_done,
+    input  logic      [SymCountWidth-1:0]                    fft_seq_window_count,
+    output logic      [  NumPktSlots-1:0][SymCountWidth-1:0] seq_eq_limit,
+    output logic      [  NumPktSlots-1:0]                    seq_eq_limit_final,
+    output logic                                             seq_eq_abort,
+    output pkt_id_t                                          seq_eq_abort_pkt,
+    input  logic                                             eq_seq_symbol_done,
+    input  pkt_id_t                                          eq_seq_symbol_pkt,
+    input  logic      [SymCountWidth-1:0]                    eq_seq_symbol_number,
+    output logic                                             seq_egr_reserve,
+    output pkt_id_t                                          seq_egr_reserve_pkt,
+    input  logic      [  NumPktSlots-1:0]                    egr_seq_slot_free,
+    output logic                                             seq_egr_close_valid,
+    output close_t                                           seq_egr_close,
+    input  logic                                             hdr_valid,
+    input  logic                                             hdr_ok,
+    input  logic      [SymCountWidth-1:0]                    hdr_length,
+    input  pkt_id_t                                          hdr_packet
+);
+
+  // Cycles the front end stays clocked after a restore request before the busy flag is trusted
+  localparam int RestoreHold = 4;
+  localparam int RestoreWidth = $clog2(RestoreHold + 1);
+
+  // Samples after which a window that had started before the length was known must have ended
+  localparam int DrainSamples = NMax + NMax / 4 + 2;
+  localparam int DrainWidth = $clog2(DrainSamples + 1);
+
+  localparam int HdrTimerWidth = $bits(cfg_seq.header_timeout);
+  localparam int StallWidth = $bits(cfg_seq.stall_timeout);
+
+  // Preemption candidate
+  typedef enum logic [1:0] {
+    CandNone   = 2'd0,
+    CandTaken  = 2'd1,
+    CandCoarse = 2'd2,
+    CandSearch = 2'd3
+  } cand_e;
+
+  // Sequencer state
+  rx_state_e state_q;
+  rx_state_e state_d;
+  cand_e cand_q;
+  cand_e cand_d;
+  pkt_id_t front_pkt_q;
+  pkt_id_t next_pkt_q;
+  logic capture_q;
+  logic start_q;
+  logic load_pending_q;
+  logic coarse_frozen_q;
+  logic drain_q;
+  logic [DrainWidth-1:0] drain_count_q;
+  logic [SymCountWidth-1:0] captured_q;
+  logic hdr_done_q;
+  logic [HdrTimerWidth-1:0] hdr_timer_q;
+  logic [StallWidth-1:0] stall_q;
+  logic restore_q;
+  logic [RestoreWidth-1:0] restore_hold_q;
+  logic restore_busy_q;
+
+  // Packet slots
+  logic [NumPktSlots-1:0] alive_q;
+  logic [NumPktSlots-1:0] pending_q;
+  cause_e [NumPktSlots-1:0] cause_q;
+  logic [NumPktSlots-1:0][SymCountWidth-1:0] limit_q;
+  logic [NumPktSlots-1:0] final_q;
+  meas_t [NumPktSlots-1:0] meas_q;
+  logic slot_clk;
+
+  // Registered outputs
+  logic det_take_q;
+  logic det_clear_q;
+  logic ing_start_q;
+  logic ing_restore_q;
+  logic derot_start_q;
+  logic coarse_load_q;
+  logic ft_start_q;
+  logic ft_stop_q;
+  logic ft_candidate_q;
+  logic circ_start_q;
+  logic limit_valid_q;
+  logic [SymCountWidth-1:0] window_limit_q;
+  logic close_valid_q;
+  pkt_id_t close_pkt_q;
+  cause_e close_cause_q;
+  close_t close_record;
+  logic abort_q;
+  logic reserve_q;
+  pkt_id_t reserve_pkt_q;
+
+  // Decisions of this cycle
+  logic front_active;
+  logic front_live;
+  logic host_abort;
+  logic abort_all;
+  logic trigger_ok;
+  logic take_listen;
+  logic take_cand;
+  logic cand_confirm;
+  logic hdr_accept;
+  logic hdr_good;
+  logic length_bad;
+  logic [SymCountWidth-1:0] header_symbols;
+  logic header_limit_reached;
+  logic hdr_last_done;
+  logic circ_start;
+  logic hdr_expired;
+  logic stall_expired;
+  logic drain_exit;
+  logic window_last;
+  logic front_cause_valid;
+  cause_e front_cause;
+  logic promote;
+  logic new_front;
+  logic retire;
+  logic leave_front;
+  logic coarse_accept;
+  logic coarse_load_d;
+  logic [NumPktSlots-1:0] end_req;
+  logic [NumPktSlots-1:0] close_req;
+  cause_e [NumPktSlots-1:0] close_cause;
+  logic serve_valid;
+  pkt_id_t serve_pkt;
+  logic meas_power_we;
+  logic meas_fine_we;
+  logic slot_we;
+
+  // Front packet
+  assign front_active = (state_q == StAcquire) || (state_q == StTrain) || (state_q == StTrack);
+  assign front_live = front_active && alive_q[front_pkt_q] && !pending_q[front_pkt_q];
+  assign header_symbols = SymCountWidth'(cfg_seq.header_symbols);
+
+  // Host requests abort every open packet
+  assign host_abort = cfg_seq_host_abort || cfg_seq_soft_req || !cfg_seq_enable;
+  assign abort_all = host_abort || (state_q == StSoftRst);
+
+  // Trigger acceptance. The trigger level is stale in the cycle a detector clear is issued.
+  assign trigger_ok = det_seq_trigger && egr_seq_slot_free[next_pkt_q] && !ing_seq_gain_busy &&
+      !restore_q && !det_clear_q;
+  assign take_listen = (state_q == StListen) && !host_abort && trigger_ok;
+  assign cand_confirm = ft_seq_candidate_confirm && (cand_q == CandSearch) &&
+      ((state_q == StAcquire) || (state_q == StTrain));
+
+  // Header result
+  assign hdr_accept = hdr_valid && (state_q == StTrack) && front_live && !final_q[front_pkt_q] &&
+      (hdr_packet == front_pkt_q);
+  assign length_bad = (hdr_length < header_symbols) || (hdr_length > cfg_seq.max_length);
+  assign hdr_good = hdr_accept && hdr_ok && !length_bad;
+
+  // Timers
+  assign hdr_expired = hdr_done_q && !final_q[front_pkt_q] && (cfg_seq.header_timeout != '0) &&
+      (hdr_timer_q == cfg_seq.header_timeout);
+  assign stall_expired = (cfg_seq.stall_timeout != '0) && (stall_q == cfg_seq.stall_timeout);
+
+  // Capture end
+  assign window_last = fft_seq_window_done && final_q[front_pkt_q] &&
+      (fft_seq_window_count >= limit_q[front_pkt_q]);
+  assign drain_exit = drain_q && (fft_seq_window_done || fft_seq_overrun || stall_expired ||
+      (drain_count_q == DrainWidth'(DrainSamples)));
+  assign hdr_last_done = (state_q == StTrack) && front_live && eq_seq_symbol_done &&
+      (eq_seq_symbol_pkt == front_pkt_q) && (eq_seq_symbol_number == header_symbols - 1'b1);
+  assign header_limit_reached = (hdr_done_q || hdr_last_done) && (hdr_length == header_symbols);
+
+  // Front abort cause, lowest code first
+  always_comb begin
+    front_cause_valid = 1'b0;
+    front_cause = CauseHostAbort;
+    if (front_live && !drain_q) begin
+      if (ft_seq_abort && ((state_q == StAcquire) || (state_q == StTrain))) begin
+        front_cause_valid = 1'b1;
+        front_cause = ft_seq_abort_cause;
+      end else if (cand_confirm && !host_abort) begin
+        front_cause_valid = 1'b1;
+        front_cause = CausePreempted;
+      end else if (hdr_accept && !hdr_ok) begin
+        front_cause_valid = 1'b1;
+        front_cause = CauseHeaderError;
+      end else if (hdr_expired || (fft_seq_overrun && (state_q == StTrack) && hdr_done_q &&
+                                   !final_q[front_pkt_q])) begin
+        front_cause_valid = 1'b1;
+        front_cause = CauseHeaderTimeout;
+      end else if (hdr_accept && length_bad) begin
+        front_cause_valid = 1'b1;
+        front_cause = CauseBadLength;
+      end else if (fft_seq_overrun) begin
+        front_cause_valid = 1'b1;
+        front_cause = CauseOverrun;
+      end else if (stall_expired) begin
+        front_cause_valid = 1'b1;
+        front_cause = CauseInputStall;
+      end
+    end
+  end
+
+  // A candidate outlives a failed front packet
+  assign promote = front_cause_valid && !host_abort && (cand_q != CandNone) &&
+      ((state_q == StAcquire) || (state_q == StTrain));
+  assign take_cand = ((state_q == StAcquire) || (state_q == StTrain)) && front_live &&
+      (cand_q == CandNone) && !front_cause_valid && !host_abort && trigger_ok;
+  assign new_front = take_listen || promote;
+
+  // Last window captured
+  assign retire = (state_q == StTrack) && !host_abort && !front_cause_valid &&
+      (window_last || drain_exit || (hdr_good && fft_seq_window_done &&
+                                     (fft_seq_window_count >= hdr_length)));
+
+  // Next state
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StDisabled: begin
+        if (cfg_seq_soft_req) begin
+          state_d = StSoftRst;
+        end else if (cfg_seq_enable) begin
+          state_d = StListen;
+        end
+      end
+      StListen: begin
+        if (cfg_seq_soft_req) begin
+          state_d = StSoftRst;
+        end else if (host_abort) begin
+          state_d = (|alive_q) ? StAbort : (cfg_seq_enable ? StListen : StDisabled);
+        end else if (take_listen) begin
+          state_d = StAcquire;
+        end
+      end
+      StAcquire, StTrain, StTrack: begin
+        if (cfg_seq_soft_req) begin
+          state_d = StSoftRst;
+        end else if (host_abort) begin
+          state_d = StAbort;
+        end else if (promote) begin
+          state_d = StAcquire;
+        end else if (front_cause_valid) begin
+          state_d = StAbort;
+        end else if (retire) begin
+          state_d = StListen;
+        end else if ((state_q == StAcquire) && ft_seq_window_valid) begin
+          state_d = StTrain;
+        end else if ((state_q == StTrain) && fft_seq_lts_done) begin
+          state_d = StTrack;
+        end
+      end
+      StAbort: begin
+        if (cfg_seq_soft_req) begin
+          state_d = StSoftRst;
+        end else if (!(|pending_q) && !(|close_req)) begin
+          state_d = cfg_seq_enable ? StListen : StDisabled;
+        end
+      end
+      StSoftRst: state_d = StSoftRst;
+      default:   state_d = StDisabled;
+    endcase
+  end
+
+  assign leave_front = front_active && !((state_d == StAcquire) || (state_d == StTrain) ||
+                                         (state_d == StTrack)) ;
+
+  // Candidate
+  always_comb begin
+    cand_d = cand_q;
+    unique case (cand_q)
+      CandNone: if (take_cand) cand_d = CandTaken;
+      CandTaken: cand_d = CandCoarse;
+      CandCoarse: if (det_seq_coarse_valid) cand_d = CandSearch;
+      CandSearch: if (ft_seq_candidate_fail || ft_seq_candidate_confirm) cand_d = CandNone;
+      default: cand_d = CandNone;
+    endcase
+    if (leave_front || promote || (state_d == StTrack)) begin
+      cand_d = CandNone;
+    end
+  end
+
+  // Coarse refresh, after any start in flight
+  assign coarse_accept = det_seq_coarse_valid && (state_q == StAcquire) && front_live &&
+      (cand_q == CandNone) && !coarse_frozen_q && !new_front;
+  assign coarse_load_d = (coarse_accept || load_pending_q) && (state_q == StAcquire) &&
+      front_live && !new_front && !start_q && !derot_start_q;
+
+  // Circular capture starts at the first confirmation
+  assign circ_start = (state_q == StAcquire) && ft_seq_confirm && front_live && !capture_q &&
+      !front_cause_valid && !host_abort && !new_front;
+
+  // Closing requests
+  always_comb begin
+    for (int slot = 0; slot < NumPktSlots; slot++) begin
+      end_req[slot] = eq_seq_symbol_done && (eq_seq_symbol_pkt == pkt_id_t'(slot)) &&
+          final_q[slot] && (eq_seq_symbol_number == limit_q[slot] - 1'b1);
+      if (hdr_good && header_limit_reached && (front_pkt_q == pkt_id_t'(slot))) begin
+        end_req[slot] = 1'b1;
+      end
+      close_req[slot] = alive_q[slot] && !pending_q[slot] &&
+          (end_req[slot] || abort_all || (front_cause_valid && (front_pkt_q == pkt_id_t'(slot))));
+      if (end_req[slot]) begin
+        close_cause[slot] = CauseEnd;
+      end else if (front_cause_valid && (front_pkt_q == pkt_id_t'(slot))) begin
+        close_cause[slot] = front_cause;
+      end else begin
+        close_cause[slot] = CauseHostAbort;
+      end
+    end
+  end
+
+  // Serve the oldest pending close
+  always_comb begin
+    serve_valid = 1'b0;
+    serve_pkt   = next_pkt_q;
+    for (int age = NumPktSlots - 1; age >= 0; age--) begin
+      if (pending_q[next_pkt_q+pkt_id_t'(age)]) begin
+        serve_valid = 1'b1;
+        serve_pkt   = next_pkt_q + pkt_id_t'(age);
+      end
+    end
+  end
+
+  // State and front packet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= StDisabled;
+      cand_q <= CandNone;
+      front_pkt_q <= '0;
+      next_pkt_q <= '0;
+      capture_q <= 1'b0;
+      start_q <= 1'b0;
+      load_pending_q <= 1'b0;
+      coarse_frozen_q <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      cand_q  <= cand_d;
+      start_q <= new_front;
+      if (new_front) begin
+        front_pkt_q <= next_pkt_q;
+        next_pkt_q  <= next_pkt_q + 1'b1;
+      end
+      if (new_front || leave_front) begin
+        capture_q <= 1'b0;
+      end else if (circ_start) begin
+        capture_q <= 1'b1;
+      end
+
+      if (new_front) begin
+        load_pending_q <= promote && (cand_q == CandSearch);
+      end else if (coarse_load_d || leave_front) begin
+        load_pending_q <= 1'b0;
+      end else if (coarse_accept) begin
+        load_pending_q <= 1'b1;
+      end
+
+      // A candidate restarts the detector sums, so later refreshes belong to it
+      if (new_front) begin
+        coarse_frozen_q <= 1'b0;
+      end else if (take_cand) begin
+        coarse_frozen_q <= 1'b1;
+      end
+    end
+  end
+
+  // Capture and header progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      captured_q <= '0;
+      drain_q <= 1'b0;
+      drain_count_q <= '0;
+      hdr_done_q <= 1'b0;
+      hdr_timer_q <= '0;
+    end else begin
+      if (new_front || leave_front) begin
+        captured_q <= '0;
+      end else if ((state_q == StTrack) && fft_seq_window_done) begin
+        captured_q <= fft_seq_window_count;
+      end
+
+      if (new_front || leave_front) begin
+        drain_q <= 1'b0;
+      end else if (hdr_good && !fft_seq_window_done && (captured_q >= hdr_length)) begin
+        drain_q <= 1'b1;
+      end
+
+      if (!drain_q) begin
+        drain_count_q <= '0;
+      end else if (ing_seq_sample_valid && (drain_count_q != DrainWidth'(DrainSamples))) begin
+        drain_count_q <= drain_count_q + 1'b1;
+      end
+
+      if (new_front) begin
+        hdr_done_q <= 1'b0;
+      end else if (hdr_last_done) begin
+        hdr_done_q <= 1'b1;
+      end
+
+      if (!hdr_done_q || (state_q != StTrack)) begin
+        hdr_timer_q <= '0;
+      end else if (hdr_timer_q != cfg_seq.header_timeout) begin
+        hdr_timer_q <= hdr_timer_q + 1'b1;
+      end
+    end
+  end
+
+  // Input stall watchdog
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_q <= '0;
+    end else if (!front_active || ing_seq_sample_valid || new_front) begin
+      stall_q <= '0;
+    end else if (stall_q != cfg_seq.stall_timeout) begin
+      stall_q <= stall_q + 1'b1;
+    end
+  end
+
+  // Gain restore
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_q <= 1'b0;
+      restore_hold_q <= '0;
+      restore_busy_q <= 1'b0;
+    end else begin
+      if (leave_front) begin
+        restore_q <= 1'b1;
+        restore_hold_q <= RestoreWidth'(RestoreHold);
+        restore_busy_q <= 1'b0;
+      end else if (restore_q) begin
+        if (restore_hold_q != '0) begin
+          restore_hold_q <= restore_hold_q - 1'b1;
+        end
+        if (ing_seq_gain_busy) begin
+          restore_busy_q <= 1'b1;
+        end
+        if ((restore_hold_q == '0) && !ing_seq_gain_busy) begin
+          restore_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Packet slot bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q   <= '0;
+      pending_q <= '0;
+      cause_q   <= '{default: CauseEnd};
+    end else begin
+      for (int slot = 0; slot < NumPktSlots; slot++) begin
+        if (new_front && (next_pkt_q == pkt_id_t'(slot))) begin
+          alive_q[slot] <= 1'b1;
+        end else if (serve_valid && (serve_pkt == pkt_id_t'(slot))) begin
+          alive_q[slot] <= 1'b0;
+        end
+        if (close_req[slot]) begin
+          pending_q[slot] <= 1'b1;
+          cause_q[slot]   <= close_cause[slot];
+        end else if (serve_valid && (serve_pkt == pkt_id_t'(slot))) begin
+          pending_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Limits and measurements sit behind their own gate
+  assign meas_power_we = ing_seq_power_valid && (state_q == StAcquire) && front_live;
+  assign meas_fine_we = ft_seq_fine_valid && front_live;
+  assign slot_we = new_front || hdr_good || coarse_load_d || meas_power_we || meas_fine_we;
+
+  // Scan enable is not routed to the sequencer, so this gate opens only for writes.
+  mgo_clock_gate u_slot_gate (
+      .clk    (clk),
+      .en     (slot_we),
+      .test_en(1'b0),
+      .gclk   (slot_clk)
+  );
+
+  always_ff @(posedge slot_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_q <= '0;
+      final_q <= '0;
+      meas_q  <= '0;
+    end else begin
+      for (int slot = 0; slot < NumPktSlots; slot++) begin
+        if (new_front && (next_pkt_q == pkt_id_t'(slot))) begin
+          limit_q[slot] <= header_symbols;
+          final_q[slot] <= 1'b0;
+          meas_q[slot]  <= '0;
+        end else if (front_pkt_q == pkt_id_t'(slot)) begin
+          if (hdr_good) begin
+            limit_q[slot] <= hdr_length;
+            final_q[slot] <= 1'b1;
+          end
+          if (coarse_load_d) begin
+            meas_q[slot].coarse_freq <= det_seq_coarse_freq;
+          end
+          if (meas_power_we) begin
+            meas_q[slot].power <= ing_seq_power;
+          end
+          if (meas_fine_we) begin
+            meas_q[slot].fine_freq <= ft_seq_fine_freq;
+            meas_q[slot].noise <= ft_seq_noise;
+          end
+        end
+      end
+    end
+  end
+
+  // Output pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_take_q <= 1'b0;
+      det_clear_q <= 1'b0;
+      ing_start_q <= 1'b0;
+      ing_restore_q <= 1'b0;
+      derot_start_q <= 1'b0;
+      coarse_load_q <= 1'b0;
+      ft_start_q <= 1'b0;
+      ft_stop_q <= 1'b0;
+      ft_candidate_q <= 1'b0;
+      circ_start_q <= 1'b0;
+      reserve_q <= 1'b0;
+      reserve_pkt_q <= '0;
+    end else begin
+      det_take_q <= take_listen || take_cand;
+      det_clear_q <= ((state_q == StDisabled) && (state_d == StListen)) ||
+          (restore_q && restore_busy_q && (restore_hold_q == '0) && !ing_seq_gain_busy);
+      ing_start_q <= start_q;
+      derot_start_q <= start_q;
+      ft_start_q <= start_q;
+      ing_restore_q <= leave_front;
+      coarse_load_q <= coarse_load_d;
+      ft_stop_q <= leave_front;
+      ft_candidate_q <= (cand_q == CandCoarse) && det_seq_coarse_valid && (cand_d == CandSearch);
+      circ_start_q <= circ_start;
+      reserve_q <= new_front;
+      if (new_front) begin
+        reserve_pkt_q <= next_pkt_q;
+      end
+    end
+  end
+
+  // FFT limit of the front packet
+  always_ff @(posedge slot_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_valid_q  <= 1'b0;
+      window_limit_q <= '0;
+    end else if (new_front) begin
+      limit_valid_q <= 1'b0;
+    end else if (hdr_good) begin
+      limit_valid_q  <= 1'b1;
+      window_limit_q <= hdr_length;
+    end
+  end
+
+  // Closing record and abort of the served packet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_valid_q <= 1'b0;
+      close_pkt_q <= '0;
+      close_cause_q <= CauseEnd;
+      abort_q <= 1'b0;
+    end else begin
+      close_valid_q <= serve_valid;
+      abort_q <= serve_valid && (cause_q[serve_pkt] != CauseEnd);
+      if (serve_valid) begin
+        close_pkt_q   <= serve_pkt;
+        close_cause_q <= cause_q[serve_pkt];
+      end
+    end
+  end
+
+  // A closed slot is not written again before its id is reused, so the record reads it in place.
+  assign close_record.pkt = close_pkt_q;
+  assign close_record.cause = close_cause_q;
+  assign close_record.meas = meas_q[close_pkt_q];
+
+  // Outputs
+  assign seq_cfg_state = state_q;
+  assign seq_cfg_trigger = det_take_q;
+  assign seq_cfg_commit_ok = (((state_q == StListen) && !take_listen) || (state_q == StDisabled)) &&
+      be_seq_idle && !(|alive_q) && !restore_q && !ing_seq_gain_busy;
+  assign seq_cfg_soft_ready = (state_q == StSoftRst) && !(|alive_q) && !restore_q &&
+      !ing_seq_gain_busy && be_seq_idle;
+
+  assign seq_x_det_en = cfg_seq_enable || (state_q != StDisabled);
+  assign seq_x_front_en = front_active || ing_start_q || derot_start_q || ft_start_q || ft_stop_q ||
+      ing_restore_q || coarse_load_q || restore_q || ing_seq_gain_busy;
+  assign seq_x_capture_en = capture_q || circ_start_q || abort_q;
+  assign seq_x_front_pkt = front_pkt_q;
+
+  assign seq_det_take = det_take_q;
+  assign seq_det_clear = det_clear_q;
+  assign seq_ing_accept = cfg_seq_enable && (state_q != StDisabled) && (state_q != StSoftRst);
+  assign seq_ing_start = ing_start_q;
+  assign seq_ing_restore = ing_restore_q;
+  assign seq_derot_start = derot_start_q;
+  assign seq_derot_coarse_load = coarse_load_q;
+  assign seq_ft_start = ft_start_q;
+  assign seq_ft_stop = ft_stop_q;
+  assign seq_ft_candidate = ft_candidate_q;
+  assign seq_fft_circ_start = circ_start_q;
+  assign seq_fft_limit_valid = limit_valid_q;
+  assign seq_fft_window_limit = window_limit_q;
+  assign seq_fft_abort = abort_q;
+  assign seq_fft_abort_pkt = close_pkt_q;
+  assign seq_eq_limit = limit_q;
+  assign seq_eq_limit_final = final_q;
+  assign seq_eq_abort = abort_q;
+  assign seq_eq_abort_pkt = close_pkt_q;
+  assign seq_egr_reserve = reserve_q;
+  assign seq_egr_reserve_pkt = reserve_pkt_q;
+  assign seq_egr_close_valid = close_valid_q;
+  assign seq_egr_close = close_record;
+
+endmodule
