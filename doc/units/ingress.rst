@@ -1,0 +1,168 @@
+Ingress
+=======
+
+The ingress (``mgo_ingress``) accepts the input samples, passes each one raw to the detector, and, while a packet
+is in progress, removes its DC offset, measures its power and asks the RF front end for gain steps. The input
+handshake runs on the free-running clock because it must work in listen. DC removal, power measurement and gain
+control run on the front-end clock ``gclk``, which the sequencer opens from the trigger until the packet's last
+window has been captured and while a gain step settles.
+
+Input handshake
+---------------
+
+``s_axis_tready`` is high when ``seq_ing_accept`` is high and no sample has been accepted in the previous 7
+cycles. It is low in reset and for the first 7 cycles after reset. One cycle after every transfer,
+``ing_det_sample_valid`` pulses with the raw sample on ``ing_det_sample``. ``ing_cfg_saturated`` pulses with it
+when either part of the sample is −32,768 or 32,767. The sample register sits behind its own clock gate, opened
+by the transfer.
+
+DC removal
+----------
+
+The DC estimate d is kept per part with 16 fraction bits. ``seq_ing_start`` loads d = 2\ :sup:`16`·``det_ing_dc``.
+Every later raw sample x gives
+
+.. math::
+
+   y = \operatorname{sat}_{16}\left(x - \lfloor (d + 2^{15}) / 2^{16} \rfloor\right), \qquad
+   d \leftarrow d + \lfloor (2^{16} x - d) / 2^{s} \rfloor
+
+with s = AGC_CFG.DC_SHIFT and rounding towards minus infinity. y leaves on ``ing_derot_sample`` with a pulse of
+``ing_derot_sample_valid`` one cycle after the raw strobe. A sample strobed in the cycle of ``seq_ing_start`` is
+not passed on, and the start cycle masks both output strobes, so that a strobe left in the pipeline when the gate
+closed cannot reappear.
+
+Power
+-----
+
+The power is the mean of \|y\|² = y\ :sub:`re`\ ² + y\ :sub:`im`\ ² over a window of 2\ :sup:`w` samples,
+w = AGC_CFG.WINDOW_LOG2 (0 to 15), rounded down. It appears on ``ing_x_power`` with a pulse of
+``ing_x_power_valid`` five cycles after the raw strobe of the window's last sample, and holds until the next
+window ends. The first window starts with the first sample after ``seq_ing_start``. A sample strobed while
+``ing_seq_gain_busy`` is high is not measured and discards the window in progress, so the next window starts with
+the first sample after the gain has settled.
+
+Gain control
+------------
+
+At the end of every window, while AGC_CFG.ENABLE is set, the power P is turned into a level in 0.5 dB units of
+10·log10(P/1 LSB²), that is 20·log10(P), without a divide. With e the position of the leading one of P and m the
+five bits below it,
+
+.. math::
+
+   \text{level} = \frac{385\,e + \text{table}[m]}{64}, \qquad
+   \text{table}[m] = \operatorname{round}\left(64 \cdot 20 \log_{10}\left(1 + \frac{m + 0.5}{32}\right)\right)
+
+which is within 0.3 of the exact level (P = 0 gives zero). With the error ε = level − TARGET_LEVEL, a step is
+requested when \|ε\| > HYSTERESIS and
+
+* the AGC is idle (no request or settle in progress),
+* fewer than STEP_LIMIT steps have been accepted since ``seq_ing_start``,
+* fewer than AGC_TIME.SPAN samples have arrived since ``seq_ing_start``,
+* the step is not zero.
+
+The step is −⌊ε/2 + 1/2⌋ dB, limited to ±31 and further limited so that the sum
+of all accepted steps stays within ±31 dB, which lets a single step restore the gain. ``gain_valid`` stays high
+with a stable ``gain_step`` until ``gain_ready``. After the handshake the AGC waits for AGC_TIME.SETTLE raw samples
+and then becomes idle. ``ing_seq_gain_busy`` is high from the request until the settle time has passed.
+
+**Restore.** ``seq_ing_restore`` ends the packet for the AGC. If the sum S of accepted steps is not zero, the
+ingress requests one step of −S once it is idle and holds ``ing_seq_gain_busy`` high until that step has
+settled. S counts every accepted step, the restore included, so it is zero again afterwards and carries over if a
+packet starts without a restore. No level step is requested between the restore and the next start.
+
+Clocking rules
+--------------
+
+The front-end clock must be open in every cycle in which ``seq_ing_start`` or ``seq_ing_restore`` is high and in
+every cycle in which ``ing_seq_gain_busy`` is high, otherwise the gain step is never completed. A soft reset or
+``rst_n`` clears S without a restore.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Function
+   * - ``clk``, ``gclk``, ``rst_n``
+     - in
+     - Free-running clock, front-end clock and core reset
+   * - ``cfg_ing_agc``
+     - in
+     - Active AGC_CFG and AGC_TIME fields
+   * - ``seq_ing_accept``
+     - in
+     - Allows transfers
+   * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tdata``
+     - in, out, in
+     - Sample input
+   * - ``ing_det_sample_valid``, ``ing_det_sample``
+     - out
+     - Raw sample to the detector
+   * - ``det_ing_dc``, ``seq_ing_start``
+     - in
+     - DC seed and packet start
+   * - ``seq_ing_restore``
+     - in
+     - End of packet, restores the gain
+   * - ``ing_seq_gain_busy``
+     - out
+     - A gain step is requested or settling
+   * - ``ing_derot_sample_valid``, ``ing_derot_sample``
+     - out
+     - DC-free sample to the derotator
+   * - ``ing_x_power_valid``, ``ing_x_power``
+     - out
+     - Mean power of the last window
+   * - ``ing_cfg_saturated``
+     - out
+     - Saturated input sample
+   * - ``gain_valid``, ``gain_ready``, ``gain_step``
+     - out, in, out
+     - Gain-step request, signed dB
+
+The ingress holds 517 flop bits (generic Yosys synthesis). In listen only the rate counter and the raw strobe
+(4 bits) are clocked every cycle, and the 32-bit sample register once per sample, which is 8 enabled bits per
+cycle on average at 10 MS/s.
+
+Verification
+------------
+
+``make test-ingress`` runs ``dv/unit/ingress``. A source offers samples with random gaps, and an RF front end
+model applies accepted gain steps four samples later, scaled by a gain accuracy that the test sets per packet.
+The testbench checks the rate limit and that no sample is accepted in reset or while ``seq_ing_accept`` is low,
+compares every DC-free sample and every power window exactly with a model of the equations above, and checks
+each step against 20·log10 of the model power within 1 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Content
+   * - Listen
+     - 250 samples with a burst of clipped samples. The saturation pulses equal the count of saturated samples
+   * - Loud packet
+     - 12 dB above target. One step of −11 dB brings the level to 134 (target 132, hysteresis 6), then the
+       restore step of +11 dB
+   * - Quiet packet
+     - The front end applies half of each step. The AGC stops at the step limit of 3 after +24 dB in total
+   * - Short span
+     - Span of 100 samples, limit 15, a quarter of each step applied. Three steps are taken inside the span and
+       84 windows after it stay off target without a request
+   * - Late restore
+     - ``seq_ing_restore`` arrives while a level step waits for ``gain_ready``. ``ing_seq_gain_busy`` stays
+       high, the level step is accepted and settles, and then one restore step returns the total to zero
+   * - AGC off
+     - Power windows only, no request
+   * - Reset in traffic
+     - ``rst_n`` in the middle of a packet, ``tready`` low during it, then transfers resume
+
+In total 4,694 DC-free samples and 183 power windows match the model, and 12 gain requests are checked, four of
+them restores. The bound checker ``mgo_ingress_chk`` asserts the rate limit, the raw strobe one cycle after each
+transfer with its data, the saturation pulse, and the gain handshake.

@@ -1,0 +1,283 @@
+#!/usr/bin/env python3
+"""Detector model check: replays the dumped input through a model of the
+detector equations and compares triggers and coarse frequencies."""
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+QUANT_SHIFT = 9
+QUANT_MAX = 7
+DC_FRAC = 16
+CORR_MAX = (1 << 23) - 1
+LAG_MIN, LAG_MAX, WINDOW_MAX = 16, 128, 128
+
+
+def fail(reason):
+    print(f"FAIL detect: {reason}")
+    sys.exit(1)
+
+
+def load(path):
+    cfg = None
+    packets, samples, trig, takes, clears, peaks, coarse, dcs = [], [], {}, [], [], [], [], []
+    for line in path.read_text().splitlines():
+        f = line.split()
+        if not f:
+            continue
+        if f[0] == "CFG":
+            cfg = [int(v) for v in f[1:]]
+        elif f[0] == "P":
+            packets.append((int(f[2]), float(f[3])))
+        elif f[0] == "X":
+            samples.append((int(f[2]), int(f[3]), int(f[4])))
+        elif f[0] == "S":
+            trig[int(f[1])] = int(f[2])
+        elif f[0] == "T":
+            takes.append((int(f[1]), int(f[2])))
+        elif f[0] == "C":
+            clears.append((int(f[1]), int(f[2])))
+        elif f[0] == "K":
+            peaks.append(int(f[1]))
+        elif f[0] == "F":
+            coarse.append((int(f[1]), int(f[2])))
+        elif f[0] == "D":
+            dcs.append((int(f[2]), int(f[3])))
+    return cfg, packets, samples, trig, takes, clears, peaks, coarse, dcs
+
+
+def quantize(samples, dc_shift, clear_cycles):
+    """DC blocker and reduced-precision samples, from the equations. A sample strobed in the
+    cycle of a clear is dropped and leaves the DC estimate unchanged."""
+    d = [0, 0]
+    q = []
+    dc_at = []
+    clear_set = set(clear_cycles)
+    for t, xr, xi in samples:
+        dc_at.append(tuple(d))
+        out = []
+        for part, x in enumerate((xr, xi)):
+            y = x - ((d[part] + (1 << (DC_FRAC - 1))) >> DC_FRAC)
+            if t not in clear_set:
+                d[part] += ((x << DC_FRAC) - d[part]) >> dc_shift
+            out.append(max(-QUANT_MAX, min(QUANT_MAX, (y + (1 << (QUANT_SHIFT - 1))) >> QUANT_SHIFT)))
+        q.append(complex(*out))
+    return q, dc_at
+
+
+def main():
+    out_dir = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
+    dump = out_dir / "detect_dump.txt"
+    if not dump.exists():
+        fail(f"no dump at {dump}")
+    cfg, packets, samples, trig, takes, clears, peaks, coarse, dcs = load(dump)
+    if cfg is None or not samples:
+        fail("dump has no configuration or samples")
+    lag, window, thresh, rearm, hold, dc_shift, delay = cfg
+    lag = min(max(lag, LAG_MIN), LAG_MAX)
+    hold = max(hold, 1)
+    strobe = [s[0] for s in samples]
+    q, dc_at = quantize(samples, dc_shift, [c for c, _ in clears])
+    n_samples = len(samples)
+    print(f"model: {n_samples} samples, {len(takes)} takes, {len(clears)} clears, {len(peaks)} peaks")
+
+    # Run membership: a clear at c starts a new run with the first sample strobed after c
+    run_start = [0] * n_samples
+    run_window = [window] * n_samples
+    clear_cycles = [c for c, _ in clears]
+    start, cur_window, ci = 0, window, 0
+    for n, t in enumerate(strobe):
+        while ci < len(clears) and t > clears[ci][0]:
+            start, cur_window = n, min(max(clears[ci][1], 1), WINDOW_MAX)
+            ci += 1
+        run_start[n] = start
+        run_window[n] = cur_window
+
+    def cleared_in(lo, hi):
+        return any(lo <= c <= hi for c in clear_cycles)
+
+    # Timeline of register updates: (cycle, order, kind, payload)
+    events = []
+    for n, t in enumerate(strobe):
+        if not cleared_in(t, t + 5):
+            events.append((t + 6, 1, "sum", n))
+        if not cleared_in(t, t + 15):
+            events.append((t + 16, 2, "decide", n))
+    for c, n_after in takes:
+        events.append((c, 0, "launch_take", None))
+        events.append((c, 3, "take", None))
+    for c in peaks:
+        events.append((c, 0, "launch_peak", None))
+    for c, w in clears:
+        events.append((c, 3, "clear", w))
+    events.sort(key=lambda e: (e[0], e[1]))
+
+    p_sum, e_sum, acc = 0j, 0, 0j
+    metric = np.zeros(n_samples)
+    armed, run, trig_state = True, 0, 0
+    model_trig = {}
+    launches = []
+    for cycle, _, kind, payload in events:
+        if kind == "sum":
+            n = payload
+            i = n - run_start[n]
+            w = run_window[n]
+            add = i >= lag
+            remove = i >= lag + w
+            new = q[n] * np.conj(q[n - lag]) if add else 0j
+            if add:
+                p_sum += new
+                e_sum += abs(q[n]) ** 2 + abs(q[n - lag]) ** 2
+            if remove:
+                p_sum -= q[n - w] * np.conj(q[n - w - lag])
+                e_sum -= abs(q[n - w]) ** 2 + abs(q[n - w - lag]) ** 2
+            acc = complex(max(-CORR_MAX, min(CORR_MAX, acc.real + new.real)),
+                          max(-CORR_MAX, min(CORR_MAX, acc.imag + new.imag)))
+            metric_inputs = (p_sum, int(round(e_sum)), i >= lag + w - 1)
+            if i >= lag + w - 1 and e_sum > 0:
+                metric[n] = 4 * abs(p_sum) ** 2 / e_sum ** 2
+            model_trig[("metric", n)] = metric_inputs
+        elif kind == "decide":
+            n = payload
+            p_now, e_now, ready = model_trig[("metric", n)]
+            corr = 4 * int(round(abs(p_now) ** 2)) << 16
+            energy_sq = e_now * e_now
+            above = e_now != 0 and corr >= thresh * energy_sq
+            below = e_now == 0 or corr < rearm * energy_sq
+            w = run_window[n]
+            if not ready:
+                run, trig_state = 0, 0
+            elif armed:
+                run = min(run + 1, 255) if above else 0
+                trig_state = int(above and run >= hold)
+            elif not below:
+                run = 0
+            elif run + 1 >= w:
+                armed, run = True, 0
+            else:
+                run += 1
+            model_trig[n] = trig_state
+        elif kind == "take":
+            armed, run, trig_state = False, 0, 0
+            acc = 0j
+        elif kind == "clear":
+            armed, run, trig_state = True, 0, 0
+            p_sum, e_sum = 0j, 0
+        elif kind == "launch_take":
+            launches.append((cycle, p_sum, "take"))
+        elif kind == "launch_peak":
+            launches.append((cycle, acc, "peak"))
+
+    # Observed trigger of each sample, one cycle after its decision
+    observed_model = {}
+    state = 0
+    decided = {n: v for n, v in model_trig.items() if isinstance(n, int)}
+    timeline = sorted([(strobe[n] + 16, 0, n) for n in decided] +
+                      [(c, 1, None) for c, _ in takes] + [(c, 1, None) for c, _ in clears])
+    ti = 0
+    for n, t in enumerate(strobe):
+        while ti < len(timeline) and timeline[ti][0] <= t + 16:
+            _, kind, m = timeline[ti]
+            state = decided[m] if kind == 0 else 0
+            ti += 1
+        observed_model[n] = state
+
+    mismatches = [n for n in range(n_samples) if n in trig and trig[n] != observed_model[n]]
+    print(f"model: trigger compared on {sum(1 for n in range(n_samples) if n in trig)} samples, "
+          f"{len(mismatches)} mismatches, {sum(observed_model.values())} trigger samples")
+    if mismatches:
+        first = mismatches[:5]
+        fail(f"trigger differs from the model at samples {first}")
+
+    # Hold-off after every clear
+    for c, w in clears:
+        first = next((n for n, t in enumerate(strobe) if t > c), None)
+        if first is None:
+            continue
+        limit = first + lag + min(max(w, 1), WINDOW_MAX) - 1 + hold - 1
+        early = [n for n in range(first, min(limit, n_samples)) if trig.get(n, 0)]
+        if early:
+            fail(f"trigger at sample {early[0]} inside the hold-off after the clear at cycle {c}")
+    print(f"model: hold-off held after {len(clears)} clears")
+
+    # DC estimate latched at each take: it includes every sample strobed two or more cycles earlier
+    if len(dcs) != len(takes):
+        fail(f"{len(dcs)} DC results for {len(takes)} takes")
+    for (c, _), got in zip(takes, dcs):
+        last = max((n for n, t in enumerate(strobe) if t <= c - 2), default=None)
+        if last is None:
+            continue
+        d = dc_at[last + 1] if last + 1 < n_samples else None
+        if d is None:
+            continue
+        expect = tuple(min(32767, (v + (1 << (DC_FRAC - 1))) >> DC_FRAC) for v in d)
+        if expect != got:
+            fail(f"DC estimate {got} at the take in cycle {c}, model {expect}")
+    print(f"model: DC estimate matches at {len(dcs)} takes")
+
+    # Coarse frequency against the model angle
+    if len(coarse) != len(launches):
+        fail(f"{len(coarse)} coarse results for {len(launches)} launches")
+    lsb = (1 << 16) / lag
+    worst = 0.0
+    for (cycle, vec, kind), (_, word) in zip(launches, coarse):
+        if abs(vec) < 16:
+            continue
+        expect = math.atan2(vec.imag, vec.real) / (2 * math.pi * lag) * 2 ** 32
+        err = abs(word - expect)
+        err = min(err, abs(err - 2 ** 32 / lag))
+        worst = max(worst, err / lsb)
+        if err > 4 * lsb:
+            fail(f"coarse {word} at cycle {cycle} ({kind}) differs from model {expect:.0f}, vector {vec}")
+    print(f"model: {len(coarse)} coarse results within {worst:.2f} angle LSB of the model")
+
+    # Detection and coarse accuracy against the known offsets
+    if packets:
+        take_samples = [n for _, n in takes]
+        preamble = 16 * lag
+        errors_first, errors_last = [], []
+        per_take = {}
+        ki = 0
+        for idx, (cycle, _, kind) in enumerate(launches):
+            if kind == "take":
+                ki += 1
+            per_take.setdefault(ki - 1, []).append(coarse[idx][1])
+        for start, freq in packets:
+            hit = [k for k, n in enumerate(take_samples) if start <= n < start + preamble]
+            if not hit:
+                fail(f"packet at sample {start} not detected within its preamble")
+            words = per_take[hit[0]]
+            errors_first.append(words[0] / 2 ** 32 - freq)
+            errors_last.append(words[-1] / 2 ** 32 - freq)
+        false_takes = [n for n in take_samples
+                       if not any(s <= n < s + preamble + 1500 for s, _ in packets)]
+        peaks_metric = [metric[s:s + preamble].max() for s, _ in packets]
+        quiet = np.ones(n_samples, bool)
+        for s0, _ in packets:
+            quiet[s0:s0 + preamble + 1500 + lag + 128] = False
+        print(f"metric |P|^2/R^2 on preambles: min peak {min(peaks_metric):.3f}, "
+              f"threshold {thresh / 65536:.3f}; largest outside packets {metric[quiet].max():.3f}")
+        rms_first = float(np.sqrt(np.mean(np.square(errors_first))))
+        rms_last = float(np.sqrt(np.mean(np.square(errors_last))))
+        worst_last = float(np.max(np.abs(errors_last)))
+        print(f"coarse error at take: rms {rms_first:.2e} turns/sample")
+        print(f"coarse error at last peak: rms {rms_last:.2e}, worst {worst_last:.2e} turns/sample "
+              f"(limit 4.88e-04)")
+        print(f"detected {len(packets)} of {len(packets)} packets, {len(false_takes)} takes outside packets")
+        if false_takes:
+            fail(f"take at sample {false_takes[0]} outside every packet")
+        if worst_last > 1 / 2048:
+            fail(f"coarse error {worst_last:.2e} above 1/(2N) at N = 1024")
+    else:
+        rising = sum(1 for n in range(1, n_samples) if trig.get(n, 0) and not trig.get(n - 1, 0))
+        print(f"noise: {rising} trigger events in {n_samples} samples, largest metric "
+              f"{metric.max():.3f} against threshold {thresh / 65536:.3f}")
+        if rising:
+            fail(f"{rising} false triggers in {n_samples} noise samples")
+
+    print("PASS detect")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,370 @@
+// Detector testbench
+module tb_detect;
+  import mgo_pkg::*;
+
+  localparam real Pi = 3.14159265358979323846;
+  localparam int DefaultLag = 64;
+  localparam int DefaultWindow = 64;
+  localparam int NewWindow = 32;
+  localparam int PreambleRepeats = 16;
+  localparam int DataSamples = 1500;
+  localparam int NumTones = 12;
+  localparam real SignalRms = 1448.0;
+  localparam real NoiseRms = 1024.0;
+  localparam int TriggerDelay = 17;
+  localparam int NumPeaks = 8;
+  localparam int BusySamples = 2600;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  det_cfg_t cfg_det;
+  logic sample_valid = 1'b0;
+  cplx16_t sample = '0;
+  logic clear = 1'b0;
+  logic take = 1'b0;
+  logic sp_peak = 1'b0;
+  logic trigger;
+  cplx16_t dc;
+  logic coarse_valid;
+  freq_t coarse_freq;
+
+  always #5 clk = !clk;
+
+  mgo_detect u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .test_en             (1'b0),
+      .cfg_det             (cfg_det),
+      .ing_det_sample_valid(sample_valid),
+      .ing_det_sample      (sample),
+      .seq_det_clear       (clear),
+      .seq_det_take        (take),
+      .det_seq_trigger     (trigger),
+      .det_ing_dc          (dc),
+      .ft_det_sp_peak      (sp_peak),
+      .det_x_coarse_valid  (coarse_valid),
+      .det_x_coarse_freq   (coarse_freq)
+  );
+
+  // Stimulus state
+  int lag;
+  int window;
+  int fd;
+  int cycle = 0;
+  int num_samples;
+  int num_packets;
+  bit noise_only;
+  int watchdog;
+  real dc_re = 310.0;
+  real dc_im = -170.0;
+
+  // Sample stream plan: noise gap, then preamble and data, per packet
+  int packet_start[$];
+  real packet_freq[$];
+  int packet_index;
+  real tone_re[NumTones];
+  real tone_im[NumTones];
+  int tone_bin[NumTones];
+  real carrier_phase;
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom()) + 1.0) / 4294967297.0;
+    u2 = real'($urandom()) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * Pi * u2);
+  endfunction
+
+  function automatic logic signed [15:0] to_sample(real value);
+    real rounded;
+    rounded = value >= 0.0 ? value + 0.5 : value - 0.5;
+    if (rounded > 32767.0) return 16'sh7fff;
+    if (rounded < -32768.0) return -16'sh8000;
+    return 16'($rtoi(rounded));
+  endfunction
+
+  task automatic new_preamble();
+    for (int tone = 0; tone < NumTones; tone++) begin
+      tone_bin[tone] = 1 + int'($urandom_range(62));
+      tone_re[tone]  = ($urandom_range(1) == 0) ? 1.0 : -1.0;
+      tone_im[tone]  = ($urandom_range(1) == 0) ? 1.0 : -1.0;
+    end
+  endtask
+
+  // Signal of sample n: preamble or data of the current packet, else silence
+  function automatic void make_sample(int n, output real sig_re, output real sig_im);
+    int  offset;
+    real gain;
+    real base_re;
+    real base_im;
+    sig_re = 0.0;
+    sig_im = 0.0;
+    if (packet_index >= packet_start.size()) return;
+    offset = n - packet_start[packet_index];
+    if (offset < 0) return;
+    if (offset < lag * PreambleRepeats) begin
+      gain = SignalRms / $sqrt(real'(NumTones));
+      base_re = 0.0;
+      base_im = 0.0;
+      for (int tone = 0; tone < NumTones; tone++) begin
+        real angle;
+        angle = 2.0 * Pi * real'(tone_bin[tone] * (offset % lag)) / real'(lag);
+        base_re += gain * (tone_re[tone] * $cos(angle) - tone_im[tone] * $sin(angle));
+        base_im += gain * (tone_re[tone] * $sin(angle) + tone_im[tone] * $cos(angle));
+      end
+    end else begin
+      base_re = SignalRms * gauss();
+      base_im = SignalRms * gauss();
+    end
+    carrier_phase = 2.0 * Pi * packet_freq[packet_index] * real'(offset);
+    sig_re = base_re * $cos(carrier_phase) - base_im * $sin(carrier_phase);
+    sig_im = base_re * $sin(carrier_phase) + base_im * $cos(carrier_phase);
+  endfunction
+
+  // Count gated-clock edges to estimate the share of enabled flop bits
+  longint edges_dc = 0;
+  longint edges_quant = 0;
+  longint edges_read = 0;
+  longint edges_write = 0;
+  longint edges_product = 0;
+  longint edges_sum = 0;
+  longint edges_decide = 0;
+  longint edges_step = 0;
+  longint edges_prod = 0;
+  longint edges_corr = 0;
+  longint edges_energy = 0;
+  longint edges_thresh = 0;
+  longint edges_rearm = 0;
+  longint edges_result = 0;
+  longint edges_coarse = 0;
+  longint listen_cycles = 0;
+
+  always @(posedge u_dut.dc_clk) edges_dc++;
+  always @(posedge u_dut.quant_clk) edges_quant++;
+  always @(posedge u_dut.read_clk) edges_read++;
+  always @(posedge u_dut.product_clk) edges_product++;
+  always @(posedge u_dut.sum_clk) edges_sum++;
+  always @(posedge u_dut.decide_clk) edges_decide++;
+  always @(posedge u_dut.u_metric.step_clk) edges_step++;
+  always @(posedge u_dut.u_metric.prod_clk) edges_prod++;
+  always @(posedge u_dut.u_metric.corr_clk) edges_corr++;
+  always @(posedge u_dut.u_metric.energy_clk) edges_energy++;
+  always @(posedge u_dut.u_metric.thresh_clk) edges_thresh++;
+  always @(posedge u_dut.u_metric.rearm_clk) edges_rearm++;
+  always @(posedge u_dut.u_metric.result_clk) edges_result++;
+  always @(posedge u_dut.u_coarse.coarse_clk) edges_coarse++;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      listen_cycles++;
+      if (u_dut.stage[2]) edges_write++;
+    end
+  end
+
+  // Flop bits behind each gate, from the register widths of the RTL
+  function automatic real enabled_bits();
+    longint total;
+    total = 12 * listen_cycles + 102 * edges_dc + 72 * edges_quant + 60 * edges_read +
+        64 * edges_write + 49 * edges_product + 129 * edges_sum + 10 * edges_decide +
+        9 * edges_step + 32 * edges_prod + 32 * edges_corr + 32 * edges_energy +
+        34 * edges_thresh + 34 * edges_rearm + 5 * edges_result + 1061 * edges_coarse;
+    return real'(total) / real'(listen_cycles);
+  endfunction
+
+  // Drive and sample on the falling edge
+  int sample_count = 0;
+  int next_strobe = 40;
+  int strobe_cycle[$];
+  logic listening = 1'b1;
+  int take_sample = -1;
+  int peaks_sent = 0;
+  int takes = 0;
+  int coarse_count = 0;
+  int trigger_count = 0;
+  int commit_sample;
+  bit committed = 1'b0;
+  bit clear_after_packet = 1'b0;
+  int clear_at = -1;
+  int gap_extra;
+  int new_window;
+
+  initial begin
+    string mode;
+    int value;
+    int gap;
+    int position;
+    if (!$value$plusargs("mode=%s", mode)) mode = "preamble";
+    noise_only = mode == "noise";
+    if (!$value$plusargs("lag=%d", lag)) lag = DefaultLag;
+    if (!$value$plusargs("window=%d", window)) window = DefaultWindow;
+    if (!$value$plusargs("samples=%d", num_samples)) num_samples = noise_only ? 200000 : 40000;
+
+    // Plan packets
+    position = 0;
+    num_packets = 0;
+    if (!noise_only) begin
+      while (1) begin
+        gap = 2500 + int'($urandom_range(2500));
+        if (position + gap + lag * PreambleRepeats + DataSamples > num_samples) break;
+        position += gap;
+        packet_start.push_back(position);
+        packet_freq.push_back((real'($urandom_range(2000)) - 1000.0) / 1000.0 * 0.0036);
+        position += lag * PreambleRepeats + DataSamples;
+        num_packets++;
+      end
+    end
+    commit_sample = noise_only ? num_samples / 2 : packet_start[num_packets/2] - 1500;
+    watchdog = 14 * num_samples + 1000;
+
+    cfg_det.lag = 8'(lag);
+    cfg_det.window = 8'(window);
+    if (!$value$plusargs("threshold=%d", value)) value = 19661;
+    cfg_det.threshold = 16'(value);
+    if (!$value$plusargs("rearm=%d", value)) value = 9830;
+    cfg_det.rearm_threshold = 16'(value);
+    if (!$value$plusargs("hold=%d", value)) value = 16;
+    cfg_det.hold_count = 8'(value);
+    if (!$value$plusargs("new_window=%d", new_window)) new_window = NewWindow;
+    if (!$value$plusargs("gap_extra=%d", gap_extra)) gap_extra = 4;
+    if (!$value$plusargs("dc_shift=%d", value)) value = 10;
+    cfg_det.dc_shift = 4'(value);
+
+    fd = $fopen("detect_dump.txt", "w");
+    $fdisplay(fd, "CFG %0d %0d %0d %0d %0d %0d %0d", lag, window, cfg_det.threshold,
+              cfg_det.rearm_threshold, cfg_det.hold_count, cfg_det.dc_shift, TriggerDelay);
+    for (int packet = 0; packet < num_packets; packet++) begin
+      $fdisplay(fd, "P %0d %0d %.9f", packet, packet_start[packet], packet_freq[packet]);
+    end
+    $display("detect: mode %s, %0d samples, %0d packets", mode, num_samples, num_packets);
+    packet_index = 0;
+    new_preamble();
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      sample_valid <= 1'b0;
+      take <= 1'b0;
+      clear <= 1'b0;
+      sp_peak <= 1'b0;
+
+      // Strobe a sample
+      if (cycle == next_strobe && sample_count < num_samples) begin
+        real sig_re;
+        real sig_im;
+        logic signed [15:0] x_re;
+        logic signed [15:0] x_im;
+        if (packet_index < packet_start.size() &&
+            sample_count >= packet_start[packet_index] + lag * PreambleRepeats + DataSamples) begin
+          packet_index++;
+          new_preamble();
+        end
+        make_sample(sample_count, sig_re, sig_im);
+        x_re = to_sample(sig_re + NoiseRms * gauss() + dc_re);
+        x_im = to_sample(sig_im + NoiseRms * gauss() + dc_im);
+        sample.re <= x_re;
+        sample.im <= x_im;
+        $fdisplay(fd, "X %0d %0d %0d %0d", sample_count, cycle, x_re, x_im);
+        sample_valid <= 1'b1;
+        strobe_cycle.push_back(cycle);
+        sample_count++;
+        next_strobe = cycle + 8 + int'($urandom_range(gap_extra));
+        if (sample_count % 10000 == 0) begin
+          $display("detect: %0d samples, %0d takes", sample_count, takes);
+        end
+      end
+
+      // Commit a new window in listen
+      if (!committed && sample_count == commit_sample && cycle == next_strobe - 5) begin
+        committed = 1'b1;
+        cfg_det.window <= 8'(new_window);
+        clear <= 1'b1;
+        $fdisplay(fd, "C %0d %0d", cycle, new_window);
+        $display("detect: window changed to %0d at sample %0d", new_window, sample_count);
+      end
+
+      // Record the trigger of every sample
+      foreach (strobe_cycle[index]) begin
+        if (cycle == strobe_cycle[index] + TriggerDelay) begin
+          int number;
+          number = sample_count - strobe_cycle.size() + index;
+          $fdisplay(fd, "S %0d %0d", number, trigger);
+          if (trigger) trigger_count++;
+          // Take the trigger, but let the first one of a run wait a little
+          if (trigger && listening && !(takes == 0 && trigger_count < 6)) begin
+            take <= 1'b1;
+            listening   = 1'b0;
+            take_sample = number;
+            peaks_sent  = 0;
+            takes++;
+            $fdisplay(fd, "T %0d %0d", cycle, number);
+            $display("detect: take at sample %0d", number);
+          end
+        end
+      end
+      while (strobe_cycle.size() > 0 && cycle > strobe_cycle[0] + TriggerDelay) begin
+        void'(strobe_cycle.pop_front());
+      end
+
+      // Short-preamble peaks after the take, then back to listen
+      if (!listening && cycle == next_strobe - 3) begin
+        if (peaks_sent < NumPeaks && sample_count >= take_sample + lag * (peaks_sent + 1)) begin
+          sp_peak <= 1'b1;
+          peaks_sent++;
+          $fdisplay(fd, "K %0d", cycle);
+        end else if (sample_count >= take_sample + BusySamples) begin
+          listening = 1'b1;
+          clear_after_packet = !clear_after_packet;
+          if (clear_after_packet) begin
+            clear_at = cycle + int'($urandom_range(12));
+          end
+        end
+      end
+
+      // Clear after a packet at a random phase of the sample slot
+      if (cycle == clear_at) begin
+        clear <= 1'b1;
+        $fdisplay(fd, "C %0d %0d", cycle, cfg_det.window);
+      end
+
+      if (take) begin
+        logic signed [15:0] dc_re_out;
+        logic signed [15:0] dc_im_out;
+        dc_re_out = dc.re;
+        dc_im_out = dc.im;
+        $fdisplay(fd, "D %0d %0d %0d", cycle, dc_re_out, dc_im_out);
+      end
+
+      if (coarse_valid) begin
+        coarse_count++;
+        $fdisplay(fd, "F %0d %0d", cycle, coarse_freq);
+      end
+
+      if (sample_count >= num_samples && strobe_cycle.size() == 0 && cycle > next_strobe + 40) begin
+        $fclose(fd);
+        if (!noise_only && takes < num_packets) begin
+          $display("FAIL detect: %0d takes for %0d packets", takes, num_packets);
+          $fatal(1);
+        end
+        if (coarse_count != takes * (NumPeaks + 1)) begin
+          $display("FAIL detect: %0d coarse results for %0d takes", coarse_count, takes);
+          $fatal(1);
+        end
+        $display("detect: %0d takes, %0d coarse results, dump written", takes, coarse_count);
+        $display("detect: %.1f flop bits enabled per cycle on average, %.2f cycles per sample",
+                 enabled_bits(), real'(listen_cycles) / real'(num_samples));
+        $display("PASS detect");
+        $finish;
+      end
+
+      if (cycle > watchdog) begin
+        $display("FAIL detect: watchdog after %0d cycles", cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,56 @@
+// Detector checker
+module mgo_detect_chk
+  import mgo_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ing_det_sample_valid,
+    input logic       seq_det_clear,
+    input logic       seq_det_take,
+    input logic       det_seq_trigger,
+    input logic       ft_det_sp_peak,
+    input logic       det_x_coarse_valid,
+    input logic       armed_q,
+    input logic [8:0] fill_q,
+    input logic [8:0] lag,
+    input logic [8:0] window
+);
+
+  localparam int CoarseLatency = 21;
+  localparam int MinSpacing = 8;
+
+  a_strobe_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_det_sample_valid |=> !ing_det_sample_valid [* MinSpacing - 1])
+  else $error("mgo_detect_chk: sample strobes closer than %0d cycles", MinSpacing);
+
+  a_trigger_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) det_seq_trigger |-> armed_q)
+  else $error("mgo_detect_chk: trigger while disarmed");
+
+  a_trigger_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) det_seq_trigger |-> fill_q >= lag + window)
+  else $error("mgo_detect_chk: trigger before lag + window samples");
+
+  a_take_disarms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_det_take && !seq_det_clear |=> !det_seq_trigger && !armed_q)
+  else $error("mgo_detect_chk: take did not disarm");
+
+  a_clear_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_det_clear |=> !det_seq_trigger && armed_q && fill_q == '0)
+  else $error("mgo_detect_chk: clear did not restart the detector");
+
+  a_coarse_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_det_take || ft_det_sp_peak |-> ##CoarseLatency det_x_coarse_valid)
+  else $error("mgo_detect_chk: no coarse result %0d cycles after a launch", CoarseLatency);
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {det_seq_trigger, det_x_coarse_valid}
+  ))
+  else $error("mgo_detect_chk: unknown control output");
+
+endmodule

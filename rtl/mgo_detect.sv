@@ -1,0 +1,457 @@
+// Always-on packet detector
+
+module mgo_detect
+  import mgo_pkg::*;
+(
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     test_en,
+    input  det_cfg_t cfg_det,
+    input  logic     ing_det_sample_valid,
+    input  cplx16_t  ing_det_sample,
+    input  logic     seq_det_clear,
+    input  logic     seq_det_take,
+    output logic     det_seq_trigger,
+    output cplx16_t  det_ing_dc,
+    input  logic     ft_det_sp_peak,
+    output logic     det_x_coarse_valid,
+    output freq_t    det_x_coarse_freq
+);
+
+  // Reduced-precision samples keep four bits per part after a fixed shift of nine
+  localparam int QuantWidth = 4;
+  localparam int QuantShift = 9;
+  localparam int QuantMax = 7;
+  localparam int LagMin = 16;
+  localparam int LagMax = 128;
+  localparam int WindowMax = 128;
+  localparam int Depth = LagMax + WindowMax;
+  localparam int AddrWidth = $clog2(Depth);
+  localparam int FillWidth = AddrWidth + 1;
+  localparam int DcFracWidth = 16;
+  localparam int DcWidth = SampleWidth + DcFracWidth;
+  localparam int DiffWidth = DcWidth + 1;
+  localparam int DcFreeWidth = SampleWidth + 2;
+  localparam int TermWidth = 2 * QuantWidth + 1;
+  localparam int DeltaWidth = TermWidth + 1;
+  localparam int SumWidth = 16;
+  localparam int EnergyWidth = 16;
+  localparam int CorrWidth = 24;
+  localparam int RunWidth = 8;
+  localparam int NumStages = 7;
+
+  typedef logic signed [DcWidth-1:0] dc_t;
+  typedef logic signed [DiffWidth-1:0] diff_t;
+  typedef logic signed [DcFreeWidth-1:0] dcfree_t;
+  typedef logic signed [QuantWidth-1:0] quant_t;
+  typedef logic signed [TermWidth-1:0] term_t;
+  typedef logic signed [DeltaWidth-1:0] delta_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic signed [CorrWidth-1:0] corr_t;
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [FillWidth-1:0] fill_t;
+
+  typedef struct packed {
+    quant_t im;
+    quant_t re;
+  } qsample_t;
+
+  typedef struct packed {
+    term_t im;
+    term_t re;
+  } term_pair_t;
+
+  // Legal ranges of lag and window
+  fill_t lag;
+  fill_t window;
+
+  assign lag = cfg_det.lag < 8'(LagMin) ? fill_t'(LagMin) :
+      cfg_det.lag > 8'(LagMax) ? fill_t'(LagMax) : fill_t'(cfg_det.lag);
+  assign window = cfg_det.window == '0 ? fill_t'(1) :
+      cfg_det.window > 8'(WindowMax) ? fill_t'(WindowMax) : fill_t'(cfg_det.window);
+
+  // Stage strobes on the detector clock
+  logic [NumStages:1] stage_q;
+  logic [NumStages:0] stage;
+
+  assign stage = {stage_q, ing_det_sample_valid};
+
+  // A clear drops every sample in flight. This also removes a strobe left frozen by a closed gate.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+    end else if (stage != '0 || seq_det_clear) begin
+      stage_q <= seq_det_clear ? '0 : stage[NumStages-1:0];
+    end
+  end
+
+  // Stage gates
+  logic metric_valid;
+  logic metric_ready;
+  logic metric_above;
+  logic metric_below;
+  logic dc_clk;
+  logic quant_clk;
+  logic read_clk;
+  logic product_clk;
+  logic sum_clk;
+  logic decide_clk;
+
+  mgo_clock_gate u_dc_gate (
+      .clk    (clk),
+      .en     (stage[0]),
+      .test_en(test_en),
+      .gclk   (dc_clk)
+  );
+
+  mgo_clock_gate u_quant_gate (
+      .clk    (clk),
+      .en     (stage[1]),
+      .test_en(test_en),
+      .gclk   (quant_clk)
+  );
+
+  mgo_clock_gate u_read_gate (
+      .clk    (clk),
+      .en     (stage[2] || stage[3] || stage[4] || seq_det_clear),
+      .test_en(test_en),
+      .gclk   (read_clk)
+  );
+
+  mgo_clock_gate u_product_gate (
+      .clk    (clk),
+      .en     (stage[5]),
+      .test_en(test_en),
+      .gclk   (product_clk)
+  );
+
+  mgo_clock_gate u_sum_gate (
+      .clk    (clk),
+      .en     (stage[6] || seq_det_clear || seq_det_take),
+      .test_en(test_en),
+      .gclk   (sum_clk)
+  );
+
+  mgo_clock_gate u_decide_gate (
+      .clk    (clk),
+      .en     (metric_valid || seq_det_clear || seq_det_take),
+      .test_en(test_en),
+      .gclk   (decide_clk)
+  );
+
+  // Subtract the DC estimate
+  dc_t dc_re_q;
+  dc_t dc_im_q;
+  dcfree_t dcfree_re_q1;
+  dcfree_t dcfree_im_q1;
+  diff_t diff_re_q1;
+  diff_t diff_im_q1;
+
+  function automatic logic signed [SampleWidth:0] round_dc(dc_t dc);
+    logic signed [DcWidth:0] rounded;
+    rounded = (DcWidth + 1)'(dc) + (DcWidth + 1)'(1 <<< (DcFracWidth - 1));
+    return (SampleWidth + 1)'(rounded >>> DcFracWidth);
+  endfunction
+
+  function automatic dcfree_t remove_dc(logic signed [SampleWidth-1:0] sample, dc_t dc);
+    return dcfree_t'(sample) - dcfree_t'(round_dc(dc));
+  endfunction
+
+  function automatic logic signed [SampleWidth-1:0] dc_estimate(dc_t dc);
+    logic signed [SampleWidth:0] rounded;
+    rounded = round_dc(dc);
+    if (rounded > (SampleWidth + 1)'(16'sh7fff)) begin
+      return 16'sh7fff;
+    end
+    return SampleWidth'(rounded);
+  endfunction
+
+  always_ff @(posedge dc_clk) begin
+    if (stage[0]) begin
+      dcfree_re_q1 <= remove_dc(ing_det_sample.re, dc_re_q);
+      dcfree_im_q1 <= remove_dc(ing_det_sample.im, dc_im_q);
+      diff_re_q1   <= (diff_t'(ing_det_sample.re) <<< DcFracWidth) - diff_t'(dc_re_q);
+      diff_im_q1   <= (diff_t'(ing_det_sample.im) <<< DcFracWidth) - diff_t'(dc_im_q);
+    end
+  end
+
+  // Update the DC estimate and quantize
+  qsample_t quant_q2;
+
+  function automatic quant_t quantize(dcfree_t value);
+    dcfree_t scaled;
+    scaled = (value + dcfree_t'(1 <<< (QuantShift - 1))) >>> QuantShift;
+    if (scaled > dcfree_t'(QuantMax)) begin
+      return quant_t'(QuantMax);
+    end else if (scaled < -dcfree_t'(QuantMax)) begin
+      return -quant_t'(QuantMax);
+    end
+    return quant_t'(scaled);
+  endfunction
+
+  always_ff @(posedge quant_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_re_q <= '0;
+      dc_im_q <= '0;
+    end else if (stage[1]) begin
+      dc_re_q <= dc_re_q + DcWidth'(diff_re_q1 >>> cfg_det.dc_shift);
+      dc_im_q <= dc_im_q + DcWidth'(diff_im_q1 >>> cfg_det.dc_shift);
+    end
+  end
+
+  always_ff @(posedge quant_clk) begin
+    if (stage[1]) begin
+      quant_q2.re <= quantize(dcfree_re_q1);
+      quant_q2.im <= quantize(dcfree_im_q1);
+    end
+  end
+
+  // Write the delay line and read the three older samples on successive cycles
+  addr_t write_addr_q;
+  addr_t sample_addr_q3;
+  addr_t read_addr;
+  fill_t fill_q;
+  qsample_t read_data;
+  qsample_t new_q3;
+  qsample_t old_lag_q3;
+  qsample_t old_q4;
+  qsample_t lag_q5;
+  logic add_q3;
+  logic remove_q3;
+  logic ready_q3;
+
+  // Reading lag + window back first is safe even when it wraps onto the write address
+  always_comb begin
+    if (stage[2]) begin
+      read_addr = write_addr_q - addr_t'(window) - addr_t'(lag);
+    end else if (stage[3]) begin
+      read_addr = sample_addr_q3 - addr_t'(window);
+    end else begin
+      read_addr = sample_addr_q3 - addr_t'(lag);
+    end
+  end
+
+  mgo_detect_delay #(
+      .Depth    (Depth),
+      .BankDepth(8),
+      .Width    ($bits(qsample_t))
+  ) u_delay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .test_en     (test_en),
+      .write_en  (stage[2]),
+      .write_addr(write_addr_q),
+      .write_data(quant_q2),
+      .read_addr (read_addr),
+      .read_data (read_data)
+  );
+
+  always_ff @(posedge read_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_addr_q <= '0;
+      fill_q <= '0;
+    end else begin
+      if (stage[2]) begin
+        write_addr_q <= write_addr_q + 1'b1;
+      end
+      if (seq_det_clear) begin
+        fill_q <= '0;
+      end else if (stage[2] && fill_q < lag + window) begin
+        fill_q <= fill_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge read_clk) begin
+    if (stage[2]) begin
+      sample_addr_q3 <= write_addr_q;
+      new_q3 <= quant_q2;
+      old_lag_q3 <= read_data;
+      add_q3 <= fill_q >= lag;
+      remove_q3 <= fill_q >= lag + window;
+      ready_q3 <= fill_q >= lag + window - 1'b1;
+    end
+    if (stage[3]) begin
+      old_q4 <= read_data;
+    end
+    if (stage[4]) begin
+      lag_q5 <= read_data;
+    end
+  end
+
+  // Form the products entering and leaving the window
+  term_pair_t corr_new_q6;
+  delta_t corr_delta_re_q6;
+  delta_t corr_delta_im_q6;
+  delta_t energy_delta_q6;
+  logic ready_q6;
+
+  function automatic term_pair_t corr_term(qsample_t now, qsample_t past);
+    term_pair_t term;
+    term.re = term_t'(now.re * past.re) + term_t'(now.im * past.im);
+    term.im = term_t'(now.im * past.re) - term_t'(now.re * past.im);
+    return term;
+  endfunction
+
+  function automatic term_t energy_term(qsample_t now, qsample_t past);
+    return term_t'(now.re * now.re) + term_t'(now.im * now.im) + term_t'(past.re * past.re) +
+        term_t'(past.im * past.im);
+  endfunction
+
+  term_pair_t corr_new;
+  term_pair_t corr_old;
+
+  assign corr_new = add_q3 ? corr_term(new_q3, lag_q5) : '0;
+  assign corr_old = remove_q3 ? corr_term(old_q4, old_lag_q3) : '0;
+
+  always_ff @(posedge product_clk) begin
+    if (stage[5]) begin
+      corr_new_q6 <= corr_new;
+      corr_delta_re_q6 <= delta_t'(corr_new.re) - delta_t'(corr_old.re);
+      corr_delta_im_q6 <= delta_t'(corr_new.im) - delta_t'(corr_old.im);
+      energy_delta_q6 <= (add_q3 ? delta_t'(energy_term(
+          new_q3, lag_q5
+      )) : '0) - (remove_q3 ? delta_t'(energy_term(
+          old_q4, old_lag_q3
+      )) : '0);
+      ready_q6 <= ready_q3;
+    end
+  end
+
+  // Running sums and the correlation since the take
+  sum_t sum_re_q;
+  sum_t sum_im_q;
+  logic [EnergyWidth-1:0] energy_q;
+  corr_t acc_re_q;
+  corr_t acc_im_q;
+  logic ready_q7;
+
+  localparam corr_t CorrMax = corr_t'((1 <<< (CorrWidth - 1)) - 1);
+
+  function automatic corr_t add_saturate(corr_t acc, term_t term);
+    logic signed [CorrWidth:0] total;
+    total = (CorrWidth + 1)'(acc) + (CorrWidth + 1)'(term);
+    if (total > (CorrWidth + 1)'(CorrMax)) begin
+      return CorrMax;
+    end else if (total < -(CorrWidth + 1)'(CorrMax)) begin
+      return -CorrMax;
+    end
+    return CorrWidth'(total);
+  endfunction
+
+  always_ff @(posedge sum_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_re_q   <= '0;
+      sum_im_q   <= '0;
+      energy_q   <= '0;
+      acc_re_q   <= '0;
+      acc_im_q   <= '0;
+      ready_q7   <= 1'b0;
+      det_ing_dc <= '0;
+    end else begin
+      if (seq_det_clear) begin
+        sum_re_q <= '0;
+        sum_im_q <= '0;
+        energy_q <= '0;
+        ready_q7 <= 1'b0;
+      end else if (stage[6]) begin
+        sum_re_q <= sum_re_q + sum_t'(corr_delta_re_q6);
+        sum_im_q <= sum_im_q + sum_t'(corr_delta_im_q6);
+        energy_q <= energy_q + EnergyWidth'(energy_delta_q6);
+        ready_q7 <= ready_q6;
+      end
+      if (seq_det_take) begin
+        acc_re_q <= '0;
+        acc_im_q <= '0;
+      end else if (stage[6]) begin
+        acc_re_q <= add_saturate(acc_re_q, corr_new_q6.re);
+        acc_im_q <= add_saturate(acc_im_q, corr_new_q6.im);
+      end
+      if (seq_det_take) begin
+        det_ing_dc.re <= dc_estimate(dc_re_q);
+        det_ing_dc.im <= dc_estimate(dc_im_q);
+      end
+    end
+  end
+
+  // Plateau metric
+
+  mgo_detect_metric #(
+      .SumWidth   (SumWidth),
+      .EnergyWidth(EnergyWidth)
+  ) u_metric (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .test_en          (test_en),
+      .in_flush       (seq_det_clear),
+      .in_valid       (stage[7]),
+      .in_ready       (ready_q7),
+      .in_sum_re      (sum_re_q),
+      .in_sum_im      (sum_im_q),
+      .in_energy      (energy_q),
+      .threshold      (cfg_det.threshold),
+      .rearm_threshold(cfg_det.rearm_threshold),
+      .out_valid      (metric_valid),
+      .out_ready      (metric_ready),
+      .out_above      (metric_above),
+      .out_below      (metric_below)
+  );
+
+  // Arm, count and trigger
+  logic armed_q;
+  logic [RunWidth-1:0] run_q;
+  logic [RunWidth-1:0] run_next;
+  logic [RunWidth-1:0] hold_count;
+
+  assign hold_count = cfg_det.hold_count == '0 ? RunWidth'(1) : cfg_det.hold_count;
+  assign run_next   = run_q == '1 ? run_q : run_q + 1'b1;
+
+  always_ff @(posedge decide_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b1;
+      run_q <= '0;
+      det_seq_trigger <= 1'b0;
+    end else if (seq_det_clear) begin
+      armed_q <= 1'b1;
+      run_q <= '0;
+      det_seq_trigger <= 1'b0;
+    end else if (seq_det_take) begin
+      armed_q <= 1'b0;
+      run_q <= '0;
+      det_seq_trigger <= 1'b0;
+    end else if (metric_valid) begin
+      if (!metric_ready) begin
+        run_q <= '0;
+        det_seq_trigger <= 1'b0;
+      end else if (armed_q) begin
+        run_q <= metric_above ? run_next : '0;
+        det_seq_trigger <= metric_above && run_next >= hold_count;
+      end else if (!metric_below) begin
+        run_q <= '0;
+      end else if (run_next >= RunWidth'(window)) begin
+        armed_q <= 1'b1;
+        run_q   <= '0;
+      end else begin
+        run_q <= run_next;
+      end
+    end
+  end
+
+  // Coarse frequency from the window sum at a take, else from the correlation since the take
+  mgo_detect_coarse #(
+      .CorrWidth(CorrWidth),
+      .LagMin   (LagMin),
+      .LagMax   (LagMax)
+  ) u_coarse (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .test_en       (test_en),
+      .launch      (seq_det_take || ft_det_sp_peak),
+      .corr_re     (seq_det_take ? corr_t'(sum_re_q) : acc_re_q),
+      .corr_im     (seq_det_take ? corr_t'(sum_im_q) : acc_im_q),
+      .lag         (lag[7:0]),
+      .coarse_valid(det_x_coarse_valid),
+      .coarse_freq (det_x_coarse_freq)
+  );
+
+endmodule

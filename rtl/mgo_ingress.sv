@@ -1,0 +1,277 @@
+// Ingress
+
+module mgo_ingress
+  import mgo_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            gclk,
+    input  logic                            rst_n,
+    input  logic                            test_en,
+    input  agc_cfg_t                        cfg_ing_agc,
+    input  logic                            seq_ing_accept,
+    input  logic                            s_axis_tvalid,
+    output logic                            s_axis_tready,
+    input  cplx16_t                         s_axis_tdata,
+    output logic                            ing_det_sample_valid,
+    output cplx16_t                         ing_det_sample,
+    input  cplx16_t                         det_ing_dc,
+    input  logic                            seq_ing_start,
+    input  logic                            seq_ing_restore,
+    output logic                            ing_seq_gain_busy,
+    output logic                            ing_derot_sample_valid,
+    output cplx16_t                         ing_derot_sample,
+    output logic                            ing_x_power_valid,
+    output logic        [   PowerWidth-1:0] ing_x_power,
+    output logic                            ing_cfg_saturated,
+    output logic                            gain_valid,
+    input  logic                            gain_ready,
+    output logic signed [GainStepWidth-1:0] gain_step
+);
+
+  localparam int GapWidth = 3;
+  localparam logic [GapWidth-1:0] GapCycles = 3'd7;
+  localparam int DcFracWidth = 16;
+  localparam int DcWidth = SampleWidth + DcFracWidth;
+  localparam int DiffWidth = DcWidth + 1;
+  localparam int SquareWidth = 2 * SampleWidth - 1;
+  localparam int MagWidth = 2 * SampleWidth;
+  localparam int WindowLog2Max = 15;
+  localparam int AccWidth = MagWidth + WindowLog2Max;
+  localparam int CountWidth = WindowLog2Max + 1;
+  localparam logic signed [SampleWidth-1:0] SampleMax = 16'sh7fff;
+  localparam logic signed [SampleWidth-1:0] SampleMin = -16'sh8000;
+
+  typedef logic signed [DcWidth-1:0] dc_t;
+  typedef logic signed [DiffWidth-1:0] diff_t;
+
+  typedef struct packed {
+    dc_t im;
+    dc_t re;
+  } cplx_dc_t;
+
+  typedef struct packed {
+    diff_t im;
+    diff_t re;
+  } cplx_diff_t;
+
+  // Input handshake, on the free-running clock
+  logic [GapWidth-1:0] gap_q;
+  logic handshake;
+  logic sample_clk;
+
+  assign s_axis_tready = seq_ing_accept && gap_q == '0;
+  assign handshake = s_axis_tvalid && s_axis_tready;
+
+  // Hold tready low for seven cycles after each accepted sample, and after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= GapCycles;
+    end else if (handshake || gap_q != '0) begin
+      gap_q <= handshake ? GapCycles : gap_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_det_sample_valid <= 1'b0;
+    end else if (handshake || ing_det_sample_valid) begin
+      ing_det_sample_valid <= handshake;
+    end
+  end
+
+  // Register the sample behind its own gate
+  mgo_clock_gate u_sample_gate (
+      .clk    (clk),
+      .en     (handshake),
+      .test_en(test_en),
+      .gclk   (sample_clk)
+  );
+
+  always_ff @(posedge sample_clk) begin
+    if (handshake) begin
+      ing_det_sample <= s_axis_tdata;
+    end
+  end
+
+  // Flag saturated samples
+  assign ing_cfg_saturated = ing_det_sample_valid &&
+      (ing_det_sample.re == SampleMax || ing_det_sample.re == SampleMin ||
+       ing_det_sample.im == SampleMax || ing_det_sample.im == SampleMin);
+
+  // DC removal, power and AGC run on the gated clock from here on
+  cplx_dc_t dc_q;
+  cplx_diff_t diff_q;
+  logic restart_pending_q;
+  logic hold_q1;
+  logic restart_q1;
+  logic square_valid_q2;
+  logic hold_q2;
+  logic restart_q2;
+  logic [SquareWidth-1:0] square_re_q2;
+  logic [SquareWidth-1:0] square_im_q2;
+  logic mag_valid_q3;
+  logic hold_q3;
+  logic restart_q3;
+  logic [MagWidth-1:0] mag_q3;
+  logic [AccWidth-1:0] acc_q;
+  logic [CountWidth-1:0] count_q;
+  logic total_valid_q4;
+  logic [AccWidth-1:0] total_q4;
+  logic [AccWidth-1:0] acc_sum;
+  logic [CountWidth-1:0] count_next;
+  logic window_end;
+
+  function automatic logic signed [SampleWidth:0] round_dc(dc_t value);
+    logic signed [DcWidth:0] rounded;
+    rounded = (DcWidth + 1)'(value) + (DcWidth + 1)'(1 <<< (DcFracWidth - 1));
+    return (SampleWidth + 1)'(rounded >>> DcFracWidth);
+  endfunction
+
+  function automatic logic signed [SampleWidth-1:0] saturate(logic signed [SampleWidth+1:0] value);
+    if (value > (SampleWidth + 2)'(SampleMax)) begin
+      return SampleMax;
+    end else if (value < (SampleWidth + 2)'(SampleMin)) begin
+      return SampleMin;
+    end
+    return SampleWidth'(value);
+  endfunction
+
+  function automatic diff_t dc_diff(logic signed [SampleWidth-1:0] sample, dc_t dc);
+    return (diff_t'(sample) <<< DcFracWidth) - diff_t'(dc);
+  endfunction
+
+  // Pipeline strobes
+  // The gate can close with a strobe in flight, which would then reappear when it opens again, so a
+  // start clears every strobe and masks the outputs for its own cycle.
+  logic derot_valid_q1;
+  logic power_valid_q5;
+
+  assign ing_derot_sample_valid = derot_valid_q1 && !seq_ing_start;
+  assign ing_x_power_valid = power_valid_q5 && !seq_ing_start;
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      derot_valid_q1 <= 1'b0;
+      square_valid_q2 <= 1'b0;
+      mag_valid_q3 <= 1'b0;
+      total_valid_q4 <= 1'b0;
+      power_valid_q5 <= 1'b0;
+    end else if (seq_ing_start || ing_det_sample_valid || derot_valid_q1 || square_valid_q2 ||
+                 mag_valid_q3 || total_valid_q4 || power_valid_q5) begin
+      derot_valid_q1 <= ing_det_sample_valid && !seq_ing_start;
+      square_valid_q2 <= ing_derot_sample_valid;
+      mag_valid_q3 <= square_valid_q2 && !seq_ing_start;
+      total_valid_q4 <= mag_valid_q3 && !hold_q3 && window_end && !seq_ing_start;
+      power_valid_q5 <= total_valid_q4 && !seq_ing_start;
+    end
+  end
+
+  // Remove the DC estimate
+
+  always_ff @(posedge gclk) begin
+    if (ing_det_sample_valid) begin
+      ing_derot_sample.re <= saturate(
+          (SampleWidth + 2)'(ing_det_sample.re) - (SampleWidth + 2)'(round_dc(dc_q.re))
+      );
+      ing_derot_sample.im <= saturate(
+          (SampleWidth + 2)'(ing_det_sample.im) - (SampleWidth + 2)'(round_dc(dc_q.im))
+      );
+      diff_q.re <= dc_diff(ing_det_sample.re, dc_q.re);
+      diff_q.im <= dc_diff(ing_det_sample.im, dc_q.im);
+      hold_q1 <= ing_seq_gain_busy;
+      restart_q1 <= restart_pending_q;
+    end
+  end
+
+  // Tag the first sample after a start so that it opens a new power window
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending_q <= 1'b0;
+    end else if (seq_ing_start || ing_det_sample_valid) begin
+      restart_pending_q <= seq_ing_start;
+    end
+  end
+
+  // Track the DC estimate, seeded from the detector at start
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_q <= '0;
+    end else if (seq_ing_start) begin
+      dc_q.re <= dc_t'(det_ing_dc.re) <<< DcFracWidth;
+      dc_q.im <= dc_t'(det_ing_dc.im) <<< DcFracWidth;
+    end else if (derot_valid_q1) begin
+      dc_q.re <= dc_q.re + DcWidth'(diff_q.re >>> cfg_ing_agc.dc_shift);
+      dc_q.im <= dc_q.im + DcWidth'(diff_q.im >>> cfg_ing_agc.dc_shift);
+    end
+  end
+
+  // Square the DC-free sample
+  always_ff @(posedge gclk) begin
+    if (ing_derot_sample_valid) begin
+      square_re_q2 <= SquareWidth'(ing_derot_sample.re * ing_derot_sample.re);
+      square_im_q2 <= SquareWidth'(ing_derot_sample.im * ing_derot_sample.im);
+      hold_q2 <= hold_q1;
+      restart_q2 <= restart_q1;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (square_valid_q2) begin
+      mag_q3 <= MagWidth'(square_re_q2) + MagWidth'(square_im_q2);
+      hold_q3 <= hold_q2;
+      restart_q3 <= restart_q2;
+    end
+  end
+
+  // Accumulate one power window
+  assign acc_sum = (restart_q3 ? '0 : acc_q) + AccWidth'(mag_q3);
+  assign count_next = (restart_q3 ? '0 : count_q) + 1'b1;
+  assign window_end = count_next == CountWidth'(1) << cfg_ing_agc.window_log2;
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q   <= '0;
+      count_q <= '0;
+    end else if (mag_valid_q3) begin
+      if (hold_q3 || window_end) begin
+        acc_q   <= '0;
+        count_q <= '0;
+      end else begin
+        acc_q   <= acc_sum;
+        count_q <= count_next;
+      end
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (mag_valid_q3 && !hold_q3 && window_end) begin
+      total_q4 <= acc_sum;
+    end
+  end
+
+  // Scale the window sum to a mean
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_x_power <= '0;
+    end else if (total_valid_q4) begin
+      ing_x_power <= PowerWidth'(total_q4 >> cfg_ing_agc.window_log2);
+    end
+  end
+
+  // Gain control
+  mgo_ingress_agc u_agc (
+      .clk              (gclk),
+      .rst_n            (rst_n),
+      .cfg_agc          (cfg_ing_agc),
+      .sample_valid     (ing_det_sample_valid),
+      .power_valid      (ing_x_power_valid),
+      .power            (ing_x_power),
+      .seq_ing_start    (seq_ing_start),
+      .seq_ing_restore  (seq_ing_restore),
+      .ing_seq_gain_busy(ing_seq_gain_busy),
+      .gain_valid       (gain_valid),
+      .gain_ready       (gain_ready),
+      .gain_step        (gain_step)
+  );
+
+endmodule
