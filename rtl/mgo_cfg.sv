@@ -5,6 +5,7 @@ module mgo_cfg
 (
     input  logic                             clk,
     input  logic                             rst_n,
+    input  logic                             test_en,
     input  logic                             psel,
     input  logic                             penable,
     input  logic                             pwrite,
@@ -287,18 +288,18 @@ module mgo_cfg
   assign stat_gate_en = egr_cfg_record_valid || ing_cfg_saturated || seq_cfg_trigger || commit ||
       (apb_write && (hit_irq_status || hit_irq_mask));
 
-  // Scan enable is not routed to the configuration block, so these gates open only for updates.
+  // Open the register gates for updates
   mgo_clock_gate u_reg_gate (
       .clk    (clk),
       .en     (reg_gate_en),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (reg_clk)
   );
 
   mgo_clock_gate u_stat_gate (
       .clk    (clk),
       .en     (stat_gate_en),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (stat_clk)
   );
 

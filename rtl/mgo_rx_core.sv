@@ -205,6 +205,7 @@ module mgo_rx_core
   mgo_cfg u_cfg (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .test_en             (test_en),
     .psel                (psel),
     .penable             (penable),
     .pwrite              (pwrite),
@@ -243,6 +244,7 @@ module mgo_rx_core
   mgo_seq u_seq (
     .clk                     (clk),
     .rst_n                   (core_rst_n),
+    .test_en                 (test_en),
     .cfg_seq                 (cfg_x_active.seq),
     .cfg_seq_enable          (cfg_seq_enable),
     .cfg_seq_host_abort      (cfg_seq_host_abort),
@@ -365,6 +367,7 @@ module mgo_rx_core
     .clk                   (clk),
     .gclk                  (front_clk),
     .rst_n                 (core_rst_n),
+    .test_en               (test_en),
     .cfg_ing_agc           (cfg_x_active.agc),
     .seq_ing_accept        (seq_ing_accept),
     .s_axis_tvalid         (s_axis_tvalid),
@@ -390,6 +393,7 @@ module mgo_rx_core
   mgo_detect u_detect (
     .clk                 (det_clk),
     .rst_n               (core_rst_n),
+    .test_en             (test_en),
     .cfg_det             (cfg_x_active.det),
     .ing_det_sample_valid(ing_det_sample_valid),
     .ing_det_sample      (ing_det_sample),

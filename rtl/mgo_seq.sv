@@ -5,6 +5,7 @@ module mgo_seq
 (
     input  logic                                             clk,
     input  logic                                             rst_n,
+    input  logic                                               test_en,
     input  seq_cfg_t                                         cfg_seq,
     input  logic                                             cfg_seq_enable,
     input  logic                                             cfg_seq_host_abort,
@@ -187,9 +188,9 @@ module mgo_seq
   assign host_abort = cfg_seq_host_abort || cfg_seq_soft_req || !cfg_seq_enable;
   assign abort_all = host_abort || (state_q == StSoftRst);
 
-  // Trigger acceptance. The trigger level is stale in the cycle a detector clear is issued.
+  // Trigger acceptance. The trigger level is stale in the cycle a detector take or clear is issued.
   assign trigger_ok = det_seq_trigger && egr_seq_slot_free[next_pkt_q] && !ing_seq_gain_busy &&
-      !restore_q && !det_clear_q;
+      !restore_q && !det_clear_q && !det_take_q;
   assign take_listen = (state_q == StListen) && !host_abort && trigger_ok;
   assign cand_confirm = ft_seq_candidate_confirm && (cand_q == CandSearch) &&
       ((state_q == StAcquire) || (state_q == StTrain));
@@ -513,11 +514,11 @@ module mgo_seq
   assign meas_fine_we = ft_seq_fine_valid && front_live;
   assign slot_we = new_front || hdr_good || coarse_load_d || meas_power_we || meas_fine_we;
 
-  // Scan enable is not routed to the sequencer, so this gate opens only for writes.
+  // Open the slot gate for writes
   mgo_clock_gate u_slot_gate (
       .clk    (clk),
       .en     (slot_we),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (slot_clk)
   );
 

@@ -61,6 +61,7 @@ module tb_cfg
   mgo_cfg u_cfg (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .psel                (psel),
       .penable             (penable),
       .pwrite              (pwrite),

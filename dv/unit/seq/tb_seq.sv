@@ -18,6 +18,7 @@ module tb_seq;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic test_en = 1'b0;
   int cycle = 0;
   int errors = 0;
 

@@ -1,0 +1,390 @@
+Martingale-OFDMRX interface specification
+==========================================
+
+The block contains four identical OFDM inner receivers that share one clock, one reset and one APB4 slave
+port. Each receiver takes complex baseband samples on its own AXI4-Stream input, detects and synchronizes
+packets, estimates the channel, tracks carrier and sampling drift, and delivers equalized tones with a
+reliability value on its own AXI4-Stream output. Every detection ends in exactly one closing record on that
+output. This document specifies everything that can be seen at the ports and registers. The algorithms behind
+the numbers are described in the architecture document.
+
+Ports
+-----
+
+Per-receiver ports are packed arrays indexed by receiver number (0 to 3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 80 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset. Release is synchronized inside the block (2 cycles)
+   * - ``test_en``
+     - in
+     - 1
+     - Forces every clock gate open (scan). Tie low in normal operation
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 15
+     - Byte address. Bits 14:13 select the receiver, bits 12:0 address its window
+   * - ``pwdata``, ``prdata``
+     - in/out
+     - 32
+     - APB4 data
+   * - ``pstrb``
+     - in
+     - 4
+     - Byte strobes for writes
+   * - ``pprot``
+     - in
+     - 3
+     - Accepted and ignored
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 completion and error
+   * - ``s_axis_tvalid[r]``, ``s_axis_tready[r]``
+     - in/out
+     - 1
+     - Sample input handshake
+   * - ``s_axis_tdata[r]``
+     - in
+     - 32
+     - Bits 15:0 I, bits 31:16 Q, two's complement
+   * - ``m_axis_tvalid[r]``, ``m_axis_tready[r]``
+     - out/in
+     - 1
+     - Tone output handshake
+   * - ``m_axis_tdata[r]``
+     - out
+     - 48
+     - Tone: bits 15:0 I, 31:16 Q, 47:32 reliability. Record: see below
+   * - ``m_axis_tuser[r]``
+     - out
+     - 18
+     - Bin number and flags, see below
+   * - ``m_axis_tlast[r]``
+     - out
+     - 1
+     - Asserted on the last beat of every closing record, and only there
+   * - ``gain_valid[r]``, ``gain_ready[r]``
+     - out/in
+     - 1
+     - Gain-step request handshake
+   * - ``gain_step[r]``
+     - out
+     - 6
+     - Signed gain step in 1 dB units (positive raises the gain)
+   * - ``hdr_valid[r]``
+     - in
+     - 1
+     - One-cycle pulse with a header result
+   * - ``hdr_ok[r]``
+     - in
+     - 1
+     - Header decoded correctly
+   * - ``hdr_length[r]``
+     - in
+     - 16
+     - Packet length in data symbols, header symbols included
+   * - ``hdr_packet[r]``
+     - in
+     - 2
+     - Packet number of the header this result belongs to (``tuser`` packet field)
+   * - ``irq[r]``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set
+
+Reset
+-----
+
+While ``rst_n`` is low, every ``s_axis_tready``, ``m_axis_tvalid`` and ``gain_valid`` of the block is low, and
+every register, table, FIFO and state returns to its reset value (table contents are undefined after reset and
+must be loaded). The release of ``rst_n`` passes a two-stage synchronizer. An APB access started in the first
+cycle after ``rst_n`` rises is held with ``pready`` low until the synchronizer has released and then completes
+normally, and input samples are accepted from the same point on.
+
+A soft reset (CTRL.SOFT_RESET) affects one receiver only. If the receiver is busy it first performs a host abort,
+so every open packet gets its abort record. It then holds the receiver's sequencer and datapath in reset for
+16 cycles plus the 2-cycle synchronizer. Registers, tables, the output FIFO and the output register keep their
+contents, so an output transfer in progress is completed normally. While the soft reset is active,
+``s_axis_tready`` of that receiver is low and STATUS.STATE reads SOFT_RESET. The other receivers are not
+affected.
+
+Sample input
+------------
+
+A receiver accepts at most one sample in any 8 consecutive cycles: after a transfer, ``s_axis_tready`` stays low
+for 7 cycles. ``s_axis_tready`` is also low while the receiver is disabled or in soft reset, so samples offered
+then are held by the source. The source must deliver its samples at no more than 10 MS/s on average and needs only
+a small FIFO. The receiver never applies backpressure for any other reason. A gap of more than
+STALL_TIMEOUT cycles between samples inside a packet aborts it with cause INPUT_STALL.
+
+Tone output
+-----------
+
+The output carries tones and closing records. Only tones whose tone-table type is DATA are output, once per data
+symbol, in ascending frequency order (bins N/2 to N-1, then 0 to N/2-1). The output follows the AXI4-Stream rules:
+``tdata``, ``tuser`` and ``tlast`` are stable while ``tvalid`` is high and ``tready`` low, and ``tvalid`` is never
+withdrawn without a transfer.
+
+.. list-table:: ``m_axis_tuser`` fields
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 9:0
+     - BIN
+     - Tone: FFT bin number 0 to N-1. Record beat: beat number 0 to 4
+   * - 10
+     - FIRST_TONE
+     - First tone of a symbol
+   * - 11
+     - LAST_TONE
+     - Last tone of a symbol
+   * - 12
+     - HEADER
+     - The tone belongs to one of the first H data symbols
+   * - 13
+     - FIRST_SYMBOL
+     - The tone belongs to data symbol 0 of the packet
+   * - 14
+     - END_RECORD
+     - Beat of an end record
+   * - 15
+     - ABORT_RECORD
+     - Beat of an abort record
+   * - 17:16
+     - PACKET
+     - Packet number, incremented modulo 4 for every detection the receiver takes
+
+A tone's ``tdata`` holds the equalized value as signed Q3.12 (1.0 is 4096) in bits 15:0 (I) and 31:16 (Q), and the
+reliability :math:`|H|^2/\sigma^2` as unsigned UQ10.6 (1.0 is 64, saturated at 65535) in bits 47:32. A data symbol X of the test
+air interface with unit magnitude therefore comes out near magnitude 4096.
+
+Closing records
+~~~~~~~~~~~~~~~
+
+Every detection the receiver takes ends in exactly one closing record of five beats, with END_RECORD or
+ABORT_RECORD set on every beat and ``tlast`` on beat 4. An end record follows exactly L_pkt data symbols, each with
+exactly the active number of data tones. An abort record ends every other detection and follows the tones of that
+packet that were issued before the abort. Records leave in packet order.
+
+.. list-table:: Record beats
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Beat
+     - Bits
+     - Content
+   * - 0
+     - 31:0, 47:32
+     - Tones issued for the packet, data symbols issued (symbols with all their tones)
+   * - 1
+     - 31:0, 35:32
+     - Coarse frequency word, cause
+   * - 2
+     - 31:0
+     - Fine frequency word
+   * - 3
+     - 31:0
+     - Power: mean :math:`|x|^2` of the DC-removed input in LSB², last window before the window decision
+   * - 4
+     - 31:0
+     - Noise: time-domain noise variance per derotated sample in LSB², :math:`(P_1 + P_2 - 2|C|)/(2N)`
+
+Unused bits are zero. Frequency words are signed turns per sample times 2^32, so a word w is an offset of
+w·fs/2^32 Hz. A field the packet did not reach (for example the fine frequency of a packet aborted in acquire) is
+zero.
+
+.. list-table:: Causes
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Code
+     - Cause
+     - Rule
+   * - 0
+     - END
+     - L_pkt symbols delivered
+   * - 1
+     - NOT_CONFIRMED
+     - No short-preamble correlation peak within FT_CFG.CONFIRM_PERIODS periods of L samples after the trigger
+   * - 2
+     - NO_LTS
+     - No long-training peak within FT_TIMING.SEARCH_TIMEOUT samples after the last short-preamble peak
+   * - 3
+     - PREEMPTED
+     - A new trigger in acquire or train was confirmed by its own short-preamble peak
+   * - 4
+     - HEADER_ERROR
+     - Header result for this packet with ``hdr_ok`` low
+   * - 5
+     - HEADER_TIMEOUT
+     - No header result within HDR_TIMEOUT cycles after the last header symbol has been equalized, or
+       before the buffer holding symbol H+1 was needed for capture
+   * - 6
+     - BAD_LENGTH
+     - Length below H or above HDR_CFG.MAX_LENGTH
+   * - 7
+     - OVERRUN
+     - A window had to start and no FFT buffer was free
+   * - 8
+     - INPUT_STALL
+     - No input sample for STALL_TIMEOUT cycles inside a packet
+   * - 9
+     - HOST_ABORT
+     - CTRL.ABORT, clearing CTRL.ENABLE, or a soft reset while the packet was open
+
+Gain steps
+----------
+
+The receiver's AGC asks the RF front end to change its gain by ``gain_step`` dB with a valid/ready handshake. The
+request stays valid with a stable step until ``gain_ready``. Steps are requested only between the trigger and
+AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, with AGC_TIME.SETTLE samples between a
+step's acceptance and the next power measurement. Detector triggers are not taken while a step settles. When a
+packet's last window has been captured, or when a packet ends with an abort, the receiver requests one step equal
+to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
+sums are cleared once that step has settled.
+
+Header result
+-------------
+
+The first H = HDR_CFG.HEADER_SYMBOLS data symbols of a packet carry the HEADER flag. The downstream decoder answers
+with a one-cycle ``hdr_valid`` pulse, ``hdr_ok``, ``hdr_length`` (L_pkt, header symbols included) and
+``hdr_packet``, the PACKET value of the header's tones. The receiver accepts a result only while the packet with
+that number is open and waiting for its header result. Any other result is discarded without effect. The data pass of
+symbol H+1 (the first symbol after the header) does not start before the result is accepted, so no tone beyond the
+header is issued before the length is known. An accepted result with ``hdr_ok`` low aborts the packet with
+HEADER_ERROR, and a length below H or above MAX_LENGTH aborts it with BAD_LENGTH. With L_pkt = H, the end record
+follows the header symbols directly.
+
+Interrupts
+----------
+
+``irq[r]`` is high while IRQ_STATUS & IRQ_MASK of receiver r is nonzero. IRQ_STATUS bits are set by events and
+cleared by writing one. An event in the same cycle as the clearing write of its bit leaves the bit set.
+
+Registers and tables
+--------------------
+
+.. include:: registers.rst
+
+Configuration rules
+-------------------
+
+The active configuration of a receiver must satisfy these rules. The block does not check them, and behaviour
+outside them is undefined, with one guarantee: every detection still ends in exactly one closing record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Rule
+   * - FFT size N
+     - 128, 256, 512 or 1,024
+   * - Cyclic prefix CP
+     - 8 to N/4 samples
+   * - Guard before the long training symbols
+     - 8 to N/2 samples
+   * - Short-preamble period L
+     - 16 to 128 samples. The coarse range fs/(2L) must exceed 36.6 kHz with margin, so L = 128 is usable only
+       near 10 MS/s
+   * - Detector window W
+     - 16 to 128 samples
+   * - Coarse products
+     - The short preamble must give the coarse estimate enough products (periods × L) for its error to stay
+       inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at L = 16,
+       32, 64 and 128
+   * - Fine-timing deadline
+     - Correlator length M + peak confirmation delay + history depth D + timing advance < N − 16 at the
+       configured N
+   * - AGC span
+     - Must end before the long training field
+   * - Header symbols H
+     - 1 to 15
+   * - Pilots
+     - 1 to 128, listed in ascending frequency order, each a PILOT tone in the tone table
+   * - Input rate
+     - At most 10 MS/s, one sample in any 8 cycles
+
+Timing limits
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quantity
+     - Limit
+   * - Abort cause to STATUS.STATE back in LISTEN (or DISABLED)
+     - 64 cycles
+   * - Last input sample of a 1,024-point data symbol to its last output tone, output ready
+     - 8,000 cycles
+   * - Listen power: flop bits with their clock enabled, averaged over 10^6 noise samples
+     - 5% of the receiver's flop bits, with no SRAM enabled
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - APB write to a shadow register in the cycle the commit copies the shadows
+     - The write lands in the shadow. The active register takes the shadow value from before the write. Commit
+       again to apply it
+   * - Commit requested while a packet is open or the back end is busy
+     - The commit waits (STATUS.COMMIT_PENDING) and is applied at the first cycle in which the receiver is in
+       LISTEN or DISABLED with an idle back end. Active values never change while a packet is in flight
+   * - Table access while the receiver is not DISABLED with an idle back end
+     - The access completes with PSLVERR and has no effect (reads return zero)
+   * - Header result in the same cycle as the equalizer wants to start symbol H+1
+     - The symbol waits one cycle. The result is applied first
+   * - Header result after the packet was aborted or ended, or with another packet number
+     - Discarded
+   * - Abort cause in the same cycle as the packet's last symbol completes
+     - The end record wins if the last symbol's last tone has been issued; otherwise the packet is aborted. The
+       packet gets exactly one record either way
+   * - Two abort causes in the same cycle
+     - The lower cause code is reported
+   * - Trigger while no closing-record slot is free, or while a gain step settles
+     - The trigger is not taken and the detector stays armed
+   * - Trigger in TRACK
+     - Ignored, the detector stays armed
+   * - Abort of a new detection while an older packet finishes in the back end
+     - Only the new detection's work is cancelled. The older packet delivers its symbols and its end record,
+       then the abort record follows
+   * - Host abort or soft reset
+     - Every open packet is aborted with HOST_ABORT, oldest first
+   * - APB accesses to different receivers
+     - Independent. An access's timing depends only on its address
+
+Number formats
+--------------
+
+The FFT uses the negative exponent, X[k] = Σ x[n]·exp(−j2πnk/N). Its block-floating-point exponent e counts the
+stages that halved their output, so the true transform is the stored one times 2^e. The equalizer output is
+:math:`Z = Y H^* g\,e^{-j(\theta_0 + \theta_1 k)}\,2^{e_{data} - e_{LTS}}` with :math:`g = 1/(|H|^2 + \sigma^2)`, where k is the signed tone index
+(bin k for k < N/2, k − N otherwise). Frequency words and phases are in turns times 2^32, and a positive word is
+a positive frequency offset of the received signal.
