@@ -345,6 +345,12 @@ with 1.0 = 256, and UQ1.7 one with 1.0 = 128.
      - DC_SHIFT
      - 6
      - Detector DC filter time constant 2^−DC_SHIFT
+   * - 31:28
+     - QUANT_SHIFT
+     - 9
+     - Right shift (with rounding) applied to DC-free samples before the detector keeps 4 bits per part
+       (saturated to ±7). Choose it so that the noise floor in listen is 1 to 2 LSB after the shift, which is
+       2^QUANT_SHIFT to 2^(QUANT_SHIFT+1) LSB rms at the input
 
 .. list-table:: DET_THRESH (0x018)
    :header-rows: 1

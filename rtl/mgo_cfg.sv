@@ -57,7 +57,7 @@ module mgo_cfg
     32'h0FFF_0FFF,  // AGC_TIME
     32'hFFFF_FFF1,  // AGC_CFG
     32'hFFFF_FFFF,  // DET_THRESH
-    32'h0FFF_FFFF,  // DET_CFG
+    32'hFFFF_FFFF,  // DET_CFG
     32'h01FF_0003  // FFT_CFG
   };
   localparam logic [NumCfgWords-1:0][ApbDataWidth-1:0] CfgReset = {
@@ -74,7 +74,7 @@ module mgo_cfg
     32'h0100_0020,  // AGC_TIME
     32'h6306_8450,  // AGC_CFG
     32'h1000_4000,  // DET_THRESH
-    32'h0610_4040,  // DET_CFG
+    32'h9610_4040,  // DET_CFG
     32'h0010_0000  // FFT_CFG
   };
   localparam int IdxFft = (int'(RegFftCfg) - int'(RegFftCfg)) / 4;
@@ -330,6 +330,7 @@ module mgo_cfg
     cfg_x_active.det.window = active_q[IdxDet][15:8];
     cfg_x_active.det.hold_count = active_q[IdxDet][23:16];
     cfg_x_active.det.dc_shift = active_q[IdxDet][27:24];
+    cfg_x_active.det.quant_shift = active_q[IdxDet][31:28];
     cfg_x_active.det.threshold = active_q[IdxDetThresh][15:0];
     cfg_x_active.det.rearm_threshold = active_q[IdxDetThresh][31:16];
 

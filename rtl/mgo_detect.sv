@@ -18,9 +18,8 @@ module mgo_detect
     output freq_t    det_x_coarse_freq
 );
 
-  // Reduced-precision samples keep four bits per part after a fixed shift of nine
+  // Reduced-precision samples keep four bits per part after a programmable shift
   localparam int QuantWidth = 4;
-  localparam int QuantShift = 9;
   localparam int QuantMax = 7;
   localparam int LagMin = 16;
   localparam int LagMax = 128;
@@ -178,12 +177,16 @@ module mgo_detect
   // Update the DC estimate and quantize
   qsample_t quant_q2;
 
-  function automatic quant_t quantize(dcfree_t value);
-    dcfree_t scaled;
-    scaled = (value + dcfree_t'(1 <<< (QuantShift - 1))) >>> QuantShift;
-    if (scaled > dcfree_t'(QuantMax)) begin
+  typedef logic signed [DcFreeWidth:0] rounded_t;
+
+  function automatic quant_t quantize(dcfree_t value, logic [3:0] shift);
+    rounded_t half;
+    rounded_t scaled;
+    half = (shift == '0) ? '0 : rounded_t'(1) <<< (shift - 4'd1);
+    scaled = (rounded_t'(value) + half) >>> shift;
+    if (scaled > rounded_t'(QuantMax)) begin
       return quant_t'(QuantMax);
-    end else if (scaled < -dcfree_t'(QuantMax)) begin
+    end else if (scaled < -rounded_t'(QuantMax)) begin
       return -quant_t'(QuantMax);
     end
     return quant_t'(scaled);
@@ -201,8 +204,8 @@ module mgo_detect
 
   always_ff @(posedge quant_clk) begin
     if (stage[1]) begin
-      quant_q2.re <= quantize(dcfree_re_q1);
-      quant_q2.im <= quantize(dcfree_im_q1);
+      quant_q2.re <= quantize(dcfree_re_q1, cfg_det.quant_shift);
+      quant_q2.im <= quantize(dcfree_im_q1, cfg_det.quant_shift);
     end
   end
 

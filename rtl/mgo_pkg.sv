@@ -152,6 +152,7 @@ package mgo_pkg;
     logic [15:0] rearm_threshold;
     logic [7:0]  hold_count;
     logic [3:0]  dc_shift;
+    logic [3:0]  quant_shift;
   } det_cfg_t;
 
   typedef struct packed {

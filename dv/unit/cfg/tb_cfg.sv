@@ -110,6 +110,7 @@ module tb_cfg
     active_word[1][15:8] = active.det.window;
     active_word[1][23:16] = active.det.hold_count;
     active_word[1][27:24] = active.det.dc_shift;
+    active_word[1][31:28] = active.det.quant_shift;
     active_word[2][15:0] = active.det.threshold;
     active_word[2][31:16] = active.det.rearm_threshold;
     active_word[3][0] = active.agc.enable;

@@ -7,7 +7,6 @@ from pathlib import Path
 
 import numpy as np
 
-QUANT_SHIFT = 9
 QUANT_MAX = 7
 DC_FRAC = 16
 CORR_MAX = (1 << 23) - 1
@@ -47,7 +46,7 @@ def load(path):
     return cfg, packets, samples, trig, takes, clears, peaks, coarse, dcs
 
 
-def quantize(samples, dc_shift, clear_cycles):
+def quantize(samples, dc_shift, quant_shift, clear_cycles):
     """DC blocker and reduced-precision samples, from the equations. A sample strobed in the
     cycle of a clear is dropped and leaves the DC estimate unchanged."""
     d = [0, 0]
@@ -61,7 +60,7 @@ def quantize(samples, dc_shift, clear_cycles):
             y = x - ((d[part] + (1 << (DC_FRAC - 1))) >> DC_FRAC)
             if t not in clear_set:
                 d[part] += ((x << DC_FRAC) - d[part]) >> dc_shift
-            out.append(max(-QUANT_MAX, min(QUANT_MAX, (y + (1 << (QUANT_SHIFT - 1))) >> QUANT_SHIFT)))
+            out.append(max(-QUANT_MAX, min(QUANT_MAX, (y + ((1 << quant_shift) >> 1)) >> quant_shift)))
         q.append(complex(*out))
     return q, dc_at
 
@@ -74,11 +73,11 @@ def main():
     cfg, packets, samples, trig, takes, clears, peaks, coarse, dcs = load(dump)
     if cfg is None or not samples:
         fail("dump has no configuration or samples")
-    lag, window, thresh, rearm, hold, dc_shift, delay = cfg
+    lag, window, thresh, rearm, hold, dc_shift, delay, quant_shift = cfg
     lag = min(max(lag, LAG_MIN), LAG_MAX)
     hold = max(hold, 1)
     strobe = [s[0] for s in samples]
-    q, dc_at = quantize(samples, dc_shift, [c for c, _ in clears])
+    q, dc_at = quantize(samples, dc_shift, quant_shift, [c for c, _ in clears])
     n_samples = len(samples)
     print(f"model: {n_samples} samples, {len(takes)} takes, {len(clears)} clears, {len(peaks)} peaks")
 

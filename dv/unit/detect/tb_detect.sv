@@ -56,6 +56,7 @@ module tb_detect;
   bit noise_only;
   int watchdog;
   real dc_re = 310.0;
+  real level = 1.0;
   real dc_im = -170.0;
 
   // Sample stream plan: noise gap, then preamble and data, per packet
@@ -228,10 +229,15 @@ module tb_detect;
     if (!$value$plusargs("gap_extra=%d", gap_extra)) gap_extra = 4;
     if (!$value$plusargs("dc_shift=%d", value)) value = 10;
     cfg_det.dc_shift = 4'(value);
+    if (!$value$plusargs("quant_shift=%d", value)) value = 9;
+    cfg_det.quant_shift = 4'(value);
+    if (!$value$plusargs("level_shift=%d", value)) value = 0;
+    level = 1.0 / real'(1 << value);
 
     fd = $fopen("detect_dump.txt", "w");
-    $fdisplay(fd, "CFG %0d %0d %0d %0d %0d %0d %0d", lag, window, cfg_det.threshold,
-              cfg_det.rearm_threshold, cfg_det.hold_count, cfg_det.dc_shift, TriggerDelay);
+    $fdisplay(fd, "CFG %0d %0d %0d %0d %0d %0d %0d %0d", lag, window, cfg_det.threshold,
+              cfg_det.rearm_threshold, cfg_det.hold_count, cfg_det.dc_shift, TriggerDelay,
+              cfg_det.quant_shift);
     for (int packet = 0; packet < num_packets; packet++) begin
       $fdisplay(fd, "P %0d %0d %.9f", packet, packet_start[packet], packet_freq[packet]);
     end
@@ -263,8 +269,8 @@ module tb_detect;
           new_preamble();
         end
         make_sample(sample_count, sig_re, sig_im);
-        x_re = to_sample(sig_re + NoiseRms * gauss() + dc_re);
-        x_im = to_sample(sig_im + NoiseRms * gauss() + dc_im);
+        x_re = to_sample(level * (sig_re + NoiseRms * gauss() + dc_re));
+        x_im = to_sample(level * (sig_im + NoiseRms * gauss() + dc_im));
         sample.re <= x_re;
         sample.im <= x_im;
         $fdisplay(fd, "X %0d %0d %0d %0d", sample_count, cycle, x_re, x_im);
