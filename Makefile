@@ -89,3 +89,6 @@ test-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# Targets that run outside CI
+include $(wildcard syn/*.mk)
