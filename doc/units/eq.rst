@@ -91,8 +91,8 @@ data symbol with a larger exponent than the training symbol comes out larger. e_
 The product P = Y·h is exact in 33 bits. The scale stage forms P·gain_mant exactly and shifts it by
 s = 15 + gain_exp − (e_data − e_LTS) to the rotator format of 20 bits with 14 fraction bits (range ±32), rounding
 half up and saturating. The rotator turns the value by −φ_k, and the result is rounded to Q3.12 and saturated.
-Note that a component beyond ±32 is clipped before the rotation, so for |Z| above 32 the output can differ from
-the ideal saturated value. Normal operation stays far below that, because |Z| is close to the constellation
+Note that a component beyond ±32 is clipped before the rotation, so for \|Z\| above 32 the output can differ from
+the ideal saturated value. Normal operation stays far below that, because \|Z\| is close to the constellation
 magnitude.
 
 The angle is accumulated, not multiplied. At the start of the data pass the accumulator is loaded with

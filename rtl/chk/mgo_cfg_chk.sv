@@ -42,11 +42,11 @@ module mgo_cfg_chk
   end
 
   // Requester side of the APB protocol
+  // PENABLE is shared by all receiver windows, so only a selected access is checked
   a_apb_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      penable
-  ) |-> psel && $past(
-      psel && !penable
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable |-> $past(
+      psel && (!penable || !pready)
   ))
   else $error("mgo_cfg_chk: access phase without a setup phase");
 
