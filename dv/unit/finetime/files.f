@@ -1,0 +1,11 @@
+--top-module tb_finetime
+rtl/mgo_pkg.sv
+rtl/mgo_cordic.sv
+rtl/mgo_finetime_corr.sv
+rtl/mgo_finetime_edge.sv
+rtl/mgo_finetime_fine.sv
+rtl/mgo_finetime_taprot.sv
+rtl/mgo_finetime.sv
+rtl/chk/mgo_finetime_chk.sv
+rtl/chk/mgo_finetime_bind.sv
+dv/unit/finetime/tb_finetime.sv

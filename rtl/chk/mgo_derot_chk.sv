@@ -1,0 +1,98 @@
+// Derotator checker
+
+module mgo_derot_chk
+  import mgo_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           ing_derot_sample_valid,
+    input logic           seq_derot_start,
+    input logic           derot_x_sample_valid,
+    input dsample_t       derot_x_sample,
+    input logic           apply_d0,
+    input logic           pending_q,
+    input logic           first_pending_q,
+    input logic     [5:1] valid_q,
+    input logic           fft_derot_window_valid,
+    input logic           pilot_derot_track_valid
+);
+
+  localparam int SampleSlot = 8;
+  localparam int MaxInFlight = 4;
+
+  logic          [3:0] gap_q;
+  logic          [2:0] in_flight_q;
+  logic                index_seen_q;
+  sample_index_t       last_index_q;
+
+  // Count cycles between strobes and samples in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q        <= 4'(SampleSlot);
+      in_flight_q  <= '0;
+      index_seen_q <= 1'b0;
+      last_index_q <= '0;
+    end else begin
+      if (ing_derot_sample_valid) begin
+        gap_q <= '0;
+      end else if (gap_q != 4'(SampleSlot)) begin
+        gap_q <= gap_q + 4'd1;
+      end
+      in_flight_q <= in_flight_q + 3'(ing_derot_sample_valid) - 3'(derot_x_sample_valid);
+      if (derot_x_sample_valid) begin
+        index_seen_q <= 1'b1;
+        last_index_q <= derot_x_sample.index;
+      end
+    end
+  end
+
+  // Input rate
+  a_input_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_derot_sample_valid |-> gap_q >= 4'(SampleSlot - 1))
+  else $error("mgo_derot_chk: input strobes %0d cycles apart", gap_q + 1);
+
+  // One output per input, in order
+  a_pipeline_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(valid_q))
+  else $error("mgo_derot_chk: two samples in one pipeline slot");
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight_q <= 3'(MaxInFlight))
+  else $error("mgo_derot_chk: %0d samples in flight", in_flight_q);
+
+  a_output_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) derot_x_sample_valid |=> !derot_x_sample_valid)
+  else $error("mgo_derot_chk: output strobe longer than one cycle");
+
+  a_index_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    derot_x_sample_valid && index_seen_q |->
+      derot_x_sample.index == last_index_q + 1'b1 || derot_x_sample.index == '0)
+  else $error("mgo_derot_chk: index %0d after %0d", derot_x_sample.index, last_index_q);
+
+  // Tracking updates apply once, inside a scheduled window
+  a_apply_window :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_d0 |-> fft_derot_window_valid && pending_q)
+  else $error("mgo_derot_chk: tracking update applied outside a window");
+
+  a_apply_once :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_d0 && !pilot_derot_track_valid |=> !pending_q)
+  else $error("mgo_derot_chk: tracking update still pending after it was applied");
+
+  a_start_first :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_derot_start && !ing_derot_sample_valid |=> first_pending_q)
+  else $error("mgo_derot_chk: start did not rearm the first sample");
+
+  a_output_known :
+  assert property (@(posedge clk) disable iff (!rst_n) derot_x_sample_valid |-> !$isunknown(
+      derot_x_sample
+  ))
+  else $error("mgo_derot_chk: output sample unknown");
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pending_q, first_pending_q, valid_q, derot_x_sample_valid}
+  ))
+  else $error("mgo_derot_chk: control state unknown");
+
+endmodule

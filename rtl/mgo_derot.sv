@@ -1,0 +1,252 @@
+// Derotator
+
+module mgo_derot
+  import mgo_pkg::*;
+(
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          ing_derot_sample_valid,
+    input  cplx16_t       ing_derot_sample,
+    input  logic          seq_derot_start,
+    input  pkt_id_t       seq_derot_pkt,
+    input  logic          seq_derot_coarse_load,
+    input  freq_t         det_derot_coarse_freq,
+    input  logic          ft_derot_fine_valid,
+    input  freq_t         ft_derot_fine_freq,
+    input  logic          pilot_derot_track_valid,
+    input  pkt_id_t       pilot_derot_track_pkt,
+    input  freq_t         pilot_derot_track_freq,
+    input  phase_t        pilot_derot_track_phase,
+    input  logic          fft_derot_window_valid,
+    input  sample_index_t fft_derot_window_start,
+    output logic          derot_x_sample_valid,
+    output dsample_t      derot_x_sample,
+    output freq_t         derot_x_freq
+);
+
+  localparam int CordicIterations = 16;
+
+  typedef struct packed {
+    logic          first;
+    sample_index_t index;
+    cplx16_t       value;
+    phase_t        phase_add;
+  } stage_t;
+
+  // Frequency terms
+  freq_t               coarse_q;
+  freq_t               fine_q;
+  freq_t               track_q;
+  pkt_id_t             pkt_q;
+
+  // Pending tracking update
+  logic                pending_q;
+  freq_t               pending_freq_q;
+  phase_t              pending_phase_q;
+
+  // Packet sample count
+  logic                first_pending_q;
+  sample_index_t       count_q;
+
+  // Sample pipeline
+  logic                apply_d0;
+  logic                first_d0;
+  sample_index_t       index_d0;
+  logic          [5:1] valid_q;
+  stage_t              stage_q1;
+  stage_t              stage_q2;
+  stage_t              stage_q3;
+  logic                first_q4;
+  cplx16_t             value_q4;
+  sample_index_t       index_q4;
+  cplx16_t             value_q5;
+  sample_index_t       index_q5;
+  freq_t               sum_q2;
+  freq_t               track_q2;
+  freq_t               freq_q3;
+  phase_t              step_q4;
+  phase_t              acc_q;
+  logic                rotate_valid_q6;
+  angle_t              rotate_angle_q6;
+  cplx16_t             rotate_value_q6;
+  sample_index_t       rotate_index_q6;
+
+  // Index and tracking decision at the input strobe
+  assign first_d0 = seq_derot_start | first_pending_q;
+  assign index_d0 = seq_derot_start ? '0 : count_q;
+  assign apply_d0 = ing_derot_sample_valid && pending_q && !seq_derot_start &&
+      fft_derot_window_valid && (index_d0 == fft_derot_window_start);
+
+  // Count samples of the packet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pending_q <= 1'b1;
+      count_q         <= '0;
+      pkt_q           <= '0;
+    end else begin
+      if (seq_derot_start) begin
+        pkt_q <= seq_derot_pkt;
+      end
+      if (seq_derot_start || ing_derot_sample_valid) begin
+        first_pending_q <= seq_derot_start && !ing_derot_sample_valid;
+        count_q         <= index_d0 + sample_index_t'(ing_derot_sample_valid);
+      end
+    end
+  end
+
+  // Hold coarse and fine terms
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coarse_q <= '0;
+      fine_q   <= '0;
+    end else begin
+      if (seq_derot_coarse_load) begin
+        coarse_q <= det_derot_coarse_freq;
+      end
+      if (seq_derot_start || ft_derot_fine_valid) begin
+        fine_q <= ft_derot_fine_valid ? ft_derot_fine_freq : '0;
+      end
+    end
+  end
+
+  // Hold tracking update until its window
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      track_q   <= '0;
+    end else begin
+      if (seq_derot_start) begin
+        pending_q <= 1'b0;
+      end else if (pilot_derot_track_valid && pilot_derot_track_pkt == pkt_q) begin
+        pending_q <= 1'b1;
+      end else if (apply_d0) begin
+        pending_q <= 1'b0;
+      end
+      if (seq_derot_start || apply_d0) begin
+        track_q <= apply_d0 ? pending_freq_q : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pilot_derot_track_valid && pilot_derot_track_pkt == pkt_q) begin
+      pending_freq_q  <= pilot_derot_track_freq;
+      pending_phase_q <= pilot_derot_track_phase;
+    end
+  end
+
+  // Pipeline valid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[4:1], ing_derot_sample_valid};
+    end
+  end
+
+  // Stage 1: capture sample
+  always_ff @(posedge clk) begin
+    if (ing_derot_sample_valid) begin
+      stage_q1.first     <= first_d0;
+      stage_q1.index     <= index_d0;
+      stage_q1.value     <= ing_derot_sample;
+      stage_q1.phase_add <= apply_d0 ? pending_phase_q : '0;
+    end
+  end
+
+  // Stage 2: coarse plus fine
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      stage_q2 <= stage_q1;
+      sum_q2   <= coarse_q + fine_q;
+      track_q2 <= track_q;
+    end
+  end
+
+  // Stage 3: add tracking
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_q3 <= '0;
+    end else if (valid_q[2]) begin
+      freq_q3 <= sum_q2 + track_q2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      stage_q3 <= stage_q2;
+    end
+  end
+
+  assign derot_x_freq = freq_q3;
+
+  // Stage 4: phase step, none for the first sample
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      first_q4 <= stage_q3.first;
+      value_q4 <= stage_q3.value;
+      index_q4 <= stage_q3.index;
+      step_q4  <= (stage_q3.first ? '0 : phase_t'(freq_q3)) + stage_q3.phase_add;
+    end
+  end
+
+  // Stage 5: accumulate phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= '0;
+    end else if (valid_q[4]) begin
+      acc_q <= (first_q4 ? '0 : acc_q) + step_q4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      value_q5 <= value_q4;
+      index_q5 <= index_q4;
+    end
+  end
+
+  // Stage 6: round and negate the angle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_valid_q6 <= 1'b0;
+    end else begin
+      rotate_valid_q6 <= valid_q[5];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      rotate_angle_q6 <= -(acc_q[PhaseWidth-1-:AngleWidth] + angle_t'(acc_q[PhaseWidth-AngleWidth-1]));
+      rotate_value_q6 <= value_q5;
+      rotate_index_q6 <= index_q5;
+    end
+  end
+
+  // Rotate by minus the phase
+  mgo_cordic #(
+      .DataWidth   (SampleWidth),
+      .AngleWidth  (AngleWidth),
+      .Iterations  (CordicIterations),
+      .StagesPerReg(1),
+      .Vectoring   (1'b0),
+      .TagWidth    (SampleIndexWidth)
+  ) u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rotate_valid_q6),
+      .in_x     (rotate_value_q6.re),
+      .in_y     (rotate_value_q6.im),
+      .in_angle (rotate_angle_q6),
+      .in_tag   (rotate_index_q6),
+      .out_valid(derot_x_sample_valid),
+      .out_x    (derot_x_sample.value.re),
+      .out_y    (derot_x_sample.value.im),
+      // The residual angle of a rotation is not used.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .out_angle(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .out_tag  (derot_x_sample.index)
+  );
+
+endmodule
