@@ -1,0 +1,24 @@
+rtl/chk/mgo_cfg_chk.sv
+rtl/chk/mgo_chanest_chk.sv
+rtl/chk/mgo_derot_chk.sv
+rtl/chk/mgo_detect_chk.sv
+rtl/chk/mgo_egress_chk.sv
+rtl/chk/mgo_eq_chk.sv
+rtl/chk/mgo_fft_chk.sv
+rtl/chk/mgo_fifo_chk.sv
+rtl/chk/mgo_finetime_chk.sv
+rtl/chk/mgo_handshake_chk.sv
+rtl/chk/mgo_ingress_chk.sv
+rtl/chk/mgo_pilot_chk.sv
+rtl/chk/mgo_seq_chk.sv
+rtl/chk/mgo_cfg_bind.sv
+rtl/chk/mgo_chanest_bind.sv
+rtl/chk/mgo_derot_bind.sv
+rtl/chk/mgo_detect_bind.sv
+rtl/chk/mgo_egress_bind.sv
+rtl/chk/mgo_eq_bind.sv
+rtl/chk/mgo_fft_bind.sv
+rtl/chk/mgo_finetime_bind.sv
+rtl/chk/mgo_ingress_bind.sv
+rtl/chk/mgo_pilot_bind.sv
+rtl/chk/mgo_seq_bind.sv
