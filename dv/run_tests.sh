@@ -30,7 +30,7 @@ build_one() {
   out=$build_root/$name
   rm -rf "$out/obj"
   mkdir -p "$out"
-  local args=(--assert --timing -j 2 --x-assign unique --x-initial unique --x-initial-edge
+  local args=(--assert --timing -j 2 --x-assign unique --x-initial unique
     --Mdir "$out/obj" -o sim -f "$dir/files.f")
   if [[ -f $dir/main.cpp ]]; then
     args=(--cc --exe --build "${args[@]}" "$dir/main.cpp")
