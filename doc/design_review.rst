@@ -131,7 +131,7 @@ run that covers it. A row whose test does not exist yet says so.
      - high
      - The predicted slope is removed from the pilots, and the residual slope comes from the angle between the
        sums of the lower and upper halves of the pilots.
-     - ``pilot_unit`` (edge error at 10 dB)
+     - ``pilot_accuracy`` (edge error at 10 dB)
    * - 19
      - ``tlast`` was placed both on the closing record and on a packet's last tone, and a header-only packet
        cannot flag a last tone that left before its length was known.

@@ -493,7 +493,7 @@ with 1.0 = 256, and UQ1.7 one with 1.0 = 128.
    * - 1:0
      - SMOOTH_TAPS
      - 0
-     - Smoothing across frequency: 0 none, 1 three taps, 2 five taps, 3 reserved
+     - Smoothing across frequency: 0 none, 1 three taps, 2 five taps, 3 behaves as 2
    * - 15:8
      - W3_CENTER
      - 64
@@ -564,7 +564,9 @@ The host loads weights that sum to 1.0 (W3_CENTER + 2·W3_SIDE = 128, W5_CENTER 
      - 0
      - Timing loop integral gain
 
-The gain formats are given with pilot tracking. With the reset value of zero the loops hold their initial state.
+Each proportional gain is the field value divided by 256 and each integral gain the field value divided by 2,048.
+A value of 64 for all four fields suits the two-symbol update delay. With the reset value of zero the loops hold
+their initial state.
 
 .. list-table:: HDR_CFG (0x038)
    :header-rows: 1
