@@ -26,7 +26,6 @@ module mgo_egress
     output logic                         egr_x_busy
 );
 
-  localparam int PosWidth = $clog2(EgressToneDepth) + 2;
   localparam int SlotIndexWidth = $clog2(NumPktSlots);
   localparam int OrderPtrWidth = SlotIndexWidth + 1;
   localparam int CountWidth = $clog2(EgressToneDepth + 1);
@@ -45,7 +44,6 @@ module mgo_egress
   close_t      [    NumPktSlots-1:0]                     slot_close_q;
   logic        [    NumPktSlots-1:0][ToneCountWidth-1:0] slot_tones_q;
   logic        [    NumPktSlots-1:0][ SymCountWidth-1:0] slot_symbols_q;
-  logic        [    NumPktSlots-1:0][      PosWidth-1:0] slot_position_q;
 
   // Reservation order
   pkt_id_t     [    NumPktSlots-1:0]                     order_q;
@@ -59,6 +57,8 @@ module mgo_egress
   logic                                                  record_active_q;
   logic        [RecordBeatWidth-1:0]                     record_beat_q;
   logic                                                  record_last_taken;
+  logic                                                  head_other_pkt;
+  logic                                                  record_pending;
 
   // Tone FIFO
   logic                                                  fifo_push_ready;
@@ -66,8 +66,6 @@ module mgo_egress
   logic                                                  fifo_pop;
   tone_t                                                 fifo_tone;
   logic        [     CountWidth-1:0]                     fifo_count;
-  logic        [       PosWidth-1:0]                     write_count_q;
-  logic        [       PosWidth-1:0]                     read_count_q;
 
   // Output
   logic                                                  out_load;
@@ -101,23 +99,6 @@ module mgo_egress
       .count     (fifo_count)
   );
 
-  // Tone positions
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_count_q <= '0;
-    end else if (eq_egr_valid) begin
-      write_count_q <= write_count_q + PosWidth'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_count_q <= '0;
-    end else if (fifo_pop) begin
-      read_count_q <= read_count_q + PosWidth'(1);
-    end
-  end
-
   // Credit per tone leaving the FIFO
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,13 +108,17 @@ module mgo_egress
     end
   end
 
-  // Queue records in reservation order, send each once the tones ahead of it have left
+  // Queue records in reservation order. A record leaves once its packet's tones have left, and
+  // tones of a newer packet wait behind it, because the equalizer may push them before the older
+  // packet's record has been queued.
   assign queue_pkt = order_q[queue_ptr_q[SlotIndexWidth-1:0]];
   assign send_pkt = order_q[send_ptr_q[SlotIndexWidth-1:0]];
   assign record_queue = queue_ptr_q != reserve_ptr_q && slot_state_q[queue_pkt] == SlotClosed
       && !eq_egr_pending[queue_pkt];
+  assign record_pending = send_ptr_q != reserve_ptr_q;
+  assign head_other_pkt = fifo_pop_valid && record_pending && fifo_tone.pkt != send_pkt;
   assign record_start = !record_active_q && send_ptr_q != queue_ptr_q
-      && slot_position_q[send_pkt] == read_count_q;
+      && (!fifo_pop_valid || fifo_tone.pkt != send_pkt);
   assign record_last_taken = m_axis_tvalid && m_axis_tready && m_axis_tlast;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -200,12 +185,6 @@ module mgo_egress
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (queue_hit) begin
-        slot_position_q[slot] <= write_count_q;
-      end
-    end
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_tones_q[slot]   <= '0;
@@ -265,7 +244,8 @@ module mgo_egress
 
   // Output register
   assign out_load = !m_axis_tvalid || m_axis_tready;
-  assign fifo_pop = out_load && !record_active_q && !record_start && fifo_pop_valid;
+  assign fifo_pop = out_load && !record_active_q && !record_start && fifo_pop_valid
+      && !head_other_pkt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -255,6 +255,9 @@ module tb_egress;
             end
             if (record_done[want.pkt])
               error($sformatf("tone of packet %0d after its record", want.pkt));
+            if (output_order.size() > 0 && output_order[0] != int'(want.pkt))
+              error($sformatf(
+                    "tone of packet %0d before the record of packet %0d", want.pkt, output_order[0]));
             out_tones[want.pkt]++;
             tones_seen++;
           end
@@ -470,6 +473,20 @@ module tb_egress;
     for (int packet = NumPktSlots - 1; packet >= 0; packet--) begin
       close((a + 1 + packet) % NumPktSlots, (packet % 2 == 0) ? CauseHostAbort : CauseNoLts);
     end
+    drain();
+
+    // Newer packet's tones pushed before the older record is queued
+    $display("phase 6: tones of a newer packet arrive before the older close");
+    ready_prob = 0.7;
+    pipe_delay = 8;
+    take(a);
+    take(b);
+    queue_symbols(a, 2, 30, -1);
+    queue_symbols(b, 1, 20, -1);
+    while (requests_left[b] > 0 || pipe_tone.size() > 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    close(a, CauseEnd);
+    close(b, CauseEnd);
     drain();
 
     // Idle state
