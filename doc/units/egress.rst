@@ -65,10 +65,10 @@ The slot is free again in the cycle after beat 4 is taken.
    * - 4
      - [31:0] noise, [47:32] zero
 
-Note that a record is placed behind the tones that reached the egress before it was queued. A tone of a newer
-packet that arrives before the older packet's record is queued therefore leaves ahead of that record. The
-sequencer's ordering keeps this from happening in normal operation, because a newer packet's first data symbol
-comes thousands of cycles after the older packet's close.
+Records leave in reservation order. The record of the oldest open packet leaves as soon as it is queued and no
+tone of that packet is left in the FIFO. A tone of any other packet waits at the head of the FIFO until that
+record has left, because the equalizer can push a newer packet's tones a few cycles before the older packet's
+close reaches the egress.
 
 Busy and clock gate
 -------------------
@@ -89,6 +89,7 @@ The scoreboard checks every beat against the tones pushed and the records closed
 * an abort record of a newer packet closed before the older packet's end record, which waits
 * an abort with tones still in the equalizer pipeline, and output stalls of 100 cycles
 * packets with no tones and all four slots reserved at once, closed newest first
+* a newer packet's tones pushed before the older packet is closed, which wait behind its record
 * slot free and busy timing, the status record pulses, the credits (all back at the end) and the checker
   assertions
 * the egress clock behind ``mgo_clock_gate`` with the receiver's enable terms
