@@ -25,6 +25,7 @@ module mgo_derot
 );
 
   localparam int CordicIterations = 16;
+  localparam int FlightWidth = 3;
 
   typedef struct packed {
     logic          first;
@@ -34,42 +35,47 @@ module mgo_derot
   } stage_t;
 
   // Frequency terms
-  freq_t               coarse_q;
-  freq_t               fine_q;
-  freq_t               track_q;
-  pkt_id_t             pkt_q;
+  freq_t                           coarse_q;
+  freq_t                           fine_q;
+  freq_t                           track_q;
+  pkt_id_t                         pkt_q;
 
   // Pending tracking update
-  logic                pending_q;
-  freq_t               pending_freq_q;
-  phase_t              pending_phase_q;
+  logic                            pending_q;
+  freq_t                           pending_freq_q;
+  phase_t                          pending_phase_q;
 
   // Packet sample count
-  logic                first_pending_q;
-  sample_index_t       count_q;
+  logic                            first_pending_q;
+  sample_index_t                   count_q;
 
   // Sample pipeline
-  logic                apply_d0;
-  logic                first_d0;
-  sample_index_t       index_d0;
-  logic          [5:1] valid_q;
-  stage_t              stage_q1;
-  stage_t              stage_q2;
-  stage_t              stage_q3;
-  logic                first_q4;
-  cplx16_t             value_q4;
-  sample_index_t       index_q4;
-  cplx16_t             value_q5;
-  sample_index_t       index_q5;
-  freq_t               sum_q2;
-  freq_t               track_q2;
-  freq_t               freq_q3;
-  phase_t              step_q4;
-  phase_t              acc_q;
-  logic                rotate_valid_q6;
-  angle_t              rotate_angle_q6;
-  cplx16_t             rotate_value_q6;
-  sample_index_t       rotate_index_q6;
+  logic                            apply_d0;
+  logic                            first_d0;
+  sample_index_t                   index_d0;
+  logic          [            5:1] valid_q;
+  stage_t                          stage_q1;
+  stage_t                          stage_q2;
+  stage_t                          stage_q3;
+  logic                            first_q4;
+  cplx16_t                         value_q4;
+  sample_index_t                   index_q4;
+  cplx16_t                         value_q5;
+  sample_index_t                   index_q5;
+  freq_t                           sum_q2;
+  freq_t                           track_q2;
+  freq_t                           freq_q3;
+  phase_t                          step_q4;
+  phase_t                          acc_q;
+  logic                            rotate_valid_q6;
+  angle_t                          rotate_angle_q6;
+  cplx16_t                         rotate_value_q6;
+  sample_index_t                   rotate_index_q6;
+  logic                            rotate_out_valid;
+
+  // Samples in flight, and those left from before a start
+  logic          [FlightWidth-1:0] in_flight_q;
+  logic          [FlightWidth-1:0] stale_q;
 
   // Index and tracking decision at the input strobe
   assign first_d0 = seq_derot_start | first_pending_q;
@@ -223,6 +229,24 @@ module mgo_derot
     end
   end
 
+  // The front gate can close with samples in the pipeline, which then leave when it opens for the next
+  // packet, so a start drops every sample still in flight, as the ingress does with its strobes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+      stale_q     <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + FlightWidth'(ing_derot_sample_valid) - FlightWidth'(rotate_out_valid);
+      if (seq_derot_start) begin
+        stale_q <= in_flight_q - FlightWidth'(rotate_out_valid);
+      end else if (rotate_out_valid && stale_q != '0) begin
+        stale_q <= stale_q - FlightWidth'(1);
+      end
+    end
+  end
+
+  assign derot_x_sample_valid = rotate_out_valid && stale_q == '0 && !seq_derot_start;
+
   // Rotate by minus the phase
   mgo_cordic #(
       .DataWidth   (SampleWidth),
@@ -239,7 +263,7 @@ module mgo_derot
       .in_y     (rotate_value_q6.im),
       .in_angle (rotate_angle_q6),
       .in_tag   (rotate_index_q6),
-      .out_valid(derot_x_sample_valid),
+      .out_valid(rotate_out_valid),
       .out_x    (derot_x_sample.value.re),
       .out_y    (derot_x_sample.value.im),
       // The residual angle of a rotation is not used.

@@ -202,10 +202,36 @@ module mgo_detect
     end
   end
 
+  // True when both parts round into +-QuantMax at a shift
+  function automatic logic fits(dcfree_t re, dcfree_t im, int shift);
+    rounded_t bound;
+    if (shift == 0) begin
+      return re >= -dcfree_t'(QuantMax) && re <= dcfree_t'(QuantMax) &&
+          im >= -dcfree_t'(QuantMax) && im <= dcfree_t'(QuantMax);
+    end
+    bound = rounded_t'(2 * QuantMax + 1) <<< (shift - 1);
+    return rounded_t'(re) >= -bound && rounded_t'(re) < bound && rounded_t'(im) >= -bound &&
+        rounded_t'(im) < bound;
+  endfunction
+
+  // Scale a loud sample down by whole powers of two instead of clipping each part. Clipping the parts
+  // separately pulls the correlation angle towards multiples of a quarter turn, which biased the coarse
+  // frequency by several hundred hertz at 20 dB SNR.
+  logic [3:0] quant_shift_d;
+
+  always_comb begin
+    quant_shift_d = cfg_det.quant_shift;
+    for (int shift = 15; shift >= 0; shift--) begin
+      if (shift >= int'(cfg_det.quant_shift) && fits(dcfree_re_q1, dcfree_im_q1, shift)) begin
+        quant_shift_d = 4'(shift);
+      end
+    end
+  end
+
   always_ff @(posedge quant_clk) begin
     if (stage[1]) begin
-      quant_q2.re <= quantize(dcfree_re_q1, cfg_det.quant_shift);
-      quant_q2.im <= quantize(dcfree_im_q1, cfg_det.quant_shift);
+      quant_q2.re <= quantize(dcfree_re_q1, quant_shift_d);
+      quant_q2.im <= quantize(dcfree_im_q1, quant_shift_d);
     end
   end
 

@@ -46,6 +46,7 @@ module mgo_finetime
   localparam int CountWidth = 16;
   localparam int LenWidth = 7;
   localparam int HoldWidth = $clog2(PeakHold + 1);
+  localparam int DeadlineMargin = 6;
 
   typedef enum logic [2:0] {
     FtIdle,
@@ -80,10 +81,12 @@ module mgo_finetime
   // Correlator results
   logic                                                        corr_valid;
   sample_index_t                                               corr_index;
+  logic          [      ShiftWidth-1:0]                        corr_shift;
   logic                                                        corr_sp_above;
   logic                                                        corr_cand_above;
   logic                                                        corr_lts_above;
   logic          [        MagWidth-1:0]                        corr_lts_mag;
+  logic                                                        corr_sp_strong;
   logic          [                13:0]                        corr_sp_energy;
   logic          [                13:0]                        corr_lts_energy;
   logic          [         NumTaps-1:0][1:0][CandTapWidth-1:0] cand_taps;
@@ -94,12 +97,19 @@ module mgo_finetime
   logic          [      CountWidth-1:0]                        count_next;
   logic          [        LenWidth-1:0]                        blank_q;
   logic                                                        sp_peak_d;
+  logic                                                        sp_later_ok;
   logic                                                        best_valid_q;
   logic          [        MagWidth-1:0]                        best_q;
+  logic          [      ShiftWidth-1:0]                        best_shift_q;
+  logic                                                        lts_larger;
   logic          [       HoldWidth-1:0]                        hold_q;
   logic          [      CountWidth-1:0]                        quiet_len;
   logic                                                        pending_q;
   sample_index_t                                               pending_start_q;
+  sample_index_t                                               deadline_q;
+  sample_index_t                                               deadline_diff;
+  logic                                                        deadline_reached;
+  logic          [          Log2NMax:0]                        size_n;
   sample_index_t                                               edge_start_index;
   logic                                                        lts_new_best_d;
   logic                                                        lts_confirm_d;
@@ -208,28 +218,44 @@ module mgo_finetime
       .lts_threshold  (lts_threshold_q),
       .corr_valid     (corr_valid),
       .corr_index     (corr_index),
+      .corr_shift     (corr_shift),
       .corr_sp_above  (corr_sp_above),
       .corr_cand_above(corr_cand_above),
       .corr_lts_above (corr_lts_above),
       .corr_lts_mag   (corr_lts_mag),
+      .corr_sp_strong (corr_sp_strong),
       .corr_sp_energy (corr_sp_energy),
       .corr_lts_energy(corr_lts_energy)
   );
 
-  // Short-preamble peak, then blank half a period
-  assign sp_peak_d = corr_valid && corr_sp_above && blank_q == '0 &&
-      (state_q == FtConfirm || state_q == FtSearch);
+  // Short-preamble peak, then blank half a period. After the confirmation a peak must reach twice the
+  // threshold, so that a random crossing in the guard, or the short-preamble taps meeting a cyclic segment
+  // of the LTS, cannot restart the search. A first peak on the wrong phase (thresholds from a power measured
+  // before a gain step) is still followed by the true ones. Once an LTS peak is pending after the quiet
+  // period, the preamble is over and crossings are ignored.
   assign count_next = count_q + CountWidth'(1);
+  assign sp_later_ok = corr_sp_strong && !(pending_q && count_next >= quiet_len);
+  assign sp_peak_d = corr_valid && corr_sp_above && blank_q == '0 &&
+      (state_q == FtConfirm || (state_q == FtSearch && sp_later_ok));
 
   // Running LTS maximum and its hold count
   // Only LTS positions after the last short-preamble period are eligible.
+  // Magnitudes are compared at input scale, because the reduction shift can change during the search.
+  assign lts_larger = ((2 * MagWidth)'(corr_lts_mag) << corr_shift) >
+      ((2 * MagWidth)'(best_q) << best_shift_q);
   assign lts_new_best_d = corr_lts_above && count_next >= CountWidth'(lts_len) &&
-      (!best_valid_q || corr_lts_mag > best_q);
+      (!best_valid_q || lts_larger);
   assign lts_confirm_d = corr_valid && state_q == FtSearch && !sp_peak_d && !lts_new_best_d &&
       best_valid_q && hold_q == HoldWidth'(PeakHold - 1);
 
   // An LTS peak is taken only once the short preamble has stayed quiet for a period and a quarter.
   assign quiet_len = CountWidth'(cfg_ft.sp_taps) + CountWidth'(cfg_ft.sp_taps >> 2);
+
+  // A pending window waits for the latest result that still meets its deadline (sample s + N - 2 leaving
+  // the derotator), so that a larger LTS peak later in a long guard can replace a sidelobe crossing.
+  assign size_n = (Log2NMax + 1)'(128) << cfg_ft_size;
+  assign deadline_diff = corr_index - deadline_q;
+  assign deadline_reached = !deadline_diff[SampleIndexWidth-1];
   assign edge_start_index = peak_index_q - SampleIndexWidth'(edge_offset) -
       SampleIndexWidth'(cfg_ft.timing_advance);
 
@@ -300,7 +326,7 @@ module mgo_finetime
               end else if (best_valid_q && hold_q != HoldWidth'(PeakHold)) begin
                 hold_q <= hold_q + HoldWidth'(1);
               end
-              if (pending_q && !lts_new_best_d && count_next >= quiet_len) begin
+              if (pending_q && !lts_new_best_d && count_next >= quiet_len && deadline_reached) begin
                 state_q <= FtWindow;
               end else if (!pending_q && !lts_confirm_d &&
                            count_next >= cfg_ft.search_timeout) begin
@@ -309,11 +335,7 @@ module mgo_finetime
                 ft_seq_abort_cause <= CauseNoLts;
               end
             end else if (edge_done) begin
-              if (count_q >= quiet_len) begin
-                state_q <= FtWindow;
-              end else begin
-                pending_q <= 1'b1;
-              end
+              pending_q <= 1'b1;
             end
           end
           FtWindow: begin
@@ -334,7 +356,8 @@ module mgo_finetime
   // Peak value and position
   always_ff @(posedge clk) begin
     if (corr_valid && state_q == FtSearch && lts_new_best_d) begin
-      best_q <= corr_lts_mag;
+      best_q       <= corr_lts_mag;
+      best_shift_q <= corr_shift;
     end
     if (lts_confirm_d) begin
       peak_index_q <= corr_index - SampleIndexWidth'(lts_len - LenWidth'(1)) -
@@ -342,11 +365,11 @@ module mgo_finetime
     end
     if (edge_done) begin
       pending_start_q <= edge_start_index;
+      deadline_q      <= edge_start_index + SampleIndexWidth'(size_n) -
+          SampleIndexWidth'(DeadlineMargin);
     end
-    if (state_q == FtSearch && edge_done && count_q >= quiet_len) begin
-      ft_x_window_start <= edge_start_index;
-    end else if (state_q == FtSearch && corr_valid && !sp_peak_d && !lts_new_best_d && pending_q &&
-                 count_next >= quiet_len) begin
+    if (state_q == FtSearch && corr_valid && !sp_peak_d && !lts_new_best_d && pending_q &&
+        count_next >= quiet_len && deadline_reached) begin
       ft_x_window_start <= pending_start_q;
     end
   end

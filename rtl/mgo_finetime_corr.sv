@@ -23,10 +23,12 @@ module mgo_finetime_corr
     input  logic          [2*MagWidth-1:0]                        lts_threshold,
     output logic                                                  corr_valid,
     output sample_index_t                                         corr_index,
+    output logic          [ShiftWidth-1:0]                        corr_shift,
     output logic                                                  corr_sp_above,
     output logic                                                  corr_cand_above,
     output logic                                                  corr_lts_above,
     output logic          [  MagWidth-1:0]                        corr_lts_mag,
+    output logic                                                  corr_sp_strong,
     output logic          [          13:0]                        corr_sp_energy,
     output logic          [          13:0]                        corr_lts_energy
 );
@@ -69,9 +71,10 @@ module mgo_finetime_corr
   } acc_t;
 
   typedef struct packed {
-    sample_index_t index;
-    logic          sp_ok;
-    logic          lts_ok;
+    sample_index_t         index;
+    logic [ShiftWidth-1:0] shift;
+    logic                  sp_ok;
+    logic                  lts_ok;
   } tag_t;
 
   // Reduce to QWidth bits with rounding and symmetric saturation
@@ -89,6 +92,31 @@ module mgo_finetime_corr
       return -QMax;
     end
     return QWidth'(rounded);
+  endfunction
+
+  // Rescale a stored sample from one shift to another, rounding like the reduction. Six steps or
+  // more leave zero or full scale, so the amount is limited to QWidth.
+  function automatic logic signed [QWidth-1:0] rescale(logic signed [QWidth-1:0] value,
+                                                       logic [ShiftWidth-1:0] from_shift,
+                                                       logic [ShiftWidth-1:0] to_shift);
+    logic signed [    2*QWidth:0] wide;
+    logic        [ShiftWidth-1:0] amount;
+    wide   = (2 * QWidth + 1)'(value);
+    amount = (to_shift > from_shift) ? to_shift - from_shift : from_shift - to_shift;
+    if (amount > ShiftWidth'(QWidth)) begin
+      amount = ShiftWidth'(QWidth);
+    end
+    if (to_shift > from_shift) begin
+      wide = (wide + ((2 * QWidth + 1)'(1) <<< (amount - 1))) >>> amount;
+    end else begin
+      wide = wide <<< amount;
+    end
+    if (wide > (2 * QWidth + 1)'(QMax)) begin
+      return QMax;
+    end else if (wide < -(2 * QWidth + 1)'(QMax)) begin
+      return -QMax;
+    end
+    return QWidth'(wide);
   endfunction
 
   // Multiply a sample by a conjugated tap
@@ -126,49 +154,51 @@ module mgo_finetime_corr
   endfunction
 
   // Stage 1: reduced sample
-  logic                                                                   reduced_valid_q1;
-  qsample_t                                                               reduced_q1;
-  sample_index_t                                                          index_q1;
-  logic          [          6:0]                                          fill_q;
+  logic                                                                    reduced_valid_q1;
+  qsample_t                                                                reduced_q1;
+  sample_index_t                                                           index_q1;
+  logic          [ShiftWidth-1:0]                                          shift_q1;
+  logic          [ShiftWidth-1:0]                                          line_shift_q;
+  logic          [           6:0]                                          fill_q;
 
   // Delay lines, oldest at position 0
-  qsample_t      [  NumTaps-1:0]                                          sp_line_q;
-  qsample_t      [  NumTaps-1:0]                                          lts_line_q;
+  qsample_t      [   NumTaps-1:0]                                          sp_line_q;
+  qsample_t      [   NumTaps-1:0]                                          lts_line_q;
 
   // Multiply-accumulate slots
-  logic                                                                   mac_run_q;
-  logic          [SlotWidth-1:0]                                          slot_q;
-  tag_t                                                                   mac_tag_q;
-  logic                                                                   prod_valid_q;
-  logic                                                                   prod_first_q;
-  logic                                                                   prod_last_q;
-  tag_t                                                                   prod_tag_q;
-  prod_t         [  NumCorr-1:0][       NumLanes-1:0]                     prod_d;
-  prod_t         [  NumCorr-1:0][       NumLanes-1:0]                     prod_q;
-  logic                                                                   tree_valid_q;
-  logic                                                                   tree_first_q;
-  logic                                                                   tree_last_q;
-  tag_t                                                                   tree_tag_q;
-  tree_t         [  NumCorr-1:0]                                          tree_d;
-  tree_t         [  NumCorr-1:0]                                          tree_q;
-  logic                                                                   acc_done_q;
-  tag_t                                                                   acc_tag_q;
-  acc_t          [  NumCorr-1:0]                                          acc_q;
+  logic                                                                    mac_run_q;
+  logic          [ SlotWidth-1:0]                                          slot_q;
+  tag_t                                                                    mac_tag_q;
+  logic                                                                    prod_valid_q;
+  logic                                                                    prod_first_q;
+  logic                                                                    prod_last_q;
+  tag_t                                                                    prod_tag_q;
+  prod_t         [   NumCorr-1:0][       NumLanes-1:0]                     prod_d;
+  prod_t         [   NumCorr-1:0][       NumLanes-1:0]                     prod_q;
+  logic                                                                    tree_valid_q;
+  logic                                                                    tree_first_q;
+  logic                                                                    tree_last_q;
+  tag_t                                                                    tree_tag_q;
+  tree_t         [   NumCorr-1:0]                                          tree_d;
+  tree_t         [   NumCorr-1:0]                                          tree_q;
+  logic                                                                    acc_done_q;
+  tag_t                                                                    acc_tag_q;
+  acc_t          [   NumCorr-1:0]                                          acc_q;
 
   // Tap energy of the short-preamble and LTS tables, summed like the products
-  logic          [          1:0][       NumLanes-1:0][TapEnergyWidth-1:0] energy_d;
-  logic          [          1:0][       NumLanes-1:0][TapEnergyWidth-1:0] energy_q;
-  logic          [          1:0][EnergyTreeWidth-1:0]                     energy_tree_d;
-  logic          [          1:0][EnergyTreeWidth-1:0]                     energy_tree_q;
-  logic          [          1:0][    EnergyWidth-1:0]                     energy_acc_q;
+  logic          [           1:0][       NumLanes-1:0][TapEnergyWidth-1:0] energy_d;
+  logic          [           1:0][       NumLanes-1:0][TapEnergyWidth-1:0] energy_q;
+  logic          [           1:0][EnergyTreeWidth-1:0]                     energy_tree_d;
+  logic          [           1:0][EnergyTreeWidth-1:0]                     energy_tree_q;
+  logic          [           1:0][    EnergyWidth-1:0]                     energy_acc_q;
 
   // Magnitude stages
-  logic          [          4:1]                                          mag_valid_q;
-  tag_t          [          4:1]                                          mag_tag_q;
-  logic          [  NumCorr-1:0][                1:0][      MagWidth-1:0] abs_q1;
-  logic          [  NumCorr-1:0][       MagWidth-1:0]                     mag_q2;
-  logic          [  NumCorr-1:0][       MagWidth-1:0]                     mag_q3;
-  logic          [  NumCorr-1:0][     2*MagWidth-1:0]                     square_q3;
+  logic          [           4:1]                                          mag_valid_q;
+  tag_t          [           4:1]                                          mag_tag_q;
+  logic          [   NumCorr-1:0][                1:0][      MagWidth-1:0] abs_q1;
+  logic          [   NumCorr-1:0][       MagWidth-1:0]                     mag_q2;
+  logic          [   NumCorr-1:0][       MagWidth-1:0]                     mag_q3;
+  logic          [   NumCorr-1:0][     2*MagWidth-1:0]                     square_q3;
 
   // Reduce and count fill
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,22 +220,35 @@ module mgo_finetime_corr
       reduced_q1.re <= reduce(sample.value.re, shift);
       reduced_q1.im <= reduce(sample.value.im, shift);
       index_q1      <= sample.index;
+      shift_q1      <= shift;
     end
   end
 
-  // Shift delay lines, entering at the last used tap
+  // Track the shift of the samples held in the lines
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_shift_q <= '0;
+    end else if (reduced_valid_q1) begin
+      line_shift_q <= shift_q1;
+    end
+  end
+
+  // Shift delay lines, entering at the last used tap. A new shift rescales the held samples, so that
+  // no result mixes two scales (the first samples of a packet are reduced before its power is known).
   always_ff @(posedge clk) begin
     if (reduced_valid_q1) begin
       for (int position = 0; position < NumTaps; position++) begin
         if (7'(position) == sp_len - 7'd1) begin
           sp_line_q[position] <= reduced_q1;
         end else if (position < NumTaps - 1) begin
-          sp_line_q[position] <= sp_line_q[position+1];
+          sp_line_q[position].re <= rescale(sp_line_q[position+1].re, line_shift_q, shift_q1);
+          sp_line_q[position].im <= rescale(sp_line_q[position+1].im, line_shift_q, shift_q1);
         end
         if (7'(position) == lts_len - 7'd1) begin
           lts_line_q[position] <= reduced_q1;
         end else if (position < NumTaps - 1) begin
-          lts_line_q[position] <= lts_line_q[position+1];
+          lts_line_q[position].re <= rescale(lts_line_q[position+1].re, line_shift_q, shift_q1);
+          lts_line_q[position].im <= rescale(lts_line_q[position+1].im, line_shift_q, shift_q1);
         end
       end
     end
@@ -232,6 +275,7 @@ module mgo_finetime_corr
   always_ff @(posedge clk) begin
     if (reduced_valid_q1) begin
       mac_tag_q.index  <= index_q1;
+      mac_tag_q.shift  <= shift_q1;
       mac_tag_q.sp_ok  <= (fill_q >= sp_len - 7'd1);
       mac_tag_q.lts_ok <= (fill_q >= lts_len - 7'd1);
     end
@@ -408,15 +452,18 @@ module mgo_finetime_corr
   // Stage M4: threshold
   always_ff @(posedge clk) begin
     if (mag_valid_q[3]) begin
-      mag_tag_q[4]    <= mag_tag_q[3];
-      corr_sp_above   <= mag_tag_q[3].sp_ok && (square_q3[CorrSp] >= sp_threshold);
+      mag_tag_q[4] <= mag_tag_q[3];
+      corr_sp_above <= mag_tag_q[3].sp_ok && (square_q3[CorrSp] >= sp_threshold);
       corr_cand_above <= mag_tag_q[3].sp_ok && (square_q3[CorrCand] >= sp_threshold);
-      corr_lts_above  <= mag_tag_q[3].lts_ok && (square_q3[CorrLts] >= lts_threshold);
-      corr_lts_mag    <= mag_tag_q[3].lts_ok ? mag_q3[CorrLts] : '0;
+      corr_lts_above <= mag_tag_q[3].lts_ok && (square_q3[CorrLts] >= lts_threshold);
+      corr_lts_mag <= mag_tag_q[3].lts_ok ? mag_q3[CorrLts] : '0;
+      corr_sp_strong  <= mag_tag_q[3].sp_ok &&
+          ((2 * MagWidth + 1)'(square_q3[CorrSp]) >= ((2 * MagWidth + 1)'(sp_threshold) << 1));
     end
   end
 
   assign corr_valid = mag_valid_q[4];
   assign corr_index = mag_tag_q[4].index;
+  assign corr_shift = mag_tag_q[4].shift;
 
 endmodule

@@ -100,6 +100,7 @@ module mgo_seq
   pkt_id_t next_pkt_q;
   logic capture_q;
   logic start_q;
+  logic start_listen_q;
   logic load_pending_q;
   logic coarse_frozen_q;
   logic drain_q;
@@ -376,12 +377,14 @@ module mgo_seq
       next_pkt_q <= '0;
       capture_q <= 1'b0;
       start_q <= 1'b0;
+      start_listen_q <= 1'b0;
       load_pending_q <= 1'b0;
       coarse_frozen_q <= 1'b0;
     end else begin
       state_q <= state_d;
       cand_q  <= cand_d;
       start_q <= new_front;
+      start_listen_q <= take_listen;
       if (new_front) begin
         front_pkt_q <= next_pkt_q;
         next_pkt_q  <= next_pkt_q + 1'b1;
@@ -631,8 +634,10 @@ module mgo_seq
       !ing_seq_gain_busy && be_seq_idle;
 
   assign seq_x_det_en = cfg_seq_enable || (state_q != StDisabled);
-  assign seq_x_front_en = front_active || ing_start_q || derot_start_q || ft_start_q || ft_stop_q ||
-      ing_restore_q || coarse_load_q || restore_q || ing_seq_gain_busy;
+  // The front gate opens from listen together with the start pulses, not a cycle before them, because the
+  // ingress drops a strobe left in its pipeline only in the start cycle.
+  assign seq_x_front_en = (front_active && !start_listen_q) || ing_start_q || derot_start_q ||
+      ft_start_q || ft_stop_q || ing_restore_q || coarse_load_q || restore_q || ing_seq_gain_busy;
   assign seq_x_capture_en = capture_q || circ_start_q || abort_q;
   assign seq_x_front_pkt = front_pkt_q;
 

@@ -42,10 +42,9 @@ module mgo_cfg_chk
   end
 
   // Requester side of the APB protocol
-  // PENABLE is shared by all receiver windows, so only a selected access is checked
+  // PENABLE is shared by the four receiver windows, so only an access to this window is checked.
   a_apb_setup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    psel && penable |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(
       psel && (!penable || !pready)
   ))
   else $error("mgo_cfg_chk: access phase without a setup phase");

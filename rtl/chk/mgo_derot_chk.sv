@@ -23,22 +23,36 @@ module mgo_derot_chk
   logic          [3:0] gap_q;
   logic          [2:0] in_flight_q;
   logic                index_seen_q;
+  logic                started_q;
   sample_index_t       last_index_q;
 
-  // Count cycles between strobes and samples in flight
+  // Count cycles between strobes and samples in flight. The clock is gated between packets, so the count
+  // restarts full at a start, where the cycles of the closed gate cannot be counted.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_q        <= 4'(SampleSlot);
       in_flight_q  <= '0;
       index_seen_q <= 1'b0;
       last_index_q <= '0;
+      started_q    <= 1'b0;
     end else begin
       if (ing_derot_sample_valid) begin
         gap_q <= '0;
+      end else if (seq_derot_start) begin
+        gap_q <= 4'(SampleSlot);
       end else if (gap_q != 4'(SampleSlot)) begin
         gap_q <= gap_q + 4'd1;
       end
-      in_flight_q <= in_flight_q + 3'(ing_derot_sample_valid) - 3'(derot_x_sample_valid);
+      if (seq_derot_start) begin
+        in_flight_q <= 3'(ing_derot_sample_valid);
+      end else begin
+        in_flight_q <= in_flight_q + 3'(ing_derot_sample_valid) - 3'(derot_x_sample_valid);
+      end
+      if (seq_derot_start) begin
+        started_q <= 1'b1;
+      end else if (derot_x_sample_valid) begin
+        started_q <= 1'b0;
+      end
       if (derot_x_sample_valid) begin
         index_seen_q <= 1'b1;
         last_index_q <= derot_x_sample.index;
@@ -69,6 +83,12 @@ module mgo_derot_chk
     derot_x_sample_valid && index_seen_q |->
       derot_x_sample.index == last_index_q + 1'b1 || derot_x_sample.index == '0)
   else $error("mgo_derot_chk: index %0d after %0d", derot_x_sample.index, last_index_q);
+
+  // A start drops the samples in flight, so its first output is sample 0
+  a_start_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    derot_x_sample_valid && started_q |-> derot_x_sample.index == '0)
+  else $error("mgo_derot_chk: first output after a start has index %0d", derot_x_sample.index);
 
   // Tracking updates apply once, inside a scheduled window
   a_apply_window :

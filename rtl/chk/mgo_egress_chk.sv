@@ -31,6 +31,18 @@ module mgo_egress_chk
   localparam logic [1:0] SlotOpen = 2'd1;
   localparam logic [1:0] SlotClosed = 2'd2;
 
+  // First clock edge after a reset. The unit clock is gated, so an attempt started before a reset would
+  // otherwise complete at the first edge after it, where disable iff has never seen the reset.
+  logic run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   // Output stream rules
   mgo_handshake_chk #(
       .Width(OutDataWidth + TuserWidth + 1)
@@ -59,11 +71,7 @@ module mgo_egress_chk
   else $error("mgo_egress_chk: tone pushed into a full FIFO");
 
   a_credit_per_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> egr_eq_credit == $past(
-      fifo_pop
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) egr_eq_credit == $past(fifo_pop))
   else $error("mgo_egress_chk: credit without a pop");
 
   // Slot protocol

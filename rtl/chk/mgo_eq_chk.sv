@@ -24,6 +24,18 @@ module mgo_eq_chk
     input logic                    desc_aborted
 );
 
+  // First clock edge after a reset. The unit clock is gated, so an attempt started before a reset would
+  // otherwise complete at the first edge after it, where disable iff has never seen the reset.
+  logic run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   // Credits and tones in flight
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credit_q <= CreditWidth'(EgressToneDepth))
@@ -42,7 +54,7 @@ module mgo_eq_chk
   else $error("mgo_eq_chk: pushed tone of packet %0d not marked pending", eq_egr_tone.pkt);
 
   a_issue_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_tone |=> eq_egr_pending != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) s1_tone |=> eq_egr_pending != '0)
   else $error("mgo_eq_chk: issued tone not marked pending");
 
   // Abort stops issue
@@ -52,7 +64,7 @@ module mgo_eq_chk
 
   // Pop and symbol done
   a_ready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) eq_fft_sym_ready |=> !eq_fft_sym_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) eq_fft_sym_ready |=> !eq_fft_sym_ready)
   else $error("mgo_eq_chk: descriptor ready held for two cycles");
 
   a_done_with_pop :

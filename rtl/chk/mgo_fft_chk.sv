@@ -60,6 +60,18 @@ module mgo_fft_chk
   // Words of an engine pair must lie in different banks
   assign eng_pair_split = (^eng_word_a) != (^eng_word_b);
 
+  // First clock edge after a reset. The unit clock is gated, so an attempt started before a reset would
+  // otherwise complete at the first edge after it, where disable iff has never seen the reset.
+  logic run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   // Remember the last abort
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,12 +177,12 @@ module mgo_fft_chk
   else $error("mgo_fft_chk: engine read and write in one cycle");
 
   a_engine_alternate :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_read_issue |=> !eng_read_issue)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) eng_read_issue |=> !eng_read_issue)
   else $error("mgo_fft_chk: engine reads in consecutive cycles");
 
   // Descriptor handshake
   a_desc_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
       fft_be_sym_valid && !be_fft_sym_ready |=> fft_be_sym_valid && $stable(
       fft_be_sym
   ))
@@ -187,15 +199,15 @@ module mgo_fft_chk
 
   // One-cycle pulses
   a_overrun_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_seq_overrun |=> !fft_seq_overrun)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fft_seq_overrun |=> !fft_seq_overrun)
   else $error("mgo_fft_chk: overrun wider than one cycle");
 
   a_lts_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_seq_lts_done |=> !fft_seq_lts_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fft_seq_lts_done |=> !fft_seq_lts_done)
   else $error("mgo_fft_chk: LTS done wider than one cycle");
 
   a_window_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_seq_window_done |=> !fft_seq_window_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) fft_seq_window_done |=> !fft_seq_window_done)
   else $error("mgo_fft_chk: window done wider than one cycle");
 
   a_start_known :

@@ -67,6 +67,7 @@ module tb_derot;
   longint        freq_check_value               [$];
 
   int            outputs = 0;
+  int            dropped = 0;
   int            failures = 0;
   int            latency = -1;
   int            max_error = 0;
@@ -226,7 +227,10 @@ module tb_derot;
           sample_index_t'(model_count) == fft_derot_window_start) begin
         apply = 1'b1;
       end
+      // A start drops the samples still in flight
       if (seq_derot_start) begin
+        dropped += expected.size();
+        expected.delete();
         model_fine  = 0;
         model_track = 0;
         model_first = 1'b1;
@@ -345,8 +349,9 @@ module tb_derot;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     wait (cycle > last_strobe + 100 && last_strobe > 0);
-    if (outputs != NumSamples) begin
-      $display("FAIL derot: %0d outputs for %0d inputs", outputs, NumSamples);
+    if (outputs + dropped != NumSamples) begin
+      $display("FAIL derot: %0d outputs and %0d dropped at starts for %0d inputs", outputs,
+               dropped, NumSamples);
       $fatal(1);
     end
     if (applied != 4) begin
@@ -357,8 +362,9 @@ module tb_derot;
       $display("FAIL derot: %0d mismatches", failures);
       $fatal(1);
     end
-    $display("derot: %0d samples, largest error %0d LSB, %0d tracking updates", outputs, max_error,
-             applied);
+    $display(
+        "derot: %0d samples, %0d dropped at starts, largest error %0d LSB, %0d tracking updates",
+        outputs, dropped, max_error, applied);
     $display("PASS derot");
     $finish;
   end

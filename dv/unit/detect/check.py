@@ -55,12 +55,16 @@ def quantize(samples, dc_shift, quant_shift, clear_cycles):
     clear_set = set(clear_cycles)
     for t, xr, xi in samples:
         dc_at.append(tuple(d))
-        out = []
+        y = []
         for part, x in enumerate((xr, xi)):
-            y = x - ((d[part] + (1 << (DC_FRAC - 1))) >> DC_FRAC)
+            y.append(x - ((d[part] + (1 << (DC_FRAC - 1))) >> DC_FRAC))
             if t not in clear_set:
                 d[part] += ((x << DC_FRAC) - d[part]) >> dc_shift
-            out.append(max(-QUANT_MAX, min(QUANT_MAX, (y + ((1 << quant_shift) >> 1)) >> quant_shift)))
+        # A loud sample takes the smallest larger shift at which both parts fit
+        shift = quant_shift
+        while shift < 15 and max(abs((v + ((1 << shift) >> 1)) >> shift) for v in y) > QUANT_MAX:
+            shift += 1
+        out = [max(-QUANT_MAX, min(QUANT_MAX, (v + ((1 << shift) >> 1)) >> shift)) for v in y]
         q.append(complex(*out))
     return q, dc_at
 
