@@ -22,3 +22,9 @@ rtl/chk/mgo_finetime_bind.sv
 rtl/chk/mgo_ingress_bind.sv
 rtl/chk/mgo_pilot_bind.sv
 rtl/chk/mgo_seq_bind.sv
+syn/formal/mgo_fft_own_chk.sv
+syn/formal/mgo_seq_flow_chk.sv
+syn/formal/mgo_egress_order_chk.sv
+syn/formal/mgo_fft_own_bind.sv
+syn/formal/mgo_seq_flow_bind.sv
+syn/formal/mgo_egress_order_bind.sv

@@ -1,0 +1,311 @@
+Verification
+============
+
+The top-level testbench is a C++ Verilator harness around ``mgo_ofdmrx`` in ``dv/top``. It drives all four
+receivers at once, each with its own configuration, traffic, header decoder and output stalls, and programs the
+block through APB as a host would. A seeded channel generator makes the input samples, a double-precision reference
+model written from the specification receives the same samples, and a scoreboard checks what leaves the block.
+Every run has a cycle watchdog, prints its progress and ends with ``PASS <run>`` or ``FAIL <run>: <reason>``.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Function
+   * - APB driver
+     - Runs queued reads and writes with setup and access phases. It checks ``pslverr`` against the expected
+       outcome, read data against the expected value, and the access time against the register map (no wait
+       state, one wait state for the tone table)
+   * - Sample source
+     - Produces one sample every 8 cycles (10 MS/s) into a small FIFO that feeds ``s_axis``. A FIFO that
+       overflows past 16 entries fails the run, because the receiver must keep up with 10 MS/s
+   * - RF front end
+     - Applies the accepted gain steps in 1 dB units, rounds to 16 bits and clips, counting clipped samples
+   * - Header decoder
+     - Answers every packet after its last header tone has left the block, after a programmable delay, with
+       ``hdr_ok`` set, the packet's length and the PACKET value of the header tones
+   * - Output sink
+     - Drives ``m_axis_tready`` with random stalls of programmable probability and length, and checks that
+       ``tvalid`` is never withdrawn and the beat never changes while stalled
+   * - Scoreboard
+     - Checks the framing of every packet exactly and collects the equalized tones and the closing record
+   * - Reference model
+     - Receives the samples that were fed to the block and produces its own equalized tones and measurements
+   * - Watchdog
+     - Fails the run when the test has not reached its next step by a cycle limit
+
+The source, the front end, the decoder and the sink are instantiated once per receiver. During ``rst_n`` every
+cycle is checked for ``s_axis_tready``, ``m_axis_tvalid`` and ``gain_valid`` low. The bound checkers of the
+design are compiled in, and a failed assertion ends the run with a FAIL line. Before any traffic, every run
+checks that the model receives each planned packet of its streams, so that a failure points at the block and not
+at the test plan.
+
+Test air interface
+------------------
+
+The test air interface is defined by the testbench and programmed into the tables at run time. Its values are
+drawn from a seeded generator, so a run always loads the same tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Content
+   * - Short preamble
+     - 16 periods of L = 64 samples. A period is the inverse transform of unit tones with random values from
+       {1, j, −1, −j} on the 56 tones with 1 ≤ \|k\| ≤ 28 of a 64-point grid
+   * - Guard
+     - N/4 samples, the cyclic extension of the long training symbol
+   * - Long training symbol
+     - Two copies. Every used tone carries its training value from {1, j, −1, −j}. Of 40 random draws the one
+       is kept whose quantized head has the lowest correlation sidelobes within the guard length of the peak
+   * - Tone map
+     - Used tones are 1 ≤ \|k\| ≤ 0.4·N (DC and both band edges are null). Tones with k mod 8 = 4 are pilots
+       with a random pilot value, the others carry data. This gives 90, 178, 356 and 716 data tones and 12, 26, 52
+       and 102 pilots at N = 128, 256, 512 and 1,024
+   * - Data symbols
+     - Cyclic prefix CP, random QPSK of unit magnitude on data tones, the tone table's pilot value on pilots
+   * - Taps
+     - The short-preamble period and the head of the long training symbol (64 taps, 32 at N = 128), scaled so
+       that the largest component is 7 and rounded to the 4-bit tap format
+   * - Level
+     - 2,000 LSB rms for every field (other levels in ``agc_levels``), so that data, training and preamble have
+       equal power per tone
+
+Because the long training symbol and the data share the per-tone scale, an ideal receiver outputs a data tone
+at its sent value, so a unit-magnitude symbol comes out at magnitude 4,096 in Q3.12.
+
+Register settings
+-----------------
+
+Every run programs the registers below before it enables a receiver, then loads the tables and commits.
+Registers not listed keep their reset values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Setting
+   * - DET_CFG
+     - L = 64, W = 64, K = 16, DC_SHIFT = 6, and QUANT_SHIFT = floor(log2 of the noise rms per part), which puts
+       the listen noise floor at 1 to 2 LSB after the shift
+   * - DET_THRESH
+     - T = 0x4000 (0.25), re-arm 0x1000
+   * - AGC_CFG, AGC_TIME
+     - Window of 32 samples, target 132 (66 dB), hysteresis 6, 3 steps, DC_SHIFT = 6, settle 32, span 256. The AGC
+       is enabled only in ``agc_levels``
+   * - FT_CFG, FT_THRESH, FT_TIMING
+     - 64 short-preamble taps, M = 64 long-training taps (32 at N = 128), 4 confirmation periods, edge fraction
+       0.5, both thresholds 0x2000 (ρ² = 0.125), D = 16, timing advance 4, search timeout 1,024
+   * - CE_CFG, CE_WEIGHTS
+     - Smoothing per run, weights 64 and 32 (three taps) and 48, 32 and 8 (five taps)
+   * - PILOT_CFG, PILOT_LOOP
+     - Every pilot of the tone map. Loop gains of 0 or 64 in all four fields, per run
+   * - HDR_CFG
+     - H = 2 (1 in ``detect_3db``), largest length 1,024
+
+Channel
+-------
+
+The generator renders each packet through an optional multipath channel at the drifted sampling instants, then
+applies the carrier offset, a DC offset and white Gaussian noise. The sampling offset is the carrier offset
+expressed in ppm of 915 MHz, as when one crystal sets both, and it is applied by windowed-sinc interpolation
+(48 taps, Blackman window). The start of every packet is placed at a fractional sample time, which
+gives each receiver its own fixed timing offset. The channel SNR is the signal power over the noise power in the
+full 10 MHz sample band. The multipath profiles have taps with exponentially decaying power and random complex
+Gaussian values, normalized to unit energy and cut 8 samples short of the cyclic prefix, so that a window placed
+the timing advance (4 samples) before the first path stays free of intersymbol interference. Profile 1 has an RMS
+delay spread of CP/8 and profile 2 of CP/4.
+
+Reference model
+---------------
+
+The model follows the algorithms of the architecture document in double precision on the exact samples that the
+source fed to the block:
+
+#. DC removal with the detector's time constant, delayed autocorrelation over W samples at lag L with R the mean
+   of the energies of the current and the delayed samples, and a trigger when \|P\|² ≥ T·R² has held for K
+   samples. The model does not quantize the samples as the detector does.
+#. Coarse frequency from the window sum at the trigger for the short-preamble search, then from the correlation
+   accumulated from the trigger to the last short-preamble peak.
+#. Short-preamble and long-training correlation with the quantized taps, leading-edge search over the D
+   magnitudes before the long-training peak, and the LTS1 window start the timing advance before the edge.
+#. Fine frequency and noise variance from the training pair, least-squares estimate on the LTS2 transform,
+   smoothing with the programmed weights and the 5, 3, 1 fallback at the edges of the training tones.
+#. Per data symbol, the pilot slope from the lower and upper pilot halves after the timing loop's predicted
+   drift, the common phase from the slope-corrected sum, and MMSE equalization.
+#. The carrier and timing loops of pilot tracking with the programmed gains. Their tracking frequency, phase step
+   and window adjustments take effect at the start of window m+2, as in the block.
+
+The specification leaves the peak rules of fine timing to the unit, so the model uses its own. They decide only
+where the model's window lands:
+
+* A short-preamble peak confirms the trigger when its correlation magnitude, normalized by the tap and sample
+  energies, reaches the square root of SP_THRESHOLD (0.35 at the value used), is the largest within half a
+  period on either side, and the last L samples repeat the L before them (normalized lag-L correlation of at
+  least 0.5 with the means removed). The mean removal keeps the decaying DC-filter tail after a strong packet
+  from passing as a preamble.
+* Later peaks are followed one period apart (within 2 samples) while the last period still repeats the one
+  before. The last of them ends the coarse accumulation and starts the long-training search.
+* The long-training peak is the largest correlation magnitude within guard + M + CP samples after the last
+  short-preamble peak whose normalized value reaches the square root of LTS_THRESHOLD.
+
+A trigger that no short-preamble peak confirms is skipped, and the search goes on after its confirmation window.
+
+Checks
+------
+
+Framing is checked exactly. For every packet the scoreboard expects the programmed length of data symbols, each
+with every data tone of the tone map in ascending frequency order, the FIRST_TONE and LAST_TONE flags on the first
+and last tone, HEADER on the first H symbols, FIRST_SYMBOL on symbol 0, and PACKET incremented modulo 4 from one
+packet to the next. The packet number of the first packet after reset is not fixed by the specification, so it is
+taken as seen. The closing record must have five beats with END_RECORD (or ABORT_RECORD) on every beat, the beat
+number in BIN, ``tlast`` on beat 4 only, zero in the unused bits, the expected cause, and tone and symbol counts
+equal to what was output.
+
+A detection that closes with NOT_CONFIRMED, NO_LTS or PREEMPTED before any tone of it has left is counted as a
+detection without a packet and does not take the place of the expected packet. Each receiver may close at most
+one such detection per run, because the false-alarm target allows about one in 10^6 samples and every run is
+shorter than that.
+
+After the traffic, COUNT_PKT and COUNT_ABORT must equal the end and abort records seen, IRQ_STATUS.PACKET_END
+must be set, and after ones are written to IRQ_STATUS it must read zero with ``irq`` low. The runs
+``e2e_quad``, ``multipath_quad``, ``drift_slip``, ``agc_levels`` and ``latency_1024`` make this check.
+
+Numerics are checked per packet against the model and the channel:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Pass condition
+   * - Post-equalization SNR
+     - The block's SNR is at most 0.5 dB below the model's. Both are 10·log10(Σ\|X\|² / Σ\|Z − X\|²) over every
+       data tone of the packet, with X the sent symbol
+   * - Frequency
+     - Coarse plus fine word within 0.02·fs/N of the true carrier offset
+   * - Noise variance
+     - Within 1 dB of the model's (P1 + P2 − 2\|C\|)/(2N)
+   * - Reliability
+     - Mean over the packet within 1 dB of the model's mean \|H\|²/σ², each tone limited to the largest
+       UQ10.6 value (65,535/64) as in the output format
+   * - Power
+     - Between 0.9 times the smallest and 1.1 times the largest 32-sample mean power from the trigger to the
+       model's LTS2 start
+
+Tests
+-----
+
+The runs are listed in ``dv/top/runs.txt`` and use fixed seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Run
+     - Content
+   * - ``e2e_quad``
+     - All four receivers at once at N = 128, 256, 512 and 1,024, AWGN at 20 dB, carrier offsets of +36.0,
+       −25.0, +12.5 and −36.0 kHz with the matching sampling offsets, fractional timing offsets, 2 to 4 packets
+       of 6 to 10 data symbols per receiver, header decoder delays of 15 to 200 cycles, random output stalls,
+       channel smoothing off, three taps and five taps, and the tracking loops off (N = 128 and 512) or at the
+       recommended gains of 64 (N = 256 and 1,024)
+   * - ``multipath_quad``
+     - Profile 1 or 2 on every receiver with CP = 32 (RMS delay spreads of 4 and 8 samples), 12 to 30 dB, carrier
+       offsets up to 33 kHz, random output stalls
+   * - ``drift_slip``
+     - One packet of 150 symbols at N = 128 and one of 80 symbols at N = 256, both with CP = 16 and the full
+       ±40 ppm (±36.6 kHz) offset, loops at gain 64. The sampling drift reaches about 0.9 sample, so the timing
+       loop must move a window in the middle of the packet
+   * - ``agc_levels``
+     - AGC enabled on all four receivers with packets at 400, 16,000 (clipped before the first step), 2,000 and
+       700 LSB rms. Gain steps must come before the LTS1 window and within SPAN of the trigger (with 64 samples
+       of slack on the model's trigger), number at most STEP_LIMIT, sum to zero over each packet, and bring the
+       training field within 1 dB of the target window. COUNT_SAT must equal the clipped samples that the front
+       end fed
+   * - ``detect_3db``
+     - 50 packets per receiver (200 in all) at N = 128, CP = 32, 3 dB in AWGN, carrier offsets from +36 to
+       −36 kHz, one header symbol and a length of one symbol. Every closed packet is matched to the sent packet
+       at whose stream position its header was decided. A packet counts as detected with a correctly placed
+       window when it closes with an end record and its SNR is no more than 3 dB below the model's, a margin of
+       about six times the spread of a one-symbol SNR estimate. At least 99 % must count. A missed packet may
+       close as a detection without a packet, at most two per receiver
+   * - ``mode_change``
+     - Receiver 1 takes one packet at N = 128, is disabled, gets tables and registers for N = 512 and takes two
+       more packets, while receivers 0 (N = 256) and 2 (N = 1,024) receive throughout. Every packet of all three
+       must pass every check
+   * - ``noise_only``
+     - 250,000 samples of noise per receiver (10^6 in all) at 1,024, 141, 500 and 1,024 LSB rms per part, the
+       second and fourth with a DC offset. The level of 141 LSB is the noise floor between the packets of the
+       other runs. The false alarms, counted as the larger of COUNT_TRIGGER and the closing records, must not
+       exceed one
+   * - ``latency_1024``
+     - One packet of 8 symbols at N = 1,024 and CP = 256 with the output always ready. The latency of every data
+       symbol is measured to the cycle in which its last tone leaves, from the cycle in which the last sample of
+       the sent symbol is accepted and from the one in which the last sample of the model's FFT window is
+       accepted. The larger of the two must not exceed the 8,000-cycle limit for every symbol
+   * - ``reset_first_cycle``
+     - A sample is offered during ``rst_n`` and an APB write is started in the first cycle after it. The write
+       must complete without a wait state and read back, the reset values must read back, and the disabled
+       receiver must not accept the sample. Two receivers then carry traffic, ``rst_n`` is asserted in the middle
+       of a packet with the output stalled at random, and after the release the registers and counters must read
+       their reset values and two fresh packets per receiver must pass every check
+
+Every run except ``reset_first_cycle`` waits 16 cycles after ``rst_n`` before its first APB access, so that only
+that run tests the first cycle.
+
+Running the tests
+-----------------
+
+You run every top-level test with ``make test-top``. The runner builds the harness once into ``build/test/top``
+and starts each line of ``runs.txt`` from a random initial state (``+verilator+rand+reset+2`` with the runner's
+seed). To repeat one run by hand, start the built simulator with the same plusargs, for example
+``build/test/top/obj/sim +verilator+rand+reset+2 +verilator+seed+20261220 +test=latency_1024 +seed=12``.
+``+dump`` writes one CSV file per packet with the sent, block and model value and the reliability of every data
+tone, which helps to tell a channel-estimate error (the same error on a tone in every symbol) from a per-symbol
+one.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Run
+     - Target
+     - Measured with ``make test-top``
+   * - ``e2e_quad``
+     - Loss within 0.5 dB of the model
+     - Not measured yet
+   * - ``multipath_quad``
+     - Loss within 0.5 dB of the model
+     - Not measured yet
+   * - ``drift_slip``
+     - Loss within 0.5 dB of the model
+     - Not measured yet
+   * - ``agc_levels``
+     - Loss within 0.5 dB of the model
+     - Not measured yet
+   * - ``detect_3db``
+     - At least 99 % detected with a correctly placed window
+     - Not measured yet
+   * - ``mode_change``
+     - Loss within 0.5 dB of the model
+     - Not measured yet
+   * - ``noise_only``
+     - At most one false alarm in 10^6 samples
+     - Not measured yet
+   * - ``latency_1024``
+     - At most 8,000 cycles
+     - Not measured yet
+   * - ``reset_first_cycle``
+     - Checks as listed
+     - Not measured yet

@@ -1,0 +1,151 @@
+// Sequencer close and abort checker
+
+module mgo_seq_flow_chk
+  import mgo_pkg::*;
+(
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input rx_state_e                                        state_q,
+    input logic                                             front_active,
+    input logic                                             front_cause_valid,
+    input logic                                             host_abort,
+    input logic                                             new_front,
+    input logic      [  NumPktSlots-1:0]                    alive_q,
+    input logic      [  NumPktSlots-1:0]                    pending_q,
+    input logic                                             slot_we,
+    input logic      [  NumPktSlots-1:0][SymCountWidth-1:0] limit_q,
+    input logic      [  NumPktSlots-1:0]                    final_q,
+    input meas_t     [  NumPktSlots-1:0]                    meas_q,
+    input logic                                             limit_valid_q,
+    input logic      [SymCountWidth-1:0]                    window_limit_q,
+    input logic                                             seq_egr_reserve,
+    input pkt_id_t                                          seq_egr_reserve_pkt,
+    input logic                                             seq_egr_close_valid,
+    // Only the packet and cause of a close are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input close_t                                           seq_egr_close,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                             seq_fft_abort,
+    input pkt_id_t                                          seq_fft_abort_pkt,
+    input logic                                             seq_eq_abort,
+    input pkt_id_t                                          seq_eq_abort_pkt
+);
+
+  localparam int BoundWidth = $clog2(AbortBound + 2);
+
+  typedef struct packed {
+    logic [NumPktSlots-1:0][SymCountWidth-1:0] limit;
+    logic [NumPktSlots-1:0]                    final_flag;
+    meas_t [NumPktSlots-1:0]                   meas;
+    logic                                      limit_valid;
+    logic [SymCountWidth-1:0]                  window_limit;
+  } gated_t;
+
+  logic   [NumPktSlots-1:0] reserved_q;
+  logic                     abort_seen;
+  logic                     settled;
+  logic                     counting_q;
+  logic   [ BoundWidth-1:0] abort_cycles_q;
+  gated_t                   gated;
+  gated_t                   gated_q;
+  logic                     hold_q;
+
+  // Abort causes and the states that end the wait
+  assign abort_seen = front_cause_valid || (host_abort && (front_active || (|alive_q)));
+  assign settled = state_q inside {StListen, StDisabled, StSoftRst} || new_front;
+
+  // Count cycles from an abort cause until listen or a new acquire
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counting_q     <= 1'b0;
+      abort_cycles_q <= '0;
+    end else if (counting_q && !settled) begin
+      if (abort_cycles_q != '1) begin
+        abort_cycles_q <= abort_cycles_q + BoundWidth'(1);
+      end
+    end else if (abort_seen && !new_front) begin
+      counting_q     <= 1'b1;
+      abort_cycles_q <= BoundWidth'(1);
+    end else begin
+      counting_q     <= 1'b0;
+      abort_cycles_q <= '0;
+    end
+  end
+
+  // Reserved slots seen at the egress port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NumPktSlots; slot++) begin
+        if (seq_egr_reserve && seq_egr_reserve_pkt == pkt_id_t'(slot)) begin
+          reserved_q[slot] <= 1'b1;
+        end else if (seq_egr_close_valid && seq_egr_close.pkt == pkt_id_t'(slot)) begin
+          reserved_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Copy the flops behind the slot clock gate
+  assign gated.limit        = limit_q;
+  assign gated.final_flag   = final_q;
+  assign gated.meas         = meas_q;
+  assign gated.limit_valid  = limit_valid_q;
+  assign gated.window_limit = window_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q  <= 1'b0;
+      gated_q <= '0;
+    end else begin
+      hold_q  <= !slot_we;
+      gated_q <= gated;
+    end
+  end
+
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      f_abort_bound : assert (abort_cycles_q <= BoundWidth'(AbortBound));
+      f_reserve_once : assert (!seq_egr_reserve || !reserved_q[seq_egr_reserve_pkt]);
+      f_close_once : assert (!seq_egr_close_valid || reserved_q[seq_egr_close.pkt]);
+      f_abort_record :
+      assert (!(seq_fft_abort || seq_eq_abort) || (seq_egr_close_valid
+          && seq_egr_close.cause != CauseEnd && seq_fft_abort_pkt == seq_egr_close.pkt
+          && seq_eq_abort_pkt == seq_egr_close.pkt));
+      f_pending_alive : assert ((pending_q & ~alive_q) == '0);
+      f_gate_hold : assert (!hold_q || gated == gated_q);
+    end
+  end
+`else
+  a_abort_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_cycles_q <= BoundWidth'(AbortBound))
+  else $error("mgo_seq_flow_chk: no return to listen %0d cycles after an abort", abort_cycles_q);
+
+  a_reserve_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_egr_reserve |-> !reserved_q[seq_egr_reserve_pkt])
+  else $error("mgo_seq_flow_chk: packet %0d reserved twice", seq_egr_reserve_pkt);
+
+  a_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_egr_close_valid |-> reserved_q[seq_egr_close.pkt])
+  else $error("mgo_seq_flow_chk: packet %0d closed without a reserve", seq_egr_close.pkt);
+
+  a_abort_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fft_abort || seq_eq_abort |-> seq_egr_close_valid && seq_egr_close.cause != CauseEnd
+      && seq_fft_abort_pkt == seq_egr_close.pkt && seq_eq_abort_pkt == seq_egr_close.pkt)
+  else $error("mgo_seq_flow_chk: abort without its own abort record");
+
+  a_pending_alive :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_q & ~alive_q) == '0)
+  else $error("mgo_seq_flow_chk: close pending for a packet that is not alive");
+
+  a_gate_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> gated == gated_q)
+  else $error("mgo_seq_flow_chk: slot register changed with its clock gate closed");
+`endif
+
+endmodule
