@@ -5,7 +5,7 @@ module mgo_seq
 (
     input  logic                                             clk,
     input  logic                                             rst_n,
-    input  logic                                               test_en,
+    input  logic                                             test_en,
     input  seq_cfg_t                                         cfg_seq,
     input  logic                                             cfg_seq_enable,
     input  logic                                             cfg_seq_host_abort,
@@ -75,6 +75,10 @@ module mgo_seq
   // Cycles the front end stays clocked after a restore request before the busy flag is trusted
   localparam int RestoreHold = 4;
   localparam int RestoreWidth = $clog2(RestoreHold + 1);
+
+  // Front gate drain after a packet, longer than the derotator and fine-timing pipelines
+  localparam int FrontDrainCycles = 63;
+  localparam int FrontDrainWidth = $clog2(FrontDrainCycles + 1);
 
   // Samples after which a window that had started before the length was known must have ended
   localparam int DrainSamples = NMax + NMax / 4 + 2;
@@ -169,6 +173,7 @@ module mgo_seq
   logic new_front;
   logic retire;
   logic leave_front;
+  logic [FrontDrainWidth-1:0] front_drain_q;
   logic coarse_accept;
   logic coarse_load_d;
   logic [NumPktSlots-1:0] end_req;
@@ -179,6 +184,16 @@ module mgo_seq
   logic meas_power_we;
   logic meas_fine_we;
   logic slot_we;
+
+  // Keep the front gate open after a packet until the derotator and fine-timing pipelines have shifted out
+  // their last strobes, because a strobe frozen high behind a closed gate reads as a sample forever.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_drain_q <= '0;
+    end else if (leave_front || (front_drain_q != '0)) begin
+      front_drain_q <= leave_front ? FrontDrainWidth'(FrontDrainCycles) : front_drain_q - 1'b1;
+    end
+  end
 
   // Front packet
   assign front_active = (state_q == StAcquire) || (state_q == StTrain) || (state_q == StTrack);
@@ -382,7 +397,7 @@ module mgo_seq
       coarse_frozen_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      cand_q  <= cand_d;
+      cand_q <= cand_d;
       start_q <= new_front;
       start_listen_q <= take_listen;
       if (new_front) begin
@@ -637,7 +652,8 @@ module mgo_seq
   // The front gate opens from listen together with the start pulses, not a cycle before them, because the
   // ingress drops a strobe left in its pipeline only in the start cycle.
   assign seq_x_front_en = (front_active && !start_listen_q) || ing_start_q || derot_start_q ||
-      ft_start_q || ft_stop_q || ing_restore_q || coarse_load_q || restore_q || ing_seq_gain_busy;
+      ft_start_q || ft_stop_q || ing_restore_q || coarse_load_q || restore_q || ing_seq_gain_busy ||
+      (front_drain_q != '0);
   assign seq_x_capture_en = capture_q || circ_start_q || abort_q;
   assign seq_x_front_pkt = front_pkt_q;
 

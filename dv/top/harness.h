@@ -108,6 +108,7 @@ struct RxAgent {
     uint64_t cycle;
     int pkt;
     int length;
+    bool ok = true;
   };
   std::deque<HeaderReply> replies;
 
@@ -336,7 +337,7 @@ class Bench {
       // Header decoder replies
       const bool reply = !a.replies.empty() && cycle >= a.replies.front().cycle;
       set_bits(top->hdr_valid, r, 1, reply);
-      set_bits(top->hdr_ok, r, 1, reply);
+      set_bits(top->hdr_ok, r, 1, reply && a.replies.front().ok);
       set_bits(top->hdr_length, 16 * r, 16, reply ? a.replies.front().length : 0);
       set_bits(top->hdr_packet, 2 * r, 2, reply ? a.replies.front().pkt : 0);
       if (reply) a.replies.pop_front();

@@ -19,9 +19,26 @@ module mgo_detect_chk
   localparam int CoarseLatency = 21;
   localparam int MinSpacing = 8;
 
+  // Count clock edges since the last strobe. The clock stops while the receiver is disabled, so the count
+  // restarts at the clear of an enable. A counter is used because Verilator does not cancel a running
+  // repetition attempt at the disable condition.
+  logic [3:0] since_strobe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_strobe_q <= '1;
+    end else if (seq_det_clear) begin
+      since_strobe_q <= '1;
+    end else if (ing_det_sample_valid) begin
+      since_strobe_q <= '0;
+    end else if (since_strobe_q != '1) begin
+      since_strobe_q <= since_strobe_q + 1'b1;
+    end
+  end
+
   a_strobe_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_det_sample_valid |=> !ing_det_sample_valid [* MinSpacing - 1])
+      ing_det_sample_valid && !seq_det_clear |-> since_strobe_q >= 4'(MinSpacing - 1))
   else $error("mgo_detect_chk: sample strobes closer than %0d cycles", MinSpacing);
 
   a_trigger_armed :

@@ -386,7 +386,9 @@ module tb_seq;
     ing_seq_gain_busy = 1'b0;
     wait_cycles(3);
     if (clears != clears_before + 1) fail("no detector clear after the restore step");
-    if (seq_x_front_en) fail("front gate still open after the restore");
+    // The gate stays open for the pipeline drain after the packet, then closes
+    wait_cycles(64);
+    if (seq_x_front_en) fail("front gate still open after the restore and the drain");
     wait_cycles(4);
   endtask
 
