@@ -123,3 +123,10 @@ Units
 .. include:: units/eq.rst
 .. include:: units/egress.rst
 .. include:: units/seq.rst
+
+Implementation results
+----------------------
+
+.. include:: units/power.rst
+.. include:: units/formal.rst
+.. include:: units/synthesis.rst
