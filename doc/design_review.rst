@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and worked only from the
 requirements and the plan. They worked concrete cases through it and reported faults they could show. A second
 review of the plan added findings 15 to 20. Each row gives the failing case, its severity, the fix and the test or
-run that covers it. A row whose test does not exist yet says so.
+run that covers it. A row whose test does not exist yet says so. Unit runs are started with ``make test-<unit>``,
+top-level runs with ``make test-top``, and proofs with ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -21,82 +22,82 @@ run that covers it. A row whose test does not exist yet says so.
      - high
      - The output is scaled by 2^(e_data − e_LTS), and the sign of e is defined once in the interface
        specification.
-     - ``eq_unit`` (unequal exponents both ways)
+     - ``eq_n128``, ``eq_n1024`` (unequal exponents both ways)
    * - 2
      - After the last window the FFT and equalizer need about 6,700 more cycles, but listen closed their gates,
        and a new acquire could write a buffer still in readout.
      - high
      - Back-end units are gated by the work they own. The sequencer returns to listen once the last window is
        captured, and a new packet captures only into a free buffer.
-     - ``fft_unit`` (ownership assertions), ``e2e_quad``
+     - ``fft_n128`` to ``fft_n1024`` (ownership assertions), ``make formal``, ``e2e_quad``
    * - 3
      - With the output held not ready, an overrun abort on a half-sent symbol either hangs or leaves buffers,
        the store and the tables in use while a new packet, a table write or a commit meets them.
      - high
      - An abort stops the issue of tones at once. Issued tones drain, the record carries the counts, and the
        sequencer is back in listen within 64 cycles.
-     - ``seq_unit`` (64-cycle assertion), ``egress_unit``
+     - ``seq`` (64-cycle assertion), ``make formal`` (9 cycles worst), ``egress``
    * - 4
      - Symbol m's pilot pass ends inside window m+1, so a loop update of 0.16 rad would cut that symbol.
      - high
      - Every update from symbol m takes effect at the first sample of window m+2.
-     - ``derot_unit``, ``fft_unit`` (adjust at the next window start)
+     - ``derot``, ``fft_n128`` to ``fft_n1024`` (adjust at the next window start), ``drift_slip``
    * - 5
      - A decoder that answers 1.5 symbols after the header turns a length-3 packet into a bad length, and a
        header-only packet cannot mark its last tone. With the output stalled, symbol L+1 could be issued early.
      - high
      - The data pass of symbol H+1 waits for the header result. Every detection ends in one closing record,
        and lengths are judged against symbols issued.
-     - ``seq_unit`` (header-only packet, late result)
+     - ``seq`` (header-only packet, late result), ``host_abort_and_header`` (fails, see the README)
    * - 6
      - Three AGC steps after the detection latency put a 2 dB gain step inside LTS1, and the noise estimate
        comes out 12.5 dB high at 30 dB SNR.
      - medium
      - Gain steps are allowed only within a programmed span after the trigger, which must end before the long
        training field.
-     - ``ingress_unit`` (span)
+     - ``ingress`` (span)
    * - 7
      - Frozen after one period, the coarse error at L = 16 and 3 dB exceeds the fine range at N = 1,024, so many
        packets end one bin off.
      - high
      - The coarse frequency is refreshed at every short-preamble peak from the correlation accumulated since the
        trigger. The number of products and the coarse range are configuration rules.
-     - ``detect_unit`` (coarse error)
+     - ``detect_preamble`` (coarse error)
    * - 8
      - With the output stalled on a tone, a soft reset dropped ``tvalid`` without a handshake.
      - high
      - A soft reset first performs a host abort. The egress FIFO and output register are outside the soft-reset
        domain.
-     - ``cfg_unit`` (soft reset), ``egress_unit``
+     - ``cfg`` (soft reset), ``egress``, ``soft_reset_traffic`` (fails, see the README)
    * - 9
      - A commit in listen that changes W subtracts terms that were never added, so R keeps a deficit and false
        alarms exceed the target.
      - medium
      - The detector clears its sums, fill count and K counter on enable, soft reset and commit, and cannot fire
        until L + W samples have entered.
-     - ``detect_unit`` (commit that changes W)
+     - ``detect_preamble`` (commit that changes W)
    * - 10
      - A false alarm enabled SRAM during the listen measurement.
      - medium
      - Capture, and with it every SRAM, starts only after the first short-preamble peak confirms the trigger.
-     - ``finetime_unit`` (confirm before capture)
+     - ``finetime_not_confirmed``, ``listen_power`` (no SRAM enabled)
    * - 11
      - With N = L = 128 the guard and both LTS copies form one periodic run, and every packet would be
        preempted by its own training field.
      - medium
      - In acquire and train a trigger preempts only once its own short-preamble correlation confirms it.
-     - ``seq_unit`` (preemption confirm and fail)
+     - ``seq`` (preemption confirm and fail), ``finetime_candidate``
    * - 12
      - A trigger ignored in track disarmed the detector, so a preamble that starts just before the last window
        is lost.
      - medium
      - A trigger that is not taken leaves the detector armed.
-     - ``detect_unit``
+     - ``detect_preamble`` (the first trigger of a run is left waiting and stays armed)
    * - 13
      - About 1,200 configuration bits on the free-running clock would alone be about 6% of the flop bits.
      - medium
      - The configuration registers sit behind a gate opened by APB writes and commits.
-     - Not yet measured (listen-power measurement not built)
+     - ``listen_power`` (0.92% of flop bits enabled)
    * - 14
      - The pilot pass was counted once, but estimating θ0 after θ1 can need a second pass.
      - low
@@ -109,21 +110,21 @@ run that covers it. A row whose test does not exist yet says so.
      - high
      - Buffers, descriptors, tones, tracking updates and records carry a packet number. An abort cancels only its
        own packet's work, and records leave in packet order.
-     - ``egress_unit`` (abort record waits), ``fft_unit`` (abort frees only its packet's buffers)
+     - ``egress`` (abort record waits, newer tones wait), ``fft_overrun_n128`` (abort frees only its packet's buffers), ``abort_while_older_finishes`` (does not reach the case yet)
    * - 16
      - Packet 1 ends with a header timeout, packet 2 reaches track, and the decoder then returns packet 1's
        result (ok, 20 symbols). Packet 2 had 50 symbols and ends after 20 with a normal end record.
      - high
      - ``tuser`` carries a packet number that the decoder returns with its result. A result for any packet other
        than the one waiting is discarded.
-     - ``seq_unit`` (late result with a stale number)
+     - ``seq`` (late result with a stale number)
    * - 17
      - After a strong packet the AGC has stepped the gain down by 40 dB, nothing restores it, and a weak packet at
        3 dB SNR then arrives at about 1 LSB and is never detected.
      - high
      - When a packet's last window is captured, or on an abort, the ingress requests the inverse of the packet's
        accepted steps. Triggers are ignored until it settles, then the detector sums are cleared.
-     - ``ingress_unit`` (gain restore)
+     - ``ingress`` (gain restore), ``weak_after_strong``
    * - 18
      - N = 1,024, 128 pilots 8 tones apart, 10 dB. The slope from summed neighbour phase advances has an edge
        error of 0.43 rad, and post-equalization SNR falls from 10 to about 7.9 dB. The model shares the estimator,
@@ -138,11 +139,11 @@ run that covers it. A row whose test does not exist yet says so.
      - medium
      - ``tlast`` is asserted only on the last beat of a closing record. ``tuser`` has an end-record flag and no
        last-symbol flag.
-     - ``egress_unit``, ``e2e_quad`` (framing)
+     - ``egress``, ``e2e_quad`` (framing)
    * - 20
      - A false alarm reaches train with a coarse frequency of −70 kHz. A real packet at +36.6 kHz then sees a
        residual of 106.6 kHz in the short-preamble correlator, its peak drops by about 8 dB, and it is lost.
      - high
      - While a new trigger awaits confirmation, the short-preamble taps are rotated by the difference between
        its coarse frequency and the derotator's.
-     - ``finetime_unit`` (candidate at a different offset)
+     - ``finetime_candidate`` (unit level), ``false_alarm_then_packet`` (fails at N = 128 and 1,024, see the README)
