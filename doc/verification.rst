@@ -27,7 +27,9 @@ Testbench
      - Applies the accepted gain steps in 1 dB units, rounds to 16 bits and clips, counting clipped samples
    * - Header decoder
      - Answers every packet after its last header tone has left the block, after a programmable delay, with
-       ``hdr_ok`` set, the packet's length and the PACKET value of the header tones
+       ``hdr_ok`` set, the packet's length and the PACKET value of the header tones. A test can instead answer
+       with ``hdr_ok`` low or another length, or first send a result with another packet number, followed by
+       the real result 150 cycles later or by nothing
    * - Output sink
      - Drives ``m_axis_tready`` with random stalls of programmable probability and length, and checks that
        ``tvalid`` is never withdrawn and the beat never changes while stalled
@@ -169,14 +171,21 @@ taken as seen. The closing record must have five beats with END_RECORD (or ABORT
 number in BIN, ``tlast`` on beat 4 only, zero in the unused bits, the expected cause, and tone and symbol counts
 equal to what was output.
 
+A packet that a test aborts on purpose is expected with its cause. After a header failure (HEADER_ERROR,
+BAD_LENGTH or HEADER_TIMEOUT) no tone beyond the H header symbols may leave, because the length is not known.
+After a host abort or a soft reset the packet may close after any number of tones, and its record must count the
+tones and symbols that left. A soft reset resets the sequencer and the specification does not fix the packet
+number after it, so the first packet number after a soft reset is taken as seen, like the first one after
+``rst_n``.
+
 A detection that closes with NOT_CONFIRMED, NO_LTS or PREEMPTED before any tone of it has left is counted as a
 detection without a packet and does not take the place of the expected packet. Each receiver may close at most
 one such detection per run, because the false-alarm target allows about one in 10^6 samples and every run is
 shorter than that.
 
 After the traffic, COUNT_PKT and COUNT_ABORT must equal the end and abort records seen, IRQ_STATUS.PACKET_END
-must be set, and after ones are written to IRQ_STATUS it must read zero with ``irq`` low. The runs
-``e2e_quad``, ``multipath_quad``, ``drift_slip``, ``agc_levels`` and ``latency_1024`` make this check.
+must be set, and after ones are written to IRQ_STATUS it must read zero with ``irq`` low. Every run except
+``detect_3db``, ``mode_change``, ``noise_only`` and ``reset_first_cycle`` makes this check.
 
 Numerics are checked per packet against the model and the channel:
 
@@ -253,10 +262,47 @@ The runs are listed in ``dv/top/runs.txt`` and use fixed seeds.
        accepted. The larger of the two must not exceed the 8,000-cycle limit for every symbol
    * - ``reset_first_cycle``
      - A sample is offered during ``rst_n`` and an APB write is started in the first cycle after it. The write
-       must complete without a wait state and read back, the reset values must read back, and the disabled
+       must wait with ``pready`` low until the reset synchronizer has released, then complete and read back, the reset values must read back, and the disabled
        receiver must not accept the sample. Two receivers then carry traffic, ``rst_n`` is asserted in the middle
        of a packet with the output stalled at random, and after the release the registers and counters must read
        their reset values and two fresh packets per receiver must pass every check
+
+   * - ``soft_reset_traffic``
+     - Receivers 0, 2 and 3 (N = 128, 512 and 1,024) receive throughout. Receiver 1 (N = 256) gets CTRL.SOFT_RESET
+       after four symbols of a 12-symbol packet, with its output held not ready for 3,000 cycles and its source
+       paused. STATUS of receiver 1 is then read back to back until SOFT_RESET clears. Every read with SOFT_RESET
+       set must show STATE = SOFT_RESET with CTRL.ENABLE still set, and ``s_axis_tready`` of receiver 1 must have
+       been low in every cycle up to that read. Because the reads leave no idle cycle, an access is in progress in
+       the first cycle after the soft reset ends, and it must complete without a wait state. The first read after
+       the end must show LISTEN. The open packet must close with HOST_ABORT, with counts equal to the tones that
+       left, and the next packet of receiver 1 must pass every check
+   * - ``host_abort_and_header``
+     - With H = 2 on every receiver. Receiver 0 (N = 128) gets CTRL.ABORT after four symbols of a 10-symbol
+       packet (HOST_ABORT), then takes a header-only packet (length H) and a 6-symbol packet. Receiver 1
+       (N = 256) gets a result with ``hdr_ok`` low (HEADER_ERROR), lengths of MAX_LENGTH + 1 and H − 1
+       (BAD_LENGTH) and then a normal packet. Receiver 2 (N = 512) gets only a result with another packet number,
+       which must be discarded so that the packet ends by HEADER_TIMEOUT, then a foreign result followed by the
+       real one, which must give a normal packet. Receiver 3 (N = 1,024) takes a header-only packet, a 6-symbol
+       packet and another header-only packet. Every packet that ends normally must pass the numeric checks
+   * - ``false_alarm_then_packet``
+     - A periodic burst of period L = 64 with a random period, 6,000 LSB rms, 160 samples (L + W + 2K) long and at
+       −70 kHz, ends 20, 60, 120 and 200 samples before a real packet at +36.6 kHz on receivers 0 to 3 (N = 128
+       to 1,024). The burst's detection must close with exactly one abort record, NOT_CONFIRMED or PREEMPTED,
+       and both packets of every receiver must end normally and pass the numeric checks
+   * - ``weak_after_strong``
+     - AGC enabled on two receivers (N = 128 and 256). A packet at 16,000 LSB rms without noise of its own is
+       followed 3,000 samples later by one at 200 LSB rms and 3 dB in the noise floor of 141 LSB rms per part.
+       The first gain step must be downwards, the gain must be back at 0 dB at the end, the strong packet must
+       pass the numeric checks, and the weak one must end normally with an SNR no more than 3 dB below the
+       model's (the criterion of ``detect_3db``)
+   * - ``abort_while_older_finishes``
+     - One 6-symbol packet at N = 1,024 and CP = 256 on receiver 3. Sixteen samples after its last sample, a
+       periodic burst made only of tones that the short preamble leaves empty (bins −32 to −30 of the 64-point
+       period, at −70 kHz) starts a detection that the model does not confirm, while the output is held for
+       6,000 cycles. STATUS is polled for the new detection's ACQUIRE and return to LISTEN. The older packet must
+       deliver every symbol and its end record first, and the detection must then close with one NOT_CONFIRMED
+       record. The run fails if the older packet's last tone leaves before the detection has closed, because
+       the case was then not reached
 
 Every run except ``reset_first_cycle`` waits 16 cycles after ``rst_n`` before its first APB access, so that only
 that run tests the first cycle.
@@ -284,28 +330,47 @@ Results
      - Measured with ``make test-top``
    * - ``e2e_quad``
      - Loss within 0.5 dB of the model
-     - Not measured yet
+     - Pass, largest loss 0.01 dB (11 packets)
    * - ``multipath_quad``
      - Loss within 0.5 dB of the model
-     - Not measured yet
+     - Pass, largest loss 0.00 dB (9 packets)
    * - ``drift_slip``
      - Loss within 0.5 dB of the model
-     - Not measured yet
+     - Pass, largest loss 0.01 dB (2 packets)
    * - ``agc_levels``
      - Loss within 0.5 dB of the model
-     - Not measured yet
+     - Pass, largest loss 0.03 dB (8 packets)
    * - ``detect_3db``
      - At least 99 % detected with a correctly placed window
-     - Not measured yet
+     - Pass, 200 of 200 (100 %)
    * - ``mode_change``
      - Loss within 0.5 dB of the model
-     - Not measured yet
+     - Pass, largest loss 0.01 dB (9 packets)
    * - ``noise_only``
      - At most one false alarm in 10^6 samples
-     - Not measured yet
+     - Pass, no false alarm in 10^6 samples
    * - ``latency_1024``
      - At most 8,000 cycles
-     - Not measured yet
+     - Pass, 6,568 cycles
    * - ``reset_first_cycle``
      - Checks as listed
-     - Not measured yet
+     - Pass, largest loss 0.02 dB (4 packets)
+   * - ``soft_reset_traffic``
+     - Checks as listed
+     - Pass, SOFT_RESET last read as set 26 cycles after the write, largest loss 0.06 dB (7 packets)
+   * - ``host_abort_and_header``
+     - Causes as listed, loss within 0.5 dB of the model
+     - Fail. Every cause and count is as expected, but the 6-symbol packet after a header-only packet at
+       N = 1,024 is 2.17 dB below the model on every symbol
+   * - ``false_alarm_then_packet``
+     - One NOT_CONFIRMED or PREEMPTED record, both packets received
+     - Fail. PREEMPTED at N = 256, 512 and 1,024. At N = 128 (burst ending 20 samples before the packet) no abort
+       record is sent. The burst's detection takes the real packet as its own with a coarse word of −71 kHz,
+       where the model skips the burst's trigger and finds the packet
+   * - ``weak_after_strong``
+     - Weak packet received, gain restored
+     - Pass, weak packets 0.0 and 0.1 dB below the model
+   * - ``abort_while_older_finishes``
+     - Older packet first, then one NOT_CONFIRMED record
+     - Fail. The burst's detection stays in ACQUIRE for about 1,540 samples and closes with NO_LTS, after the
+       older packet has finished, so the case is not reached

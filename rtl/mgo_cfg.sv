@@ -270,9 +270,11 @@ module mgo_cfg
           end
         end
         SoftSync: begin
-          if (soft_count_q == '0) begin
+          // An enabled receiver leaves DISABLED one cycle after its core reset ends, so STATUS keeps
+          // reading SOFT_RESET until then and never shows DISABLED in between.
+          if (soft_count_q == '0 && (!enable_q || seq_cfg_state != StDisabled)) begin
             soft_q <= SoftIdle;
-          end else begin
+          end else if (soft_count_q != '0) begin
             soft_count_q <= soft_count_q - 1'b1;
           end
         end

@@ -47,6 +47,7 @@ module mgo_finetime
   localparam int LenWidth = 7;
   localparam int HoldWidth = $clog2(PeakHold + 1);
   localparam int DeadlineMargin = 6;
+  localparam int PeriodSlack = 2;
 
   typedef enum logic [2:0] {
     FtIdle,
@@ -87,6 +88,8 @@ module mgo_finetime
   logic                                                        corr_lts_above;
   logic          [        MagWidth-1:0]                        corr_lts_mag;
   logic                                                        corr_sp_strong;
+  logic                                                        corr_lts_strong;
+  logic          [        MagWidth-1:0]                        corr_sp_mag;
   logic          [                13:0]                        corr_sp_energy;
   logic          [                13:0]                        corr_lts_energy;
   logic          [         NumTaps-1:0][1:0][CandTapWidth-1:0] cand_taps;
@@ -98,6 +101,13 @@ module mgo_finetime
   logic          [        LenWidth-1:0]                        blank_q;
   logic                                                        sp_peak_d;
   logic                                                        sp_later_ok;
+  logic                                                        sp_period_ok;
+  logic                                                        lts_strong_q;
+  logic                                                        sp_consistent;
+  logic          [        MagWidth-1:0]                        sp_ref_q;
+  logic          [      ShiftWidth-1:0]                        sp_ref_shift_q;
+  logic          [        LenWidth-1:0]                        phase_q;
+  logic          [        LenWidth-1:0]                        phase_next;
   logic                                                        best_valid_q;
   logic          [        MagWidth-1:0]                        best_q;
   logic          [      ShiftWidth-1:0]                        best_shift_q;
@@ -178,18 +188,23 @@ module mgo_finetime
     end
   end
 
-  // A zero power means no window has been measured since reset, so nothing may pass.
+  // A zero power means no window has been measured since reset, so nothing may pass. The test looks at
+  // the product that feeds each threshold, because the scaled power is one sample ahead of it and reads
+  // zero for one sample after a power step down.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sp_threshold_q  <= '1;
       lts_threshold_q <= '1;
     end else if (derot_ft_sample_valid) begin
-      if (scaled_power_q == '0) begin
-        sp_threshold_q  <= '1;
-        lts_threshold_q <= '1;
+      if (sp_match_q == '0) begin
+        sp_threshold_q <= '1;
       end else begin
         sp_threshold_q <= (2 * MagWidth)'((ProductWidth'(sp_match_q) *
                                             ProductWidth'(cfg_ft.sp_threshold)) >> 16);
+      end
+      if (lts_match_q == '0) begin
+        lts_threshold_q <= '1;
+      end else begin
         lts_threshold_q <= (2 * MagWidth)'((ProductWidth'(lts_match_q) *
                                              ProductWidth'(cfg_ft.lts_threshold)) >> 16);
       end
@@ -224,19 +239,53 @@ module mgo_finetime
       .corr_lts_above (corr_lts_above),
       .corr_lts_mag   (corr_lts_mag),
       .corr_sp_strong (corr_sp_strong),
+      .corr_lts_strong(corr_lts_strong),
+      .corr_sp_mag    (corr_sp_mag),
       .corr_sp_energy (corr_sp_energy),
       .corr_lts_energy(corr_lts_energy)
   );
 
-  // Short-preamble peak, then blank half a period. After the confirmation a peak must reach twice the
-  // threshold, so that a random crossing in the guard, or the short-preamble taps meeting a cyclic segment
-  // of the LTS, cannot restart the search. A first peak on the wrong phase (thresholds from a power measured
-  // before a gain step) is still followed by the true ones. Once an LTS peak is pending after the quiet
-  // period, the preamble is over and crossings are ignored.
+  // Short-preamble peak, then blank half a period. After the confirmation a peak must either reach twice
+  // the threshold, or fall a whole number of periods (+-2 results) after the previous one with at least
+  // half its magnitude (at input scale) while no strong LTS result has been seen since. This rejects a
+  // random crossing in the guard, the short-preamble taps meeting a cyclic segment of the LTS next to the
+  // LTS peak and a new preamble at a large residual offset, keeps weak peaks under multipath, and lets a
+  // first peak on the wrong phase (thresholds from a power measured before a gain step) be followed by the
+  // true ones. Once an LTS peak is pending after the quiet period, the preamble is over.
   assign count_next = count_q + CountWidth'(1);
-  assign sp_later_ok = corr_sp_strong && !(pending_q && count_next >= quiet_len);
+  assign phase_next = (phase_q == sp_len - LenWidth'(1)) ? '0 : phase_q + LenWidth'(1);
+  assign sp_period_ok = phase_next <= LenWidth'(PeriodSlack) ||
+      phase_next >= sp_len - LenWidth'(PeriodSlack);
+  assign sp_consistent = (((2 * MagWidth)'(corr_sp_mag) << corr_shift) << 1) >=
+      ((2 * MagWidth)'(sp_ref_q) << sp_ref_shift_q);
+  assign sp_later_ok = (corr_sp_strong || (sp_period_ok && sp_consistent && !lts_strong_q)) &&
+      !(pending_q && count_next >= quiet_len);
   assign sp_peak_d = corr_valid && corr_sp_above && blank_q == '0 &&
       (state_q == FtConfirm || (state_q == FtSearch && sp_later_ok));
+
+  // Magnitude of the last short-preamble peak
+  always_ff @(posedge clk) begin
+    if (sp_peak_d) begin
+      sp_ref_q       <= corr_sp_mag;
+      sp_ref_shift_q <= corr_shift;
+    end
+  end
+
+  // Period phase and strong LTS results since the last short-preamble peak
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q      <= '0;
+      lts_strong_q <= 1'b0;
+    end else if (seq_ft_start || sp_peak_d) begin
+      phase_q      <= '0;
+      lts_strong_q <= 1'b0;
+    end else if (corr_valid) begin
+      phase_q <= phase_next;
+      if (corr_lts_strong && count_next >= CountWidth'(lts_len)) begin
+        lts_strong_q <= 1'b1;
+      end
+    end
+  end
 
   // Running LTS maximum and its hold count
   // Only LTS positions after the last short-preamble period are eligible.
@@ -427,9 +476,11 @@ module mgo_finetime
       .cand_taps(cand_taps)
   );
 
-  // A peak that the unrotated correlator also shows while it searches belongs to the current packet.
+  // A peak that the unrotated correlator also shows, and that the current search would take (blanking
+  // aside), belongs to the current packet. A weak off-period crossing of a new preamble at a large offset
+  // is not taken by the current search, so it must not block the candidate either.
   assign cand_peak_d = corr_valid && corr_cand_above && cand_state_q == CandSearch &&
-      !(corr_sp_above && (state_q == FtConfirm || state_q == FtSearch));
+      !(corr_sp_above && (state_q == FtConfirm || (state_q == FtSearch && sp_later_ok)));
 
   // Candidate search state
   always_ff @(posedge clk or negedge rst_n) begin

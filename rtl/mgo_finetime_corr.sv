@@ -29,6 +29,8 @@ module mgo_finetime_corr
     output logic                                                  corr_lts_above,
     output logic          [  MagWidth-1:0]                        corr_lts_mag,
     output logic                                                  corr_sp_strong,
+    output logic                                                  corr_lts_strong,
+    output logic          [  MagWidth-1:0]                        corr_sp_mag,
     output logic          [          13:0]                        corr_sp_energy,
     output logic          [          13:0]                        corr_lts_energy
 );
@@ -457,6 +459,9 @@ module mgo_finetime_corr
       corr_cand_above <= mag_tag_q[3].sp_ok && (square_q3[CorrCand] >= sp_threshold);
       corr_lts_above <= mag_tag_q[3].lts_ok && (square_q3[CorrLts] >= lts_threshold);
       corr_lts_mag <= mag_tag_q[3].lts_ok ? mag_q3[CorrLts] : '0;
+      corr_sp_mag <= mag_tag_q[3].sp_ok ? mag_q3[CorrSp] : '0;
+      corr_lts_strong <= mag_tag_q[3].lts_ok &&
+          ((2 * MagWidth + 1)'(square_q3[CorrLts]) >= ((2 * MagWidth + 1)'(lts_threshold) << 1));
       corr_sp_strong  <= mag_tag_q[3].sp_ok &&
           ((2 * MagWidth + 1)'(square_q3[CorrSp]) >= ((2 * MagWidth + 1)'(sp_threshold) << 1));
     end

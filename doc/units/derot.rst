@@ -5,7 +5,8 @@ The derotator (``mgo_derot``) removes the carrier offset from the DC-free sample
 of the packet. It keeps a 32-bit phase accumulator that advances by the total frequency word at every sample and
 rotates each sample by minus the accumulated phase in a pipelined CORDIC (``mgo_cordic``, 16 iterations, one
 iteration per register stage). Every input sample gives exactly one output sample, in order, a fixed 25 cycles
-after its input strobe.
+after its input strobe. Samples still in the pipeline when ``seq_derot_start`` arrives belong to the previous
+packet and are dropped, so the first output after a start carries index 0.
 
 Frequency terms
 ---------------

@@ -24,14 +24,10 @@ Algorithm
 
 with s = DET_CFG.DC_SHIFT and every division rounding towards minus infinity. d is zero after reset.
 
-**Quantizer.** Each part of y is scaled by 2\ :sup:`−9` with rounding and limited to ±7:
-
-.. math::
-
-   r[n] = \operatorname{clip}\left(\lfloor (y[n] + 256) / 512 \rfloor, -7, 7\right)
-
-The limit is symmetric so that clipping adds no DC. The scaling suits inputs of about 500 to 4,000 LSB rms per
-part. A quieter input loses detection sensitivity, a louder one is clipped towards a sign correlator.
+**Quantizer.** Each part of y is shifted right by QUANT_SHIFT (DET_CFG) with rounding. If either part then
+exceeds ±7, the sample is shifted further by the smallest number of whole bits at which both parts fit, instead of
+clipping each part, so a loud sample keeps its angle and the coarse frequency is not pulled towards multiples of a
+quarter turn. Choose QUANT_SHIFT so that the listen noise floor is 1 to 2 LSB after the shift.
 
 **Running sums.** With lag L and window W, sample i counted from the last clear contributes
 

@@ -86,9 +86,16 @@ Search and window
 
 ``seq_ft_start`` restarts the unit for a new packet and ``seq_ft_stop`` returns it to idle.
 
+**Scaling.** Samples enter the delay lines reduced by a shift taken from the measured power. When the shift
+changes, the lines rescale the samples they hold, so no correlation mixes two scales. LTS magnitudes are compared
+in input units for the same reason.
+
 **Confirmation.** A short-preamble peak is a result above T\ :sub:`sp` while the blanking count is zero. The peak
 loads the blanking count with ⌊SP_TAPS/2⌋ (at least 1), and every later result decrements it. ``ft_x_sp_peak``
-pulses one cycle after the result of each peak, and ``ft_seq_confirm`` with the first. Peaks are reported only
+pulses one cycle after the result of each peak, and ``ft_seq_confirm`` with the first. After the confirmation a
+later crossing counts as a peak only if it is twice the threshold, or if it comes one whole period after the
+previous peak at no less than half its strength with no strong LTS result since. Once an LTS peak is pending and the
+preamble has gone quiet, crossings are ignored. The preemption exclusion uses the same test. Peaks are reported only
 until the window is decided. If CONFIRM_PERIODS × SP_TAPS results pass after ``seq_ft_start`` without a peak,
 ``ft_seq_abort`` pulses with ``CauseNotConfirmed``.
 
@@ -118,8 +125,9 @@ against ⌊m\ :sub:`p`·EDGE_FRACTION/256⌋, and a priority encoder picks the e
 
    s = n_p - k - \mathrm{TIMING\_ADVANCE} \pmod{2^{20}}
 
-``ft_x_window_valid`` pulses with s 22 cycles after the strobe of sample n\ :sub:`p` + M − 1 + 16, or two cycles
-after the result that completes the quiet period if that comes later. The LTS is
+The window is held until the result of sample s + N − 6, the last moment its deadline allows, and a larger LTS
+peak or a new short-preamble peak before then replaces it, so a sidelobe early in a long guard cannot win over the
+true peak. ``ft_x_window_valid`` then pulses with s. The LTS is
 preceded by its guard, which may be a cyclic prefix of the LTS, so a window that starts up to the guard length
 before the first path still holds a clean copy of the symbol. Only the guard must cover the advance plus the
 delay spread.

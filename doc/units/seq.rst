@@ -39,8 +39,9 @@ Packet start
 ------------
 
 In LISTEN a trigger is taken when ``det_seq_trigger`` is high, ``egr_seq_slot_free`` is set for the next id, the
-ingress is not gain-busy, no gain restore is in progress and no detector clear is being issued in that cycle. A
-trigger that is not taken leaves the detector armed, because ``seq_det_take`` is not sent. The start sequence is:
+ingress is not gain-busy, no gain restore is in progress and no detector take or clear is being issued in that
+cycle (the trigger level is stale until the detector has seen it). A trigger that is not taken leaves the detector
+armed, because ``seq_det_take`` is not sent. The start sequence is:
 
 .. list-table::
    :header-rows: 1
@@ -160,7 +161,8 @@ from DISABLED to LISTEN, which covers enable and the end of a soft reset.
      - CTRL.ENABLE or state not DISABLED
    * - ``seq_x_front_en``
      - ACQUIRE, TRAIN or TRACK, any start, stop, restore or coarse-load pulse, 4 cycles after a restore, and
-       ``ing_seq_gain_busy``
+       ``ing_seq_gain_busy``. After a take from LISTEN the gate opens with the start pulses, not in the first
+       ACQUIRE cycle, because the ingress drops a strobe left in its pipeline only in the start cycle
    * - ``seq_x_capture_en``
      - From the circular capture start until the front packet leaves, and with ``seq_fft_circ_start`` or
        ``seq_fft_abort``
@@ -177,7 +179,9 @@ shadows in the first such cycle after CTRL.COMMIT, unless a soft reset is in pro
 CTRL.SOFT_RESET raises ``cfg_seq_soft_req``, which stays high until ``seq_cfg_soft_ready``. The sequencer enters
 SOFT_RESET, aborts every open packet with HOST_ABORT, and raises ``seq_cfg_soft_ready`` once no packet is open, the
 back end is idle and any gain restore has settled. The configuration block then holds ``cfg_x_soft_reset`` for 16
-cycles and waits 2 more for the core reset synchronizer. Packet ids restart at 0 after a soft reset.
+cycles and waits 2 more for the core reset synchronizer. If CTRL.ENABLE is set it then also waits for the
+sequencer to leave DISABLED (one cycle), so STATUS goes from SOFT_RESET straight to LISTEN. Packet ids restart at 0
+after a soft reset.
 
 Measurements
 ------------

@@ -332,56 +332,63 @@ void dump_tones(const RxAgent& a, size_t j, const PacketResult& got, const Model
   std::printf("wrote %s\n", name.c_str());
 }
 
-// Compare numerics with the model and the channel's truth
-void check_numerics(Bench& bench, int r, double margin_db) {
+// Compare one packet's numerics with the model, searching from a stream position
+// Returns the model's end of packet, or -1 when the model found none.
+int check_packet(Bench& bench, int r, size_t j, int from, double margin_db) {
   RxAgent& a = bench.rx[r];
   const ModelConfig config = model_config(a);
-  int from = 0;
-  for (size_t j = 0; j < a.scoreboard.results.size() && bench.error.empty(); ++j) {
-    const PacketResult& got = a.scoreboard.results[j];
-    const std::string where = "rx" + std::to_string(r) + " packet " + std::to_string(j) + ": ";
-    const ModelPacket model = model_receive(a.fed, from, a.lengths[j], a.air, config);
-    if (!model.found) {
-      bench.fail(where + "model found no packet");
-      return;
+  const PacketResult& got = a.scoreboard.results[j];
+  const std::string where = "rx" + std::to_string(r) + " packet " + std::to_string(j) + ": ";
+  const ModelPacket model = model_receive(a.fed, from, a.lengths[j], a.air, config);
+  if (!model.found) {
+    bench.fail(where + "model found no packet");
+    return -1;
+  }
+
+  // Post-equalization SNR against the sent symbols
+  const double model_snr = snr_db(model.tones, a.packets[j].data);
+  const double rtl_snr = snr_db(got.tones, a.packets[j].data);
+  dump_tones(a, j, got, model);
+
+  // Measurements against the channel and the model
+  const double truth = a.channel.carrier_hz / SampleRate;
+  const double rtl_freq = (double(got.record.coarse) + double(got.record.fine)) / TurnScale;
+  const double model_freq = model.coarse + model.fine;
+  const double noise_db = 10.0 * std::log10(std::max(1.0, double(got.record.noise)) / model.noise);
+  double rtl_rel = 0.0, model_rel = 0.0;
+  for (size_t m = 0; m < got.reliability.size() && m < model.reliability.size(); ++m)
+    for (size_t i = 0; i < got.reliability[m].size(); ++i) {
+      rtl_rel += got.reliability[m][i] / 64.0;
+      model_rel += std::min(model.reliability[m][i], 65535.0 / 64.0);
     }
-    from = model.end;
+  const double rel_db = 10.0 * std::log10(std::max(rtl_rel, 1e-9) / model_rel);
 
-    // Post-equalization SNR against the sent symbols
-    const double model_snr = snr_db(model.tones, a.packets[j].data);
-    const double rtl_snr = snr_db(got.tones, a.packets[j].data);
-    dump_tones(a, j, got, model);
+  std::printf("rx%d packet %zu: SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB), frequency RTL %+.1f Hz, model %+.1f "
+              "Hz, true %+.1f Hz, noise RTL %u, model %.0f LSB^2, reliability %+.2f dB from model, power %u in "
+              "[%.0f, %.0f]\n",
+              r, j, rtl_snr, model_snr, model_snr - rtl_snr, rtl_freq * SampleRate, model_freq * SampleRate,
+              truth * SampleRate, got.record.noise, model.noise, rel_db, got.record.power, model.power_low,
+              model.power_high);
+  if (rtl_snr < model_snr - margin_db)
+    bench.fail(where + "post-equalization SNR " + std::to_string(rtl_snr) + " dB is more than " +
+               std::to_string(margin_db) + " dB below the model's " + std::to_string(model_snr) + " dB");
+  if (std::abs(rtl_freq - truth) > 0.02 / double(a.air.n))
+    bench.fail(where + "frequency estimate off by " + std::to_string((rtl_freq - truth) * SampleRate) + " Hz");
+  if (std::abs(noise_db) > 1.0)
+    bench.fail(where + "noise variance " + std::to_string(noise_db) + " dB from the model");
+  if (std::abs(rel_db) > 1.0) bench.fail(where + "mean reliability " + std::to_string(rel_db) + " dB from the model");
+  if (got.record.power < 0.9 * model.power_low || got.record.power > 1.1 * model.power_high)
+    bench.fail(where + "power " + std::to_string(got.record.power) +
+               " outside every window mean before the decision");
+  return model.end;
+}
 
-    // Measurements against the channel and the model
-    const double truth = a.channel.carrier_hz / SampleRate;
-    const double rtl_freq = (double(got.record.coarse) + double(got.record.fine)) / TurnScale;
-    const double model_freq = model.coarse + model.fine;
-    const double noise_db = 10.0 * std::log10(std::max(1.0, double(got.record.noise)) / model.noise);
-    double rtl_rel = 0.0, model_rel = 0.0;
-    for (size_t m = 0; m < got.reliability.size() && m < model.reliability.size(); ++m)
-      for (size_t i = 0; i < got.reliability[m].size(); ++i) {
-        rtl_rel += got.reliability[m][i] / 64.0;
-        model_rel += std::min(model.reliability[m][i], 65535.0 / 64.0);
-      }
-    const double rel_db = 10.0 * std::log10(std::max(rtl_rel, 1e-9) / model_rel);
-
-    std::printf("rx%d packet %zu: SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB), frequency RTL %+.1f Hz, model %+.1f "
-                "Hz, true %+.1f Hz, noise RTL %u, model %.0f LSB^2, reliability %+.2f dB from model, power %u in "
-                "[%.0f, %.0f]\n",
-                r, j, rtl_snr, model_snr, model_snr - rtl_snr, rtl_freq * SampleRate, model_freq * SampleRate,
-                truth * SampleRate, got.record.noise, model.noise, rel_db, got.record.power, model.power_low,
-                model.power_high);
-    if (rtl_snr < model_snr - margin_db)
-      bench.fail(where + "post-equalization SNR " + std::to_string(rtl_snr) + " dB is more than " +
-                 std::to_string(margin_db) + " dB below the model's " + std::to_string(model_snr) + " dB");
-    if (std::abs(rtl_freq - truth) > 0.02 / double(a.air.n))
-      bench.fail(where + "frequency estimate off by " + std::to_string((rtl_freq - truth) * SampleRate) + " Hz");
-    if (std::abs(noise_db) > 1.0)
-      bench.fail(where + "noise variance " + std::to_string(noise_db) + " dB from the model");
-    if (std::abs(rel_db) > 1.0) bench.fail(where + "mean reliability " + std::to_string(rel_db) + " dB from the model");
-    if (got.record.power < 0.9 * model.power_low || got.record.power > 1.1 * model.power_high)
-      bench.fail(where + "power " + std::to_string(got.record.power) +
-                 " outside every window mean before the decision");
+// Compare numerics with the model and the channel's truth
+void check_numerics(Bench& bench, int r, double margin_db) {
+  int from = 0;
+  for (size_t j = 0; j < bench.rx[r].scoreboard.results.size() && bench.error.empty(); ++j) {
+    from = check_packet(bench, r, j, from, margin_db);
+    if (from < 0) return;
   }
 }
 
@@ -400,8 +407,10 @@ void check_counters(Bench& bench) {
   for (int r = 0; r < NumRx && bench.error.empty(); ++r) {
     const RxAgent& a = bench.rx[r];
     if (!a.active) continue;
-    const uint32_t packets = uint32_t(a.scoreboard.results.size());
-    const uint32_t others = uint32_t(a.scoreboard.extra_records);
+    const uint32_t packets = uint32_t(std::count_if(a.scoreboard.results.begin(), a.scoreboard.results.end(),
+                                                    [](const PacketResult& p) { return p.record.end; }));
+    const uint32_t others =
+        uint32_t(a.scoreboard.extra_records) + uint32_t(a.scoreboard.results.size()) - packets;
     const bool irq = get_bits(bench.top->irq, r, 1);
     std::printf("rx%d: COUNT_PKT %u, COUNT_ABORT %u, IRQ_STATUS 0x%02x, after clearing 0x%02x, irq %d\n", r, ends[r],
                 aborts[r], status[r], cleared[r], irq);
@@ -856,6 +865,377 @@ int test_reset_first_cycle(uint64_t seed) {
   return finish(bench, "reset_first_cycle");
 }
 
+// Add a periodic burst of period L with no short preamble, at its own carrier offset
+// Edge tones sit in the bins that the short preamble leaves empty, so no tap correlation can confirm the burst.
+void add_interferer(RxAgent& a, double start, int length, double carrier_hz, double amplitude, uint64_t seed,
+                    bool edge_tones = false) {
+  std::mt19937_64 rng(seed);
+  std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
+  std::vector<cplx> period(a.air.lag);
+  if (edge_tones) {
+    std::vector<cplx> spectrum(a.air.lag, 0.0);
+    for (int tone : {-32, -31, -30})
+      spectrum[tone_to_bin(tone, a.air.lag)] = std::polar(1.0, 2.0 * M_PI * double(rng() % 360) / 360.0);
+    period = ifft(spectrum);
+  } else {
+    for (cplx& v : period) v = cplx(normal(rng), normal(rng));
+  }
+  double energy = 0.0;
+  for (const cplx& v : period) energy += std::norm(v);
+  std::vector<cplx> wave(length);
+  for (int i = 0; i < length; ++i) wave[i] = period[i % a.air.lag] / std::sqrt(energy / a.air.lag);
+  ChannelConfig config;
+  config.snr_db = 300.0;
+  config.carrier_hz = carrier_hz;
+  config.amplitude = amplitude;
+  const Received burst = render_stream({{&wave, start}}, int(a.received.samples.size()), config, seed + 1);
+  for (size_t n = 0; n < burst.samples.size(); ++n) a.received.samples[n] += burst.samples[n];
+  std::printf("rx%d: periodic burst of %d samples (%s) at sample %.1f, carrier %+.0f Hz, level %.0f LSB rms\n",
+              a.index, length, edge_tones ? "edge tones" : "random period", start, carrier_hz, amplitude);
+}
+
+// Print how the model closes a detection of a burst without a packet that starts after sample from
+// Returns true when the model skips the trigger for want of a short-preamble peak.
+bool model_skips_burst(const RxAgent& a, int from) {
+  const ModelPacket model = model_receive(a.fed, from, 1, a.air, model_config(a));
+  std::printf("rx%d model from sample %d: trigger at %d, %d skipped, short-preamble peak at %d, long-training peak "
+              "%d\n",
+              a.index, from, model.trigger, model.unconfirmed, model.last_sp_peak, model.lts_peak);
+  return model.unconfirmed > 0;
+}
+
+// Check that every detection without a packet closed with one of the allowed causes
+void check_extra_causes(Bench& bench, int r, int count, std::initializer_list<int> allowed) {
+  const Scoreboard& sb = bench.rx[r].scoreboard;
+  if (sb.extra_records != count) {
+    bench.fail("rx" + std::to_string(r) + " closed " + std::to_string(sb.extra_records) +
+               " detections without a packet, expected " + std::to_string(count));
+    return;
+  }
+  for (int cause : sb.extra_causes)
+    if (std::find(allowed.begin(), allowed.end(), cause) == allowed.end())
+      bench.fail("rx" + std::to_string(r) + " detection without a packet closed with cause " + std::to_string(cause));
+}
+
+// Soft reset of one receiver in mid-packet with its output stalled
+int test_soft_reset_traffic(uint64_t seed) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const RxPlan plans[NumRx] = {
+      {.n = 128, .cp = 32, .carrier_hz = 21000.0, .ready_probability = 0.7, .stall_max = 8, .lengths = {8, 8, 8},
+       .lead_in = 600.37},
+      {.n = 256, .cp = 64, .smooth = 1, .carrier_hz = -15000.0, .ready_probability = 0.8, .stall_max = 6,
+       .lengths = {12, 8}, .lead_in = 640.2, .gap = 2500},
+      {.n = 512, .cp = 64, .smooth = 2, .carrier_hz = 12500.0, .ready_probability = 0.6, .stall_max = 4,
+       .lengths = {7, 9}, .lead_in = 711.5},
+      {.n = 1024, .cp = 128, .smooth = 1, .carrier_hz = -30000.0, .ready_probability = 0.75, .stall_max = 20,
+       .lengths = {6}, .lead_in = 777.1},
+  };
+  for (int r = 0; r < NumRx; ++r) prepare(bench, r, plans[r], seed);
+  RxAgent& target = bench.rx[1];
+  target.scoreboard.expected[0].cause = MGO_CAUSE_HOST_ABORT;
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!bring_up(bench, {0, 1, 2, 3})) return finish(bench, "soft_reset_traffic");
+
+  // Stall rx1 in its first packet
+  if (!bench.run_until([&] { return target.scoreboard.open_symbols() >= 4; }, "rx1 symbol 4"))
+    return finish(bench, "soft_reset_traffic");
+  target.stall_left = 3000;
+  target.streaming = false;
+  target.scoreboard.renumber_after_close = true;
+  std::printf("[%10llu] rx1 output held, CTRL.SOFT_RESET written after %d symbols\n", (unsigned long long)bench.cycle,
+              target.scoreboard.open_symbols());
+  uint64_t written = 0;
+  ApbOp op;
+  op.write = true;
+  op.addr = MGO_RX_STRIDE + MGO_CTRL;
+  op.data = MGO_CTRL_ENABLE_MASK | MGO_CTRL_SOFT_RESET_MASK;
+  op.done = [&](uint32_t) { written = bench.cycle; };
+  bench.apb_queue.push_back(op);
+  if (!bench.run_until([&] { return written != 0; }, "soft reset write")) return finish(bench, "soft_reset_traffic");
+
+  // Poll back to back until the soft reset ends, with rx1's tready watched every cycle
+  uint64_t tready_high = 0, seen_active = 0, ended = 0;
+  uint32_t status = 0;
+  while (bench.error.empty() && !ended) {
+    if (bench.cycle > written + 20000) {
+      bench.fail("rx1 soft reset still active 20,000 cycles after the write");
+      break;
+    }
+    if (bench.apb_idle()) {
+      bench.read(1, MGO_STATUS, [&](uint32_t value) {
+        status = value;
+        if (value & MGO_STATUS_SOFT_RESET_MASK) {
+          seen_active = bench.cycle;
+          if ((value & MGO_STATUS_STATE_MASK) != MGO_STATE_SOFT_RESET)
+            bench.fail("rx1 STATUS.STATE " + std::to_string(value & MGO_STATUS_STATE_MASK) + " during soft reset");
+          if (tready_high)
+            bench.fail("rx1 s_axis_tready high at cycle " + std::to_string(tready_high) + " during soft reset");
+        } else {
+          ended = bench.cycle;
+        }
+      });
+      bench.check(1, MGO_CTRL, MGO_CTRL_ENABLE_MASK, MGO_CTRL_ENABLE_MASK);
+    }
+    bench.tick();
+    if (!ended && !tready_high && get_bits(bench.top->s_axis_tready, 1, 1)) tready_high = bench.cycle;
+  }
+  if (!bench.error.empty()) return finish(bench, "soft_reset_traffic");
+  if (!seen_active) bench.fail("STATUS.SOFT_RESET never read as set");
+  const uint32_t state_after = status & MGO_STATUS_STATE_MASK;
+  std::printf("[%10llu] rx1 soft reset over (last seen active at cycle %llu, %llu cycles after the write), STATE %u\n",
+              (unsigned long long)ended, (unsigned long long)seen_active,
+              (unsigned long long)(seen_active - written), status & MGO_STATUS_STATE_MASK);
+
+  // Accesses in the cycles right after the end, then resume the stream
+  bench.check(1, MGO_STATUS, MGO_STATE_LISTEN, MGO_STATUS_STATE_MASK | MGO_STATUS_SOFT_RESET_MASK);
+  bench.check(1, MGO_DET_THRESH,
+              MGO_FIELD_SET(MGO_DET_THRESH_THRESHOLD, DetThreshold) |
+                  MGO_FIELD_SET(MGO_DET_THRESH_REARM_THRESHOLD, DetRearm));
+  if (!bench.run_until([&] { return bench.apb_idle(); }, "reads after the soft reset"))
+    return finish(bench, "soft_reset_traffic");
+  const int resume = int(target.fed.size());
+  bench.start_stream(1);
+
+  if (run_traffic(bench)) {
+    std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+    const PacketResult& aborted = target.scoreboard.results.at(0);
+    std::printf("rx1: aborted packet closed after %u symbols, %u tones\n", aborted.record.symbols,
+                aborted.record.tones);
+    for (int r : {0, 2, 3}) check_numerics(bench, r, 0.5);
+    check_packet(bench, 1, 1, resume, 0.5);
+    check_extra(bench);
+    check_counters(bench);
+
+    // An enabled receiver leaves the soft reset for LISTEN
+    if (state_after != MGO_STATE_LISTEN)
+      bench.fail("rx1 STATUS.STATE " + std::to_string(state_after) +
+                 " in the first read after the soft reset, expected LISTEN");
+  }
+  return finish(bench, "soft_reset_traffic");
+}
+
+// How the decoder answers one packet's header
+struct ReplyPlan {
+  int length = -1;  // the packet's own length when negative
+  bool ok = true;
+  int other_number = 0;  // offset of a foreign packet number, zero for none
+  bool real_after = true;
+};
+
+void plan_replies(Bench& bench, int r, const std::vector<ReplyPlan>& plans) {
+  RxAgent& a = bench.rx[r];
+  a.scoreboard.on_header_done = [&bench, &a, plans](int pkt) {
+    const size_t index = a.scoreboard.results.size();
+    const ReplyPlan& plan = plans.at(index);
+    const int length = plan.length < 0 ? a.lengths.at(index) : plan.length;
+    uint64_t at = bench.cycle + uint64_t(a.decoder_delay);
+    if (plan.other_number) {
+      a.replies.push_back({at, (pkt + plan.other_number) & 3, length, true});
+      at += 150;
+    }
+    if (!plan.other_number || plan.real_after) a.replies.push_back({at, pkt, length, plan.ok});
+  };
+}
+
+// Host abort, header error, bad lengths, foreign header results and a header-only packet
+int test_host_abort_and_header(uint64_t seed) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const int h = HeaderSymbols;
+  prepare(bench, 0,
+          {.n = 128, .cp = 32, .carrier_hz = 18000.0, .ready_probability = 0.7, .stall_max = 8, .lengths = {10, h, 6},
+           .lead_in = 600.37},
+          seed);
+  prepare(bench, 1,
+          {.n = 256, .cp = 64, .smooth = 1, .carrier_hz = -22000.0, .ready_probability = 0.8, .stall_max = 6,
+           .lengths = {8, 8, 8, 6}, .lead_in = 640.2},
+          seed);
+  prepare(bench, 2,
+          {.n = 512, .cp = 64, .smooth = 2, .carrier_hz = 9000.0, .ready_probability = 0.8, .stall_max = 6,
+           .lengths = {10, 7}, .lead_in = 711.5, .gap = 1500},
+          seed);
+  prepare(bench, 3,
+          {.n = 1024, .cp = 128, .smooth = 1, .carrier_hz = -31000.0, .ready_probability = 0.75, .stall_max = 12,
+           .lengths = {h, 6, h}, .lead_in = 777.1},
+          seed);
+  bench.rx[0].scoreboard.expected[0].cause = MGO_CAUSE_HOST_ABORT;
+  bench.rx[1].scoreboard.expected = {
+      {h, MGO_CAUSE_HEADER_ERROR}, {h, MGO_CAUSE_BAD_LENGTH}, {h, MGO_CAUSE_BAD_LENGTH}, {6, MGO_CAUSE_END}};
+  bench.rx[2].scoreboard.expected = {{h, MGO_CAUSE_HEADER_TIMEOUT}, {7, MGO_CAUSE_END}};
+  plan_replies(bench, 1, {{.ok = false}, {.length = MaxLength + 1}, {.length = h - 1}, {}});
+  plan_replies(bench, 2, {{.other_number = 1, .real_after = false}, {.other_number = 2}});
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!bring_up(bench, {0, 1, 2, 3})) return finish(bench, "host_abort_and_header");
+
+  // Host abort of rx0's first packet
+  RxAgent& host = bench.rx[0];
+  if (!bench.run_until([&] { return host.scoreboard.open_symbols() >= 4; }, "rx0 symbol 4"))
+    return finish(bench, "host_abort_and_header");
+  std::printf("[%10llu] rx0 CTRL.ABORT written after %d symbols\n", (unsigned long long)bench.cycle,
+              host.scoreboard.open_symbols());
+  bench.write(0, MGO_CTRL, MGO_CTRL_ENABLE_MASK | MGO_CTRL_ABORT_MASK);
+
+  if (run_traffic(bench)) {
+    std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+    for (int r = 0; r < NumRx && bench.error.empty(); ++r) {
+      const RxAgent& a = bench.rx[r];
+      for (size_t j = 0; j < a.scoreboard.results.size(); ++j)
+        if (a.scoreboard.results[j].record.end) check_packet(bench, r, j, std::max(0, int(a.starts[j]) - 200), 0.5);
+    }
+    check_extra(bench);
+    check_counters(bench);
+  }
+  return finish(bench, "host_abort_and_header");
+}
+
+// False detection on a periodic burst, then a real packet during acquisition
+int test_false_alarm_then_packet(uint64_t seed) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const int gaps[NumRx] = {20, 60, 120, 200};
+  for (int r = 0; r < NumRx; ++r) {
+    const int n = 128 << r;
+    prepare(bench, r,
+            {.n = n, .cp = std::min(n / 4, 128), .smooth = r & 1, .carrier_hz = 36600.0, .ready_probability = 0.8,
+             .stall_max = 8, .lengths = {8, 6}, .lead_in = 1500.0 + 13.7 * r},
+            seed);
+    RxAgent& a = bench.rx[r];
+    const int length = a.air.lag + DetWindow + 2 * DetHold;
+    add_interferer(a, a.starts[0] - gaps[r] - length, length, -70000.0, 6000.0, seed * 13 + r);
+  }
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (bring_up(bench, {0, 1, 2, 3}) && run_traffic(bench)) {
+    std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+    for (int r = 0; r < NumRx; ++r) {
+      model_skips_burst(bench.rx[r], 0);
+      check_extra_causes(bench, r, 1, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_PREEMPTED});
+      check_numerics(bench, r, 0.5);
+    }
+    check_counters(bench);
+  }
+  return finish(bench, "false_alarm_then_packet");
+}
+
+// Strong packet that steps the gain down, then a weak packet at 3 dB
+int test_weak_after_strong(uint64_t seed) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const double weak = 200.0, strong = 16000.0;
+  for (int r = 0; r < 2; ++r) {
+    prepare(bench, r,
+            {.n = 128 << r, .cp = 32, .smooth = 1, .carrier_hz = 25000.0 - 40000.0 * r, .snr_db = 3.0,
+             .ready_probability = 0.8, .stall_max = 6, .lengths = {6, 6}, .lead_in = 600.0 + 37.1 * r, .gap = 3000,
+             .amplitude = weak, .agc = true},
+            seed);
+
+    // Re-render the first packet strong and without noise of its own
+    RxAgent& a = bench.rx[r];
+    ChannelConfig loud = a.channel;
+    loud.snr_db = 300.0;
+    loud.amplitude = strong;
+    ChannelConfig quiet = a.channel;
+    const int length = int(a.received.samples.size());
+    const Received first = render_stream({{&a.packets[0].wave, a.starts[0]}}, length, loud, seed * 31 + r);
+    const Received second = render_stream({{&a.packets[1].wave, a.starts[1]}}, length, quiet, seed * 37 + r);
+    for (int n = 0; n < length; ++n) a.received.samples[n] = first.samples[n] + second.samples[n];
+    a.received.noise_variance = second.noise_variance;
+    a.quant_shift = std::clamp(int(std::floor(std::log2(std::sqrt(second.noise_variance / 2.0)))), 0, 15);
+    std::printf("rx%d: first packet re-rendered at %.0f LSB rms, second at %.0f LSB rms and 3 dB\n", r, strong, weak);
+  }
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (bring_up(bench, {0, 1}) && run_traffic(bench)) {
+    std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+    for (int r = 0; r < 2 && bench.error.empty(); ++r) {
+      RxAgent& a = bench.rx[r];
+      std::printf("rx%d: %zu gain steps, front-end gain %+d dB at the end\n", r, a.gain_steps.size(),
+                  a.front_end.gain_db);
+      if (a.front_end.gain_db != 0)
+        bench.fail("rx" + std::to_string(r) + " gain not restored after the last packet (" +
+                   std::to_string(a.front_end.gain_db) + " dB)");
+      if (a.gain_steps.empty() || a.gain_steps[0].step >= 0)
+        bench.fail("rx" + std::to_string(r) + " strong packet did not step the gain down");
+      check_packet(bench, r, 0, 0, 0.5);
+
+      // Weak packet placed like the model's within the 3 dB of the detection test
+      const ModelPacket model = model_receive(a.fed, std::max(0, int(a.starts[1]) - 200), 6, a.air, model_config(a));
+      const double rtl_snr = snr_db(a.scoreboard.results.at(1).tones, a.packets[1].data);
+      const double model_snr = model.found ? snr_db(model.tones, a.packets[1].data) : -99.0;
+      std::printf("rx%d weak packet: SNR RTL %.2f dB, model %.2f dB\n", r, rtl_snr, model_snr);
+      if (!model.found) bench.fail("rx" + std::to_string(r) + " weak packet: model found no packet");
+      if (rtl_snr < model_snr - 3.0)
+        bench.fail("rx" + std::to_string(r) + " weak packet SNR " + std::to_string(rtl_snr) +
+                   " dB, more than 3 dB below the model's " + std::to_string(model_snr) + " dB");
+    }
+    check_extra(bench);
+    check_counters(bench);
+  }
+  return finish(bench, "weak_after_strong");
+}
+
+// New detection aborted while the previous packet still drains at 1,024 points
+int test_abort_while_older_finishes(uint64_t seed) {
+  Bench bench(seed);
+  bench.watchdog = 1000000;
+  prepare(bench, 3,
+          {.n = 1024, .cp = 256, .smooth = 1, .carrier_hz = 20000.0, .decoder_delay = 20, .lengths = {6},
+           .lead_in = 700.0, .drift = false},
+          seed);
+  RxAgent& a = bench.rx[3];
+  const int burst_length = a.air.lag + DetWindow + 2 * DetHold;
+  const double packet_end = a.starts[0] + double(a.packets[0].wave.size());
+  a.received.samples.resize(a.received.samples.size() + 2000);
+  add_interferer(a, packet_end + 16.0, burst_length, -70000.0, 6000.0, seed * 13, true);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!bring_up(bench, {3})) return finish(bench, "abort_while_older_finishes");
+
+  // Stall the output from the burst on, and watch the state
+  if (!bench.run_until([&] { return double(a.next_sample) >= packet_end + 16.0; }, "periodic burst"))
+    return finish(bench, "abort_while_older_finishes");
+  a.stall_left = 6000;
+  const uint64_t burst_cycle = bench.cycle;
+  std::printf("[%10llu] periodic burst starts, rx3 output held for 6000 cycles with %d symbols out\n",
+              (unsigned long long)bench.cycle, a.scoreboard.open_symbols());
+  uint64_t acquire = 0, relisten = 0;
+  uint32_t last_state = MGO_STATE_TRACK;
+  const bool ok = bench.run_until(
+      [&] {
+        if (bench.apb_idle() && !relisten)
+          bench.read(3, MGO_STATUS, [&](uint32_t value) {
+            const uint32_t state = value & MGO_STATUS_STATE_MASK;
+            if (state != last_state)
+              std::printf("[%10llu] rx3 STATUS.STATE %u\n", (unsigned long long)bench.cycle, state);
+            last_state = state;
+            if (state == MGO_STATE_ACQUIRE && !acquire) acquire = bench.cycle;
+            if (state == MGO_STATE_LISTEN && acquire && !relisten) relisten = bench.cycle;
+          });
+        return (a.input_done() && a.scoreboard.done() && a.scoreboard.extra_records >= 1) ||
+               bench.cycle > burst_cycle + 200000;
+      },
+      "both closing records");
+  if (ok) {
+    const PacketResult& older = a.scoreboard.results.at(0);
+    std::printf("rx3: ACQUIRE seen at cycle %llu, LISTEN again at %llu, older packet's last tone at %llu\n",
+                (unsigned long long)acquire, (unsigned long long)relisten,
+                (unsigned long long)older.symbol_end_cycle.back());
+    if (!model_skips_burst(a, int(packet_end)))
+      bench.fail("the model confirms the periodic burst, so it does not make a NOT_CONFIRMED detection");
+    check_extra_causes(bench, 3, 1, {MGO_CAUSE_NOT_CONFIRMED});
+    if (!acquire || !relisten)
+      bench.fail("rx3 new detection never seen in ACQUIRE and back in LISTEN");
+    else if (older.symbol_end_cycle.back() <= relisten)
+      bench.fail("older packet finished before the new detection was aborted, case not reached");
+    check_numerics(bench, 3, 0.5);
+    check_counters(bench);
+  }
+  return finish(bench, "abort_while_older_finishes");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -873,6 +1253,11 @@ int main(int argc, char** argv) {
   if (test == "noise_only") return test_noise_only(seed, 250000);
   if (test == "latency_1024") return test_latency_1024(seed);
   if (test == "reset_first_cycle") return test_reset_first_cycle(seed);
+  if (test == "soft_reset_traffic") return test_soft_reset_traffic(seed);
+  if (test == "host_abort_and_header") return test_host_abort_and_header(seed);
+  if (test == "false_alarm_then_packet") return test_false_alarm_then_packet(seed);
+  if (test == "weak_after_strong") return test_weak_after_strong(seed);
+  if (test == "abort_while_older_finishes") return test_abort_while_older_finishes(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

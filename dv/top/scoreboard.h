@@ -66,6 +66,10 @@ class Scoreboard {
   bool verbose = true;
   int extra_records = 0;
   int max_extra_records = 1;
+  std::vector<int> extra_causes;
+  bool renumber_after_close = false;  // packet numbering may restart after the next closing record
+
+  int open_symbols() const { return open ? symbol : 0; }
 
   void reset_position() {
     symbol = 0;
@@ -174,10 +178,15 @@ class Scoreboard {
     // Closing record complete
     open = false;
     last_pkt = current.pkt;
+    if (renumber_after_close) {
+      last_pkt = -1;
+      renumber_after_close = false;
+    }
 
     // A detection that never reached training is a false alarm, not the expected packet
     if (want.cause <= 0 && !rec.end && symbol == 0 && tone == 0 && rec.tones == 0 && rec.symbols == 0 &&
         (rec.cause == 1 || rec.cause == 2 || rec.cause == 3)) {
+      extra_causes.push_back(rec.cause);
       if (++extra_records > max_extra_records)
         fail("detection " + std::to_string(extra_records) + " without a packet (id " + std::to_string(rec.pkt) +
              ", cause " + std::to_string(rec.cause) + "), at most " + std::to_string(max_extra_records) + " allowed");

@@ -105,11 +105,14 @@ reordered, one record per packet) is proved only to a depth of 12 cycles.
 
 Each line is a failing test, an unmet or unmeasured target, or a weakness found by a probe or by reasoning.
 
-- Top-level runs in `dv/known_fail.txt` fail, each with its reason there: `soft_reset_traffic` (STATUS.STATE reads
-  DISABLED in the first read after a soft reset with ENABLE set), `host_abort_and_header` (the packet after a
-  header-only packet at N = 1,024 is 2.2 dB below the model), `false_alarm_then_packet` (the required corner case of
-  a false alarm followed by a real packet during training is not handled at N = 128 and 1,024), and
-  `abort_while_older_finishes` (the test does not reach its case yet).
+- Top-level runs in `dv/known_fail.txt` fail, each with its reason there. `host_abort_and_header`: after a
+  header-only packet at N = 1,024 the receiver stays in TRACK (see the header-only drain below), takes the next
+  packet's trigger 897 samples into its preamble, and that packet's coarse error of 736 Hz costs 2.2 dB.
+  `false_alarm_then_packet`: at N = 128 a false detection that ends 20 samples before a real packet takes the packet
+  as its own, 78 kHz off (the required corner case holds at N = 256, 512 and 1,024). `abort_while_older_finishes`:
+  the burst's detection stays in ACQUIRE and ends with NO_LTS instead of NOT_CONFIRMED, so the case is not reached.
+- LTS2 and the data symbols are derotated with the coarse word only until the fine word arrives, so a coarse error of
+  several hundred Hz (a late take) distorts the channel estimate.
 - Implementation loss is measured at 20 and 25 dB only. The range 0 to 30 dB, multipath with an RMS delay spread of a
   quarter of the CP at every FFT size, and ±40 ppm carrier offset with multipath are not covered. With a spread of 16
   samples (N = 512, CP = 128) the 64-tap, 4-bit long-training correlator peak falls below random peaks in the guard
