@@ -112,6 +112,9 @@ module mgo_finetime
   logic          [        MagWidth-1:0]                        best_q;
   logic          [      ShiftWidth-1:0]                        best_shift_q;
   logic                                                        lts_larger;
+  logic                                                        lts_replaces;
+  logic          [      2*MagWidth-1:0]                        lts_new_scaled;
+  logic          [      2*MagWidth-1:0]                        lts_best_scaled;
   logic          [       HoldWidth-1:0]                        hold_q;
   logic          [      CountWidth-1:0]                        quiet_len;
   logic                                                        pending_q;
@@ -290,10 +293,17 @@ module mgo_finetime
   // Running LTS maximum and its hold count
   // Only LTS positions after the last short-preamble period are eligible.
   // Magnitudes are compared at input scale, because the reduction shift can change during the search.
-  assign lts_larger = ((2 * MagWidth)'(corr_lts_mag) << corr_shift) >
-      ((2 * MagWidth)'(best_q) << best_shift_q);
+  assign lts_new_scaled = (2 * MagWidth)'(corr_lts_mag) << corr_shift;
+  assign lts_best_scaled = (2 * MagWidth)'(best_q) << best_shift_q;
+  assign lts_larger = lts_new_scaled > lts_best_scaled;
+
+  // Once a peak is pending, a later result replaces it only when it is half as large again. A sidelobe
+  // crossing early in a long guard is still replaced by the LTS1 peak, while a correlation inside LTS1
+  // that only matches the spread peak of a multipath channel (N = 128) is not.
+  assign lts_replaces = pending_q ? lts_new_scaled > lts_best_scaled + (lts_best_scaled >> 1) :
+      lts_larger;
   assign lts_new_best_d = corr_lts_above && count_next >= CountWidth'(lts_len) &&
-      (!best_valid_q || lts_larger);
+      (!best_valid_q || lts_replaces);
   assign lts_confirm_d = corr_valid && state_q == FtSearch && !sp_peak_d && !lts_new_best_d &&
       best_valid_q && hold_q == HoldWidth'(PeakHold - 1);
 

@@ -125,9 +125,10 @@ against ⌊m\ :sub:`p`·EDGE_FRACTION/256⌋, and a priority encoder picks the e
 
    s = n_p - k - \mathrm{TIMING\_ADVANCE} \pmod{2^{20}}
 
-The window is held until the result of sample s + N − 6, the last moment its deadline allows, and a larger LTS
-peak or a new short-preamble peak before then replaces it, so a sidelobe early in a long guard cannot win over the
-true peak. ``ft_x_window_valid`` then pulses with s. The LTS is
+The window is held until the result of sample s + N − 6, the last moment its deadline allows, and an LTS result
+at least 1.5 times the held peak, or a new short-preamble peak, before then replaces it. A sidelobe early in a long
+guard therefore cannot win over the true peak, while a correlation inside LTS1 that only matches a peak spread by
+multipath (seen at N = 128) does not move the window. ``ft_x_window_valid`` then pulses with s. The LTS is
 preceded by its guard, which may be a cyclic prefix of the LTS, so a window that starts up to the guard length
 before the first path still holds a clean copy of the symbol. Only the guard must cover the advance plus the
 delay spread.

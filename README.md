@@ -88,7 +88,7 @@ Figures measured by the targets named, on the committed RTL. Targets are the cus
 | Post-equalization SNR against the double-precision model, AWGN 20 dB, N = 128 to 1,024, four receivers at once | within 0.5 dB | 0.01 dB worst | `make test-top`, `e2e_quad` |
 | Same, two exponential multipath profiles (CP = 32) | within 0.5 dB | 0.00 dB worst | `make test-top`, `multipath_quad` |
 | Same, ±40 ppm sampling offset, packets of 80 and 150 symbols with slips | within 0.5 dB | 0.01 dB worst | `make test-top`, `drift_slip` |
-| Detection at 3 dB SNR, AWGN, window correctly placed | at least 99% | 99.0% (198 of 200) | `make test-top`, `detect_3db` |
+| Detection at 3 dB SNR, AWGN, window correctly placed | at least 99% | 100% (200 of 200) | `make test-top`, `detect_3db` |
 | False alarms on noise | at most 1 per 10^6 samples | 0 in 10^6 | `make test-top`, `noise_only` |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,568 | `make test-top`, `latency_1024` |
 | Flop bits enabled in listen over 10^6 noise samples, one receiver | at most 5%, no SRAM enabled | 0.92%, no SRAM enabled | `make test-listen_power` |
@@ -111,8 +111,16 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `false_alarm_then_packet`: at N = 128 a false detection that ends 20 samples before a real packet takes the packet
   as its own, 78 kHz off (the required corner case holds at N = 256, 512 and 1,024). `abort_while_older_finishes`:
   the burst's detection stays in ACQUIRE and ends with NO_LTS instead of NOT_CONFIRMED, so the case is not reached.
-- LTS2 and the data symbols are derotated with the coarse word only until the fine word arrives, so a coarse error of
-  several hundred Hz (a late take) distorts the channel estimate.
+- LTS1 and LTS2 are captured with the coarse correction only. The 4-bit detector correlator leaves a coarse error of
+  a few hundred Hz at 20 dB (more after a late take), which distorts the channel estimate and can cost 1 to 2.2 dB at
+  N = 1,024.
+- When a false alarm ends fewer than W samples before a packet, the detector cannot re-arm, and the coarse estimate,
+  accumulated from the take, is dominated by the interferer (the cause of the `false_alarm_then_packet` failure).
+- A probe with `multipath_quad` at seed 44 (not in the suite) loses 0.79 dB on one packet: the window lands 8 samples
+  earlier than the model's with a 25-tap channel and CP = 32.
+- The checkers of the channel estimator, derotator, detector, fine timing, ingress, pilot tracking, FIFO and
+  handshakes use multi-cycle properties on gated clocks, which Verilator can fire falsely after a reset during
+  traffic. Those of the FFT, equalizer and egress were rewritten for this.
 - Implementation loss is measured at 20 and 25 dB only. The range 0 to 30 dB, multipath with an RMS delay spread of a
   quarter of the CP at every FFT size, and ±40 ppm carrier offset with multipath are not covered. With a spread of 16
   samples (N = 512, CP = 128) the 64-tap, 4-bit long-training correlator peak falls below random peaks in the guard
