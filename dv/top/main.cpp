@@ -446,6 +446,20 @@ int finish(Bench& bench, const std::string& name) {
   return 1;
 }
 
+// Run four receivers to their last record and check them all
+int run_quad(Bench& bench, const RxPlan (&plans)[NumRx], uint64_t seed, const char* name) {
+  for (int r = 0; r < NumRx; ++r) prepare(bench, r, plans[r], seed);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (bring_up(bench, {0, 1, 2, 3}) && run_traffic(bench)) {
+    std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+    for (int r = 0; r < NumRx; ++r) check_numerics(bench, r, 0.5);
+    check_extra(bench);
+    check_counters(bench);
+  }
+  return finish(bench, name);
+}
+
 // All four receivers at once, one FFT size each
 int test_e2e_quad(uint64_t seed) {
   Bench bench(seed);
@@ -460,16 +474,7 @@ int test_e2e_quad(uint64_t seed) {
       {.n = 1024, .cp = 256, .smooth = 1, .carrier_hz = -36000.0, .ready_probability = 0.75, .stall_max = 20,
        .decoder_delay = 100, .lengths = {8, 6}, .lead_in = 777.05, .loop_gain = 64},
   };
-  for (int r = 0; r < NumRx; ++r) prepare(bench, r, plans[r], seed);
-  bench.reset(10);
-  for (int i = 0; i < 16; ++i) bench.tick();
-  if (bring_up(bench, {0, 1, 2, 3}) && run_traffic(bench)) {
-    std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
-    for (int r = 0; r < NumRx; ++r) check_numerics(bench, r, 0.5);
-    check_extra(bench);
-    check_counters(bench);
-  }
-  return finish(bench, "e2e_quad");
+  return run_quad(bench, plans, seed, "e2e_quad");
 }
 
 // Both exponential profiles on the four receivers
@@ -486,16 +491,7 @@ int test_multipath_quad(uint64_t seed) {
       {.n = 1024, .cp = 32, .smooth = 1, .carrier_hz = -8000.0, .snr_db = 30.0, .ready_probability = 0.8,
        .stall_max = 10, .lengths = {6, 6}, .lead_in = 701.3, .profile = 1, .delay_spread = 4.0},
   };
-  for (int r = 0; r < NumRx; ++r) prepare(bench, r, plans[r], seed);
-  bench.reset(10);
-  for (int i = 0; i < 16; ++i) bench.tick();
-  if (bring_up(bench, {0, 1, 2, 3}) && run_traffic(bench)) {
-    std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
-    for (int r = 0; r < NumRx; ++r) check_numerics(bench, r, 0.5);
-    check_extra(bench);
-    check_counters(bench);
-  }
-  return finish(bench, "multipath_quad");
+  return run_quad(bench, plans, seed, "multipath_quad");
 }
 
 // Detection rate with a correctly placed window at 3 dB
