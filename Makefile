@@ -90,5 +90,8 @@ test-%:
 clean:
 	rm -rf $(BUILD)
 
+# Mutants
+include dv/mutants/mutants.mk
+
 # Targets that run outside CI
 include $(wildcard syn/*.mk)

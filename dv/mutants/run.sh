@@ -22,10 +22,8 @@ run_row() {
     < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
   copy=$out/$id/repo
   rm -rf "${out:?}/$id"
-  mkdir -p "$copy/dv/unit"
-  cp -r "$root/rtl" "$copy/"
-  cp "$root/dv/run_tests.sh" "$root/dv/known_fail.txt" "$copy/dv/"
-  cp -r "$root/dv/unit/$test" "$copy/dv/unit/"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git -c . | tar -C "$copy" -x
 
   # Apply the fault by its old text, the line number being a hint
   if ! python3 "$mutate" patch "$copy/$file" "$line" "$old" "$new" >"$out/$id/patch.log" 2>&1; then

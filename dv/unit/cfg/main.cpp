@@ -616,6 +616,31 @@ void test_status(Bench &bench) {
   bench.check(bench.read(MGO_COUNT_ABORT) == aborts, "COUNT_ABORT");
 }
 
+// Register gate, opened by configuration writes and commits only
+void test_gate(Bench &bench) {
+  std::printf("gate: reads leave the register gate closed\n");
+  bench.top()->seq_state = MGO_STATE_LISTEN;
+  bench.top()->seq_cfg_commit_ok = 0;
+  bench.tick(2);
+  uint32_t edges = bench.top()->reg_gate_edges;
+  for (const auto &reg : kConfigRegs) {
+    bench.read(reg.offset);
+  }
+  for (const auto &reg : kReadOnlyRegs) {
+    bench.read(reg.offset);
+  }
+  bench.read(MGO_SP_TAP(3));
+  bench.read(MGO_PILOT(5));
+  bench.tick(2);
+  bench.check(bench.top()->reg_gate_edges == edges,
+              "register gate opened " + std::to_string(bench.top()->reg_gate_edges - edges) + " times by reads");
+  bench.write(MGO_DET_THRESH, bench.read(MGO_DET_THRESH));
+  bench.tick(2);
+  bench.check(bench.top()->reg_gate_edges != edges, "register gate closed for a configuration write");
+  bench.top()->seq_state = MGO_STATE_DISABLED;
+  bench.top()->seq_cfg_commit_ok = 1;
+}
+
 // Control commands and soft reset
 void test_control(Bench &bench) {
   std::printf("control: enable, host abort, soft reset and the first access after it\n");
@@ -675,6 +700,7 @@ int main(int argc, char **argv) {
   test_tables(bench);
   test_commit(bench);
   test_status(bench);
+  test_gate(bench);
   test_control(bench);
   std::printf("%llu cycles, %d errors\n", static_cast<unsigned long long>(bench.cycle()), bench.errors());
   if (bench.errors() != 0) {

@@ -41,7 +41,8 @@ module tb_cfg
     output logic                                               cfg_seq_soft_req,
     output logic                                               cfg_x_soft_reset,
     output logic                                               cfg_x_commit,
-    output logic                                               irq
+    output logic                                               irq,
+    output logic [                     31:0]                   reg_gate_edges
 );
 
   rx_cfg_t active;
@@ -95,6 +96,10 @@ module tb_cfg
       .egr_cfg_tones       (egr_cfg_tones),
       .irq                 (irq)
   );
+
+  // Count edges of the register gate
+  initial reg_gate_edges = 0;
+  always @(posedge u_cfg.reg_clk) reg_gate_edges <= reg_gate_edges + 1;
 
   assign tone_rd_data = tone_entry;
   assign sp_taps = sp_taps_array;

@@ -172,6 +172,148 @@ module tb_detect;
     return real'(total) / real'(listen_cycles);
   endfunction
 
+  // Metric boundary vectors on a second metric instance. Every vector is checked against the
+  // exact comparisons of the detector specification, with |P|^2 placed at or next to each boundary.
+  localparam longint Scale = 64'd1 << 18;
+
+  logic metric_valid = 1'b0;
+  logic metric_ready = 1'b0;
+  logic signed [15:0] metric_sum_re = '0;
+  logic signed [15:0] metric_sum_im = '0;
+  logic [15:0] metric_energy = '0;
+  logic [15:0] metric_threshold = '0;
+  logic [15:0] metric_rearm = '0;
+  logic metric_out_valid;
+  logic metric_out_ready;
+  logic metric_out_above;
+  logic metric_out_below;
+  int metric_vectors;
+  int metric_done = 0;
+  int metric_errors = 0;
+  bit metric_busy = 1'b0;
+  bit expect_above;
+  bit expect_below;
+
+  mgo_detect_metric #(
+      .SumWidth   (16),
+      .EnergyWidth(16)
+  ) u_metric_boundary (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .test_en        (1'b0),
+      .in_flush       (1'b0),
+      .in_valid       (metric_valid),
+      .in_ready       (metric_ready),
+      .in_sum_re      (metric_sum_re),
+      .in_sum_im      (metric_sum_im),
+      .in_energy      (metric_energy),
+      .threshold      (metric_threshold),
+      .rearm_threshold(metric_rearm),
+      .out_valid      (metric_out_valid),
+      .out_ready      (metric_out_ready),
+      .out_above      (metric_out_above),
+      .out_below      (metric_out_below)
+  );
+
+  function automatic longint isqrt(longint value);
+    longint root;
+    if (value <= 0) return 0;
+    root = longint'($sqrt(real'(value)));
+    while (root * root > value) root--;
+    while ((root + 1) * (root + 1) <= value) root++;
+    return root;
+  endfunction
+
+  // Split a target |P|^2 into two parts, each of random sign
+  task automatic set_power(longint power);
+    longint re;
+    longint im;
+    if (power < 0) power = 0;
+    re = isqrt(power);
+    im = isqrt(power - re * re);
+    if ($urandom_range(1) == 1) begin
+      longint swap;
+      swap = re;
+      re   = im;
+      im   = swap;
+    end
+    metric_sum_re = 16'($urandom_range(1) == 1 ? -re : re);
+    metric_sum_im = 16'($urandom_range(1) == 1 ? -im : im);
+  endtask
+
+  task automatic next_metric_vector();
+    int kind;
+    longint energy_square;
+    longint power;
+    int root;
+    int step;
+    kind = int'($urandom_range(4));
+    metric_energy = 16'($urandom_range(1, 65535));
+    metric_threshold = 16'($urandom_range(1, 65535));
+    metric_rearm = 16'($urandom_range(1, 65535));
+    energy_square = longint'(metric_energy) * longint'(metric_energy);
+    case (kind)
+      0: begin
+        // Largest |P|^2 below the re-arm boundary, and two below it
+        power = (longint'(metric_rearm) * energy_square + Scale - 1) / Scale - 1;
+        set_power(power - longint'($urandom_range(2)));
+      end
+      1: begin
+        // Largest |P|^2 below the trigger boundary, and two above it
+        power = (longint'(metric_threshold) * energy_square + Scale - 1) / Scale - 1;
+        set_power(power + longint'($urandom_range(2)));
+      end
+      2: begin
+        // Exact equality, 2^18 |P|^2 = T E^2
+        root = int'($urandom_range(1, 255));
+        step = int'($urandom_range(1, 127));
+        metric_energy = 16'(512 * step);
+        metric_threshold = 16'(root * root);
+        metric_rearm = 16'(root * root);
+        metric_sum_re = 16'(root * step);
+        metric_sum_im = '0;
+      end
+      3: begin
+        power = longint'(metric_energy) / 2;
+        set_power(longint'($urandom) % (power * power + 1));
+      end
+      default: begin
+        metric_energy = '0;
+        set_power(longint'($urandom_range(1000)));
+      end
+    endcase
+    power = longint'(metric_sum_re) * longint'(metric_sum_re) +
+        longint'(metric_sum_im) * longint'(metric_sum_im);
+    energy_square = longint'(metric_energy) * longint'(metric_energy);
+    expect_above = metric_energy != 0 && Scale * power >= longint'(metric_threshold) * energy_square;
+    expect_below = metric_energy == 0 || Scale * power < longint'(metric_rearm) * energy_square;
+    metric_ready = 1'($urandom_range(1));
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      metric_valid <= 1'b0;
+      if (metric_busy && metric_out_valid) begin
+        if (metric_out_above !== expect_above || metric_out_below !== expect_below ||
+            metric_out_ready !== metric_ready) begin
+          metric_errors++;
+          if (metric_errors <= 10) begin
+            $display("detect: metric P = (%0d, %0d), E = %0d, T = %0d, Tr = %0d", metric_sum_re,
+                     metric_sum_im, metric_energy, metric_threshold, metric_rearm);
+            $display("detect: above %0b below %0b, want %0b %0b", metric_out_above,
+                     metric_out_below, expect_above, expect_below);
+          end
+        end
+        metric_done++;
+        metric_busy = 1'b0;
+      end else if (!metric_busy && metric_done < metric_vectors) begin
+        next_metric_vector();
+        metric_valid <= 1'b1;
+        metric_busy = 1'b1;
+      end
+    end
+  end
+
   // Drive and sample on the falling edge
   int sample_count = 0;
   int next_strobe = 40;
@@ -198,6 +340,7 @@ module tb_detect;
     noise_only = mode == "noise";
     if (!$value$plusargs("lag=%d", lag)) lag = DefaultLag;
     if (!$value$plusargs("window=%d", window)) window = DefaultWindow;
+    if (!$value$plusargs("metric_vectors=%d", metric_vectors)) metric_vectors = 0;
     if (!$value$plusargs("samples=%d", num_samples)) num_samples = noise_only ? 200000 : 40000;
 
     // Plan packets
@@ -353,6 +496,11 @@ module tb_detect;
         $fclose(fd);
         if (!noise_only && takes < num_packets) begin
           $display("FAIL detect: %0d takes for %0d packets", takes, num_packets);
+          $fatal(1);
+        end
+        if (metric_done < metric_vectors || metric_errors != 0) begin
+          $display("FAIL detect: %0d of %0d metric boundary vectors wrong, %0d run", metric_errors,
+                   metric_vectors, metric_done);
           $fatal(1);
         end
         if (coarse_count != takes * (NumPeaks + 1)) begin

@@ -1,0 +1,6 @@
+# Mutant run
+
+.PHONY: mutants
+
+mutants:
+	@MGO_MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh
