@@ -1,14 +1,17 @@
 Fine timing
 ===========
 
-Fine timing (``mgo_finetime``) confirms a trigger, places the LTS1 window and measures the fine frequency and the
-noise of a packet. It works on the derotated stream. Each sample is reduced to 6 bits per part and correlated
-against two host tables, the short-preamble period and the head of the long training symbol (LTS). The first
-short-preamble peak confirms the trigger, the LTS peak and a leading-edge search before it place the window, and
-the LTS1 and LTS2 samples give the fine frequency. A third correlator, with rotated short-preamble taps, answers
-preemption candidates.
+Fine timing (``mgo_finetime``) confirms a trigger, places the LTS1 window, refreshes the coarse frequency and
+measures the fine frequency and the noise of a packet. It correlates the derotated stream against two host
+tables, the short-preamble period and the head of the long training symbol (LTS). The first short-preamble peak
+confirms the trigger. Later peaks on the period refresh the coarse frequency, which is measured at full precision
+on the raw ingress stream between the packet's own peaks. The LTS peak and a leading-edge search before it place
+the window, and the LTS1 and LTS2 samples give the fine frequency. Short-preamble taps rotated by the offset of a
+new trigger answer preemption candidates.
 
-The unit is built from these modules:
+Each sample is reduced once to 12 bits per part with a shift that is fixed early in the packet, and every
+threshold is normalized by the energy of the samples actually correlated, so thresholds follow clipping, gain
+steps and a second, stronger packet without any power measurement from the ingress.
 
 .. list-table::
    :header-rows: 1
@@ -17,106 +20,271 @@ The unit is built from these modules:
    * - Module
      - Function
    * - ``mgo_finetime``
-     - Power scaling, thresholds, peak search, abort causes, window start, candidate control
+     - Peak search, abort causes, window decision, candidate control, array assignment
    * - ``mgo_finetime_corr``
-     - Sample reduction, delay lines, the three correlators, magnitudes and threshold tests
+     - Scale, reduction, delay line, two correlator arrays, tap energies, window energies and threshold tests
    * - ``mgo_finetime_edge``
-     - Magnitude history and the parallel leading-edge search
-   * - ``mgo_finetime_fine``
-     - Delay reads of LTS1, the sums C, P1 and P2, angle and noise
+     - History of LTS results and the parallel leading-edge search
+   * - ``mgo_finetime_freq``
+     - Raw delay line, coarse products and sums, LTS1 delay reads, fine sums, shared multiplier
+   * - ``mgo_finetime_angle``
+     - Normalization, iterative vectoring CORDIC, coarse and fine frequency words, noise
    * - ``mgo_finetime_taprot``
      - Rotation of the short-preamble taps for a candidate
 
-Correlators
------------
+Correlator
+----------
 
-**Reduction.** The shift s follows the measured power P (``ing_ft_power``). With p the index of the highest set
-bit of P, s = ⌊(p − 1)/2⌋ − 2 for p ≥ 7 and s = 0 otherwise, which puts the RMS of each part at 4 to 5.7 after
-the shift. A sample part x becomes
+The correlator (``mgo_finetime_corr``) turns every derotated sample into one result. Its arithmetic is exact
+integer arithmetic and is specified here bit for bit.
+
+.. list-table:: Correlator ports
+   :header-rows: 1
+   :widths: 20 6 14 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and asynchronous active-low reset
+   * - ``start``
+     - in
+     - 1
+     - Restarts the correlator for a new packet. Drops every sample and result in flight
+   * - ``sample_valid``
+     - in
+     - 1
+     - Sample strobe, at least 8 cycles apart and never in the cycle of ``start``
+   * - ``sample``
+     - in
+     - ``dsample_t``
+     - Sample index (20 bits) and value (16-bit I and Q)
+   * - ``a_cand``, ``b_cand``
+     - in
+     - 1
+     - Array A (B) forms the candidate correlation for this sample. Sampled with ``sample_valid``, never both high
+   * - ``sp_count``, ``lts_count``
+     - in
+     - 7
+     - FT_CFG.SP_TAPS and FT_CFG.LTS_TAPS
+   * - ``sp_threshold``, ``lts_threshold``
+     - in
+     - 16
+     - FT_THRESH.SP_THRESHOLD and FT_THRESH.LTS_THRESHOLD
+   * - ``sp_taps``, ``lts_taps``
+     - in
+     - 64 × ``tap_t``
+     - Short-preamble and LTS tap tables, 4-bit signed parts
+   * - ``cand_taps``
+     - in
+     - 64 × ``tap_t``
+     - Rotated short-preamble taps of the candidate
+   * - ``cand_energy``
+     - in
+     - 14
+     - Energy of the first M\ :sub:`sp` candidate taps, sampled with ``cand_load``
+   * - ``cand_load``
+     - in
+     - 1
+     - New candidate taps are in place
+   * - ``cand_ready``
+     - out
+     - 1
+     - The candidate threshold product is up to date. Low after reset and from ``cand_load`` until then
+   * - ``res_valid``
+     - out
+     - 1
+     - One result per sample, 19 cycles after its ``sample_valid``
+   * - ``res_index``
+     - out
+     - 20
+     - Index of the sample, which is the newest sample of every correlation in the result
+   * - ``res_line``
+     - out
+     - 1
+     - The sample entered the delay line
+   * - ``sp_valid``, ``lts_valid``, ``cand_valid``
+     - out
+     - 1
+     - The correlation was formed over a full window in this result
+   * - ``sp_power``, ``lts_power``
+     - out
+     - 43
+     - \|c\|\ :sup:`2` of the short-preamble and LTS correlations, zero when not valid
+   * - ``sp_above``, ``sp_strong``
+     - out
+     - 1
+     - Short-preamble result above T\ :sub:`sp` and above 2T\ :sub:`sp`
+   * - ``lts_above``, ``lts_strong``
+     - out
+     - 1
+     - LTS result above T\ :sub:`lts` and above 2T\ :sub:`lts`
+   * - ``cand_above``
+     - out
+     - 1
+     - Candidate result above T\ :sub:`cand`
+
+Every output is registered and held between strobes, and every flag is low when its ``_valid`` is low.
+
+**Scale.** ``start`` clears the strobe count k\ :sub:`s`. The first 16 samples after ``start`` (k\ :sub:`s` = 0 to
+15) are scale samples. With x the 16-bit parts of a sample,
 
 .. math::
 
-   q = \min(31, \max(-31, \lfloor (x + 2^{s-1}) / 2^{s} \rfloor))
+   E_{16} = \sum_{k_s=0}^{15} \left(x_{re}^2 + x_{im}^2\right), \qquad
+   s = \max\left(0, \left\lfloor \frac{p - 18}{2} \right\rfloor\right)
 
-with no rounding term when s = 0. s is recomputed at every sample strobe and applies from the next sample.
+where p is the index of the highest set bit of E\ :sub:`16`, and s = 0 when E\ :sub:`16` < 2\ :sup:`18`. The
+shift s lies between 0 and 8 and stays fixed until the next ``start``. It puts the component RMS of the reduced
+samples between 90.5 and 181, 21 to 27 dB below the clipping level. A gain step of −27 dB after the scale
+point still leaves an RMS of 4 to 8.
 
-**Correlation.** With L\ :sub:`s` = FT_CFG.SP_TAPS and M = FT_CFG.LTS_TAPS (each limited to 1 to 64) and the
-taps t from the tables,
-
-.. math::
-
-   c_{sp}[n] = \sum_{i=0}^{L_s-1} q[n+i]\,\overline{t_{sp}[i]}, \qquad
-   c_{lts}[n] = \sum_{i=0}^{M-1} q[n+i]\,\overline{t_{lts}[i]}
-
-Both are formed when sample n + L\ :sub:`s` − 1 (or n + M − 1) arrives, so every sample gives one result of each
-correlator. A result is counted only once the correlator has received its full length of samples since
-``seq_ft_start``. Before that it is below every threshold and its magnitude is zero.
-
-Each correlator has its own delay line of 64 reduced samples, into which a new sample enters at position
-length − 1, so that position i always meets tap i. The 64 taps are processed in 8 slots of 8 lanes, one slot per
-cycle, and the products are summed in an 8-input tree and accumulated over the slots. This time-multiplexed form
-needs 8 complex multipliers per correlator instead of 64, uses the 8-cycle sample slot exactly, and costs 16
-cycles of latency, which is small against the timing rule below.
-
-**Magnitude and threshold.** Each result gets the magnitude
+**Reduction.** From k\ :sub:`s` = 16 on, every sample is a line sample. Each part x is reduced to
 
 .. math::
 
-   m = \max(|c_{re}|, |c_{im}|) + \lfloor \min(|c_{re}|,|c_{im}|)/4 \rfloor + \lfloor \min(|c_{re}|,|c_{im}|)/8 \rfloor
+   q = \min\left(2047, \max\left(-2047, \left\lfloor \frac{x + 2^{s-1}}{2^s} \right\rfloor\right)\right)
 
-which lies between −2.8% and +6.8% of \|c\|. The result is above its threshold when m\ :sup:`2` ≥ T, with
+with no rounding term when s = 0.
+
+**Delay line.** The line has 64 positions, oldest at 0 and newest at 63. Every line sample enters at position 63
+and moves every other sample down by one. v[j] denotes the line after the current sample has entered, and the
+fill F is the number of line samples since ``start``, saturating at 64. Samples held from an earlier packet are
+never read as part of a valid result.
+
+**Tap counts.** Taps are right-aligned, and tap counts are whole groups of 8:
 
 .. math::
 
-   P_q = \min(255, \lfloor P / 4^{s} \rfloor), \qquad
-   T_{sp} = \left\lfloor \frac{\mathrm{SP\_THRESHOLD} \cdot L_s \cdot P_q \cdot E_{sp}}{2^{16}} \right\rfloor, \qquad
-   T_{lts} = \left\lfloor \frac{\mathrm{LTS\_THRESHOLD} \cdot M \cdot P_q \cdot E_{lts}}{2^{16}} \right\rfloor
+   G_{sp} = \min(8, \max(1, \lfloor \mathrm{SP\_TAPS}/8 \rfloor)), \qquad M_{sp} = 8 G_{sp}
 
-where E\ :sub:`sp` and E\ :sub:`lts` are the tap energies Σ\|t[i]\|\ :sup:`2` over the used taps, which the
-correlator lanes sum alongside the products. P\ :sub:`q` is the mean power of the reduced samples, so
-L·P\ :sub:`q`·E is the correlation power of a matched signal at the full measured power, and the threshold field
-is the squared normalized correlation ρ\ :sup:`2` in UQ0.16. A noise-only input gives ρ\ :sup:`2` of about 1/L
-on average, and a matched signal at an SNR γ about γ/(1 + γ). The reset value 0x2000 is ρ\ :sup:`2` = 0.125. The
-unit test uses 0x4000 (ρ\ :sup:`2` = 0.25). While P is zero no result is above either threshold.
+and likewise M\ :sub:`lts` from LTS_TAPS. Tap i (0 ≤ i < M) meets position 64 − M + i, so the result formed with
+sample n + M − 1 is the correlation at position n, whose last sample is the newest one.
 
-Every result reaches the control logic 16 cycles after the strobe of its newest sample.
+**Correlations.** With ``tap_t`` values t = t\ :sub:`re` + j t\ :sub:`im`,
+
+.. math::
+
+   c_{sp} = \sum_{i=0}^{M_{sp}-1} v[64 - M_{sp} + i]\,\overline{t_{sp}[i]}, \quad
+   c_{lts} = \sum_{i=0}^{M_{lts}-1} v[64 - M_{lts} + i]\,\overline{t_{lts}[i]}, \quad
+   c_{cand} = \sum_{i=0}^{M_{sp}-1} v[64 - M_{sp} + i]\,\overline{t_{cand}[i]}
+
+so that Re c = Σ (v\ :sub:`re` t\ :sub:`re` + v\ :sub:`im` t\ :sub:`im`) and
+Im c = Σ (v\ :sub:`im` t\ :sub:`re` − v\ :sub:`re` t\ :sub:`im`). Each part of c lies within ±2,096,128.
+
+Two arrays form the correlations. Array A forms c\ :sub:`sp`, or c\ :sub:`cand` when ``a_cand`` is high. Array
+B forms c\ :sub:`lts`, or c\ :sub:`cand` when ``b_cand`` is high. The correlation that an array does not form in a
+result does not exist in it. Each array has 8 lanes and runs 8 slots per sample, one per cycle. In slot j, lane m
+multiplies position 8j + m with tap 8(j − 8 + G) + m, and slots with j < 8 − G are skipped.
+
+**Validity.**
+
+.. math::
+
+   \mathtt{sp\_valid} = \overline{a\_cand} \wedge F \ge M_{sp}, \quad
+   \mathtt{lts\_valid} = \overline{b\_cand} \wedge F \ge M_{lts}, \quad
+   \mathtt{cand\_valid} = (a\_cand \vee b\_cand) \wedge F \ge M_{sp}
+
+Scale samples have ``res_line`` low and every ``_valid`` low.
+
+**Tap energies.** ``start`` computes
+
+.. math::
+
+   E_{sp} = \sum_{i=0}^{M_{sp}-1} \left(t_{sp,re}[i]^2 + t_{sp,im}[i]^2\right), \qquad
+   E_{lts} = \sum_{i=0}^{M_{lts}-1} \left(t_{lts,re}[i]^2 + t_{lts,im}[i]^2\right)
+
+from the tables, and ``cand_load`` takes E\ :sub:`cand` = ``cand_energy``. The threshold products are
+
+.. math::
+
+   TE_{sp} = \mathrm{SP\_THRESHOLD} \cdot E_{sp}, \qquad
+   TE_{lts} = \mathrm{LTS\_THRESHOLD} \cdot E_{lts}, \qquad
+   TE_{cand} = \mathrm{SP\_THRESHOLD} \cdot E_{cand}
+
+The tables and thresholds must be stable from ``start`` on, and the candidate taps from ``cand_load`` on. TE\
+:sub:`sp` and TE\ :sub:`lts` are in place before the first result with a full window.
+
+**Window energies.** The energy of the samples that meet the taps is kept as a running sum:
+
+.. math::
+
+   P_{sp} = \sum_{j=64 - \min(F, M_{sp})}^{63} \left(v_{re}[j]^2 + v_{im}[j]^2\right)
+
+and P\ :sub:`lts` likewise with M\ :sub:`lts`. Every line sample adds its own energy and, once F exceeds M, takes
+off the energy of the sample that left the window. The candidate uses P\ :sub:`sp`.
+
+**Threshold test.** For a correlation c with threshold product TE and window energy P,
+
+.. math::
+
+   |c|^2 = c_{re}^2 + c_{im}^2, \qquad T = \left\lfloor \frac{TE \cdot P}{2^{16}} \right\rfloor
+
+A valid result is *above* when \|c\|\ :sup:`2` ≥ T and \|c\|\ :sup:`2` > 0, and *strong* when \|c\|\ :sup:`2` ≥ 2T
+and \|c\|\ :sup:`2` > 0. The short-preamble and candidate tests use P\ :sub:`sp`, the LTS test P\
+:sub:`lts`. Because \|c\|\ :sup:`2` ≤ E·P, the threshold field is the squared normalized correlation ρ\ :sup:`2`
+in UQ0.16 of exactly the samples and taps that were correlated. A noise-only input gives ρ\ :sup:`2` of about 1/M
+on average, and a matched signal at an SNR γ about γ/(1 + γ). The reset value 0x2000 is ρ\ :sup:`2` = 0.125.
+
+**Timing.** ``res_valid`` rises exactly 19 cycles after ``sample_valid``, for scale samples as well. The two
+arrays finish their slots 10 cycles after the strobe, and one multiplier forms the four squares and the two
+threshold products of a sample in turn.
 
 Search and window
 -----------------
 
-``seq_ft_start`` restarts the unit for a new packet and ``seq_ft_stop`` returns it to idle.
+``seq_ft_start`` restarts the unit for a new packet and ``seq_ft_stop`` returns it to idle. The period L is
+DET_CFG.LAG, the detector's lag, and results are counted from the first line sample.
 
-**Scaling.** Samples enter the delay lines reduced by a shift taken from the measured power. When the shift
-changes, the lines rescale the samples they hold, so no correlation mixes two scales. LTS magnitudes are compared
-in input units for the same reason.
+**Confirmation.** The first short-preamble result that is above T\ :sub:`sp` confirms the trigger.
+``ft_seq_confirm`` and ``ft_x_sp_peak`` pulse one cycle after that result, and its sample becomes the end e\
+:sub:`1` of the first peak. If CONFIRM_PERIODS × L results pass without one, ``ft_seq_abort`` pulses with
+``CauseNotConfirmed``.
 
-**Confirmation.** A short-preamble peak is a result above T\ :sub:`sp` while the blanking count is zero. The peak
-loads the blanking count with ⌊SP_TAPS/2⌋ (at least 1), and every later result decrements it. ``ft_x_sp_peak``
-pulses one cycle after the result of each peak, and ``ft_seq_confirm`` with the first. After the confirmation a
-later crossing counts as a peak only if it is twice the threshold, or if it comes one whole period after the
-previous peak at no less than half its strength with no strong LTS result since. Once an LTS peak is pending and the
-preamble has gone quiet, crossings are ignored. The preemption exclusion uses the same test. Peaks are reported only
-until the window is decided. If CONFIRM_PERIODS × SP_TAPS results pass after ``seq_ft_start`` without a peak,
-``ft_seq_abort`` pulses with ``CauseNotConfirmed``.
+**Later peaks.** After the confirmation, a result at sample k with r = k − e\ :sub:`last` is accepted as a
+short-preamble peak when all of these hold:
 
-**LTS peak.** After the confirmation the unit keeps the largest LTS magnitude above T\ :sub:`lts` and counts
-the results since it was found. Every short-preamble peak clears it, and only results that come at least M
-results after the last short-preamble peak are eligible, so that the kept position lies after the last
-short-preamble period. When 16 results (the peak confirmation delay H) have passed without a larger one, the kept
-result is the LTS peak, at position n\ :sub:`p`. It is the position of the first LTS sample as seen through the
-strongest path. The leading edge and the window start are computed at once, but the window is released only
-when at least ⌊5·SP_TAPS/4⌋ results have passed since the last short-preamble peak, because the short preamble
-has then ended. A larger eligible LTS magnitude or a new short-preamble peak before that discards the result. If
-SEARCH_TIMEOUT results pass after the last short-preamble peak without a released window or a pending one,
-``ft_seq_abort`` pulses with ``CauseNoLts``.
+* it is above T\ :sub:`sp` and r ≥ ⌊L/2⌋ (blanking),
+* it lies on the period, (r mod L) ≤ 2 or (r mod L) ≥ L − 2, which allows missed peaks in between,
+* 4·\|c\|\ :sup:`2` is at least \|c\|\ :sup:`2` of the previous accepted peak (half its magnitude),
+* no LTS result since e\ :sub:`last` was strong,
+* no LTS peak is pending while r ≥ ⌊5L/4⌋ (the preamble has gone quiet).
 
-**Leading edge.** The last 80 LTS magnitudes are kept in a shift register. When the peak is confirmed, the
-magnitudes of the D = HISTORY_DEPTH positions n\ :sub:`p` − 1 to n\ :sub:`p` − D are compared in parallel
-against ⌊m\ :sub:`p`·EDGE_FRACTION/256⌋, and a priority encoder picks the earliest one that reaches it:
+A crossing off the period is ignored however strong it is. Every accepted peak pulses ``ft_x_sp_peak``, becomes
+e\ :sub:`last`, clears the LTS search and cuts a coarse segment. Peaks are taken only until the window is decided.
+
+**LTS peak.** An LTS result at sample k belongs to position n = k − M\ :sub:`lts` + 1. With n\ :sub:`last` =
+e\ :sub:`last` − M\ :sub:`sp` + 1, the start of the last accepted peak's period, the result is *eligible* when
 
 .. math::
 
-   k = \max\{\,j \in 1..D : m[n_p - j] \ge \lfloor m_p \cdot \mathrm{EDGE\_FRACTION}/256 \rfloor\,\}, \qquad
+   L \le n - n_{last} < L + N - 8
+
+The unit keeps the largest eligible result above T\ :sub:`lts`. Once H = 16 results have passed without a
+larger one it is kept as the LTS peak at position n\ :sub:`p`, and the leading edge and the window start are
+computed at once. After that, only an eligible result with \|c\|\ :sup:`2` more than 2.25 times the kept one
+(1.5 times in magnitude) replaces it. The LTS2 head lies at least G + N + L positions after n\ :sub:`last`, so it
+is never eligible, and a missed LTS1 peak ends in NO_LTS rather than a window one symbol late.
+
+**Leading edge.** The magnitudes of the last 80 LTS results are kept as 16-bit codes that compare like the
+values. For v = \|c\|\ :sup:`2`,
+
+.. math::
+
+   \mathrm{code}(v) = v \ \text{ for } v < 2^{10}, \qquad
+   \mathrm{code}(v) = 2^{10}(b - 9) + \left\lfloor v / 2^{b-10} \right\rfloor \bmod 2^{10} \ \text{ otherwise}
+
+with b the index of the highest set bit of v. Results that do not exist enter the history as zero. When the
+peak is kept, the codes of the D = HISTORY_DEPTH positions n\ :sub:`p` − 1 to n\ :sub:`p` − D are compared in
+parallel against the code of the limit, and a priority encoder picks the earliest one that reaches it:
+
+.. math::
+
+   \lambda = \left\lfloor \frac{|c_p|^2 \cdot \mathrm{EDGE\_FRACTION}^2}{2^{16}} \right\rfloor, \qquad
+   k = \max\{\,j \in 1..D : \mathrm{code}(|c[n_p - j]|^2) \ge \mathrm{code}(\lambda)\,\}, \qquad
    k = 0 \text{ if none}
 
 **Window.** The LTS1 window starts at
@@ -125,24 +293,49 @@ against ⌊m\ :sub:`p`·EDGE_FRACTION/256⌋, and a priority encoder picks the e
 
    s = n_p - k - \mathrm{TIMING\_ADVANCE} \pmod{2^{20}}
 
-The window is held until the result of sample s + N − 6, the last moment its deadline allows, and an LTS result
-at least 1.5 times the held peak, or a new short-preamble peak, before then replaces it. A sidelobe early in a long
-guard therefore cannot win over the true peak, while a correlation inside LTS1 that only matches a peak spread by
-multipath (seen at N = 128) does not move the window. ``ft_x_window_valid`` then pulses with s. The LTS is
-preceded by its guard, which may be a cyclic prefix of the LTS, so a window that starts up to the guard length
-before the first path still holds a clean copy of the symbol. Only the guard must cover the advance plus the
-delay spread.
+The window is held until the result of sample s + N − 6, the last moment its deadline allows, and released there
+once r ≥ ⌊5L/4⌋. A replacing LTS result or a new short-preamble peak before then discards it.
+``ft_x_window_valid`` then pulses with s. The LTS is preceded by its guard, which may be a cyclic prefix of the
+LTS, so a window that starts up to the guard length before the first path still holds a clean copy of the
+symbol.
 
-**Timing rules.** The window must be decided before sample s + N − 1 leaves the derotator. With G the guard
-length, this holds when both
+**NO_LTS.** While no LTS result is held, ``ft_seq_abort`` pulses with ``CauseNoLts`` at the result for which r
+reaches SEARCH_TIMEOUT or n − n\ :sub:`last` reaches L + N − 8, whichever comes first.
+
+Coarse frequency
+----------------
+
+The coarse frequency is measured on the raw ingress stream (DC removed, before the derotator), so derotator
+changes never enter it. Every raw sample r[k] waits in an 8-entry FIFO until the correlator result of sample k.
+The raw delay line is a 64 × 64 SRAM holding the last L samples, two per word. At the result of sample k the unit
+reads r[k − L] from slot k mod L, writes r[k] there and forms
 
 .. math::
 
-   M + H + D + \mathrm{TIMING\_ADVANCE} < N - 16, \quad H = 16, \qquad
-   \lfloor 5 \cdot \mathrm{SP\_TAPS} / 4 \rfloor + D + \mathrm{TIMING\_ADVANCE} + 3 \le N + G
+   p[k] = r[k]\,\overline{r[k-L]} \quad (k \ge L), \qquad p[k] = 0 \quad (k < L)
 
-hold at every FFT size in use. At N = 128 with M = 64 the first leaves D + TIMING_ADVANCE < 32. The guard must
-also cover TIMING_ADVANCE plus the delay spread, and G ≥ D + TIMING_ADVANCE keeps the edge search inside it.
+at full precision (33-bit parts), which is added to the segment sum S (48-bit parts). At every accepted
+short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, S is added into the packet sum A and
+cleared. The segment before the first peak is discarded, so A holds the products between the packet's own
+peaks. When any part of A or S reaches 2\ :sup:`46` in magnitude, A and S are shifted right by one bit and every
+later product is shifted right by one bit more.
+
+From the second peak on, every peak refreshes the coarse frequency. A is shifted right by the smallest b for
+which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of 20 iterations gives its angle θ in
+turns times 2\ :sup:`20`, and
+
+.. math::
+
+   \theta_{18} = \lfloor (\theta + 2)/4 \rfloor, \qquad R_L = \mathrm{round}(2^{20}/L), \qquad
+   \mathtt{ft\_x\_coarse\_freq} = \left\lfloor \frac{\theta_{18} R_L + 2^5}{2^6} \right\rfloor
+
+in turns per sample times 2\ :sup:`32`, pulsed with ``ft_x_coarse_valid``. The value is the absolute estimate
+angle(A)/(2πL), which the sequencer loads into the derotator's coarse term at once. Its difference from the
+double-precision value lies within 2\ :sup:`14`/L + 64 words. If fewer than two peaks are found before the window
+is decided, no refresh is made and the derotator keeps the detector's trigger estimate.
+
+The refresh of peak e\ :sub:`j` pulses 37 cycles after the result of e\ :sub:`j`, 56 cycles after its derotated
+strobe. At the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11.
 
 Fine frequency and noise
 ------------------------
@@ -150,24 +343,25 @@ Fine frequency and noise
 After the window is decided, every derotated sample with index s + N + k (k = 0 to N − 1) issues
 ``ft_fft_delay_req`` with ``ft_fft_delay_addr`` = (s + k) mod N one cycle after its strobe, and the LTS1 sample
 r\ :sub:`1` returns FftReadLatency cycles later. With r\ :sub:`2` the LTS2 sample, the unit sums at full
-precision (44 bits)
+precision
 
 .. math::
 
    C = \sum_{k} r_2 \overline{r_1}, \qquad P_1 = \sum_k |r_1|^2, \qquad P_2 = \sum_k |r_2|^2
 
-C is shifted right by b, the smallest shift that brings both parts below 2\ :sup:`18`, and a CORDIC in
-vectoring mode (20 iterations) gives its angle θ in turns times 2\ :sup:`20` and its magnitude \|C\ :sub:`b`\|.
-The results are
+C is shifted right by b, the smallest shift that brings both parts into [−2\ :sup:`18`, 2\ :sup:`18`), and the
+CORDIC gives its angle θ in turns times 2\ :sup:`20` and its magnitude \|C\ :sub:`b`\|. The results are
 
 .. math::
 
    \mathtt{ft\_x\_fine\_freq} = \theta \cdot 2^{12 - \log_2 N}, \qquad
    \mathtt{ft\_x\_noise} = \left\lfloor \frac{P_1 + P_2 - 2 \cdot 2^{b} |C_b|}{2N} \right\rfloor
 
-with the noise limited to 0 and 2\ :sup:`32` − 1. ``ft_x_fine_valid`` pulses 35 cycles after the strobe of
-sample s + 2N − 1, which is 60 cycles after that sample entered the derotator. The first data sample enters the
-derotator at least 8·(CP + 1) = 72 cycles after it, so the fine term is in place before the first data window.
+with the noise limited to 0 and 2\ :sup:`32` − 1. ``ft_x_fine_valid`` pulses 43 cycles after the strobe of
+sample s + 2N − 1, which is 68 cycles after that sample entered the derotator. The first data window sample
+enters the derotator at least 8·(CP + 1) = 72 cycles after it, so the fine term is in place before the first data
+window. For two repeated blocks of N samples at a per-sample SNR ρ, the lower bound on the variance of the
+estimate in turns per sample is 1/(4π\ :sup:`2` N\ :sup:`3` ρ).
 
 Preemption candidate
 --------------------
@@ -178,156 +372,53 @@ trigger's coarse frequency and the derotator. In the derotated stream a new pack
 
 .. math::
 
-   t'[i] = \mathrm{round}(4 \cdot t_{sp}[i] \cdot e^{+j 2\pi \phi_i}), \qquad
-   \phi_i = \mathrm{round}_{16}(i\,\Delta \bmod 2^{32})
+   \phi_i = i\,\Delta \bmod 2^{32}, \qquad u_i = \lfloor (\phi_i + 2^{22}) / 2^{23} \rfloor \bmod 512, \qquad
+   t_{cand}[i] = \mathrm{sat}\left(\left\lfloor \frac{t_{sp}[i]\,(C_{u_i} + j S_{u_i}) + (1 + j)\,2^{7}}{2^{8}}
+   \right\rfloor\right)
 
-where round\ :sub:`16` keeps the upper 16 bits of the phase with rounding. The magnitude of
-Σ q[n+i]·conj(t'[i]) then equals that of the unrotated correlation of an offset-free preamble. The taps are
-rotated once per candidate in a CORDIC (12 iterations), one tap per cycle, and the rotation is done in about 80
-cycles. Rotating the taps instead of the samples costs 64 CORDIC operations per candidate and lets the candidate
-correlator share the short-preamble delay line, while rotating the samples would need a second phase accumulator,
-a CORDIC per sample and a delay line of its own, because the short-preamble correlator keeps serving the current
-packet. Δ is taken once, at the candidate pulse.
+where C\ :sub:`u` = round(256 cos(2πu/512)), S\ :sub:`u` = round(256 sin(2πu/512)), the floor applies to each
+part, and sat limits each part to −8 and 7. One tap is rotated per cycle from a quarter-wave table, and the
+energy of the first M\ :sub:`sp` rotated taps is summed alongside. ``cand_load`` follows the last tap, and the
+candidate search starts when ``cand_ready`` rises, about 80 cycles after the pulse.
 
-The candidate correlator sums at four times the tap scale and is scaled back by ⌊(c + 2)/4⌋ per part before the
-magnitude. Its first result above T\ :sub:`sp` after the rotation pulses ``ft_seq_candidate_confirm``, unless
-the unrotated correlator is above T\ :sub:`sp` in the same result while the unit still looks for short-preamble
-peaks (before the window is decided). Such a peak belongs to the current packet, whose search takes it, so a
-trigger that repeats the current packet's own preamble is not confirmed. If
-CONFIRM_PERIODS × SP_TAPS results pass after the candidate pulse without one, ``ft_seq_candidate_fail`` pulses.
-``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse restarts it.
+The candidate shares the two arrays with the packet in flight. Before the confirmation array B forms it, because
+no LTS result is needed yet. After the confirmation array A forms it at every sample that the short-preamble
+search cannot accept, that is every sample whose r lies off the period window of the last peak, and at every
+sample once the window is decided. LTS results that array B did not form enter the edge history as zero.
+
+The first candidate result above T\ :sub:`cand` pulses ``ft_seq_candidate_confirm``, unless the short-preamble
+result of the same sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current
+packet, whose search takes it, so a trigger that repeats the current packet's own preamble is not confirmed.
+After the confirmation a candidate result exists only where the current search cannot take a peak. If
+CONFIRM_PERIODS × L results pass after the candidate pulse without a confirmation, ``ft_seq_candidate_fail``
+pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse
+restarts it.
+
+Timing rules
+------------
+
+The window must be decided before sample s + N − 1 leaves the derotator, and the last coarse refresh must be in
+place before the first window sample is derotated. With G the guard length, these hold when
+
+.. math::
+
+   M_{lts} + H + D + \mathrm{TIMING\_ADVANCE} < N - 16, \qquad
+   \lfloor 5L/4 \rfloor + D + \mathrm{TIMING\_ADVANCE} + 5 \le N + G + L - M_{sp}
+
+.. math::
+
+   G \ge R + D + \mathrm{TIMING\_ADVANCE} + M_{sp} - L - 1, \qquad R = 11
+
+hold at every FFT size in use. The LTS1 peak stays eligible after one missed last short-preamble peak when
+G + L plus the delay spread of the channel is below N − 8.
 
 Limitations
 -----------
 
-* The unit takes the short-preamble period L as SP_TAPS, for the confirmation window, the candidate window and
-  the blanking. It therefore needs L = SP_TAPS, which limits L to 64 until the detector lag is routed to it.
-* The thresholds follow ``ing_ft_power`` as it stands. Until the ingress has measured the first power window of
-  a packet, the value of the previous packet is used (after reset it is zero, and no peak is accepted).
-* If the LTS1 peak stays below T\ :sub:`lts`, the LTS2 peak is taken and the window lands one symbol late.
-
-Verification
-------------
-
-``make test-finetime`` drives the derotated stream directly with a generated packet: 40 samples of noise, 16
-periods of a 64-sample short preamble, a guard that is a cyclic prefix of the LTS (N/4 samples), LTS1, LTS2 and
-data, through a channel of two paths (gain 0.8, and gain 1.0 four samples later), with AWGN and a residual
-frequency offset. The testbench models buffer A and the delay-read port. The expected window start is the first
-path's LTS1 position minus the advance, taken from the channel. The expected fine frequency and noise come from a
-double-precision model of the sums over the decided window. The LTS sequence is the best of up to 40 random QPSK
-draws by head sidelobe level, as an air interface would choose it. Thresholds are ρ\ :sup:`2` = 0.25 except in
-two packets that lower the LTS threshold to 0.05, so that the LTS head crosses it inside the short preamble. With
-M = 32 the head also fits between two short-preamble peaks, and only the quiet period keeps the window in place
-(the run fails with that rule removed).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 8 8 10 6 12 14 14
-
-   * - Run
-     - N
-     - SNR
-     - Offset (bins)
-     - M
-     - Window error
-     - Fine − model (words)
-     - Noise vs model
-   * - ``finetime_timing128``
-     - 128
-     - 20 dB
-     - 0
-     - 64
-     - 0
-     - −28
-     - +0.02%
-   * - ``finetime_timing128``
-     - 128
-     - 20 dB
-     - +0.2
-     - 64
-     - 0
-     - −2
-     - +0.04%
-   * - ``finetime_timing128`` (ρ² 0.05)
-     - 128
-     - 20 dB
-     - 0
-     - 64
-     - 0
-     - −10
-     - +0.07%
-   * - ``finetime_timing128`` (ρ² 0.05)
-     - 128
-     - 20 dB
-     - 0
-     - 32
-     - 0
-     - +5
-     - +0.04%
-   * - ``finetime_timing1024``
-     - 1024
-     - 20 dB
-     - 0
-     - 64
-     - 0
-     - +1
-     - +0.02%
-   * - ``finetime_timing1024``
-     - 1024
-     - 20 dB
-     - −0.3
-     - 64
-     - 0
-     - −1
-     - −0.04%
-   * - ``finetime_fine``
-     - 128
-     - 30 dB
-     - +0.1
-     - 64
-     - 0
-     - +16
-     - +0.4%
-   * - ``finetime_fine``
-     - 128
-     - 10 dB
-     - −0.4
-     - 64
-     - 0
-     - +13
-     - −0.002%
-   * - ``finetime_fine``
-     - 256
-     - 20 dB
-     - +0.3
-     - 64
-     - 0
-     - +14
-     - +0.01%
-   * - ``finetime_fine``
-     - 1024
-     - 10 dB
-     - +0.45
-     - 64
-     - 0
-     - +2
-     - −0.001%
-
-The fine frequency tolerance is 8·2\ :sup:`12`/N words (about 2\ :sup:`−17` turns of angle), the noise tolerance
-2% plus 3·10\ :sup:`−5` of the mean power. Every window was decided at least 33 samples before its deadline.
-
-The other runs check the aborts and the candidate. ``finetime_not_confirmed`` sends noise only and expects
-``CauseNotConfirmed`` after CONFIRM_PERIODS × 64 samples (measured 257). ``finetime_no_lts`` sends a short
-preamble with no training field and expects ``CauseNoLts`` SEARCH_TIMEOUT samples after the last peak.
-``finetime_candidate`` starts a packet on noise and sends a candidate pulse before a short preamble with a
-residual offset of +0.012, −0.014 (at 20 dB) and +0.003 turns per sample (at 3 dB). Each is confirmed within
-65 samples of the preamble start. A candidate on noise fails after CONFIRM_PERIODS × 64 samples, and so does a
-candidate whose Δ is forced to zero on a preamble at +0.012, which shows that the rotation is what recovers the
-peak. A candidate whose preamble is taken by the current packet's own search also fails, and the current packet
-is confirmed. After the window is decided, a candidate on a second preamble at the same offset is confirmed 65
-samples after that preamble starts.
-
-The checker (``mgo_finetime_chk``) asserts the input rate, that no sample arrives while the correlator slots of
-the previous one still run, one confirm, window and fine result per packet in that order, exactly N delay reads
-before the fine result, abort causes that match the phase of the search, and candidate answers only for an open
-candidate.
+* A candidate whose own short-preamble peaks fall within two samples of the current packet's period is not seen
+  while the current packet searches its LTS, because array A forms the current packet's short-preamble result
+  there.
+* After the confirmation, a candidate that is both strong and on the current packet's period is taken by the
+  current search as a later peak if it is at least half as strong.
+* The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
+  21 dB after them clips at ±2047.
