@@ -110,7 +110,7 @@ if [[ $# -gt 0 ]]; then
     names+=("$name")
   done
 else
-  for dir in "$root"/dv/unit/*/ "$root"/dv/top/; do
+  for dir in "$root"/dv/unit/*/ "$root"/dv/top/ "$root"/dv/top_macros/; do
     [[ -f $dir/files.f ]] && names+=("$(basename "$dir")")
   done
 fi
