@@ -1,14 +1,20 @@
 Synthesis and timing
 ====================
 
-One receiver (``mgo_rx_core``) is synthesized for IHP SG13G2 with Yosys and timed with OpenSTA at 80 MHz
-(12.5 ns) at the slow corner (1.08 V, 125 °C). You run both with ``make synth``. The target is not part of CI.
-It prints the cell and flop counts of every unit and the worst setup slack of every unit, writes its reports to
-``build/synth/mgo_rx_core/``, and fails when the setup slack is negative. ``SYNTH_TOP=mgo_ofdmrx`` selects the
-quad instead, which has not been run yet.
+The quad (``mgo_ofdmrx``, four receivers with the APB select and the reset synchronizer) is synthesized for IHP
+SG13G2 with Yosys and timed with OpenSTA at 80 MHz (12.5 ns) at the slow corner (1.08 V, 125 °C). You run both
+with ``make synth``, and ``make synth SYNTH_TOP=mgo_rx_core`` runs one receiver alone. The target is not part of
+CI. It prints the cell, flop and macro counts of every unit, the worst setup slack of every unit of every
+receiver and of the ports, and one table of all of them. It writes its reports to ``build/synth/<top>/`` and fails
+when the setup slack is negative. On an 8-core machine the quad takes about 13 minutes of synthesis and 2 minutes
+of timing, and one receiver about 12 and 1.
 
 Flow
 ----
+
+The receiver is synthesized once. The quad's own logic is then synthesized with the four receivers read as black
+boxes, and OpenSTA links the quad netlist to four instances of the receiver netlist, so that every cell of the quad
+is mapped and timed. Nothing is optimized across a receiver's ports, as nothing is across a unit's.
 
 .. list-table::
    :header-rows: 1
@@ -30,6 +36,8 @@ Flow
    * - Logic
      - ``abc`` with a 12,500 ps target, an ``sg13g2_buf_4`` driver and a 6 fF load: delay-driven mapping, then
        buffering and sizing
+   * - Quad
+     - ``read_slang`` of ``mgo_ofdmrx`` with ``--blackboxed-module mgo_rx_core``, then the same mapping
    * - Timing
      - OpenSTA with ``syn/mgo.sdc``, slow-corner Liberty of cells and macros, ideal clocks, no wire load
 
@@ -39,6 +47,9 @@ timing unit after 15 minutes.
 
 Constraints
 -----------
+
+Every input port except ``clk`` carries the input delays below, ``rst_n`` and ``test_en`` included, and every
+output port carries the output delays. The SDC contains no timing exception.
 
 .. list-table::
    :header-rows: 1
@@ -72,163 +83,203 @@ placement. They are listed in ``recovery.txt``.
 Results
 -------
 
-The results below were measured with ``make synth`` on the design as it stood when the run started. Area is the
-Liberty area of the cells and macros. Slack is the worst setup slack of the paths ending in the unit.
+Measured with ``make synth`` on the committed RTL (digest ``51cce6e2`` in ``rtl.sha256``). Area is left out,
+``stat_mgo_rx_core.txt`` and ``stat_mgo_ofdmrx.txt`` give it per module. Slack is the worst setup slack of the
+paths that end in the unit, per receiver, and failing endpoints are counted over the four receivers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 10 10 14 12 14
+   :widths: 30 11 9 8 26 16
 
    * - Unit
      - Cells
      - Flops
      - Macros
-     - Area (µm²)
-     - Slack (ns)
+     - Slack rx0 / rx1 / rx2 / rx3 (ns)
      - Failing endpoints
    * - ``u_cfg``
-     - 13,541
+     - 13,572
      - 3,351
      - 1
-     - 321,080
-     - 4.91
-     - 0
-   * - ``u_seq``
-     - 4,183
-     - 724
-     - 0
-     - 70,183
-     - 3.87
-     - 0
-   * - ``u_ingress``
-     - 7,315
-     - 520
-     - 0
-     - 94,942
-     - 5.43
-     - 0
-   * - ``u_detect``
-     - 36,249
-     - 3,738
-     - 0
-     - 517,325
-     - 2.18
-     - 0
-   * - ``u_derot``
-     - 18,731
-     - 2,333
-     - 0
-     - 280,938
-     - 7.72
-     - 0
-   * - ``u_finetime``
-     - 246,675
-     - 8,902
-     - 0
-     - 2,496,828
-     - −54.18
-     - 3,833
-   * - ``u_fft``
-     - 17,858
-     - 1,257
-     - 4
-     - 603,354
-     - 3.05
-     - 0
+     - −3.52 / −3.52 / −3.52 / −3.52
+     - 40
    * - ``u_chanest``
-     - 36,277
+     - 36,123
      - 2,444
      - 0
-     - 466,370
-     - 4.21
+     - 4.42 / 4.42 / 4.42 / 4.42
+     - 0
+   * - ``u_core_reset``
+     - 3
+     - 2
+     - 0
+     - 12.07 / 12.07 / 12.07 / 12.07
+     - 0
+   * - ``u_derot``
+     - 18,846
+     - 2,333
+     - 0
+     - 7.46 / 7.46 / 7.46 / 7.46
+     - 0
+   * - ``u_detect``
+     - 36,132
+     - 3,738
+     - 0
+     - 2.19 / 2.19 / 2.19 / 2.19
+     - 0
+   * - ``u_egress``
+     - 12,103
+     - 3,073
+     - 0
+     - 5.42 / 5.42 / 5.42 / 5.42
+     - 0
+   * - ``u_eq``
+     - 70,167
+     - 3,362
+     - 0
+     - −4.19 / −4.19 / −4.19 / −4.19
+     - 80
+   * - ``u_fft``
+     - 17,863
+     - 1,257
+     - 4
+     - −3.12 / −3.12 / −3.12 / −3.12
+     - 280
+   * - ``u_finetime``
+     - 248,395
+     - 8,994
+     - 0
+     - −48.25 / −48.25 / −48.25 / −48.25
+     - 16,360
+   * - ``u_ingress``
+     - 7,338
+     - 520
+     - 0
+     - 5.43 / 5.43 / 5.43 / 5.43
+     - 0
+   * - ``u_pilot``
+     - 86,738
+     - 2,381
+     - 0
+     - 0.14 / 0.14 / 0.14 / 0.14
+     - 0
+   * - ``u_seq``
+     - 4,111
+     - 730
+     - 0
+     - 3.69 / 3.69 / 3.69 / 3.69
      - 0
    * - ``u_store``
      - 3
      - 0
      - 1
-     - 263,966
-     - 11.14
+     - 11.05 / 11.05 / 11.05 / 11.05
      - 0
-   * - ``u_pilot``
-     - 87,571
-     - 2,381
+   * - Receiver's own cells (clock gates, selects)
+     - 62
      - 0
-     - 1,051,324
-     - 0.30
      - 0
-   * - ``u_eq``
-     - 46,377
-     - 3,362
+     - 8.13 / 8.13 / 8.13 / 8.13
      - 0
-     - 593,945
-     - 3.22
-     - 0
-   * - ``u_egress``
-     - 12,090
-     - 3,073
-     - 0
-     - 261,050
-     - 5.45
-     - 0
-   * - Receiver
-     - 526,935
-     - 32,087
+   * - One receiver
+     - 551,456
+     - 32,185
      - 6
-     - 7,022,413
-     - −54.18
-     - 3,833
+     - −48.25 / −48.25 / −48.25 / −48.25
+     - 16,760
+   * - Quad's own logic (reset synchronizer, APB select)
+     - 51
+     - 2
+     - 0
+     - 12.07
+     - 0
+   * - Quad
+     - 2,205,875
+     - 128,742
+     - 24
+     - −48.25
+     - 16,760
+   * - Paths from input ports
+     -
+     -
+     -
+     - 1.01
+     -
+   * - Paths to output ports
+     -
+     -
+     -
+     - 1.01
+     -
 
-The macros are ``RM_IHPSG13_1P_1024x8`` (tone map), four ``RM_IHPSG13_1P_256x64`` (FFT banks) and
-``RM_IHPSG13_1P_1024x64`` (estimate store), 0.69 mm² together. Paths that end in output ports have a worst slack
-of 1.38 ns. The worst hold slack is −0.54 ns with ideal clocks and was not analysed further, because hold is
-repaired after clock tree synthesis.
+The macros of a receiver are ``RM_IHPSG13_1P_1024x8`` (tone map), four ``RM_IHPSG13_1P_256x64`` (FFT banks) and
+``RM_IHPSG13_1P_1024x64`` (estimate store). The worst port path runs from ``paddr`` through a receiver's register
+read and the quad's APB select to ``prdata``. The worst hold slack is −0.54 ns with ideal clocks and was not
+analysed further, because hold is repaired after clock tree synthesis. The four receivers time identically because
+they share one netlist and see the same constraints.
 
 Paths to pipeline
 -----------------
 
-Every unit except fine timing meets 80 MHz at the slow corner before layout. The margins of the pilot unit and
-of the APB read path are unlikely to survive wiring, and the fine timing unit fails by a wide margin.
+Every failing path starts at a net that the mapping left without buffers. Such a net will be buffered in layout,
+but a buffer tree for several hundred loads still takes a sizeable part of the cycle, so the fix is to register a
+copy of the signal for each group of about 64 loads.
 
-- ``u_finetime``, −54.18 ns. The failures come from four control nets that the mapping left without buffers
-  (the fanouts were read with ``report_checks -fields fanout`` on the netlist of ``make synth``).
-  ``corr_valid`` drives 1,854 loads (9.8 pF, 42.5 ns) into ``best_q``, the candidate and state registers and
-  ``u_edge.hist_q`` (1,280 endpoints, −37.3 ns). ``u_corr.reduced_valid_q1`` drives 1,526 loads and an
-  inverter behind it another 1,529, into ``u_corr.sp_line_q`` and ``u_corr.lts_line_q`` (768 endpoints each,
-  −38.6 ns). A decode of ``u_corr.slot_q`` drives 865 loads into ``u_corr.prod_q`` (672 endpoints, −27.2 ns)
-  and ``u_corr.energy_q`` (128 endpoints, −23.7 ns). Register a copy of each of these enables for every
-  correlator line, product bank and histogram bank, so that no copy drives more than about 64 loads, because
-  even a buffer tree for 1,500 loads takes a sizeable part of the cycle. Two paths fail with smaller fanout:
-  ``u_fine.norm_shift_q`` (131 loads) through the normalizing shift to ``ft_x_noise`` (−1.23 ns), and
-  ``u_fine.pass_power_q`` (178 loads) to ``u_fine.mult_q`` (−0.08 ns). Their first net takes 4.3 ns and 3.2
-  ns, so they will probably meet timing once buffered. Whether logic depth fails anywhere in the unit can only
-  be seen after buffering. With 246,675 cells (2.5 mm²) the unit also holds nearly half of the receiver's
-  cells, and its line storage should be reviewed.
-- ``u_pilot``, +0.30 ns. From ``u_eq/eq_pilot_valid`` (99 loads, 1.9 ns) through the selection of
-  ``rot_slope_d`` and the product ``angle_product = rot_slope_d * eq_pilot_tone`` to ``rot_angle_q1``, 28
-  logic cells and 36 buffers. Register the selected slope a cycle ahead, or split the
-  multiply into two register stages.
-- ``u_detect``, +2.18 ns. From ``u_cfg/cfg_x_active`` (the lag) through the reciprocal table lookup
-  ``recip_table[lag]``, the multiply by the angle and the rounding add to ``det_x_coarse_freq``. Register the
-  looked-up reciprocal, which only changes on a commit.
-- APB read, +1.38 ns to ``prdata``. The tone-map macro has a clock-to-output delay of 7.06 ns at the slow
-  corner, and its output reaches ``prdata`` through two cells with 3.75 ns reserved outside. Register
-  ``prdata`` and return ``pready`` a cycle later on table reads.
-- ``u_fft`` (+3.05 ns) and ``u_eq`` (+3.22 ns). The tone-map macro output (7.06 ns) passes through the
-  equalizer's tone logic into the FFT bank enable (``A_MEN``) and into ``eq_egr_pending``. Register the tone
-  entry before it is decoded, which leaves a whole cycle for the decode.
-- ``u_seq`` (+3.87 ns, from port ``hdr_length`` to ``captured_q``), ``u_chanest`` (+4.21 ns, the Newton step of
-  ``u_sigma_recip``), ``u_cfg`` (+4.91 ns, from ``paddr`` to the LTS taps), ``u_egress``, ``u_ingress`` and
-  ``u_derot`` have more than 3.8 ns of slack and need no change.
+- ``u_finetime``, −48.25 ns. ``corr_valid`` drives 1,908 loads (44.8 ns) into the candidate, state and history
+  registers. This unit is being rebuilt.
+- ``u_eq``, −4.19 ns, and ``u_cfg``, −3.52 ns. ``u_eq/pilot_index_q[0]`` drives 527 loads (11.6 ns). Its paths end
+  in the pilot index and the FFT read bin of the equalizer and, through the back end's tone read address, at the
+  ``A_ADDR`` pins of the tone-map macro in ``u_cfg``.
+- ``u_fft``, −3.12 ns. A decode of ``u_seq/seq_derot_start`` inside ``u_derot`` drives 220 loads (10.9 ns) and
+  reaches the capture data register ``cap_wr_data``.
+- ``u_pilot``, +0.14 ns. From ``u_eq/eq_pilot_pass`` (51 loads) to ``rot_angle_q1``.
+- ``u_detect``, +2.19 ns. From the lag in ``cfg_x_active`` through the reciprocal table to
+  ``det_x_coarse_freq``.
 
 Limits
 ------
 
-The numbers come from a netlist without placement, so wire capacitance and resistance are missing and the
-clock is ideal. The mapping inserts a buffer after most cells, which makes most paths longer than sizing after
-placement will, but it left the nets of more than 800 loads in the fine timing unit unbuffered. Only the slow
-corner was timed. Layout was not run, and ``syn/flow/config.mk`` (layout of one receiver with
-OpenROAD-flow-scripts) has not been tried. The quad was not synthesized. At about 527,000 cells per receiver
-the design is far beyond a single layout run, so layout will have to go unit by unit.
+The numbers come from a netlist without placement, so wire capacitance and resistance are missing and the clock
+is ideal. The mapping inserts a buffer after most cells, which makes most paths longer than sizing after placement
+will, but it leaves flop outputs and some decodes with hundreds of loads unbuffered. Only the slow corner was
+timed. Layout was not run.
+
+SRAM macro models
+-----------------
+
+Simulation of the macro path uses the project's own models of the SG13G2 single-port macros in ``dv/sram``, one
+module per macro that ``mgo_sram_sp`` can select, with the port names and widths of the PDK's macro views. They
+are written from the macro datasheets and follow these rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case at the rising edge of ``A_CLK``
+     - Behaviour
+   * - ``A_MEN`` low
+     - No operation, ``A_DOUT`` holds
+   * - ``A_MEN``, ``A_REN`` high, ``A_WEN`` low
+     - Read, ``A_DOUT`` takes the word after the edge (one cycle of latency)
+   * - ``A_MEN``, ``A_WEN`` high, ``A_REN`` low
+     - Write of the bits whose ``A_BM`` bit is high, ``A_DOUT`` holds
+   * - ``A_MEN``, ``A_WEN``, ``A_REN`` high
+     - Write-through, ``A_DOUT`` takes the written bits and X on the masked bits
+   * - ``A_MEN`` high, ``A_WEN`` and ``A_REN`` low
+     - No operation
+
+A bit that was never written reads as X, which Verilator turns into a random value. Each model stops the run with
+``$error`` when ``A_BIST_EN`` is not 0 (BIST mode is not modelled), when ``A_DLY`` is not 1, when ``A_MEN`` is
+unknown, or when ``A_WEN``, ``A_REN``, ``A_ADDR`` or, on a write, ``A_BM`` is unknown in an access. Setup, hold and
+pulse widths are not modelled.
+
+``dv/top_macros`` builds the top-level harness with ``MGO_IHP_MACROS`` and these models, and
+``dv/sram/tb_sram_listen_bind.sv`` binds a checker into every macro that fails when its ``A_MEN`` is high, sampled
+on the free-running clock, while its receiver is in LISTEN with no packet open. The runs ``e2e_quad_macros`` and
+``multipath_quad_macros`` give each receiver one FFT size (128, 256, 512 and 1,024), ``latency_1024_macros``
+runs 1,024 points alone, ``detect_3db_macros`` runs 200 packets at 128 points and ``mode_change_macros`` changes
+one receiver from 128 to 512 points while the others receive at 256 and 1,024. The listen-power test is built
+the same way.
 
 Reports
 -------
@@ -239,19 +290,25 @@ Reports
 
    * - File in ``build/synth/<top>/``
      - Content
+   * - ``summary.md``
+     - The table above in Markdown
    * - ``units.txt``
      - Cells, flops and macros per module
-   * - ``stat.txt``
-     - Cell types and Liberty area per module
+   * - ``stat_<module>.txt``
+     - Cell types and Liberty area per module of the receiver and of the quad netlist
+   * - ``check_<module>.txt``
+     - Yosys ``check -mapped`` of each netlist
    * - ``units_timing.txt``
-     - Worst setup slack and failing endpoints per unit
+     - Worst setup slack and failing endpoints per unit and receiver, and from and to the ports
    * - ``unit_paths.txt``
-     - The three worst paths of every unit in full
+     - The three worst paths of every unit of every receiver in full
    * - ``endpoints.txt``
-     - Worst slack of every endpoint with its start and end unit
+     - Worst slack of every endpoint with its start and end receiver and unit
    * - ``timing_summary.txt``
      - Worst and total negative setup slack, worst hold slack
    * - ``check_setup.txt``
      - Unclocked or unconstrained timing points, empty when there are none
    * - ``recovery.txt``
      - Worst recovery paths of the asynchronous resets
+   * - ``rtl.sha256``
+     - Digest of the RTL that was read, used by ``make listen-domains``
