@@ -5,7 +5,7 @@ A listening receiver clocks only its sequencer, the APB interface, the input han
 other unit sits behind an ``mgo_clock_gate`` that stays closed until a trigger is taken, and the detector gates
 each of its pipeline stages with the sample strobe and its delay line per bank of eight samples. The target is
 that, averaged over 10\ :sup:`6` noise samples in listen, at most 5 % of the flop bits have their enable asserted
-and no SRAM is enabled.
+and no SRAM is enabled. The figure is measured on the quad with all four receivers listening.
 
 Method
 ------
@@ -19,29 +19,35 @@ their gated clock pulses only when both are open. The enabled fraction is
    f = \frac{B_\mathrm{free}\,C + \sum_g B_g\,P_g}{B\,C}
 
 where C is the number of measured cycles, B\ :sub:`g` the flop bits behind gate g, P\ :sub:`g` the pulses of
-that gate's clock in the C cycles, and B the flop bits of the whole receiver.
+that gate's clock in the C cycles, and B the flop bits of the whole quad.
 
-**Flop bits per gate.** ``syn/flops.ys`` synthesizes one ``mgo_rx_core`` in Yosys down to word-level cells and
-keeps every ``mgo_clock_gate`` as a black box, so each gated clock remains a net of its own. Arrays inside the
-``mgo_sram_sp`` wrappers above 4,096 bits stay memories, because they become SRAM macros, and are not counted as
-flops. Every smaller array is mapped to flops. ``syn/flop_domains.py`` reads the netlist, assigns each flop to
-the free-running clock or to the gate that drives its clock, and writes ``domains.txt``. A flop clocked by any
-other net, or a latch, stops the script with an error. You can run it on its own:
+**Flop bits per gate.** The bit counts come from the gate-level netlist that ``make synth`` writes for the quad,
+with every RAM of more than 4,096 bits mapped to an SG13G2 macro and every smaller one to flops.
+``syn/flop_domains.py`` reads the receiver and quad netlists, follows the clock pin of every flop up the
+hierarchy to the top-level ``clk`` or to the ``sg13g2_lgcp_1`` of a clock gate, and writes
+``dv/unit/listen_power/domains.txt``. The file is generated and committed, and it records the SHA-256 digest of
+the RTL that was synthesized. A flop clocked by any other net, a latch outside the clock gates, or a macro outside
+the SRAM wrapper stops the script with an error. To regenerate the file after a design change, run:
 
 .. code-block:: console
 
-   python3 syn/flop_domains.py build/power
+   make synth
+   make listen-domains
 
-**Pulses per gate.** The testbench ``dv/unit/listen_power`` binds a counter into every ``mgo_clock_gate`` and
-every ``mgo_sram_sp`` of one receiver. It resets the receiver, sets CTRL.ENABLE and waits for LISTEN. It then
-feeds complex Gaussian noise at one sample every 8 cycles (10 MS/s at 80 MHz) for exactly 8 cycles per sample and
-counts the gated clock pulses and the SRAM enable cycles in that window. ``check.py`` synthesizes the netlist
-(once per design change, shared by the runs), matches the gate instances of the simulation against those of the
-netlist, and computes f.
+**Pulses per gate.** The testbench ``dv/unit/listen_power`` is built with ``MGO_IHP_MACROS``, so the SRAM wrappers
+hold the project's models of the SG13G2 macros (see the Synthesis and timing document, section SRAM macro models).
+It binds a counter into every ``mgo_clock_gate`` and every ``mgo_sram_sp`` of ``mgo_ofdmrx``, and the listen
+checker into every macro. It resets the quad with the gates held open by ``test_en``, sets CTRL.ENABLE in every
+receiver and waits until all four are in LISTEN. It then feeds each receiver its own complex Gaussian noise at one
+sample every 8 cycles (10 MS/s at 80 MHz) for exactly 8 cycles per sample and counts the gated clock pulses in that
+window. SRAM enables are sampled on the free-running clock from the end of reset on, because the FFT banks sit on
+a gated clock. ``check.py`` reads the committed table, matches the gate and SRAM instances of the simulation
+against those of the netlist, and computes f.
 
-A run fails if f exceeds 5 %, if any SRAM is enabled after reset, if a trigger is taken or the receiver leaves
+A run fails if f exceeds 5 %, if any SRAM is enabled after reset, if a trigger is taken or a receiver leaves
 LISTEN (the figure would then not describe listening), if a gate or SRAM appears in only one of the netlist and
-the simulation, or if any count is missing.
+the simulation, or if any count is missing. When the table was synthesized from other RTL than the current
+files, ``check.py`` prints a warning with both digests, and the figure then rests on the older flop counts.
 
 .. list-table::
    :header-rows: 1
@@ -50,52 +56,52 @@ the simulation, or if any count is missing.
    * - Run
      - Stimulus
    * - ``listen_power``
-     - 10\ :sup:`6` samples of 724 LSB rms per part, every register at its reset value (QUANT_SHIFT = 9)
+     - 10\ :sup:`6` samples of 724 LSB rms per part on each receiver, every register at its reset value
+       (QUANT_SHIFT = 9)
    * - ``listen_power_loud``
-     - 10\ :sup:`6` samples of 2,000 LSB rms per part, QUANT_SHIFT = 10 and every other register at its reset
-       value
+     - 10\ :sup:`6` samples of 2,000 LSB rms per part on each receiver, QUANT_SHIFT = 10 and every other register
+       at its reset value
 
 Results
 -------
 
-Measured with ``make test-listen_power``. Both runs give the same figure because no trigger was taken and the
-gates in listen follow only the sample strobe.
+Measured with ``make test-listen_power`` on the committed RTL with the table generated from the same RTL. Both
+runs give the same figure because no trigger was taken and the gates in listen follow only the sample strobe.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 15 15 15
 
-   * - Domain
+   * - Domain, four receivers
      - Flop bits
      - Enabled bits per cycle
      - Share of all flop bits
-   * - Free-running clock (sequencer, APB, input handshake)
-     - 153
-     - 153.0
+   * - Free-running clock (sequencers, APB, input handshakes, quad reset synchronizer)
+     - 610
+     - 610.0
+     - 0.47 %
+   * - Detector gates and their pipeline stage gates
+     - 6,760
+     - 584.4
      - 0.45 %
-   * - Detector gate and its pipeline stage gates
-     - 612
-     - 146.4
-     - 0.43 %
-   * - Detector delay line, 32 banks
-     - 2,048
-     - 8.0
+   * - Detector delay lines, 32 banks each
+     - 8,192
+     - 32.0
      - 0.02 %
-   * - Ingress sample register
-     - 32
-     - 4.0
+   * - Ingress sample registers
+     - 128
+     - 16.0
      - 0.01 %
    * - Gates closed in listen (ingress datapath, derotator and fine timing, FFT, channel estimator, pilot
        tracking, equalizer, egress, configuration registers and status, sequencer slots, coarse frequency)
-     - 31,057
+     - 113,052
      - 0
      - 0
    * - Total
-     - 33,902
-     - 311.4
-     - 0.92 %
+     - 128,742
+     - 1,242.5
+     - 0.97 %
 
-No SRAM was enabled. Among the detector stages the metric product stage (32 bits, open 7 cycles in 8) and the
-delay-line read stage (60 bits, open 3 cycles in 8) enable the most bits. Note that the gate-level netlist of the
-layout flow removes some constant and unused flop bits that the word-level netlist still holds, nearly all of
-them behind gates that are closed in listen, so its figure is slightly higher.
+No SRAM was enabled, and the listen checker saw no macro enable in 8 × 10\ :sup:`6` listening cycles per
+receiver. Among the detector stages the metric product stage (32 bits, open 7 cycles in 8) and the delay-line read
+stage (60 bits, open 3 cycles in 8) enable the most bits.

@@ -1,9 +1,7 @@
 #!/usr/bin/env python3
 """Listen power check."""
-import fcntl
-import os
+import re
 import sys
-import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -14,8 +12,9 @@ LIMIT = 0.05
 SRAM_MIN_BITS = 4097
 PROBE_PREFIX = "tb_listen_power.u_dut."
 PROBE_SUFFIX = ".u_power_probe"
-SRAM_SUFFIX = ".g_large.mem_q"
-SUMMARY_KEYS = ("CYCLES", "SAMPLES", "TAKES", "NOT_LISTEN")
+RECEIVER_PREFIX = re.compile(r"^(g_rx\[\d+\])\.u_rx_core\.")
+SUMMARY_KEYS = ("CYCLES", "RECEIVERS", "TAKES", "NOT_LISTEN")
+DOMAINS = Path(__file__).resolve().parent / "domains.txt"
 
 
 def fail(reason):
@@ -25,64 +24,31 @@ def fail(reason):
 
 def instance(path):
     if not path.startswith(PROBE_PREFIX) or not path.endswith(PROBE_SUFFIX):
-        fail(f"probe path {path} outside the receiver")
+        fail(f"probe path {path} outside the quad")
     return path[len(PROBE_PREFIX):-len(PROBE_SUFFIX)]
 
 
-def design_files():
-    files = [ROOT / "syn" / "flops.ys", ROOT / "syn" / "flop_domains.py"]
-    for line in (ROOT / "rtl" / "mgo_ofdmrx.f").read_text().split():
-        files.append(ROOT / line)
-    files.append(ROOT / "rtl" / "mgo_ofdmrx.f")
-    missing = [str(f) for f in files if not f.exists()]
-    if missing:
-        fail(f"design files missing: {', '.join(missing)}")
-    return files
-
-
-def domains_table(cache_dir):
-    """Synthesize once per design change and share the table between runs."""
-    table = cache_dir / "domains" / "domains.txt"
-    table.parent.mkdir(parents=True, exist_ok=True)
-    with open(table.parent / "lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        newest = max(f.stat().st_mtime for f in design_files())
-        if table.exists() and table.stat().st_mtime > newest:
-            print(f"domains: {table} is newer than the design, reused")
-        else:
-            table.unlink(missing_ok=True)
-            start = time.time()
-            try:
-                netlist = flop_domains.run_yosys(table.parent)
-                bits, memories = flop_domains.count_domains(netlist)
-            except SystemExit:
-                fail(f"flop count failed, see {table.parent / 'flops.log'}")
-            flop_domains.write_table(table, bits, memories)
-
-            # Date the table from the start of synthesis, so that an edit made meanwhile is seen as newer
-            os.utime(table, (start, start))
-            print(f"domains: written to {table}")
-    return table
-
-
 def read_table(path):
-    bits, srams = {}, {}
+    bits, srams, digest = {}, {}, None
+    if not path.exists():
+        fail(f"no flop table at {path}; run make synth and make listen-domains")
     for number, line in enumerate(path.read_text().splitlines(), 1):
         fields = line.split()
-        if not fields or fields[0].startswith("#"):
+        if fields[:3] == ["#", "RTL", "sha256"] and len(fields) == 4:
+            digest = fields[3]
+        elif not fields or fields[0].startswith("#"):
             continue
-        if fields[0] == "FLOPS" and len(fields) == 3:
+        elif fields[0] == "FLOPS" and len(fields) == 3:
             bits[fields[1]] = int(fields[2])
         elif fields[0] == "SRAM" and len(fields) == 4:
-            name = fields[1]
-            if not name.endswith(SRAM_SUFFIX):
-                fail(f"{path.name} line {number}: memory {name} outside the SRAM wrapper")
-            srams[name[:-len(SRAM_SUFFIX)]] = int(fields[2]) * int(fields[3])
+            srams[fields[1]] = int(fields[2]) * int(fields[3])
         else:
             fail(f"{path.name} line {number} not understood: {line}")
     if "free" not in bits:
         fail(f"{path.name} has no free-running domain")
-    return bits, srams
+    if digest is None:
+        fail(f"{path.name} does not name the RTL it was synthesized from")
+    return bits, srams, digest
 
 
 def read_counts(path):
@@ -95,6 +61,8 @@ def read_counts(path):
             srams[instance(fields[1])] = tuple(int(v) for v in fields[2:])
         elif fields and fields[0] in SUMMARY_KEYS and len(fields) == 2:
             summary[fields[0]] = int(fields[1])
+        elif fields and fields[0] == "SAMPLES" and len(fields) == 3:
+            summary[f"SAMPLES {fields[1]}"] = int(fields[2])
         else:
             fail(f"{path.name} line {number} not understood: {line}")
     missing = [key for key in SUMMARY_KEYS if key not in summary]
@@ -103,16 +71,29 @@ def read_counts(path):
     return pulses, srams, summary
 
 
+def receiver_of(name):
+    match = RECEIVER_PREFIX.match(name)
+    return match.group(1) if match else "quad"
+
+
 def main():
     run_dir = Path(sys.argv[1]) if len(sys.argv) > 1 else Path(".")
     counts = run_dir / "listen_counts.txt"
     if not counts.exists():
         fail(f"no counts at {counts}")
     pulses, sram_counts, summary = read_counts(counts)
-    bits, srams = read_table(domains_table(run_dir.resolve().parent))
+    bits, srams, digest = read_table(DOMAINS)
     cycles = summary["CYCLES"]
     if cycles == 0:
         fail("no cycles measured")
+
+    # Say whether the flop table describes the current RTL
+    current = flop_domains.rtl_digest()
+    if digest == current:
+        print(f"domains: {DOMAINS.name} was synthesized from the current RTL")
+    else:
+        print(f"WARNING: {DOMAINS.name} was synthesized from RTL {digest[:12]}, the current RTL is {current[:12]}; "
+              "run make synth and make listen-domains")
 
     # Match probes to the netlist
     gates = set(bits) - {"free"}
@@ -135,19 +116,31 @@ def main():
     enabled = sum(width * count for _, width, count in rows)
     fraction = enabled / (total_bits * cycles)
 
-    # Report
-    print(f"{'domain':<40} {'flop bits':>9} {'open':>9} {'enabled bits':>12} {'share':>7}")
+    # Report every domain, then each receiver
+    print(f"{'domain':<56} {'flop bits':>9} {'open':>9} {'enabled bits':>12} {'share':>7}")
     for name, width, count in rows:
         mean = width * count / cycles
-        print(f"{name:<40} {width:>9} {count / cycles:>9.4f} {mean:>12.2f} {mean / total_bits:>7.3%}")
-    print(f"{'total':<40} {total_bits:>9} {'':>9} {enabled / cycles:>12.2f} {fraction:>7.3%}")
+        if count:
+            print(f"{name:<56} {width:>9} {count / cycles:>9.4f} {mean:>12.2f} {mean / total_bits:>7.3%}")
+    closed = [(name, width) for name, width, count in rows if not count]
+    print(f"{f'{len(closed)} gates closed throughout':<56} {sum(w for _, w in closed):>9} {0:>9.4f} {0:>12.2f} "
+          f"{0:>7.3%}")
+    print(f"{'total':<56} {total_bits:>9} {'':>9} {enabled / cycles:>12.2f} {fraction:>7.3%}")
+    for receiver in sorted({receiver_of(name) for name, _, _ in rows} - {"quad"}):
+        mine = [(w, c) for name, w, c in rows if receiver_of(name) == receiver]
+        print(f"{receiver}: {sum(w for w, _ in mine)} flop bits behind gates, "
+              f"{sum(w * c for w, c in mine) / cycles:.2f} of them enabled per cycle")
     for name in sorted(sram_counts):
         size, ce_cycles, ce_measured = sram_counts[name]
         kind = "SRAM" if size >= SRAM_MIN_BITS else "flop array"
         print(f"{kind} {name}: {size} bits, enabled in {ce_measured} measured cycles, {ce_cycles} in all")
-    print(f"listen: {summary['SAMPLES']} samples in {cycles} cycles, {summary['TAKES']} triggers taken")
+    samples = [summary[key] for key in sorted(summary) if key.startswith("SAMPLES ")]
+    if len(samples) != summary["RECEIVERS"]:
+        fail(f"samples counted for {len(samples)} of {summary['RECEIVERS']} receivers")
+    print(f"listen: {summary['RECEIVERS']} receivers, {min(samples)} to {max(samples)} samples each in {cycles} "
+          f"cycles, {summary['TAKES']} triggers taken")
     print(f"enabled flop bits {fraction:.3%} of {total_bits}, limit {LIMIT:.0%}")
-    (run_dir / "listen_power.txt").write_text(f"{fraction:.6f} {total_bits} {cycles}\n")
+    (run_dir / "listen_power.txt").write_text(f"{fraction:.6f} {total_bits} {cycles} {digest == current}\n")
 
     # Judge
     if summary["TAKES"] or summary["NOT_LISTEN"]:

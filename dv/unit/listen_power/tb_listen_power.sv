@@ -9,37 +9,39 @@ module tb_listen_power;
   localparam int ProgressSamples = 100000;
   localparam int SetupCycles = 20000;
   localparam int DrainCycles = 64;
+  localparam int ResetCycles = 10;
   localparam logic [ApbDataWidth-1:0] CtrlEnable = 32'h1;
   localparam logic [ApbDataWidth-1:0] CtrlCommit = 32'h2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic test_en = 1'b1;
   logic psel = 1'b0;
   logic penable = 1'b0;
   logic pwrite = 1'b0;
-  logic [RxWindowWidth-1:0] paddr = '0;
+  logic [ApbAddrWidth-1:0] paddr = '0;
   logic [ApbDataWidth-1:0] pwdata = '0;
   logic [ApbDataWidth/8-1:0] pstrb = '0;
   logic [ApbDataWidth-1:0] prdata;
   logic pready;
   logic pslverr;
-  logic s_axis_tvalid = 1'b0;
-  logic s_axis_tready;
-  cplx16_t s_axis_tdata;
-  logic m_axis_tvalid;
-  logic [OutDataWidth-1:0] m_axis_tdata;
-  tuser_t m_axis_tuser;
-  logic m_axis_tlast;
-  logic gain_valid;
-  logic signed [GainStepWidth-1:0] gain_step;
-  logic irq;
+  logic [NumRx-1:0] s_axis_tvalid = '0;
+  logic [NumRx-1:0] s_axis_tready;
+  cplx16_t [NumRx-1:0] s_axis_tdata;
+  logic [NumRx-1:0] m_axis_tvalid;
+  logic [NumRx-1:0][OutDataWidth-1:0] m_axis_tdata;
+  tuser_t [NumRx-1:0] m_axis_tuser;
+  logic [NumRx-1:0] m_axis_tlast;
+  logic [NumRx-1:0] gain_valid;
+  logic [NumRx-1:0][GainStepWidth-1:0] gain_step;
+  logic [NumRx-1:0] irq;
 
   always #5 clk = !clk;
 
-  mgo_rx_core u_dut (
+  mgo_ofdmrx u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
-      .test_en      (1'b0),
+      .test_en      (test_en),
       .psel         (psel),
       .penable      (penable),
       .pwrite       (pwrite),
@@ -54,15 +56,15 @@ module tb_listen_power;
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(1'b1),
+      .m_axis_tready('1),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tlast (m_axis_tlast),
       .gain_valid   (gain_valid),
-      .gain_ready   (1'b1),
+      .gain_ready   ('1),
       .gain_step    (gain_step),
-      .hdr_valid    (1'b0),
-      .hdr_ok       (1'b0),
+      .hdr_valid    ('0),
+      .hdr_ok       ('0),
       .hdr_length   ('0),
       .hdr_packet   ('0),
       .irq          (irq)
@@ -77,12 +79,22 @@ module tb_listen_power;
   // Observed activity
   longint unsigned cycle = 0;
   longint unsigned measured_cycles = 0;
-  longint unsigned accepted = 0;
+  longint unsigned accepted[NumRx] = '{default: 0};
   longint unsigned takes = 0;
   longint unsigned raw_triggers = 0;
   longint unsigned not_listen = 0;
   longint unsigned outputs = 0;
-  logic trigger_q = 1'b0;
+  logic [NumRx-1:0] trigger;
+  logic [NumRx-1:0] take;
+  logic [NumRx-1:0] listening;
+  logic [NumRx-1:0] trigger_q = '0;
+
+  // Observe each receiver's sequencer
+  for (genvar rx = 0; rx < NumRx; rx++) begin : g_observe
+    assign trigger[rx] = u_dut.g_rx[rx].u_rx_core.det_seq_trigger;
+    assign take[rx] = u_dut.g_rx[rx].u_rx_core.seq_det_take;
+    assign listening[rx] = u_dut.g_rx[rx].u_rx_core.seq_cfg_state == StListen;
+  end
 
   function automatic real gauss();
     real u1;
@@ -110,53 +122,56 @@ module tb_listen_power;
     $fatal(1);
   endtask
 
-  // One APB transfer, waiting for pready
-  task automatic apb_transfer(input logic write, input logic [RxWindowWidth-1:0] addr,
+  // One APB transfer to one receiver, waiting for pready
+  task automatic apb_transfer(input int rx, input logic write, input logic [RxWindowWidth-1:0] addr,
                               input logic [ApbDataWidth-1:0] wdata,
                               output logic [ApbDataWidth-1:0] rdata);
     @(posedge clk);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
-    paddr <= addr;
+    paddr <= {(ApbAddrWidth - RxWindowWidth)'(rx), addr};
     pwdata <= wdata;
     pstrb <= '1;
     @(posedge clk);
     penable <= 1'b1;
     do @(posedge clk); while (!pready);
     rdata = prdata;
-    if (pslverr) fail($sformatf("APB error at offset 0x%03h", addr));
+    if (pslverr) fail($sformatf("APB error at rx%0d offset 0x%03h", rx, addr));
     psel <= 1'b0;
     penable <= 1'b0;
     pwrite <= 1'b0;
   endtask
 
-  task automatic apb_write(input logic [RxWindowWidth-1:0] addr,
+  task automatic apb_write(input int rx, input logic [RxWindowWidth-1:0] addr,
                            input logic [ApbDataWidth-1:0] data);
     logic [ApbDataWidth-1:0] unused;
-    apb_transfer(1'b1, addr, data, unused);
+    apb_transfer(rx, 1'b1, addr, data, unused);
   endtask
 
-  task automatic apb_read(input logic [RxWindowWidth-1:0] addr,
+  task automatic apb_read(input int rx, input logic [RxWindowWidth-1:0] addr,
                           output logic [ApbDataWidth-1:0] data);
-    apb_transfer(1'b0, addr, '0, data);
+    apb_transfer(rx, 1'b0, addr, '0, data);
   endtask
 
   // Count cycles and listen events
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
-      trigger_q <= u_dut.det_seq_trigger;
-      if (u_dut.seq_det_take) begin
-        takes <= takes + 1;
-        $display("listen_power: trigger taken at cycle %0d after %0d samples", cycle, accepted);
+      trigger_q <= trigger;
+      for (int rx = 0; rx < NumRx; rx++) begin
+        if (take[rx]) begin
+          takes <= takes + 1;
+          $display("listen_power: rx%0d trigger taken at cycle %0d after %0d samples", rx, cycle,
+                   accepted[rx]);
+        end
       end
-      if (u_dut.det_seq_trigger && !trigger_q) raw_triggers <= raw_triggers + 1;
+      raw_triggers <= raw_triggers + 64'($countones(trigger & ~trigger_q));
     end
     if (measure) begin
       measured_cycles <= measured_cycles + 1;
-      if (u_dut.seq_cfg_state != StListen) not_listen <= not_listen + 1;
-      if (m_axis_tvalid || gain_valid) outputs <= outputs + 1;
+      if (listening != '1) not_listen <= not_listen + 1;
+      if ((m_axis_tvalid | gain_valid) != '0) outputs <= outputs + 1;
     end
   end
 
@@ -165,16 +180,19 @@ module tb_listen_power;
     if (cycle > watchdog) fail($sformatf("watchdog after %0d cycles", cycle));
   end
 
-  // Feed noise at one sample per eight cycles
+  // Feed each receiver its own noise at one sample per eight cycles
   always @(posedge clk) begin
-    if (!s_axis_tvalid || s_axis_tready) begin
-      s_axis_tdata <= noise_sample();
-    end
-    if (s_axis_tvalid && s_axis_tready) begin
-      accepted <= accepted + 1;
-      if ((accepted + 1) % 64'(ProgressSamples) == 0) begin
-        $display("listen_power: %0d samples, %0d triggers taken, %0d SRAM enable cycles",
-                 accepted + 1, takes, sram_ce_cycles);
+    for (int rx = 0; rx < NumRx; rx++) begin
+      if (!s_axis_tvalid[rx] || s_axis_tready[rx]) begin
+        s_axis_tdata[rx] <= noise_sample();
+      end
+      if (s_axis_tvalid[rx] && s_axis_tready[rx]) begin
+        accepted[rx] <= accepted[rx] + 1;
+        if (rx == 0 && (accepted[rx] + 1) % 64'(ProgressSamples) == 0) begin
+          $display(
+              "listen_power: %0d samples per receiver, %0d triggers taken, %0d SRAM enable cycles",
+              accepted[rx] + 1, takes, sram_ce_cycles);
+        end
       end
     end
   end
@@ -193,60 +211,73 @@ module tb_listen_power;
     $display("listen_power: %0d samples, noise %.0f LSB rms per part, one sample per %0d cycles",
              num_samples, noise_rms, CyclesPerSample);
 
-    // Reset twice with assertions off. Registers behind closed gates reset in simulation only on a falling
-    // edge of their reset, and the core reset synchronizer gives one only once it has been released.
+    // Reset twice with assertions off and every clock gate held open by test_en. Registers behind closed
+    // gates reset in simulation only on a falling edge of their reset, and the core reset synchronizer gives
+    // one only once it has been released. In Verilator a property attempt started from the random initial
+    // state survives a reset on a clock that does not run, so the gates stay open until the reset is over.
     $assertoff;
     #1 rst_n <= 1'b0;
-    repeat (5) @(posedge clk);
+    repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
-    repeat (5) @(posedge clk);
+    repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b0;
-    repeat (5) @(posedge clk);
+    repeat (ResetCycles) @(posedge clk);
     $asserton;
     rst_n <= 1'b1;
     out_of_reset = 1'b1;
+    repeat (ResetCycles) @(posedge clk);
+    test_en <= 1'b0;
 
-    // Enable, with only QUANT_SHIFT changed when asked
-    if (quant_shift >= 0) begin
-      apb_read(RegDetCfg, data);
-      data[31:28] = 4'(quant_shift);
-      apb_write(RegDetCfg, data);
-      apb_write(RegCtrl, CtrlCommit);
-      $display("listen_power: DET_CFG QUANT_SHIFT set to %0d", quant_shift);
+    // Enable every receiver, with only QUANT_SHIFT changed when asked
+    for (int rx = 0; rx < NumRx; rx++) begin
+      if (quant_shift >= 0) begin
+        apb_read(rx, RegDetCfg, data);
+        data[31:28] = 4'(quant_shift);
+        apb_write(rx, RegDetCfg, data);
+        apb_write(rx, RegCtrl, CtrlCommit);
+        $display("listen_power: rx%0d DET_CFG QUANT_SHIFT set to %0d", rx, quant_shift);
+      end
+      apb_write(rx, RegCtrl, CtrlEnable);
     end
-    apb_write(RegCtrl, CtrlEnable);
-    do apb_read(RegStatus, data); while (data[2:0] != 3'(StListen));
-    apb_read(RegDetCfg, data);
-    $display("listen_power: LISTEN reached at cycle %0d, DET_CFG 0x%08h", cycle, data);
+    for (int rx = 0; rx < NumRx; rx++) begin
+      do apb_read(rx, RegStatus, data); while (data[2:0] != 3'(StListen));
+      apb_read(rx, RegDetCfg, data);
+      $display("listen_power: rx%0d in LISTEN at cycle %0d, DET_CFG 0x%08h", rx, cycle, data);
+    end
 
     // Measure over exactly eight cycles per sample
-    s_axis_tvalid <= 1'b1;
+    s_axis_tvalid <= '1;
     @(negedge clk);
     measure = 1'b1;
     for (longint unsigned step = 0; step < num_samples * CyclesPerSample; step++) @(negedge clk);
     measure = 1'b0;
-    s_axis_tvalid <= 1'b0;
+    s_axis_tvalid <= '0;
     repeat (DrainCycles) @(posedge clk);
 
     // Check the listen conditions
-    apb_read(RegStatus, data);
-    $display("listen_power: %0d cycles measured, %0d samples accepted, %0d triggers taken, %0d raw",
-             measured_cycles, accepted, takes, raw_triggers);
+    $display("listen_power: %0d cycles measured, %0d triggers taken, %0d raw", measured_cycles,
+             takes, raw_triggers);
     fd = $fopen(CountsFile, "a");
     $fdisplay(fd, "CYCLES %0d", measured_cycles);
-    $fdisplay(fd, "SAMPLES %0d", accepted);
+    $fdisplay(fd, "RECEIVERS %0d", NumRx);
+    for (int rx = 0; rx < NumRx; rx++) $fdisplay(fd, "SAMPLES rx%0d %0d", rx, accepted[rx]);
     $fdisplay(fd, "TAKES %0d", takes);
     $fdisplay(fd, "NOT_LISTEN %0d", not_listen);
     $fclose(fd);
-    if (accepted != num_samples)
-      fail($sformatf("%0d samples accepted, %0d sent", accepted, num_samples));
+    for (int rx = 0; rx < NumRx; rx++) begin
+      apb_read(rx, RegStatus, data);
+      $display("listen_power: rx%0d accepted %0d samples", rx, accepted[rx]);
+      if (accepted[rx] != num_samples)
+        fail($sformatf("rx%0d accepted %0d samples, %0d sent", rx, accepted[rx], num_samples));
+      if (data[2:0] != 3'(StListen))
+        fail($sformatf("rx%0d in state %0d at the end, not LISTEN", rx, data[2:0]));
+      apb_read(rx, RegCountTrigger, data);
+      if (data != 0) fail($sformatf("rx%0d COUNT_TRIGGER reads %0d", rx, data));
+    end
     if (measured_cycles != num_samples * CyclesPerSample) fail("measurement window length");
-    if (data[2:0] != 3'(StListen)) fail($sformatf("state %0d at the end, not LISTEN", data[2:0]));
-    if (not_listen != 0) fail($sformatf("left LISTEN for %0d cycles", not_listen));
+    if (not_listen != 0) fail($sformatf("a receiver left LISTEN for %0d cycles", not_listen));
     if (takes != 0) fail($sformatf("%0d triggers taken, so this is no listen figure", takes));
     if (outputs != 0) fail($sformatf("output or gain request valid in %0d cycles", outputs));
-    apb_read(RegCountTrigger, data);
-    if (data != 0) fail($sformatf("COUNT_TRIGGER reads %0d", data));
     if (sram_ce_cycles != 0) fail($sformatf("SRAM enabled in %0d cycles", sram_ce_cycles));
     $display("PASS listen_power");
     $finish;

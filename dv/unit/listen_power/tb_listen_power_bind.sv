@@ -2,9 +2,10 @@
 
 bind mgo_clock_gate tb_gate_probe u_power_probe (.gclk(gclk));
 
+// Sample SRAM enables on the free-running clock, because the FFT banks sit on a gated clock
 bind mgo_sram_sp tb_sram_probe #(
     .Bits(Depth * Width)
 ) u_power_probe (
-    .clk(clk),
+    .clk(mgo_rx_core.clk),
     .ce (ce)
 );
