@@ -11,3 +11,4 @@ dv/sram/RM_IHPSG13_1P_4096x16_c3_bm_bist.sv
 dv/sram/RM_IHPSG13_1P_4096x8_c3_bm_bist.sv
 dv/sram/RM_IHPSG13_1P_512x32_c2_bm_bist.sv
 dv/sram/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
+dv/sram/RM_IHPSG13_1P_64x64_c2_bm_bist.sv
