@@ -22,7 +22,11 @@ steps and a second, stronger packet without any power measurement from the ingre
    * - ``mgo_finetime``
      - Peak search, abort causes, window decision, candidate control, array assignment
    * - ``mgo_finetime_corr``
-     - Scale, reduction, delay line, two correlator arrays, tap energies, window energies and threshold tests
+     - Scale, reduction, delay line, tap energies, window energies and threshold tests
+   * - ``mgo_finetime_array``
+     - One correlator array: tap fetch, Booth products, carry-save sum and accumulator
+   * - ``mgo_finetime_code``
+     - Monotonic 16-bit code of a magnitude
    * - ``mgo_finetime_edge``
      - History of LTS results and the parallel leading-edge search
    * - ``mgo_finetime_freq``
@@ -114,6 +118,10 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 43
      - \|c\|\ :sup:`2` of the short-preamble and LTS correlations, zero when not valid
+   * - ``sp_limit``
+     - out
+     - 43
+     - Threshold T\ :sub:`sp` of the short-preamble test, zero when not valid
    * - ``sp_above``, ``sp_strong``
      - out
      - 1
@@ -249,9 +257,12 @@ short-preamble peak when all of these hold:
 
 * it is above T\ :sub:`sp` and r ≥ ⌊L/2⌋ (blanking),
 * it lies on the period, (r mod L) ≤ 2 or (r mod L) ≥ L − 2, which allows missed peaks in between,
-* 4·\|c\|\ :sup:`2` is at least \|c\|\ :sup:`2` of the previous accepted peak (half its magnitude),
-* no LTS result since e\ :sub:`last` was strong,
-* no LTS peak is pending while r ≥ ⌊5L/4⌋ (the preamble has gone quiet).
+* its level v = code(\|c\|\ :sup:`2`) − code(T\ :sub:`sp`) is at least the level of the previous accepted
+  peak minus 2048, which is half its normalized magnitude (code is defined under the leading edge below),
+* no LTS peak is kept while r ≥ ⌊5L/4⌋ (the preamble has gone quiet).
+
+The level is taken against the threshold, which follows the window energy, so a gain step between two peaks
+does not change it.
 
 A crossing off the period is ignored however strong it is. Every accepted peak pulses ``ft_x_sp_peak``, becomes
 e\ :sub:`last`, clears the LTS search and cuts a coarse segment. Peaks are taken only until the window is decided.
@@ -331,11 +342,12 @@ turns times 2\ :sup:`20`, and
 
 in turns per sample times 2\ :sup:`32`, pulsed with ``ft_x_coarse_valid``. The value is the absolute estimate
 angle(A)/(2πL), which the sequencer loads into the derotator's coarse term at once. Its difference from the
-double-precision value lies within 2\ :sup:`14`/L + 64 words. If fewer than two peaks are found before the window
+double-precision value lies within 2\ :sup:`14`/L + 1,100 words, below 3 Hz at 10 MS/s. If fewer than two peaks are found before the window
 is decided, no refresh is made and the derotator keeps the detector's trigger estimate.
 
-The refresh of peak e\ :sub:`j` pulses 37 cycles after the result of e\ :sub:`j`, 56 cycles after its derotated
-strobe. At the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11.
+The refresh of peak e\ :sub:`j` pulses 57 to 61 cycles after the derotated strobe of e\ :sub:`j` (38 to 42
+after its result), the spread coming from the multiplier that the coarse products of later samples also use. At
+the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11.
 
 Fine frequency and noise
 ------------------------
@@ -357,8 +369,8 @@ CORDIC gives its angle θ in turns times 2\ :sup:`20` and its magnitude \|C\ :su
    \mathtt{ft\_x\_fine\_freq} = \theta \cdot 2^{12 - \log_2 N}, \qquad
    \mathtt{ft\_x\_noise} = \left\lfloor \frac{P_1 + P_2 - 2 \cdot 2^{b} |C_b|}{2N} \right\rfloor
 
-with the noise limited to 0 and 2\ :sup:`32` − 1. ``ft_x_fine_valid`` pulses 43 cycles after the strobe of
-sample s + 2N − 1, which is 68 cycles after that sample entered the derotator. The first data window sample
+with the noise limited to 0 and 2\ :sup:`32` − 1. ``ft_x_fine_valid`` pulses 42 cycles after the strobe of
+sample s + 2N − 1, which is 67 cycles after that sample entered the derotator. The first data window sample
 enters the derotator at least 8·(CP + 1) = 72 cycles after it, so the fine term is in place before the first data
 window. For two repeated blocks of N samples at a per-sample SNR ρ, the lower bound on the variance of the
 estimate in turns per sample is 1/(4π\ :sup:`2` N\ :sup:`3` ρ).
@@ -382,9 +394,12 @@ energy of the first M\ :sub:`sp` rotated taps is summed alongside. ``cand_load``
 candidate search starts when ``cand_ready`` rises, about 80 cycles after the pulse.
 
 The candidate shares the two arrays with the packet in flight. Before the confirmation array B forms it, because
-no LTS result is needed yet. After the confirmation array A forms it at every sample that the short-preamble
-search cannot accept, that is every sample whose r lies off the period window of the last peak, and at every
-sample once the window is decided. LTS results that array B did not form enter the edge history as zero.
+no LTS result is needed yet. After the confirmation array A forms the short-preamble correlation at every sample
+whose r mod L lies from L − 2 to ⌊L/8⌋ + 2 around the last peak's period, and the candidate at every other
+sample. The window reaches past the period so that the later paths of the current preamble are not taken for a
+candidate. Once the window is decided, array A forms the candidate at every sample. LTS results that array B did
+not form enter the edge history as zero. The assignment of a sample is made at its strobe from the peaks
+decided by then.
 
 The first candidate result above T\ :sub:`cand` pulses ``ft_seq_candidate_confirm``, unless the short-preamble
 result of the same sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current
@@ -415,10 +430,13 @@ G + L plus the delay spread of the channel is below N − 8.
 Limitations
 -----------
 
-* A candidate whose own short-preamble peaks fall within two samples of the current packet's period is not seen
-  while the current packet searches its LTS, because array A forms the current packet's short-preamble result
-  there.
-* After the confirmation, a candidate that is both strong and on the current packet's period is taken by the
-  current search as a later peak if it is at least half as strong.
+* A candidate whose own short-preamble peaks fall from two samples before to L/8 + 2 samples after the current
+  packet's period is not seen while the current packet searches its LTS, because array A forms the current
+  packet's short-preamble result there.
+* Before the confirmation, a new preamble whose residual offset is small enough for the unrotated taps to cross
+  their threshold confirms the current detection instead of the candidate. The current search then receives
+  that packet, and the coarse refresh corrects its frequency.
+* After the confirmation, a candidate on the current packet's period is taken by the current search as a later
+  peak if its level is within two octaves of the previous peak.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047.
