@@ -52,26 +52,27 @@ module mgo_eq
 
   // Datapath widths
   localparam int ProductWidth = 2 * SampleWidth + 1;
-  localparam int PilotRotWidth = ProductWidth + 1;
-  localparam int PilotShift = 15;
-  localparam int RotWidth = SampleWidth + 4;
-  localparam int RotFrac = 2;
+  localparam int ShiftWidth = 6;
+  localparam int ScaledWidth = 23;
+  localparam int GainedWidth = 19;
+  localparam int PhasorWidth = 17;
+  localparam int OutShift = 17;
   localparam int RotAngleWidth = 18;
-  localparam int RotIterations = 16;
   localparam int AngleDrop = PhaseWidth - RotAngleWidth;
   localparam int GainMantWidth = 11;
   localparam int GainExpWidth = 5;
-  localparam int ShiftWidth = 6;
   localparam int ExpDiffWidth = ExpWidth + 1;
   localparam int ShiftSumWidth = ShiftWidth + 2;
   localparam int CreditWidth = $clog2(EgressToneDepth + 1);
   localparam int PilotIndexWidth = $clog2(NumPilotsMax + 1);
+  localparam int FetchWidth = $clog2(NumPilotsMax);
+  localparam int Copies = 4;
 
-  // Shift offset for 14 fraction bits into the rotator and the 2^-11 of the gain code
+  // Right shifts of the product. A data tone is scaled by 2^(e_data - e_LTS - gain_exp) into
+  // 14 fraction bits before the gain, and a pilot by 2^-15.
   localparam int ScaleOffset = 15;
+  localparam logic [ShiftWidth-1:0] PilotShift = ShiftWidth'(45);
 
-  localparam logic signed [SampleWidth-1:0] SampleMax = {1'b0, {(SampleWidth - 1) {1'b1}}};
-  localparam logic signed [SampleWidth-1:0] SampleMin = {1'b1, {(SampleWidth - 1) {1'b0}}};
   localparam phase_t AngleRound = phase_t'(1) <<< (AngleDrop - 1);
 
   typedef enum logic [3:0] {
@@ -102,118 +103,128 @@ module mgo_eq
     unit_value_e pilot_value;
   } front_t;
 
-  // Side information through the product
+  // Read data with the item
   typedef struct packed {
-    logic                     marker;
-    logic                     complete;
-    logic                     pilot;
-    logic                     last;
-    logic                     first_tone;
-    unit_value_e              pilot_value;
-    bin_t                     bin;
-    logic [RotAngleWidth-1:0] angle;
-    logic [RelWidth-1:0]      reliability;
+    front_t                   front;
+    cplx16_t sample;
+    cplx16_t                  h_conj;
+    logic [GainMantWidth-1:0] gain_mant;
     logic [GainExpWidth-1:0]  gain_exp;
-  } side_t;
+    logic [RelWidth-1:0]      reliability;
+  } read_t;
 
+  // Fields that leave with a tone
   typedef struct packed {
     logic                marker;
     logic                complete;
     logic                first_tone;
-    bin_t                bin;
     logic [RelWidth-1:0] reliability;
-  } rot_side_t;
+  } tone_tag_t;
 
+  // Fields through the first product, with the shift twice, one copy per shifter
   typedef struct packed {
-    rot_side_t                side;
+    logic [ShiftWidth-1:0]    shift_re;
+    tone_tag_t                tone;
+    logic                     pilot;
+    logic                     last;
+    unit_value_e              turn_re;
+    unit_value_e              turn_im;
+    bin_t                     bin;
     logic [RotAngleWidth-1:0] angle;
-  } scale_side_t;
+    logic [GainMantWidth-1:0] gain_mant;
+    logic [ShiftWidth-1:0]    shift_im;
+  } product_tag_t;
 
   typedef struct packed {
-    logic                            last;
-    bin_t                            bin;
-    logic signed [PilotRotWidth-1:0] re;
-    logic signed [PilotRotWidth-1:0] im;
-  } pilot_rot_t;
+    tone_tag_t tone;
+    bin_t      bin;
+  } rotate_tag_t;
 
-  eq_state_e                         state_q;
-  eq_state_e                         state_d;
-  sym_desc_t                         desc_q;
-  logic signed [   ExpDiffWidth-1:0] exp_diff_q;
-  logic                              pass_q;
-  logic        [PilotIndexWidth-1:0] pilot_index_q;
-  logic        [PilotIndexWidth-1:0] pilot_count_q;
-  logic        [PilotIndexWidth-1:0] pilot_count_d;
-  bin_t                              scan_bin_q;
-  bin_t                              half_bin;
-  bin_t                              bin_mask;
-  logic                              scan_last;
-  phase_t                            psi_base_q;
-  phase_t                            theta1_q;
-  phase_t                            psi_q;
-  logic        [    CreditWidth-1:0] credit_q;
-  logic                              first_pending_q;
-  logic        [    NumPktSlots-1:0] aborted_q;
-  fft_exp_t    [    NumPktSlots-1:0] lts_exp_q;
-  logic                              finish_done_q;
-  logic                              desc_aborted;
-  logic                              desc_limited;
-  logic                              desc_final;
-  logic                              drained;
+  eq_state_e                                          state_q;
+  eq_state_e                                          state_d;
+  sym_desc_t                                          desc_q;
+  fft_size_e                                          size_q;
+  logic         [                3:0]                 half_onehot_q;
+  logic         [                1:0]                 clear_q;
+  logic         [                1:0]                 take_q;
+  phase_t                                             theta1_half;
+  fft_size_e                                          size_tone_q;
+  logic signed  [   ExpDiffWidth-1:0]                 exp_diff_q;
+  logic                                               pass_q;
+  logic         [PilotIndexWidth-1:0]                 pilot_index_q;
+  logic         [PilotIndexWidth-1:0]                 pilot_count_q;
+  logic         [PilotIndexWidth-1:0]                 pilot_count_d;
+  logic         [       BinWidth-1:0][FetchWidth-1:0] fetch_q;
+  bin_t                                               fetch_bin;
+  logic         [       BinWidth-1:0]                 fetch_run_q;
+  bin_t                                               scan_bin_q;
+  bin_t                                               half_bin;
+  bin_t                                               bin_mask;
+  logic                                               scan_last;
+  phase_t                                             psi_base_q;
+  phase_t                                             theta1_q;
+  phase_t                                             psi_q;
+  logic         [    CreditWidth-1:0]                 credit_q;
+  logic         [    CreditWidth-1:0]                 credit_base;
+  logic                                               first_pending_q;
+  logic         [    NumPktSlots-1:0]                 aborted_q;
+  fft_exp_t     [    NumPktSlots-1:0]                 lts_exp_q;
+  logic                                               finish_done_q;
+  logic                                               desc_aborted;
+  logic                                               desc_limited;
+  logic                                               desc_final;
+  logic                                               drained;
 
   // Issue stage
-  logic                              s0_valid;
-  item_t                             s0_item;
-  logic                              s0_spend;
+  logic                                               s0_valid;
+  item_t                                              s0_item;
+  logic                                               s0_spend;
 
   // Front pipeline
-  logic                              s1_valid_q;
-  item_t                             s1_item_q;
-  logic                              s1_keep;
-  logic                              s1_tone;
-  logic                              s1_refund;
-  logic                              s2_valid_q;
-  front_t                            s2_front_q;
-  logic                              s3_valid_q;
-  front_t                            s3_front_q;
-  logic                              s4_valid_q;
-  side_t                             s4_side_q;
-  cplx16_t                           s4_sample_q;
-  cplx16_t                           s4_h_conj_q;
-  logic        [  GainMantWidth-1:0] s4_gain_mant_q;
+  logic                                               s1_valid_q;
+  item_t                                              s1_item_q;
+  logic                                               s1_keep;
+  logic                                               s1_tone;
+  logic                                               s1_refund;
+  logic                                               s2_valid_q;
+  front_t                                             s2_front_q;
+  logic         [         Copies-1:0]                 s3_valid_q;
+  front_t                                             s3_front_q;
+  read_t                                              s4_read_d;
+  logic         [         Copies-1:0]                 s4_valid_q;
+  read_t                                              s4_read_q;
 
-  // Product and branches
-  logic                              prod_valid;
-  logic signed [   ProductWidth-1:0] prod_re;
-  logic signed [   ProductWidth-1:0] prod_im;
-  side_t                             prod_side;
-  logic        [  GainMantWidth-1:0] prod_gain_mant;
-  logic                              pilot_rot_valid_q;
-  pilot_rot_t                        pilot_rot_q;
-  logic                              scale_in_valid;
-  logic        [     ShiftWidth-1:0] scale_shift;
-  scale_side_t                       scale_in_side;
-  logic                              scale_valid;
-  logic signed [       RotWidth-1:0] scale_re;
-  logic signed [       RotWidth-1:0] scale_im;
-  scale_side_t                       scale_side;
-  logic                              rot_valid;
-  logic signed [       RotWidth-1:0] rot_re;
-  logic signed [       RotWidth-1:0] rot_im;
-  rot_side_t                         rot_side;
+  // Products, scaling and rotation
+  product_tag_t                                       product_in_tag;
+  logic         [         Copies-1:0]                 product_valid;
+  logic signed  [   ProductWidth-1:0]                 product_re;
+  logic signed  [   ProductWidth-1:0]                 product_im;
+  product_tag_t                                       product_tag;
+  logic         [         Copies-1:0]                 gained_valid;
+  logic signed  [    GainedWidth-1:0]                 gained_re;
+  logic signed  [    GainedWidth-1:0]                 gained_im;
+  bin_t                                               gained_bin;
+  tone_tag_t                                          gained_tag;
+  logic signed  [    PhasorWidth-1:0]                 phasor_re;
+  logic signed  [    PhasorWidth-1:0]                 phasor_im;
+  logic signed  [    PhasorWidth-1:0]                 phasor_re_copy;
+  logic signed  [    PhasorWidth-1:0]                 phasor_im_copy;
+  logic         [         Copies-1:0]                 rot_valid;
+  logic signed  [    SampleWidth-1:0]                 rot_re;
+  logic signed  [    SampleWidth-1:0]                 rot_im;
+  rotate_tag_t                                        rot_tag;
 
-  // The residual angle, the descriptor kind and buffer and the training fields are not needed here.
+  // The descriptor kind and buffer and the training fields are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [  RotAngleWidth-1:0] rot_angle;
-  logic                              unused_inputs;
+  logic                                               unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Output hold
-  logic                              hold_valid_q;
-  tone_t                             hold_tone_q;
-  tone_t                             rot_tone;
-  logic        [    CreditWidth-1:0] inflight_q;
-  logic        [    CreditWidth-1:0] inflight_d;
+  logic                                               hold_valid_q;
+  tone_t                                              hold_tone_q;
+  tone_t                                              rot_tone;
+  logic         [    CreditWidth-1:0]                 inflight_q;
+  logic                                               inflight_nonzero;
 
   assign unused_inputs = ^{desc_q.kind, desc_q.buffer, desc_q.exponent, cfg_eq_tone_rd_data.reserved,
                            cfg_eq_tone_rd_data.train_value, cfg_eq_tone_rd_data.train};
@@ -224,7 +235,7 @@ module mgo_eq
   end
 
   // Bins in ascending frequency order
-  assign half_bin = bin_t'(64) << cfg_eq_size;
+  assign half_bin = bin_t'(64) << size_q;
   assign bin_mask = (half_bin << 1) - bin_t'(1);
   assign scan_last = scan_bin_q == ((half_bin - bin_t'(1)) & bin_mask);
 
@@ -235,7 +246,8 @@ module mgo_eq
   assign pilot_count_d = (cfg_eq_num_pilots > 8'(NumPilotsMax)) ? PilotIndexWidth'(NumPilotsMax) :
       PilotIndexWidth'(cfg_eq_num_pilots);
 
-  // Select the next bin
+  // Select the next bin. The bin comes straight from a register, because it addresses the tone
+  // table macro through the back-end multiplexer.
   always_comb begin
     s0_valid      = 1'b0;
     s0_spend      = 1'b0;
@@ -246,7 +258,6 @@ module mgo_eq
       EqPilot: begin
         s0_valid      = 1'b1;
         s0_item.pilot = 1'b1;
-        s0_item.bin   = cfg_eq_pilots[pilot_index_q[PilotIndexWidth-2:0]];
         s0_item.last  = pilot_index_q == pilot_count_q - PilotIndexWidth'(1);
       end
       EqData: begin
@@ -337,6 +348,21 @@ module mgo_eq
     end
   end
 
+  // Latch the size three times, for the scan, the angle and the pilot tones, the second one as a
+  // one-hot select. Synthesis would merge the copies, so they are kept.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_q        <= Fft128;
+      half_onehot_q <= 4'b0001;
+      size_tone_q   <= Fft128;
+    end else if (state_q == EqIdle && state_d == EqLimit) begin
+      size_q        <= cfg_eq_size;
+      half_onehot_q <= 4'b0001 << cfg_eq_size;
+      size_tone_q   <= cfg_eq_size;
+    end
+  end
+
   // Pilot pass counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -355,42 +381,122 @@ module mgo_eq
     end
   end
 
-  // Pilot result, with the angle rounding folded into the common phase
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      psi_base_q <= AngleRound;
-      theta1_q   <= '0;
-    end else if (state_q == EqLimit) begin
-      psi_base_q <= AngleRound;
-      theta1_q   <= '0;
-    end else if (state_q == EqPilotWait && pilot_eq_result_valid) begin
-      psi_base_q <= AngleRound - pilot_eq_theta0;
-      theta1_q   <= pilot_eq_theta1;
+  // Fetch the pilot list one entry ahead. Each bin bit has its own copy of the index and of the
+  // pass flag, so that no select drives more than 64 multiplexer inputs. Outside a pass the index
+  // waits at the second pilot.
+  for (genvar bit_index = 0; bit_index < BinWidth; bit_index++) begin : g_fetch
+    logic [NumPilotsMax-1:0] column;
+
+    for (genvar pilot = 0; pilot < NumPilotsMax; pilot++) begin : g_column
+      assign column[pilot] = cfg_eq_pilots[pilot][bit_index];
+    end
+
+    assign fetch_bin[bit_index] = column[fetch_q[bit_index]];
+
+    // Synthesis would merge the copies, so each is kept.
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fetch_run_q[bit_index] <= 1'b0;
+        fetch_q[bit_index]     <= FetchWidth'(1);
+      end else begin
+        if (fetch_run_q[bit_index] != (state_d == EqPilot)) begin
+          fetch_run_q[bit_index] <= state_d == EqPilot;
+        end
+        if (fetch_run_q[bit_index]) begin
+          fetch_q[bit_index] <= fetch_q[bit_index] + FetchWidth'(1);
+        end else if (fetch_q[bit_index] != FetchWidth'(1)) begin
+          fetch_q[bit_index] <= FetchWidth'(1);
+        end
+      end
     end
   end
 
-  // Scan bin and rotation angle
+  // Decode the states that load the pilot result, once for each of its two words. Synthesis would
+  // merge the copies, so they are kept.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= '0;
+      take_q  <= '0;
+    end else begin
+      for (int copy = 0; copy < 2; copy++) begin
+        if (clear_q[copy] != (state_d == EqLimit)) begin
+          clear_q[copy] <= state_d == EqLimit;
+        end
+        if (take_q[copy] != (state_d == EqPilotWait)) begin
+          take_q[copy] <= state_d == EqPilotWait;
+        end
+      end
+    end
+  end
+
+  // Pilot result. The angle at the first scanned bin, tone -N/2, and the angle rounding are folded
+  // into the base.
+  always_comb begin
+    theta1_half = '0;
+    for (int size = 0; size < 4; size++) begin
+      if (half_onehot_q[size]) begin
+        theta1_half = theta1_half | (pilot_eq_theta1 <<< (6 + size));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      theta1_q <= '0;
+    end else if (clear_q[0]) begin
+      theta1_q <= '0;
+    end else if (take_q[0] && pilot_eq_result_valid) begin
+      theta1_q <= pilot_eq_theta1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      psi_base_q <= AngleRound;
+    end else if (clear_q[1]) begin
+      psi_base_q <= AngleRound;
+    end else if (take_q[1] && pilot_eq_result_valid) begin
+      psi_base_q <= AngleRound - pilot_eq_theta0 + theta1_half;
+    end
+  end
+
+  // Next bin to read and the rotation angle. Outside the passes the first pilot waits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_bin_q <= '0;
-      psi_q      <= '0;
+    end else if (state_q == EqPilot) begin
+      scan_bin_q <= fetch_bin;
     end else if (state_q == EqDataStart) begin
       scan_bin_q <= half_bin & bin_mask;
-      psi_q      <= (theta1_q <<< (6 + int'(cfg_eq_size))) + psi_base_q;
     end else if (s0_spend) begin
       scan_bin_q <= (scan_bin_q + bin_t'(1)) & bin_mask;
-      psi_q      <= psi_q - theta1_q;
+    end else if (state_q != EqData) begin
+      scan_bin_q <= cfg_eq_pilots[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      psi_q <= '0;
+    end else if (state_q == EqDataStart) begin
+      psi_q <= psi_base_q;
+    end else if (s0_spend) begin
+      psi_q <= psi_q - theta1_q;
     end
   end
 
   // Reserve a credit per scanned bin before its type is known, refund it for other bins. The counter
-  // is on the block reset because the egress FIFO keeps its tones through a soft reset.
+  // is on the block reset because the egress FIFO keeps its tones through a soft reset. The refund
+  // comes from the tone table macro late in the cycle, so it only selects between two sums.
+  assign credit_base = credit_q - CreditWidth'(s0_spend) + CreditWidth'(egr_eq_credit);
+
   always_ff @(posedge clk or negedge blk_rst_n) begin
     if (!blk_rst_n) begin
       credit_q <= CreditWidth'(EgressToneDepth);
     end else if (s0_spend || s1_refund || egr_eq_credit) begin
-      credit_q <= credit_q - CreditWidth'(s0_spend) + CreditWidth'(s1_refund)
-          + CreditWidth'(egr_eq_credit);
+      credit_q <= s1_refund ? credit_base + CreditWidth'(1) : credit_base;
     end
   end
 
@@ -463,240 +569,196 @@ module mgo_eq
   end
 
   // Stage 3: store read issued
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid_q <= 1'b0;
-    end else if (s2_valid_q || s3_valid_q) begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
+  mgo_eq_stage #(
+      .Width ($bits(front_t)),
+      .Copies(Copies)
+  ) u_s3 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid ({Copies{s2_valid_q}}),
+      .in_data  (s2_front_q),
+      .out_valid(s3_valid_q),
+      .out_data (s3_front_q)
+  );
 
-  always_ff @(posedge clk) begin
-    if (s2_valid_q) begin
-      s3_front_q <= s2_front_q;
-    end
-  end
+  // Stage 4: register the read data straight from the buffer and the store
+  assign s4_read_d.front       = s3_front_q;
+  assign s4_read_d.sample      = fft_eq_rd_data;
+  assign s4_read_d.h_conj      = store_eq_rdata.h_conj;
+  assign s4_read_d.gain_mant   = store_eq_rdata.gain_mant;
+  assign s4_read_d.gain_exp    = store_eq_rdata.gain_exp;
+  assign s4_read_d.reliability = store_eq_rdata.reliability;
 
-  // Stage 4: register the read data
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s4_valid_q <= 1'b0;
-    end else if (s3_valid_q || s4_valid_q) begin
-      s4_valid_q <= s3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s3_valid_q) begin
-      s4_side_q.marker      <= s3_front_q.item.marker;
-      s4_side_q.complete    <= s3_front_q.item.complete;
-      s4_side_q.pilot       <= s3_front_q.item.pilot;
-      s4_side_q.last        <= s3_front_q.item.last;
-      s4_side_q.first_tone  <= s3_front_q.first_tone;
-      s4_side_q.pilot_value <= s3_front_q.pilot_value;
-      s4_side_q.bin         <= s3_front_q.item.bin;
-      s4_side_q.angle       <= s3_front_q.item.angle;
-      s4_side_q.reliability <= store_eq_rdata.reliability;
-      s4_side_q.gain_exp    <= store_eq_rdata.gain_exp;
-      s4_gain_mant_q        <= store_eq_rdata.gain_mant;
-      s4_sample_q           <= fft_eq_rd_data;
-      s4_h_conj_q           <= store_eq_rdata.h_conj;
-    end
-  end
+  mgo_eq_stage #(
+      .Width ($bits(read_t)),
+      .Copies(Copies)
+  ) u_s4 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s3_valid_q),
+      .in_data  (s4_read_d),
+      .out_valid(s4_valid_q),
+      .out_data (s4_read_q)
+  );
 
   // Read ports
   assign eq_cfg_tone_rd_en = s0_valid && !s0_item.marker;
-  assign eq_cfg_tone_rd_bin = s0_item.bin;
+  assign eq_cfg_tone_rd_bin = scan_bin_q;
   assign eq_fft_rd_valid = s1_keep && !s1_item_q.marker;
   assign eq_fft_rd_bin = s1_item_q.bin;
   assign eq_store_rd_en = s2_valid_q && !s2_front_q.item.marker;
   assign eq_store_addr = s2_front_q.item.bin;
 
-  // Y times conj(H) at full precision
-  mgo_cmul #(
+  // Y times conj(H) at full precision, with the shift of each tone
+  always_comb begin
+    logic [ShiftWidth-1:0] data_shift;
+    data_shift = ShiftWidth'(ShiftSumWidth'(ScaleOffset) + ShiftSumWidth'(s4_read_q.gain_exp)
+        - ShiftSumWidth'(exp_diff_q));
+    product_in_tag.tone.marker = s4_read_q.front.item.marker;
+    product_in_tag.tone.complete = s4_read_q.front.item.complete;
+    product_in_tag.tone.first_tone = s4_read_q.front.first_tone;
+    product_in_tag.tone.reliability = s4_read_q.reliability;
+    product_in_tag.pilot = s4_read_q.front.item.pilot;
+    product_in_tag.last = s4_read_q.front.item.last;
+    product_in_tag.turn_re = s4_read_q.front.item.pilot ? s4_read_q.front.pilot_value : ValPlusOne;
+    product_in_tag.turn_im = product_in_tag.turn_re;
+    product_in_tag.bin = s4_read_q.front.item.bin;
+    product_in_tag.angle = s4_read_q.front.item.angle;
+    product_in_tag.gain_mant = s4_read_q.gain_mant;
+    product_in_tag.shift_re = s4_read_q.front.item.pilot ? PilotShift : data_shift;
+    product_in_tag.shift_im = product_in_tag.shift_re;
+  end
+
+  mgo_eq_cmul #(
       .AWidth  (SampleWidth),
       .BWidth  (SampleWidth),
       .OutWidth(ProductWidth),
       .Shift   (0),
-      .ConjB   (0),
-      .TagWidth($bits(side_t) + GainMantWidth)
+      .TagWidth($bits(product_tag_t)),
+      .Copies  (Copies),
+      .KeepData(1)
   ) u_product (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s4_valid_q),
-      .a_re     (s4_sample_q.re),
-      .a_im     (s4_sample_q.im),
-      .b_re     (s4_h_conj_q.re),
-      .b_im     (s4_h_conj_q.im),
-      .in_tag   ({s4_side_q, s4_gain_mant_q}),
-      .out_valid(prod_valid),
-      .p_re     (prod_re),
-      .p_im     (prod_im),
-      .out_tag  ({prod_side, prod_gain_mant})
+      .a_re     (s4_read_q.sample.re),
+      .a_im     (s4_read_q.sample.im),
+      .b_re     (s4_read_q.h_conj.re),
+      .b_im     (s4_read_q.h_conj.im),
+      .b_re_copy(s4_read_q.h_conj.re),
+      .b_im_copy(s4_read_q.h_conj.im),
+      .in_tag   (product_in_tag),
+      .out_valid(product_valid),
+      .p_re     (product_re),
+      .p_im     (product_im),
+      .out_tag  (product_tag)
   );
 
-  // Rotate a pilot by conj(P)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pilot_rot_valid_q <= 1'b0;
-    end else if (pilot_rot_valid_q || prod_valid) begin
-      pilot_rot_valid_q <= prod_valid && prod_side.pilot;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prod_valid && prod_side.pilot) begin
-      pilot_rot_q.last <= prod_side.last;
-      pilot_rot_q.bin  <= prod_side.bin;
-      unique case (prod_side.pilot_value)
-        ValPlusOne: begin
-          pilot_rot_q.re <= PilotRotWidth'(prod_re);
-          pilot_rot_q.im <= PilotRotWidth'(prod_im);
-        end
-        ValPlusJ: begin
-          pilot_rot_q.re <= PilotRotWidth'(prod_im);
-          pilot_rot_q.im <= -PilotRotWidth'(prod_re);
-        end
-        ValMinusOne: begin
-          pilot_rot_q.re <= -PilotRotWidth'(prod_re);
-          pilot_rot_q.im <= -PilotRotWidth'(prod_im);
-        end
-        default: begin
-          pilot_rot_q.re <= -PilotRotWidth'(prod_im);
-          pilot_rot_q.im <= PilotRotWidth'(prod_re);
-        end
-      endcase
-    end
-  end
-
-  // Round the pilot value
-  function automatic logic signed [SampleWidth-1:0] pilot_round(
-      logic signed [PilotRotWidth-1:0] value);
-    logic signed [PilotRotWidth:0] rounded;
-    rounded = ((PilotRotWidth + 1)'(value) + ((PilotRotWidth + 1)'(1) <<< (PilotShift - 1)))
-        >>> PilotShift;
-    if (rounded > (PilotRotWidth + 1)'(SampleMax)) begin
-      return SampleMax;
-    end else if (rounded < (PilotRotWidth + 1)'(SampleMin)) begin
-      return SampleMin;
-    end
-    return SampleWidth'(rounded);
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_pilot_valid <= 1'b0;
-    end else if (eq_pilot_valid || pilot_rot_valid_q) begin
-      eq_pilot_valid <= pilot_rot_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pilot_rot_valid_q) begin
-      eq_pilot_c.re <= pilot_round(pilot_rot_q.re);
-      eq_pilot_c.im <= pilot_round(pilot_rot_q.im);
-      eq_pilot_tone <= bin_to_tone(pilot_rot_q.bin, cfg_eq_size);
-      eq_pilot_last <= pilot_rot_q.last;
-    end
-  end
+  // Exponent shift, pilot values and gain
+  mgo_eq_scale #(
+      .InWidth    (ProductWidth),
+      .GainWidth  (GainMantWidth),
+      .ShiftWidth (ShiftWidth),
+      .ScaledWidth(ScaledWidth),
+      .OutWidth   (GainedWidth),
+      .TagWidth   ($bits(tone_tag_t)),
+      .Copies     (Copies)
+  ) u_scale (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .size       (size_tone_q),
+      .in_valid   (product_valid),
+      .in_re      (product_re),
+      .in_im      (product_im),
+      .in_shift_re(product_tag.shift_re),
+      .in_shift_im(product_tag.shift_im),
+      .in_pilot   (product_tag.pilot),
+      .in_turn_re (product_tag.turn_re),
+      .in_turn_im (product_tag.turn_im),
+      .in_last    (product_tag.last),
+      .in_bin     (product_tag.bin),
+      .in_gain    (product_tag.gain_mant),
+      .in_tag     (product_tag.tone),
+      .pilot_valid(eq_pilot_valid),
+      .pilot_c    (eq_pilot_c),
+      .pilot_tone (eq_pilot_tone),
+      .pilot_last (eq_pilot_last),
+      .out_valid  (gained_valid),
+      .out_re     (gained_re),
+      .out_im     (gained_im),
+      .out_bin    (gained_bin),
+      .out_tag    (gained_tag)
+  );
 
   assign eq_pilot_pass = pass_q;
   assign eq_pilot_symbol = desc_q.number;
   assign eq_pilot_pkt = desc_q.pkt;
 
-  // Gain and exponent scaling
-  assign scale_in_valid = prod_valid && !prod_side.pilot;
-  assign scale_shift = ShiftWidth'(ShiftSumWidth'(ScaleOffset) + ShiftSumWidth'(prod_side.gain_exp)
-      - ShiftSumWidth'(exp_diff_q));
-  assign scale_in_side.side.marker = prod_side.marker;
-  assign scale_in_side.side.complete = prod_side.complete;
-  assign scale_in_side.side.first_tone = prod_side.first_tone;
-  assign scale_in_side.side.bin = prod_side.bin;
-  assign scale_in_side.side.reliability = prod_side.reliability;
-  assign scale_in_side.angle = prod_side.angle;
-
-  mgo_eq_scale #(
-      .InWidth   (ProductWidth),
-      .GainWidth (GainMantWidth),
-      .ShiftWidth(ShiftWidth),
-      .LeftShift (RotFrac + 17),
-      .OutWidth  (RotWidth),
-      .TagWidth  ($bits(scale_side_t))
-  ) u_scale (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (scale_in_valid),
-      .in_re    (prod_re),
-      .in_im    (prod_im),
-      .in_gain  (prod_gain_mant),
-      .in_shift (scale_shift),
-      .in_tag   (scale_in_side),
-      .out_valid(scale_valid),
-      .out_re   (scale_re),
-      .out_im   (scale_im),
-      .out_tag  (scale_side)
-  );
-
-  // Phase correction
-  mgo_cordic #(
-      .DataWidth   (RotWidth),
-      .AngleWidth  (RotAngleWidth),
-      .Iterations  (RotIterations),
-      .StagesPerReg(1),
-      .Vectoring   (0),
-      .TagWidth    ($bits(rot_side_t))
+  // Phasor for the angle, ready with the gain stage
+  mgo_eq_rotate #(
+      .AngleWidth(RotAngleWidth),
+      .Copies    (Copies)
   ) u_rotate (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (scale_valid),
-      .in_x     (scale_re),
-      .in_y     (scale_im),
-      .in_angle (scale_side.angle),
-      .in_tag   (scale_side.side),
-      .out_valid(rot_valid),
-      .out_x    (rot_re),
-      .out_y    (rot_im),
-      .out_angle(rot_angle),
-      .out_tag  (rot_side)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (product_valid),
+      .in_angle   (product_tag.angle),
+      .out_re     (phasor_re),
+      .out_im     (phasor_im),
+      .out_re_copy(phasor_re_copy),
+      .out_im_copy(phasor_im_copy)
   );
 
-  // Round to Q3.12
-  function automatic logic signed [SampleWidth-1:0] output_round(logic signed [RotWidth-1:0] value);
-    logic signed [RotWidth:0] rounded;
-    rounded = ((RotWidth + 1)'(value) + (RotWidth + 1)'(1 << (RotFrac - 1))) >>> RotFrac;
-    if (rounded > (RotWidth + 1)'(SampleMax)) begin
-      return SampleMax;
-    end else if (rounded < (RotWidth + 1)'(SampleMin)) begin
-      return SampleMin;
-    end
-    return SampleWidth'(rounded);
-  endfunction
+  // Phase correction, rounded to Q3.12
+  mgo_eq_cmul #(
+      .AWidth  (GainedWidth),
+      .BWidth  (PhasorWidth),
+      .OutWidth(SampleWidth),
+      .Shift   (OutShift),
+      .TagWidth($bits(rotate_tag_t)),
+      .Copies  (Copies)
+  ) u_correct (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gained_valid),
+      .a_re     (gained_re),
+      .a_im     (gained_im),
+      .b_re     (phasor_re),
+      .b_im     (phasor_im),
+      .b_re_copy(phasor_re_copy),
+      .b_im_copy(phasor_im_copy),
+      .in_tag   ({gained_tag, gained_bin}),
+      .out_valid(rot_valid),
+      .p_re     (rot_re),
+      .p_im     (rot_im),
+      .out_tag  (rot_tag)
+  );
 
   always_comb begin
     rot_tone              = '0;
     rot_tone.pkt          = desc_q.pkt;
     rot_tone.first_symbol = desc_q.number == '0;
     rot_tone.header       = desc_q.number < SymCountWidth'(cfg_eq_header_symbols);
-    rot_tone.first_tone   = rot_side.first_tone;
-    rot_tone.bin          = rot_side.bin;
-    rot_tone.reliability  = rot_side.reliability;
-    rot_tone.value.re     = output_round(rot_re);
-    rot_tone.value.im     = output_round(rot_im);
+    rot_tone.first_tone   = rot_tag.tone.first_tone;
+    rot_tone.bin          = rot_tag.bin;
+    rot_tone.reliability  = rot_tag.tone.reliability;
+    rot_tone.value.re     = rot_re;
+    rot_tone.value.im     = rot_im;
   end
 
   // Hold the newest tone until the next one or the end marker shows whether it is the last
-  assign drained = rot_valid && rot_side.marker;
+  assign drained = rot_valid[3] && rot_tag.tone.marker;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= 1'b0;
-    end else if (rot_valid) begin
-      hold_valid_q <= !rot_side.marker;
+    end else if (rot_valid[0]) begin
+      hold_valid_q <= !rot_tag.tone.marker;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rot_valid && !rot_side.marker) begin
+    if (rot_valid[1] && !rot_tag.tone.marker) begin
       hold_tone_q <= rot_tone;
     end
   end
@@ -704,26 +766,27 @@ module mgo_eq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_egr_valid <= 1'b0;
-    end else if (eq_egr_valid || rot_valid) begin
-      eq_egr_valid <= rot_valid && hold_valid_q;
+    end else if (eq_egr_valid || rot_valid[0]) begin
+      eq_egr_valid <= rot_valid[0] && hold_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rot_valid && hold_valid_q) begin
+    if (rot_valid[2] && hold_valid_q) begin
       eq_egr_tone           <= hold_tone_q;
-      eq_egr_tone.last_tone <= rot_side.marker && rot_side.complete;
+      eq_egr_tone.last_tone <= rot_tag.tone.marker && rot_tag.tone.complete;
     end
   end
 
-  // Tones issued but not yet pushed
-  assign inflight_d = inflight_q + CreditWidth'(s1_tone) - CreditWidth'(eq_egr_valid);
+  // Tones issued but not yet pushed. A push needs a tone in flight, so the count stays nonzero
+  // exactly when a tone is issued or the pushes do not empty it.
+  assign inflight_nonzero = s1_tone || inflight_q != CreditWidth'(eq_egr_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
     end else if (s1_tone || eq_egr_valid) begin
-      inflight_q <= inflight_d;
+      inflight_q <= inflight_q + CreditWidth'(s1_tone) - CreditWidth'(eq_egr_valid);
     end
   end
 
@@ -732,7 +795,7 @@ module mgo_eq
       if (!rst_n) begin
         eq_egr_pending[pkt] <= 1'b0;
       end else if (s1_tone || eq_egr_valid || eq_egr_pending[pkt]) begin
-        eq_egr_pending[pkt] <= inflight_d != '0 && desc_q.pkt == pkt_id_t'(pkt);
+        eq_egr_pending[pkt] <= inflight_nonzero && desc_q.pkt == pkt_id_t'(pkt);
       end
     end
   end
@@ -742,7 +805,7 @@ module mgo_eq
     if (!rst_n) begin
       finish_done_q <= 1'b0;
     end else if (state_q == EqLimit || drained) begin
-      finish_done_q <= drained && rot_side.complete && !desc_aborted;
+      finish_done_q <= drained && rot_tag.tone.complete && !desc_aborted;
     end
   end
 
@@ -761,7 +824,7 @@ module mgo_eq
   end
 
   assign eq_x_busy = state_q != EqIdle || eq_fft_sym_ready || eq_egr_valid || eq_pilot_valid
-      || s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q || hold_valid_q
+      || s1_valid_q || s2_valid_q || s3_valid_q[0] || s4_valid_q[0] || hold_valid_q
       || eq_egr_pending != '0;
 
 endmodule

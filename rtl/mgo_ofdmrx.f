@@ -14,7 +14,11 @@ rtl/mgo_detect_delay.sv
 rtl/mgo_detect_metric.sv
 rtl/mgo_egress.sv
 rtl/mgo_eq.sv
+rtl/mgo_eq_cmul.sv
+rtl/mgo_eq_phasor.sv
+rtl/mgo_eq_rotate.sv
 rtl/mgo_eq_scale.sv
+rtl/mgo_eq_stage.sv
 rtl/mgo_fft.sv
 rtl/mgo_fft_bfly.sv
 rtl/mgo_fft_bufmgr.sv

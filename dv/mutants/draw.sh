@@ -36,7 +36,7 @@ declare -A unit_files=(
   [finetime]="mgo_finetime.sv mgo_finetime_corr.sv mgo_finetime_edge.sv mgo_finetime_fine.sv
               mgo_finetime_taprot.sv"
   [pilot]="mgo_pilot.sv"
-  [eq]="mgo_eq.sv mgo_eq_scale.sv"
+  [eq]="mgo_eq.sv mgo_eq_cmul.sv mgo_eq_rotate.sv mgo_eq_scale.sv mgo_eq_stage.sv"
   [chanest]="mgo_chanest.sv mgo_chanest_smooth.sv"
 )
 

@@ -5,23 +5,28 @@ module mgo_eq_chk
 #(
     parameter int CreditWidth = $clog2(EgressToneDepth + 1)
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    eq_fft_sym_ready,
-    input logic                    eq_seq_symbol_done,
-    input logic                    eq_egr_valid,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        eq_fft_sym_ready,
+    input logic                        eq_seq_symbol_done,
+    input logic                        eq_egr_valid,
     // Only the packet field of a tone is checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input tone_t                   eq_egr_tone,
+    input tone_t                       eq_egr_tone,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic  [NumPktSlots-1:0] eq_egr_pending,
-    input logic                    eq_pilot_valid,
-    input logic                    eq_fft_rd_valid,
-    input logic                    s0_spend,
-    input logic                    s1_tone,
-    input logic  [CreditWidth-1:0] credit_q,
-    input logic  [CreditWidth-1:0] inflight_q,
-    input logic                    desc_aborted
+    input logic      [NumPktSlots-1:0] eq_egr_pending,
+    input logic                        eq_pilot_valid,
+    input logic                        eq_fft_rd_valid,
+    input logic                        s0_spend,
+    input logic                        s1_tone,
+    input logic      [CreditWidth-1:0] credit_q,
+    input logic      [CreditWidth-1:0] inflight_q,
+    input logic                        desc_aborted,
+    input logic                        eq_store_rd_en,
+    // Only the gain mantissa of a store word is checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input est_word_t                   store_eq_rdata
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // First clock edge after a reset. The unit clock is gated, so an attempt started before a reset would
@@ -33,6 +38,17 @@ module mgo_eq_chk
       run_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
+    end
+  end
+
+  // Store word read in the previous cycle
+  logic store_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_read_q <= 1'b0;
+    end else begin
+      store_read_q <= eq_store_rd_en;
     end
   end
 
@@ -74,6 +90,12 @@ module mgo_eq_chk
   a_pop_drained :
   assert property (@(posedge clk) disable iff (!rst_n) eq_fft_sym_ready |-> inflight_q == '0)
   else $error("mgo_eq_chk: descriptor popped with tones in flight");
+
+  // A gain mantissa below 512 other than zero could overflow the gained value before it saturates.
+  a_gain_mant_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store_read_q |-> store_eq_rdata.gain_mant == '0 || store_eq_rdata.gain_mant >= 11'd512)
+  else $error("mgo_eq_chk: gain mantissa %0d read from the store", store_eq_rdata.gain_mant);
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -432,6 +432,7 @@ module tb_eq;
           bin = int'(pilot_bins[pilot_index]);
           model_pilot(head.slot, bin, c_re, c_im);
           if (pilot_index == 0) pilot_first_cycle = cycle;
+          if (pilot_read_to_valid < 0) pilot_read_to_valid = cycle - pilot_read_cycle;
           if (longint'(eq_pilot_c.re) != c_re || longint'(eq_pilot_c.im) != c_im) begin
             error($sformatf(
                   "pilot %0d bin %0d: got (%0d, %0d), want (%0d, %0d)",
@@ -474,8 +475,12 @@ module tb_eq;
   int tones_checked = 0;
   real worst_error = 0.0;
   real worst_small_error = 0.0;
+  real worst_ratio = 0.0;
   longint outstanding = 0;
   longint first_read_cycle = 0;
+  longint pilot_read_cycle = -1;
+  longint read_to_push = -1;
+  longint pilot_read_to_valid = -1;
   longint last_push_cycle = 0;
   longint present_cycle = 0;
   tone_exp_t expected[$];
@@ -526,6 +531,8 @@ module tb_eq;
           if (head.limit_hold) error("data read while the header limit holds the symbol");
         end else if (tone_table[eq_fft_rd_bin].kind != TonePilot) begin
           error($sformatf("read of bin %0d, neither data nor pilot", eq_fft_rd_bin));
+        end else if (pilot_read_cycle < 0) begin
+          pilot_read_cycle = cycle;
         end
       end
       outstanding <= outstanding + longint'(eq_fft_rd_valid && tone_table[eq_fft_rd_bin].kind == ToneData)
@@ -544,12 +551,15 @@ module tb_eq;
           automatic real error_re = real'(eq_egr_tone.value.re) - want.re;
           automatic real error_im = real'(eq_egr_tone.value.im) - want.im;
           automatic bit last = head.expect_kind == ExpectNormal && pushed == expected.size() - 1;
+          if (read_to_push < 0) read_to_push = cycle - first_read_cycle;
           error_re = error_re < 0 ? -error_re : error_re;
           error_im = error_im < 0 ? -error_im : error_im;
           if (error_re > worst_error) worst_error = error_re;
           if (error_im > worst_error) worst_error = error_im;
           if (magnitude < 8192.0 && error_re > worst_small_error) worst_small_error = error_re;
           if (magnitude < 8192.0 && error_im > worst_small_error) worst_small_error = error_im;
+          if (error_re / tolerance > worst_ratio) worst_ratio = error_re / tolerance;
+          if (error_im / tolerance > worst_ratio) worst_ratio = error_im / tolerance;
           if (error_re > tolerance || error_im > tolerance) begin
             error($sformatf(
                   "pkt %0d sym %0d bin %0d: got (%0d, %0d), want (%.2f, %.2f)",
@@ -663,6 +673,60 @@ module tb_eq;
     build_symbol(symbol.slot, e_data, lts_exp[pkt], symbol.theta0, symbol.theta1);
     symbols.push_back(symbol);
   endtask
+
+  // Queue a symbol with a chosen common phase and slope
+  task automatic queue_phase(int pkt, int number, int e_data, longint theta0, longint theta1);
+    queue_symbol(pkt, number, e_data, 0);
+    symbols[symbols.size()-1].theta0 = theta0;
+    symbols[symbols.size()-1].theta1 = theta1;
+    build_symbol(symbols[symbols.size()-1].slot, e_data, lts_exp[pkt], theta0, theta1);
+  endtask
+
+  // Edge bins: the most negative products, the shift extremes and a zero gain
+  int edge_data[8];
+  int edge_pilots[2];
+
+  function automatic void set_edge_bins();
+    int found = 0;
+    for (int position = 0; position < num_bins && found < 8; position++) begin
+      int bin = ascending_bin(position);
+      if (tone_table[bin].kind == ToneData) begin
+        edge_data[found] = bin;
+        found++;
+      end
+    end
+    edge_pilots[0] = int'(pilot_bins[0]);
+    edge_pilots[1] = int'(pilot_bins[num_pilots-1]);
+    tone_table[edge_pilots[0]].pilot_value = ValPlusJ;
+    tone_table[edge_pilots[1]].pilot_value = ValMinusJ;
+    for (int index = 0; index < 8; index++) begin
+      store[edge_data[index]].gain_mant = 11'd2047;
+      store[edge_data[index]].gain_exp = (index < 2) ? 5'd31 : 5'd0;
+    end
+    store[edge_data[4]].gain_mant = 11'd0;
+    store[edge_data[5]].gain_mant = 11'd1024;
+    for (int index = 6; index < 10; index++) begin
+      int bin = (index < 8) ? edge_data[index] : edge_pilots[index-8];
+      store[bin].h_conj.re = 16'sd32767;
+      store[bin].h_conj.im = -16'sd32768;
+      store[bin].gain_mant = 11'd2047;
+      store[bin].gain_exp  = 5'd5;
+    end
+  endfunction
+
+  function automatic void set_edge_samples(int slot);
+    for (int index = 0; index < 2; index++) begin
+      sample_mem[slot][edge_data[index]].re = -16'sd32768;
+      sample_mem[slot][edge_data[index]].im = 16'sd32767;
+      sample_mem[slot][edge_data[index+2]].re = 16'sd3;
+      sample_mem[slot][edge_data[index+2]].im = -16'sd2;
+    end
+    for (int index = 6; index < 10; index++) begin
+      int bin = (index < 8) ? edge_data[index] : edge_pilots[index-8];
+      sample_mem[slot][bin].re = -16'sd32768;
+      sample_mem[slot][bin].im = -16'sd32768;
+    end
+  endfunction
 
   task automatic wait_idle();
     while (symbols.size() > 0 || eq_x_busy) @(posedge clk);
@@ -802,6 +866,35 @@ module tb_eq;
     wait_idle();
     cfg_eq_num_pilots = 8'(num_pilots);
 
+    // Phasor edges: the angle steps by one code per tone across each quadrant edge and each
+    // mirror point of the table, where the segment offset wraps from 255 to -256
+    $display("phase 8: phasor quadrant edges and table mirror points");
+    ready_prob = 0.9;
+    start_packet(2, 8);
+    for (int number = 0; number < 8; number++) begin
+      automatic longint code = longint'(number) * 64'h8000;
+      queue_phase(2, number, 8, (-code * 16384) & 64'hFFFF_FFFF, -16384);
+    end
+    wait_idle();
+
+    // Shift extremes (q = -31 and 30), saturation of the scaled and gained values, a zero gain and
+    // the most negative products on data tones and on pilots of value +j and -j. The phase is zero,
+    // so a saturated component cannot turn into the other one.
+    $display("phase 9: shift extremes, saturation, zero gain and extreme products");
+    set_edge_bins();
+    start_packet(3, 15);
+    queue_phase(3, 0, 0, 0, 0);
+    set_edge_samples(symbols[symbols.size()-1].slot);
+    queue_phase(3, 1, 15, 0, 0);
+    set_edge_samples(symbols[symbols.size()-1].slot);
+    wait_idle();
+    start_packet(0, 0);
+    queue_phase(0, 0, 15, 0, 0);
+    set_edge_samples(symbols[symbols.size()-1].slot);
+    queue_phase(0, 1, 0, 0, 0);
+    set_edge_samples(symbols[symbols.size()-1].slot);
+    wait_idle();
+
     // Every credit returns once the egress model drains
     while (egress_count != 0) @(posedge clk);
     repeat (3) @(posedge clk);
@@ -816,9 +909,12 @@ module tb_eq;
     $display("equalizer clock enabled in %0d of %0d cycles", gated_cycles, cycle);
     $display("largest error %.3f LSB (%.3f LSB below magnitude 2.0), largest egress occupancy %0d",
              worst_error, worst_small_error, egress_max);
+    $display("largest error against the bound %.3f", worst_ratio);
     if (cycles_data_pass.size() > 0) begin
       $display("phase 1 symbol 0: %0d cycles presented to pop, data pass %0d cycles for %0d tones",
                cycles_symbol[0], cycles_data_pass[0], num_data);
+      $display("first data read to its push %0d cycles, first pilot read to its value %0d cycles",
+               read_to_push, pilot_read_to_valid);
     end
     if (errors == 0 && symbols_checked > 0) begin
       $display("PASS eq");
