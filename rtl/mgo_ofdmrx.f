@@ -2,6 +2,7 @@ rtl/mgo_pkg.sv
 rtl/mgo_fft_pkg.sv
 rtl/mgo_cfg.sv
 rtl/mgo_cfg_tables.sv
+rtl/mgo_chanest_recip.sv
 rtl/mgo_chanest_smooth.sv
 rtl/mgo_chanest.sv
 rtl/mgo_clock_gate.sv

@@ -3,24 +3,44 @@ Channel estimator
 
 The channel estimator (``mgo_chanest``) turns the transform of the second long training symbol (LTS2) into the
 per-tone estimate that the equalizer uses for every data symbol of the packet. It reads the LTS2 buffer once in
-ascending tone order, one bin per cycle, and writes one estimate word per bin into the estimate store. When the
-store is complete it pulses ``ce_eq_lts_valid`` with the packet and the LTS2 exponent, and one cycle later it
-releases the buffer with ``ce_fft_sym_ready``.
+ascending tone order, one bin every other cycle, and writes one estimate word per bin into the estimate store.
+When the store is complete it pulses ``ce_eq_lts_valid`` with the packet and the LTS2 exponent, and one cycle later
+it releases the buffer with ``ce_fft_sym_ready``.
+
+The unit is built from these modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - ``mgo_chanest``
+     - Control, noise scaling, reads, LS estimate, power, denominator, reliability and the store write
+   * - ``mgo_chanest_smooth``
+     - Five-tone window and the weighted sum, one part per cycle
+   * - ``mgo_chanest_recip``
+     - Reciprocal with an 11-bit mantissa, used once for the noise and then once per bin for the gain
 
 Operation
 ---------
 
 The estimator starts when a descriptor of kind ``SymLts`` is presented. It first scales the packet's noise into
-transform units and computes its reciprocal, which takes about 10 cycles. It then issues N reads to the FFT
-readout and the tone table, for bins N/2 to N−1 and then 0 to N/2−1, followed by two padding slots that close the
-smoothing window at the upper band edge. Each bin flows through a fixed pipeline of about 20 stages and the
-gain reciprocal, and is written to the store at its bin address. The smoothing stages sit in the submodule
-``mgo_chanest_smooth``. From the descriptor to the release the
-estimator takes N + 35 cycles (163 cycles at N = 128, 1,059 cycles at N = 1024), which is far below the
-transform time of the first data symbol.
+transform units, one bit per cycle (at most 17 cycles), and forms its reciprocal. It then issues N reads to the
+FFT readout and the tone table, one every other cycle, for bins N/2 to N−1 and then 0 to N/2−1, followed by two
+padding slots that close the smoothing window at the upper band edge. Each bin owns a slot of two cycles, in
+which the shared arithmetic handles first the real and then the imaginary part, or the two halves of a product.
+
+From the descriptor to the release the estimator takes 2N + 31 + \|s\| cycles, with s the noise shift below, so
+2,079 to 2,095 cycles at N = 1024 (``make test-chanest``). The buffer must be released before data window 1
+needs it, (N + 2·CP + 1)·8 cycles after the end of LTS2 less the transform time of data symbol 0. With CP = 8
+and the transform times measured by ``make test-fft`` that leaves 655, 1,095, 1,855 and 3,127 cycles at
+N = 128, 256, 512 and 1,024.
 
 The noise is latched from ``ft_ce_noise`` at every ``ft_ce_noise_valid`` into one register per packet slot
-(indexed by ``seq_ce_pkt``), so the estimator always uses the noise of the packet named in the descriptor.
+(indexed by ``seq_ce_pkt``), so the estimator always uses the noise of the packet named in the descriptor. The
+register is read one cycle after the descriptor is taken, so a noise word that arrives in the same cycle as the
+descriptor is used.
 
 Algorithm
 ---------
@@ -55,16 +75,29 @@ The weights are UQ1.7. The sum is rounded (half up) and saturated to signed 16 b
 ``SMOOTH_TAPS`` behaves as 2. No renormalization is done, so you must load weights that sum to 128.
 
 **Noise.** The per-bin noise variance is σ² = N·noise/4\ :sup:`e`, where noise is ``ft_ce_noise`` of the
-packet and e is the LTS2 exponent. It is held with 6 fraction bits, and a right shift rounds half up.
+packet and e is the LTS2 exponent. It is held with 6 fraction bits as σ²\ :sub:`q` = noise·2\ :sup:`s` with
+s = 13 + log2(N/128) − 2e (−17 to 16). A right shift by k = −s rounds half up once,
+σ²\ :sub:`q` = floor((noise + 2\ :sup:`k−1`)/2\ :sup:`k`), which the unit forms by shifting one bit per cycle and
+adding the last bit shifted out at the end.
+
+**Reciprocal.** The shared reciprocal finds the leading one of its 48-bit input x at bit position x_e, takes the
+16 bits from there as a mantissa m in [1, 2), looks up an 8-bit seed y from the top six fraction bits of m and
+makes one Newton step, y·(2 − m·y), rounded to an 11-bit mantissa (2047 when it rounds up to 2048). It returns
+mant and x_e with 1/x ≈ mant·2\ :sup:`−(11 + x_e)`, and for x = 0 the zero flag with mant = 2047 and x_e = 0.
+The result is within 2\ :sup:`−11` + 2\ :sup:`−14` of 1/x. The unit computes the reciprocal of σ²\ :sub:`q`
+once before the pass, giving m_s, e_s and the zero flag, and then that of the denominator of every bin.
 
 **Gain.** The gain is g = 1/(\|H\|² + σ²), with H the smoothed and rounded estimate. The denominator is formed with
-6 fraction bits and passed to ``mgo_recip`` with an 11-bit output, so g = ``gain_mant``·2\ :sup:`−(gain_exp+11)`
+6 fraction bits, saturated to 48 bits and passed to the reciprocal, so g = ``gain_mant``·2\ :sup:`−(gain_exp+11)`
 with ``gain_exp`` = floor(log2(\|H\|² + σ²)). A denominator below 1.0 saturates the word to ``gain_mant`` = 2047,
 ``gain_exp`` = 0. A denominator of 2\ :sup:`32` or more gives an all-zero gain.
 
-**Reliability.** The reliability is \|H\|²/σ², computed as \|H\|² times the per-packet reciprocal of σ² (16-bit
-mantissa). It is coded UQ10.6 (1.0 = 64), rounded, and saturated at 0xFFFF. With σ² = 0 it is 0xFFFF, or 0 when
-\|H\|² is also 0.
+**Reliability.** The reliability is \|H\|²/σ², coded UQ10.6 (1.0 = 64). With the 11-bit reciprocal of σ²\ :sub:`q`
+it is
+
+   ρ = floor((2·\|H\|²·m_s + 2\ :sup:`e_s−1`) / 2\ :sup:`e_s`) for e_s ≥ 1, and ρ = 2·\|H\|²·m_s for e_s = 0,
+
+saturated at 0xFFFF. With σ²\ :sub:`q` = 0 it is 0xFFFF, or 0 when \|H\|² is also 0.
 
 **Store word.** Training tones get ``h_conj`` = conj(H) (the imaginary part saturates at +32767), ``gain_mant``,
 ``gain_exp`` and ``reliability``. Every other bin gets an all-zero word.
@@ -96,7 +129,7 @@ Ports
      - Per-sample noise of a packet from fine timing
    * - ``ce_store_wr_en``, ``ce_store_addr``, ``ce_store_wdata``
      - out
-     - Estimate store write, one word per bin
+     - Estimate store write, one word per bin, at most one in any two cycles
    * - ``ce_eq_lts_valid``, ``ce_eq_lts_pkt``, ``ce_eq_lts_exp``
      - out
      - The store is complete, with the packet and the LTS2 exponent
@@ -109,19 +142,29 @@ Checker
 
 ``mgo_chanest_chk`` asserts that the release follows the report by one cycle and only while a descriptor is
 presented, that every bin of the transform was written before the report, that reads and writes happen only while
-the unit owns the buffer, that read bins lie inside the transform, that only ``SymLts`` descriptors reach the unit,
-and that the control outputs are never unknown.
+the unit owns the buffer and never in consecutive cycles, that read bins lie inside the transform, that only
+``SymLts`` descriptors reach the unit, and that the control outputs are never unknown. Every property looks at one
+clock edge, with the previous cycle held in flops on the unit's reset, so the properties hold on the gated clock
+across a reset with ``test_en`` low.
 
 Unit test
 ---------
 
 ``make test-chanest`` runs a testbench that models the FFT readout (latency 2), the tone table (latency 1) and the
-store. The unit runs on a clock gated as in the receiver core, so ``ce_x_busy`` must cover all its work. It builds a channel of two paths at an LTS2 level of about 2\ :sup:`12`, adds Gaussian noise at a chosen SNR,
-and derives the per-sample noise word from the per-bin variance and the exponent. The tone plan has guard bands,
-a DC null, a two-tone null and an isolated training tone, so every window width occurs. Eleven packets cover all
-four FFT sizes, every smoothing mode, exponents 3 to 10, SNR from 0 to 30 dB and zero noise. Two of them are reset
-in the middle of the pass and offered again, with the noise, in the first cycle after the reset. A
-double-precision model written from the rules above gives the expected words.
+store. The unit runs on a clock gated as in the receiver core, so ``ce_x_busy`` must cover all its work. It builds a
+channel of two paths at an LTS2 level of about 2\ :sup:`12`, adds Gaussian noise at a chosen SNR, and derives the
+per-sample noise word from the per-bin variance and the exponent. The tone plan has guard bands, a DC null, a
+two-tone null and an isolated training tone, so every window width occurs. A double-precision model written from
+the rules above gives the expected words, with H rounded and σ² held as the unit holds them. Seventeen packets
+cover these cases:
+
+* all four FFT sizes, every smoothing mode, exponents 0 to 15, SNR from 0 to 30 dB and zero noise
+* noise shifts of −17 and +16, the latter with the largest noise word, so σ² fills 48 bits and the gain is flushed
+* noise 3 shifted right by 3, which rounds once to σ² = 0, and a zero noise word, both on a channel of a few LSB,
+  so that \|H\|² takes small values
+* resets in the middle of the pass in both cycles of a slot, with the noise and the descriptor offered again in the
+  first cycle after the reset
+* the release time of every packet against the deadline above
 
 .. list-table::
    :header-rows: 1
@@ -135,10 +178,13 @@ double-precision model written from the rules above gives the expected words.
      - 1 LSB
    * - Gain, relative error
      - 2\ :sup:`−9`
-     - 1.1·10\ :sup:`−3`
+     - 5.1·10\ :sup:`−4`
    * - Reliability
      - 0.5 % or 2 LSB
-     - 0.35 of the bound
+     - 0.33 of the bound
+   * - Release at N = 1024
+     - 3,127 cycles
+     - 2,095 cycles
    * - Bins checked
      - every bin, written exactly once
-     - 4,224 bins, 1,884 / 678 / 551 training tones with 5 / 3 / 1 taps
+     - 6,272 bins, 3,214 / 800 / 605 training tones with 5 / 3 / 1 taps, 512 bins with σ² = 0

@@ -37,7 +37,7 @@ declare -A unit_files=(
               mgo_finetime_taprot.sv"
   [pilot]="mgo_pilot.sv"
   [eq]="mgo_eq.sv mgo_eq_cmul.sv mgo_eq_rotate.sv mgo_eq_scale.sv mgo_eq_stage.sv"
-  [chanest]="mgo_chanest.sv mgo_chanest_smooth.sv"
+  [chanest]="mgo_chanest.sv mgo_chanest_recip.sv mgo_chanest_smooth.sv"
 )
 
 # Refuse a seed that has been drawn

@@ -2,7 +2,7 @@
 rtl/mgo_pkg.sv
 rtl/mgo_clock_gate.sv
 rtl/mgo_recip_seed.sv
-rtl/mgo_recip.sv
+rtl/mgo_chanest_recip.sv
 rtl/mgo_chanest_smooth.sv
 rtl/mgo_chanest.sv
 rtl/chk/mgo_chanest_chk.sv

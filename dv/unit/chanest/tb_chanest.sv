@@ -48,6 +48,8 @@ module tb_chanest;
   int                           worst_h = 0;
   real                          worst_gain = 0.0;
   real                          worst_rel = 0.0;
+  int                           worst_release = 0;
+  int                           zero_sigma_bins = 0;
 
   always #5 clk = !clk;
 
@@ -106,6 +108,15 @@ module tb_chanest;
     return value < 0.0 ? -value : value;
   endfunction
 
+  // Round half up and saturate to 16 bits
+  function automatic real round_half_up(real value);
+    real rounded;
+    rounded = $floor(value + 0.5);
+    if (rounded > 32767.0) return 32767.0;
+    if (rounded < -32768.0) return -32768.0;
+    return rounded;
+  endfunction
+
   function automatic real gauss();
     return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * Pi * uniform());
   endfunction
@@ -138,7 +149,8 @@ module tb_chanest;
   // One packet: build the spectrum, run the estimator and compare with the model
   task automatic run_packet(input fft_size_e size, input logic [1:0] taps, input pkt_id_t pkt,
                             input int exponent, input real snr_db, input bit zero_noise,
-                            input int reset_at = 0);
+                            input int reset_at = 0, input longint noise_force = -1,
+                            input real amp_scale = 1.0);
     int size_n;
     int guard;
     int reports_before;
@@ -148,8 +160,12 @@ module tb_chanest;
     real ls_re[NMax];
     real ls_im[NMax];
     real sigma_bin;
+    real sigma_model;
     real noise_sample;
     longint noise_word;
+    longint sigma_word;
+    int sigma_shift;
+    int deadline;
     real delay;
     real phase0;
     real amp;
@@ -175,7 +191,7 @@ module tb_chanest;
     // Channel of a few paths, scaled so the LTS2 bins sit near 2^12
     delay  = 1.0 + 3.0 * uniform();
     phase0 = uniform();
-    amp    = 3000.0 + 2000.0 * uniform();
+    amp    = (3000.0 + 2000.0 * uniform()) * amp_scale;
     for (int bin = 0; bin < size_n; bin++) begin
       real frac;
       frac = real'(bin) / real'(size_n);
@@ -190,7 +206,18 @@ module tb_chanest;
     noise_sample = sigma_bin * (4.0 ** exponent) / real'(size_n);
     noise_word = longint'(noise_sample);
     if (noise_word > 64'hFFFF_FFFF) noise_word = 64'hFFFF_FFFF;
+    if (noise_force >= 0) noise_word = noise_force;
     sigma_bin = real'(noise_word) * real'(size_n) / (4.0 ** exponent);
+
+    // The estimator holds sigma^2 with 6 fraction bits and rounds a right shift half up
+    sigma_shift = 7 + int'(size) + 6 - 2 * exponent;
+    if (sigma_shift >= 0) begin
+      sigma_word = noise_word << sigma_shift;
+    end else begin
+      sigma_word = (noise_word + (64'd1 << (-sigma_shift - 1))) >> (-sigma_shift);
+    end
+    sigma_model = real'(sigma_word) / 64.0;
+    if (sigma_model == 0.0) zero_sigma_bins += size_n;
 
     for (int bin = 0; bin < size_n; bin++) begin
       real x_re;
@@ -246,6 +273,22 @@ module tb_chanest;
     fft_ce_sym_valid <= 1'b0;
     $display("chanest: packet %0d, N = %0d, taps mode %0d, %0d cycles from descriptor to release",
              pkt, size_n, taps, cycle - start_cycle);
+
+    // Release before data window 1 needs the buffer: (N + 2 CP + 1) samples of 8 cycles after the
+    // transform ends, less the transform time of the first data symbol, with CP = 8. The FFT unit
+    // test measures 505, 1,089, 2,377 and 5,201 cycles per transform.
+    case (size)
+      Fft128:  deadline = (size_n + 17) * 8 - 505;
+      Fft256:  deadline = (size_n + 17) * 8 - 1089;
+      Fft512:  deadline = (size_n + 17) * 8 - 2377;
+      default: deadline = (size_n + 17) * 8 - 5201;
+    endcase
+    if (cycle - start_cycle > deadline) begin
+      $display("chanest: release after %0d cycles, beyond the deadline of %0d", cycle - start_cycle,
+               deadline);
+      failures++;
+    end
+    if (size == Fft1024 && cycle - start_cycle > worst_release) worst_release = cycle - start_cycle;
 
     // Report precedes the release
     if (reports != reports_before + 1 || reported_pkt != pkt || reported_exp != fft_exp_t'(exponent)) begin
@@ -323,20 +366,39 @@ module tb_chanest;
         failures++;
       end
 
-      // Gain 1/(|H|^2 + sigma^2) within 2^-9 relative
-      power = s_re * s_re + s_im * s_im;
-      gain_model = 1.0 / (power + sigma_bin);
-      gain_rtl = real'(store[bin].gain_mant) * (2.0 ** (-(real'(store[bin].gain_exp) + 11.0)));
-      if (abs_real(gain_rtl / gain_model - 1.0) > worst_gain) begin
-        worst_gain = abs_real(gain_rtl / gain_model - 1.0);
+      // Gain 1/(|H|^2 + sigma^2) within 2^-9 relative, with H rounded half up and saturated. A
+      // denominator below 1.0 saturates the word and one of 2^32 or more flushes it.
+      power = round_half_up(s_re) ** 2 + round_half_up(s_im) ** 2;
+      if (power + sigma_model < 1.0) begin
+        gain_model = 2047.0 / 2048.0;
+      end else if (power + sigma_model >= 4294967296.0) begin
+        gain_model = 0.0;
+      end else begin
+        gain_model = 1.0 / (power + sigma_model);
       end
-      if (abs_real(gain_rtl / gain_model - 1.0) > 2.0 ** -9) begin
-        $display("chanest: bin %0d gain %e, model %e", bin, gain_rtl, gain_model);
-        failures++;
+      gain_rtl = real'(store[bin].gain_mant) * (2.0 ** (-(real'(store[bin].gain_exp) + 11.0)));
+      if (gain_model == 0.0) begin
+        if (gain_rtl != 0.0) begin
+          $display("chanest: bin %0d gain %e, model 0", bin, gain_rtl);
+          failures++;
+        end
+      end else begin
+        if (abs_real(gain_rtl / gain_model - 1.0) > worst_gain) begin
+          worst_gain = abs_real(gain_rtl / gain_model - 1.0);
+        end
+        if (abs_real(gain_rtl / gain_model - 1.0) > 2.0 ** -9) begin
+          $display("chanest: bin %0d gain %e, model %e", bin, gain_rtl, gain_model);
+          failures++;
+        end
       end
 
-      // Reliability |H|^2/sigma^2 in UQ10.6 within 0.5% or 2 LSB
-      rel_model = sigma_bin > 0.0 ? power / sigma_bin * 64.0 : 65535.0;
+      // Reliability |H|^2/sigma^2 in UQ10.6 within 0.5% or 2 LSB. With sigma^2 = 0 it saturates,
+      // or is 0 when |H|^2 is 0 too.
+      if (sigma_model > 0.0) begin
+        rel_model = power / sigma_model * 64.0;
+      end else begin
+        rel_model = power > 0.0 ? 65535.0 : 0.0;
+      end
       if (rel_model > 65535.0) rel_model = 65535.0;
       rel_rtl = real'(store[bin].reliability);
       bound   = 0.005 * rel_model > 2.0 ? 0.005 * rel_model : 2.0;
@@ -387,11 +449,30 @@ module tb_chanest;
                  $urandom_range(3, 10), real'($urandom_range(0, 30)), 1'b0);
     end
 
+    // Noise shifts of -17 and +16, the second with the largest noise word, so sigma^2 fills 48
+    // bits and the gain is flushed
+    $display("chanest: noise shift -17 and +16");
+    run_packet(Fft128, 2'd2, 2'd0, 15, 20.0, 1'b0);
+    run_packet(Fft1024, 2'd2, 2'd1, 0, 20.0, 1'b0, 0, 64'hFFFF_FFFF);
+
+    // Noise 3 shifted right by 3 rounds once to sigma^2 = 0, and zero noise, each on a channel of a
+    // few LSB so that |H|^2 takes small values
+    $display("chanest: sigma^2 of zero with small |H|^2");
+    run_packet(Fft128, 2'd1, 2'd2, 8, 20.0, 1'b0, 0, 3, 0.0005);
+    run_packet(Fft256, 2'd2, 2'd3, 6, 20.0, 1'b1, 0, -1, 0.0005);
+
+    // Resets in the two cycles of a slot
+    $display("chanest: resets in both cycles of a slot");
+    run_packet(Fft256, 2'd2, 2'd0, 6, 20.0, 1'b0, 151);
+    run_packet(Fft256, 2'd2, 2'd1, 6, 20.0, 1'b0, 152);
+
     $display("chanest: training tones smoothed over 5, 3 and 1 tones: %0d, %0d, %0d",
              width_count[5], width_count[3], width_count[1]);
     $display("chanest: %0d bins checked, worst conj(H) error %0d LSB, gain relative error %e",
              checks, worst_h, worst_gain);
     $display("chanest: worst reliability error %0.2f of its bound", worst_rel);
+    $display("chanest: %0d bins with sigma^2 = 0, longest release at N = 1024 %0d cycles",
+             zero_sigma_bins, worst_release);
     if (failures != 0) begin
       $display("FAIL chanest: %0d mismatches", failures);
       $fatal(1);
