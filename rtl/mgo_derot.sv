@@ -67,11 +67,12 @@ module mgo_derot
   freq_t                           freq_q3;
   phase_t                          step_q4;
   phase_t                          acc_q;
-  logic                            rotate_valid_q6;
-  angle_t                          rotate_angle_q6;
-  cplx16_t                         rotate_value_q6;
-  sample_index_t                   rotate_index_q6;
+  angle_t                          rotate_angle_d5;
   logic                            rotate_out_valid;
+  cplx16_t                         rotate_out_value;
+  sample_index_t                   rotate_out_index;
+  logic                            out_valid_q;
+  dsample_t                        out_sample_q;
 
   // Samples in flight, and those left from before a start
   logic          [FlightWidth-1:0] in_flight_q;
@@ -212,22 +213,9 @@ module mgo_derot
     end
   end
 
-  // Stage 6: round and negate the angle
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rotate_valid_q6 <= 1'b0;
-    end else begin
-      rotate_valid_q6 <= valid_q[5];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[5]) begin
-      rotate_angle_q6 <= -(acc_q[PhaseWidth-1-:AngleWidth] + angle_t'(acc_q[PhaseWidth-AngleWidth-1]));
-      rotate_value_q6 <= value_q5;
-      rotate_index_q6 <= index_q5;
-    end
-  end
+  // Round and negate the angle into the CORDIC.
+  // The angle is -(a + r) = ~a + !r for the upper bits a and rounding bit r.
+  assign rotate_angle_d5 = ~acc_q[PhaseWidth-1-:AngleWidth] + angle_t'(!acc_q[PhaseWidth-AngleWidth-1]);
 
   // The front gate can close with samples in the pipeline, which then leave when it opens for the next
   // packet, so a start drops every sample still in flight, as the ingress does with its strobes.
@@ -245,7 +233,26 @@ module mgo_derot
     end
   end
 
-  assign derot_x_sample_valid = rotate_out_valid && stale_q == '0 && !seq_derot_start;
+  // Register the output.
+  // The output valid drives the enables of every consumer, so it leaves a flop through one gate, which
+  // drops the sample held in the cycle of a start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= rotate_out_valid && stale_q == '0 && !seq_derot_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rotate_out_valid) begin
+      out_sample_q.value <= rotate_out_value;
+      out_sample_q.index <= rotate_out_index;
+    end
+  end
+
+  assign derot_x_sample_valid = out_valid_q && !seq_derot_start;
+  assign derot_x_sample       = out_sample_q;
 
   // Rotate by minus the phase
   mgo_cordic #(
@@ -258,19 +265,19 @@ module mgo_derot
   ) u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rotate_valid_q6),
-      .in_x     (rotate_value_q6.re),
-      .in_y     (rotate_value_q6.im),
-      .in_angle (rotate_angle_q6),
-      .in_tag   (rotate_index_q6),
+      .in_valid (valid_q[5]),
+      .in_x     (value_q5.re),
+      .in_y     (value_q5.im),
+      .in_angle (rotate_angle_d5),
+      .in_tag   (index_q5),
       .out_valid(rotate_out_valid),
-      .out_x    (derot_x_sample.value.re),
-      .out_y    (derot_x_sample.value.im),
+      .out_x    (rotate_out_value.re),
+      .out_y    (rotate_out_value.im),
       // The residual angle of a rotation is not used.
       /* verilator lint_off PINCONNECTEMPTY */
       .out_angle(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .out_tag  (derot_x_sample.index)
+      .out_tag  (rotate_out_index)
   );
 
 endmodule
