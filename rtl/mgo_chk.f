@@ -18,6 +18,7 @@ rtl/chk/mgo_detect_bind.sv
 rtl/chk/mgo_egress_bind.sv
 rtl/chk/mgo_eq_bind.sv
 rtl/chk/mgo_fft_bind.sv
+rtl/chk/mgo_fifo_bind.sv
 rtl/chk/mgo_finetime_bind.sv
 rtl/chk/mgo_ingress_bind.sv
 rtl/chk/mgo_pilot_bind.sv

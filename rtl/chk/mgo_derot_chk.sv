@@ -26,6 +26,24 @@ module mgo_derot_chk
   logic                started_q;
   sample_index_t       last_index_q;
 
+  // Events of the previous edge. Every property reads only this cycle and flops that the reset
+  // clears, because Verilator keeps a multi-cycle attempt alive across a reset of a gated clock.
+  logic                out_valid_q;
+  logic                applied_q;
+  logic                start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      applied_q   <= 1'b0;
+      start_q     <= 1'b0;
+    end else begin
+      out_valid_q <= derot_x_sample_valid;
+      applied_q   <= apply_d0 && !pilot_derot_track_valid;
+      start_q     <= seq_derot_start && !ing_derot_sample_valid;
+    end
+  end
+
   // Count cycles between strobes and samples in flight. The clock is gated between packets, so the count
   // restarts full at a start, where the cycles of the closed gate cannot be counted.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -75,7 +93,7 @@ module mgo_derot_chk
   else $error("mgo_derot_chk: %0d samples in flight", in_flight_q);
 
   a_output_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) derot_x_sample_valid |=> !derot_x_sample_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) !(derot_x_sample_valid && out_valid_q))
   else $error("mgo_derot_chk: output strobe longer than one cycle");
 
   a_index_step :
@@ -96,11 +114,11 @@ module mgo_derot_chk
   else $error("mgo_derot_chk: tracking update applied outside a window");
 
   a_apply_once :
-  assert property (@(posedge clk) disable iff (!rst_n) apply_d0 && !pilot_derot_track_valid |=> !pending_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !(applied_q && pending_q))
   else $error("mgo_derot_chk: tracking update still pending after it was applied");
 
   a_start_first :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_derot_start && !ing_derot_sample_valid |=> first_pending_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !start_q || first_pending_q)
   else $error("mgo_derot_chk: start did not rearm the first sample");
 
   a_output_known :

@@ -1,4 +1,5 @@
 // Detector checker
+
 module mgo_detect_chk
   import mgo_pkg::*;
 (
@@ -20,9 +21,12 @@ module mgo_detect_chk
   localparam int MinSpacing = 8;
 
   // Count clock edges since the last strobe. The clock stops while the receiver is disabled, so the count
-  // restarts at the clear of an enable. A counter is used because Verilator does not cancel a running
-  // repetition attempt at the disable condition.
-  logic [3:0] since_strobe_q;
+  // restarts at the clear of an enable. Every property reads only this cycle and flops that the reset
+  // clears, because Verilator keeps a multi-cycle attempt alive across a reset of a gated clock.
+  logic [              3:0] since_strobe_q;
+  logic                     take_q;
+  logic                     clear_q;
+  logic [CoarseLatency-1:0] launch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -33,6 +37,19 @@ module mgo_detect_chk
       since_strobe_q <= '0;
     end else if (since_strobe_q != '1) begin
       since_strobe_q <= since_strobe_q + 1'b1;
+    end
+  end
+
+  // Remember takes, clears and coarse launches
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q   <= 1'b0;
+      clear_q  <= 1'b0;
+      launch_q <= '0;
+    end else begin
+      take_q   <= seq_det_take && !seq_det_clear;
+      clear_q  <= seq_det_clear;
+      launch_q <= {launch_q[CoarseLatency-2:0], seq_det_take || ft_det_sp_peak};
     end
   end
 
@@ -50,18 +67,17 @@ module mgo_detect_chk
   else $error("mgo_detect_chk: trigger before lag + window samples");
 
   a_take_disarms :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_det_take && !seq_det_clear |=> !det_seq_trigger && !armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !take_q || (!det_seq_trigger && !armed_q))
   else $error("mgo_detect_chk: take did not disarm");
 
   a_clear_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_det_clear |=> !det_seq_trigger && armed_q && fill_q == '0)
+      !clear_q || (!det_seq_trigger && armed_q && fill_q == '0))
   else $error("mgo_detect_chk: clear did not restart the detector");
 
   a_coarse_after_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_det_take || ft_det_sp_peak |-> ##CoarseLatency det_x_coarse_valid)
+      !launch_q[CoarseLatency-1] || det_x_coarse_valid)
   else $error("mgo_detect_chk: no coarse result %0d cycles after a launch", CoarseLatency);
 
   a_outputs_known :

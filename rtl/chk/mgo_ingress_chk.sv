@@ -1,4 +1,5 @@
 // Ingress checker
+
 module mgo_ingress_chk
   import mgo_pkg::*;
 (
@@ -23,9 +24,32 @@ module mgo_ingress_chk
 
   assign handshake = s_axis_tvalid && s_axis_tready;
 
+  // Cycles since the last handshake, and that handshake's sample. Every property reads only this
+  // cycle and flops that the reset clears, because Verilator keeps a multi-cycle attempt alive across
+  // a reset of a gated clock.
+  logic    [2:0] since_handshake_q;
+  logic          handshake_q;
+  cplx16_t       tdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_handshake_q <= 3'(Gap);
+      handshake_q       <= 1'b0;
+      tdata_q           <= '0;
+    end else begin
+      handshake_q <= handshake;
+      if (handshake) begin
+        since_handshake_q <= '0;
+        tdata_q           <= s_axis_tdata;
+      end else if (since_handshake_q != 3'(Gap)) begin
+        since_handshake_q <= since_handshake_q + 3'd1;
+      end
+    end
+  end
+
   a_rate_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) handshake |=> !s_axis_tready [* Gap])
-  else $error("mgo_ingress_chk: tready within %0d cycles of an accepted sample", Gap);
+  assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready || since_handshake_q == 3'(Gap))
+  else $error("mgo_ingress_chk: tready %0d cycles after an accepted sample", since_handshake_q + 1);
 
   a_accept_gates_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !seq_ing_accept |-> !s_axis_tready)
@@ -33,13 +57,11 @@ module mgo_ingress_chk
 
   a_strobe_follows_handshake :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake |=> ing_det_sample_valid && ing_det_sample == $past(
-      s_axis_tdata
-  ))
+      !handshake_q || (ing_det_sample_valid && ing_det_sample == tdata_q))
   else $error("mgo_ingress_chk: raw strobe or sample does not follow the handshake");
 
   a_strobe_needs_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_det_sample_valid |-> $past(handshake))
+  assert property (@(posedge clk) disable iff (!rst_n) !ing_det_sample_valid || handshake_q)
   else $error("mgo_ingress_chk: raw strobe without a handshake");
 
   a_saturated_on_strobe :
