@@ -114,6 +114,7 @@ struct RxAgent {
 
   uint64_t input_end_cycle = 0;
   uint64_t last_beat_cycle = 0;
+  std::vector<Beat> output_log;  // every beat transferred, kept across restarts
 
   bool input_done() const { return next_sample >= received.samples.size() && fifo.empty(); }
 
@@ -416,6 +417,7 @@ class Bench {
           fail("rx" + std::to_string(r) + " output beat from an idle receiver");
         } else {
           a.last_beat_cycle = cycle;
+          a.output_log.push_back(beat);
           a.scoreboard.accept(beat);
           if (!a.scoreboard.error.empty()) fail(a.scoreboard.error);
         }
