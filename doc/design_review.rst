@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and worked only from the
 requirements and the plan. They worked concrete cases through it and reported faults they could show. A second
 review of the plan added findings 15 to 20, and the review of the rebuilt equalizer and channel estimator added
-findings 32 to 36. Each row gives the failing case, its severity, the fix and the test or
+findings 34 to 38. Each row gives the failing case, its severity, the fix and the test or
 run that covers it. A row whose test does not exist yet says so. Unit runs are started with ``make test-<unit>``,
 top-level runs with ``make test-top``, and proofs with ``make formal``.
 
@@ -148,7 +148,7 @@ top-level runs with ``make test-top``, and proofs with ``make formal``.
      - While a new trigger awaits confirmation, the short-preamble taps are rotated by the difference between
        its coarse frequency and the derotator's.
      - ``finetime_candidate`` (unit level), ``false_alarm_then_packet`` (fails at N = 128 and 1,024, see the README)
-   * - 32
+   * - 34
      - θ0 = 2\ :sup:`30` (a quarter turn), θ1 = 0, T = 1.0. The planned phasor turned by +φ instead of −φ and
        gave (0, +4096) instead of (0, −4096), so nearly every tone with a nonzero phase came out wrong.
      - high
@@ -156,26 +156,26 @@ top-level runs with ``make test-top``, and proofs with ``make formal``.
        W = (c − r(d·s')) + j(s + r(d·c')) with the quadrant turned counter-clockwise. The equalizer document
        writes the sign out.
      - ``eq_n128``, ``eq_n1024`` (random phases, and one angle code per tone across every quadrant edge)
-   * - 33
+   * - 35
      - The planned stage E7 held two 14 × 12 products, two carry chains, the quadrant negation and a 4:1
        multiplexer, against the plan's own rule of one multiplier or one adder per stage.
      - low
      - The phasor starts four stages ahead of the rotation: table index and slope, table and quadrant, the two
        slope products, the corrections. Each stage holds one multiplier or one carry chain.
      - Unit synthesis and timing of ``mgo_eq``
-   * - 34
+   * - 36
      - σ² = 0 (noise word 0) and a training tone with \|H\|² = 1. The planned reliability formula gave
        2·1·2047 = 4,094 instead of 0xFFFF, so every tone with 0 < \|H\|² ≤ 15 was wrong.
      - low
      - The zero flag of the reciprocal is kept, and the reliability is 0xFFFF, or 0 when \|H\|² is also 0.
      - ``chanest`` (zero noise and a noise rounded to zero, each on a channel of a few LSB)
-   * - 35
+   * - 37
      - N = 128, e_LTS = 8, noise = 3. The shift is −3, and rounding at every one-bit step gives 3, 2, 1, 1, so
        σ² = 1/64 instead of 0, which changes every gain and reliability word.
      - low
      - The bits are shifted out without rounding, and the last bit shifted out is added once at the end.
      - ``chanest`` (noise 3 shifted by −3, and shifts of −17 and +16)
-   * - 36
+   * - 38
      - The reciprocal with an 11-bit output is off by 5.13·10\ :sup:`−4` for the input 1,094,729,806,405, above
        the 2\ :sup:`−11` the plan gave for the reliability.
      - low
