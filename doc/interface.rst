@@ -152,7 +152,7 @@ withdrawn without a transfer.
      - Meaning
    * - 9:0
      - BIN
-     - Tone: FFT bin number 0 to N-1. Record beat: beat number 0 to 4
+     - Tone: FFT bin number 0 to N-1. Record beat: beat number 0 to 5
    * - 10
      - FIRST_TONE
      - First tone of a symbol
@@ -182,8 +182,8 @@ air interface with unit magnitude therefore comes out near magnitude 4096.
 Closing records
 ~~~~~~~~~~~~~~~
 
-Every detection the receiver takes ends in exactly one closing record of five beats, with END_RECORD or
-ABORT_RECORD set on every beat and ``tlast`` on beat 4. An end record follows exactly L_pkt data symbols, each with
+Every detection the receiver takes ends in exactly one closing record of six beats, with END_RECORD or
+ABORT_RECORD set on every beat and ``tlast`` on beat 5. An end record follows exactly L_pkt data symbols, each with
 exactly the active number of data tones. An abort record ends every other detection and follows the tones of that
 packet that were issued before the abort. Records leave in packet order.
 
@@ -199,7 +199,8 @@ packet that were issued before the abort. Records leave in packet order.
      - Tones issued for the packet, data symbols issued (symbols with all their tones)
    * - 1
      - 31:0, 35:32
-     - Coarse frequency word, cause
+     - Coarse frequency word, cause. The coarse word is the last one loaded into the derotator: the detector's
+       estimate at the trigger, replaced by every coarse refresh of fine timing in ACQUIRE
    * - 2
      - 31:0
      - Fine frequency word
@@ -209,10 +210,19 @@ packet that were issued before the abort. Records leave in packet order.
    * - 4
      - 31:0
      - Noise: time-domain noise variance per derotated sample in LSB², :math:`(P_1 + P_2 - 2|C|)/(2N)`
+   * - 5
+     - 31:0
+     - Window start: the input sample count of the first sample of data window 0, see below
 
 Unused bits are zero. Frequency words are signed turns per sample times 2^32, so a word w is an offset of
 w·fs/2^32 Hz. A field the packet did not reach (for example the fine frequency of a packet aborted in acquire) is
 zero.
+
+The window start counts the input samples the receiver has accepted on ``s_axis`` (transfers with ``tvalid`` and
+``tready`` high). The first sample accepted after STATUS.STATE leaves DISABLED (CTRL.ENABLE set, or the end of a
+soft reset with ENABLE set) has count 0, and the count wraps at 2^32. Beat 5 holds the count of the first of the N
+samples that form data window 0, the FFT window of data symbol 0, which starts 2N + CP samples after the first
+sample of the LTS1 window. It is zero for a packet that was closed before data window 0 had been captured.
 
 .. list-table:: Causes
    :header-rows: 1
@@ -232,7 +242,8 @@ zero.
      - No long-training peak within FT_TIMING.SEARCH_TIMEOUT samples after the last short-preamble peak
    * - 3
      - PREEMPTED
-     - A new trigger in acquire or train was confirmed by its own short-preamble peak
+     - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
+       the front to wait for its header result (see Header result) got a valid length above H
    * - 4
      - HEADER_ERROR
      - Header result for this packet with ``hdr_ok`` low
@@ -264,6 +275,10 @@ packet's last window has been captured, or when a packet ends with an abort, the
 to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
 sums are cleared once that step has settled.
 
+A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous
+packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
+end of the newer packet returns the gain of both.
+
 Header result
 -------------
 
@@ -275,6 +290,37 @@ symbol H+1 (the first symbol after the header) does not start before the result 
 header is issued before the length is known. An accepted result with ``hdr_ok`` low aborts the packet with
 HEADER_ERROR, and a length below H or above MAX_LENGTH aborts it with BAD_LENGTH. With L_pkt = H, the end record
 follows the header symbols directly.
+
+The receiver captures a packet's windows in TRACK. Once the H header windows of the packet are captured and only
+its header result is missing, a trigger is taken at once, under the same rules as in LISTEN (a free record slot,
+no gain step settling). The packet then leaves the front to wait for its result, the new packet starts in
+ACQUIRE, and no further window of the older packet is captured. Its result ends it as follows.
+
+.. list-table:: Result of a packet that waits behind the front
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Result
+     - Closing record
+   * - ``hdr_ok`` high, L_pkt = H
+     - END, once symbols 0 to H − 1 have been equalized
+   * - ``hdr_ok`` high, H < L_pkt ≤ MAX_LENGTH
+     - PREEMPTED, because its data windows went to the newer packet
+   * - ``hdr_ok`` low
+     - HEADER_ERROR
+   * - L_pkt < H or L_pkt > MAX_LENGTH
+     - BAD_LENGTH
+   * - No result within HDR_TIMEOUT cycles after symbol H − 1 has been equalized
+     - HEADER_TIMEOUT. The time the packet waited at the front counts
+
+At most one packet waits behind the front. While it waits, a front packet that reaches the same point stays in
+TRACK and ignores triggers until the waiting packet is closed. A trigger in TRACK before the header windows are
+captured, or after the result has been accepted, is ignored. Records leave in packet order whatever the order of
+their causes, so the waiting packet's record always precedes the newer packet's.
+
+When the result of a packet still at the front arrives after its L_pkt windows have been captured, the packet
+leaves TRACK at once. A window of it that is still in capture is completed and discarded, or dropped when the
+packet's closing record is sent, and nothing of it is output.
 
 Interrupts
 ----------
@@ -371,7 +417,12 @@ Where requests meet
    * - Trigger while no closing-record slot is free, or while a gain step settles
      - The trigger is not taken and the detector stays armed
    * - Trigger in TRACK
-     - Ignored, the detector stays armed
+     - Taken when the front packet only waits for its header result (see Header result), otherwise ignored with
+       the detector armed
+   * - Trigger in the cycle of the front packet's header result
+     - The result is applied first, and the trigger is handled in the state that follows
+   * - Header result of the waiting packet in the cycle of its header timeout
+     - The lower cause code is reported, and L_pkt = H gives the end record
    * - Abort of a new detection while an older packet finishes in the back end
      - Only the new detection's work is cancelled. The older packet delivers its symbols and its end record,
        then the abort record follows

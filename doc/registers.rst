@@ -615,8 +615,9 @@ their initial state.
 Measurements and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The measurement registers hold the contents of the last closing record queued in the output FIFO. They are all
-loaded in the same cycle, together with the record events of IRQ_STATUS, and reset to zero. A later record
+The measurement registers hold the contents of the last closing record queued in the output FIFO, except the
+window start of record beat 5, which is carried on the output only. They are all loaded in the same cycle,
+together with the record events of IRQ_STATUS, and reset to zero. A later record
 overwrites them, so read them before the next packet can close. Frequency words are signed turns per sample times
 2^32.
 

@@ -3,27 +3,28 @@
 module mgo_egress
   import mgo_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         eq_egr_valid,
-    input  tone_t                        eq_egr_tone,
-    output logic                         egr_eq_credit,
-    input  logic    [   NumPktSlots-1:0] eq_egr_pending,
-    input  logic                         seq_egr_reserve,
-    input  pkt_id_t                      seq_egr_reserve_pkt,
-    output logic    [   NumPktSlots-1:0] egr_seq_slot_free,
-    input  logic                         seq_egr_close_valid,
-    input  close_t                       seq_egr_close,
-    output logic                         m_axis_tvalid,
-    input  logic                         m_axis_tready,
-    output logic    [  OutDataWidth-1:0] m_axis_tdata,
-    output tuser_t                       m_axis_tuser,
-    output logic                         m_axis_tlast,
-    output logic                         egr_cfg_record_valid,
-    output close_t                       egr_cfg_record,
-    output logic    [ SymCountWidth-1:0] egr_cfg_symbols,
-    output logic    [ToneCountWidth-1:0] egr_cfg_tones,
-    output logic                         egr_x_busy
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           eq_egr_valid,
+    input  tone_t                          eq_egr_tone,
+    output logic                           egr_eq_credit,
+    input  logic    [     NumPktSlots-1:0] eq_egr_pending,
+    input  logic                           seq_egr_reserve,
+    input  pkt_id_t                        seq_egr_reserve_pkt,
+    output logic    [     NumPktSlots-1:0] egr_seq_slot_free,
+    input  logic                           seq_egr_close_valid,
+    input  close_t                         seq_egr_close,
+    input  logic    [SampleCountWidth-1:0] seq_egr_close_window,
+    output logic                           m_axis_tvalid,
+    input  logic                           m_axis_tready,
+    output logic    [    OutDataWidth-1:0] m_axis_tdata,
+    output tuser_t                         m_axis_tuser,
+    output logic                           m_axis_tlast,
+    output logic                           egr_cfg_record_valid,
+    output close_t                         egr_cfg_record,
+    output logic    [   SymCountWidth-1:0] egr_cfg_symbols,
+    output logic    [  ToneCountWidth-1:0] egr_cfg_tones,
+    output logic                           egr_x_busy
 );
 
   localparam int SlotIndexWidth = $clog2(NumPktSlots);
@@ -40,46 +41,47 @@ module mgo_egress
   typedef logic [OrderPtrWidth-1:0] order_ptr_t;
 
   // Record slots
-  slot_state_e [    NumPktSlots-1:0]                     slot_state_q;
-  close_t      [    NumPktSlots-1:0]                     slot_close_q;
-  logic        [    NumPktSlots-1:0][ToneCountWidth-1:0] slot_tones_q;
-  logic        [    NumPktSlots-1:0][ SymCountWidth-1:0] slot_symbols_q;
+  slot_state_e [    NumPktSlots-1:0]                       slot_state_q;
+  close_t      [    NumPktSlots-1:0]                       slot_close_q;
+  logic        [    NumPktSlots-1:0][SampleCountWidth-1:0] slot_window_q;
+  logic        [    NumPktSlots-1:0][  ToneCountWidth-1:0] slot_tones_q;
+  logic        [    NumPktSlots-1:0][   SymCountWidth-1:0] slot_symbols_q;
 
   // Reservation order
-  pkt_id_t     [    NumPktSlots-1:0]                     order_q;
-  order_ptr_t                                            reserve_ptr_q;
-  order_ptr_t                                            queue_ptr_q;
-  order_ptr_t                                            send_ptr_q;
-  pkt_id_t                                               queue_pkt;
-  pkt_id_t                                               send_pkt;
-  logic                                                  record_queue;
-  logic                                                  record_start;
-  logic                                                  record_active_q;
-  logic        [RecordBeatWidth-1:0]                     record_beat_q;
-  logic                                                  record_last_taken;
-  logic                                                  head_other_pkt;
-  logic                                                  record_pending;
+  pkt_id_t     [    NumPktSlots-1:0]                       order_q;
+  order_ptr_t                                              reserve_ptr_q;
+  order_ptr_t                                              queue_ptr_q;
+  order_ptr_t                                              send_ptr_q;
+  pkt_id_t                                                 queue_pkt;
+  pkt_id_t                                                 send_pkt;
+  logic                                                    record_queue;
+  logic                                                    record_start;
+  logic                                                    record_active_q;
+  logic        [RecordBeatWidth-1:0]                       record_beat_q;
+  logic                                                    record_last_taken;
+  logic                                                    head_other_pkt;
+  logic                                                    record_pending;
 
   // Tone FIFO
-  logic                                                  fifo_push_ready;
-  logic                                                  fifo_pop_valid;
-  logic                                                  fifo_pop;
-  tone_t                                                 fifo_tone;
-  logic        [     CountWidth-1:0]                     fifo_count;
+  logic                                                    fifo_push_ready;
+  logic                                                    fifo_pop_valid;
+  logic                                                    fifo_pop;
+  tone_t                                                   fifo_tone;
+  logic        [     CountWidth-1:0]                       fifo_count;
 
   // Output
-  logic                                                  out_load;
-  logic        [RecordBeatWidth-1:0]                     beat_index;
+  logic                                                    out_load;
+  logic        [RecordBeatWidth-1:0]                       beat_index;
   // The packet id of a record comes from the order list.
   /* verilator lint_off UNUSEDSIGNAL */
-  close_t                                                record;
+  close_t                                                  record;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   OutDataWidth-1:0]                     beat_data;
-  tuser_t                                                beat_user;
+  logic        [   OutDataWidth-1:0]                       beat_data;
+  tuser_t                                                  beat_user;
 
   // The push side is covered by the credits.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                  unused_fifo;
+  logic                                                    unused_fifo;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_fifo = ^{fifo_push_ready, fifo_count};
 
@@ -181,7 +183,8 @@ module mgo_egress
 
     always_ff @(posedge clk) begin
       if (close_hit) begin
-        slot_close_q[slot] <= seq_egr_close;
+        slot_close_q[slot]  <= seq_egr_close;
+        slot_window_q[slot] <= seq_egr_close_window;
       end
     end
 
@@ -233,7 +236,8 @@ module mgo_egress
       3'd1: beat_data = {12'd0, record.cause, record.meas.coarse_freq};
       3'd2: beat_data = {(OutDataWidth - FreqWidth)'(0), record.meas.fine_freq};
       3'd3: beat_data = {(OutDataWidth - PowerWidth)'(0), record.meas.power};
-      default: beat_data = {(OutDataWidth - NoiseWidth)'(0), record.meas.noise};
+      3'd4: beat_data = {(OutDataWidth - NoiseWidth)'(0), record.meas.noise};
+      default: beat_data = {(OutDataWidth - SampleCountWidth)'(0), slot_window_q[send_pkt]};
     endcase
     beat_user              = '0;
     beat_user.pkt          = send_pkt;

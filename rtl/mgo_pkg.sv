@@ -54,7 +54,7 @@ package mgo_pkg;
 
   // Output stream
   localparam int OutDataWidth = 48;
-  localparam int RecordBeats = 5;
+  localparam int RecordBeats = 6;
   localparam int RecordBeatWidth = 3;
 
   // Abort bound in cycles
@@ -258,6 +258,9 @@ package mgo_pkg;
     logic [PowerWidth-1:0] power;
     logic [NoiseWidth-1:0] noise;
   } meas_t;
+
+  // Start of data window 0 in the record, counted in input samples
+  localparam int SampleCountWidth = 32;
 
   typedef struct packed {
     pkt_id_t pkt;

@@ -62,6 +62,7 @@ module mgo_rx_core
   logic seq_ing_restore;
   logic seq_derot_start;
   logic seq_derot_coarse_load;
+  freq_t seq_derot_coarse_freq;
   logic seq_ft_start;
   logic seq_ft_stop;
   logic seq_ft_candidate;
@@ -78,6 +79,7 @@ module mgo_rx_core
   pkt_id_t seq_egr_reserve_pkt;
   logic seq_egr_close_valid;
   close_t seq_egr_close;
+  logic [SampleCountWidth-1:0] seq_egr_close_window;
 
   // Front-end outputs
   logic ing_det_sample_valid;
@@ -108,6 +110,14 @@ module mgo_rx_core
   logic ft_x_fine_valid;
   freq_t ft_x_fine_freq;
   logic [NoiseWidth-1:0] ft_x_noise;
+
+  // Coarse frequency refresh from fine timing
+  logic ft_x_coarse_valid;
+  freq_t ft_x_coarse_freq;
+
+  // The detector's estimates stand in for the refresh until fine timing drives it
+  assign ft_x_coarse_valid = det_x_coarse_valid;
+  assign ft_x_coarse_freq  = det_x_coarse_freq;
 
   // FFT outputs
   logic fft_derot_window_valid;
@@ -246,6 +256,7 @@ module mgo_rx_core
     .rst_n                   (core_rst_n),
     .test_en                 (test_en),
     .cfg_seq                 (cfg_x_active.seq),
+    .cfg_seq_fft             (cfg_x_active.fft),
     .cfg_seq_enable          (cfg_seq_enable),
     .cfg_seq_host_abort      (cfg_seq_host_abort),
     .cfg_seq_soft_req        (cfg_seq_soft_req),
@@ -272,6 +283,7 @@ module mgo_rx_core
     .ing_seq_power           (ing_x_power),
     .seq_derot_start         (seq_derot_start),
     .seq_derot_coarse_load   (seq_derot_coarse_load),
+    .seq_derot_coarse_freq   (seq_derot_coarse_freq),
     .seq_ft_start            (seq_ft_start),
     .seq_ft_stop             (seq_ft_stop),
     .seq_ft_candidate        (seq_ft_candidate),
@@ -280,7 +292,10 @@ module mgo_rx_core
     .ft_seq_confirm          (ft_seq_confirm),
     .ft_seq_abort            (ft_seq_abort),
     .ft_seq_abort_cause      (ft_seq_abort_cause),
+    .ft_seq_coarse_valid     (ft_x_coarse_valid),
+    .ft_seq_coarse_freq      (ft_x_coarse_freq),
     .ft_seq_window_valid     (ft_x_window_valid),
+    .ft_seq_window_start     (ft_x_window_start),
     .ft_seq_fine_valid       (ft_x_fine_valid),
     .ft_seq_fine_freq        (ft_x_fine_freq),
     .ft_seq_noise            (ft_x_noise),
@@ -305,6 +320,7 @@ module mgo_rx_core
     .egr_seq_slot_free       (egr_seq_slot_free),
     .seq_egr_close_valid     (seq_egr_close_valid),
     .seq_egr_close           (seq_egr_close),
+    .seq_egr_close_window    (seq_egr_close_window),
     .hdr_valid               (hdr_valid),
     .hdr_ok                  (hdr_ok),
     .hdr_length              (hdr_length),
@@ -415,7 +431,7 @@ module mgo_rx_core
     .seq_derot_start        (seq_derot_start),
     .seq_derot_pkt          (seq_x_front_pkt),
     .seq_derot_coarse_load  (seq_derot_coarse_load),
-    .det_derot_coarse_freq  (det_x_coarse_freq),
+    .det_derot_coarse_freq  (seq_derot_coarse_freq),
     .ft_derot_fine_valid    (ft_x_fine_valid),
     .ft_derot_fine_freq     (ft_x_fine_freq),
     .pilot_derot_track_valid(pilot_derot_track_valid),
@@ -633,6 +649,7 @@ module mgo_rx_core
     .egr_seq_slot_free   (egr_seq_slot_free),
     .seq_egr_close_valid (seq_egr_close_valid),
     .seq_egr_close       (seq_egr_close),
+    .seq_egr_close_window(seq_egr_close_window),
     .m_axis_tvalid       (m_axis_tvalid),
     .m_axis_tready       (m_axis_tready),
     .m_axis_tdata        (m_axis_tdata),

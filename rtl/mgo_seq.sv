@@ -3,73 +3,79 @@
 module mgo_seq
   import mgo_pkg::*;
 (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
-    input  logic                                             test_en,
-    input  seq_cfg_t                                         cfg_seq,
-    input  logic                                             cfg_seq_enable,
-    input  logic                                             cfg_seq_host_abort,
-    input  logic                                             cfg_seq_soft_req,
-    output logic                                             seq_cfg_soft_ready,
-    output rx_state_e                                        seq_cfg_state,
-    output logic                                             seq_cfg_commit_ok,
-    output logic                                             seq_cfg_trigger,
-    input  logic                                             be_seq_idle,
-    output logic                                             seq_x_det_en,
-    output logic                                             seq_x_front_en,
-    output logic                                             seq_x_capture_en,
-    output pkt_id_t                                          seq_x_front_pkt,
-    input  logic                                             det_seq_trigger,
-    output logic                                             seq_det_take,
-    output logic                                             seq_det_clear,
-    input  logic                                             det_seq_coarse_valid,
-    input  freq_t                                            det_seq_coarse_freq,
-    output logic                                             seq_ing_accept,
-    output logic                                             seq_ing_start,
-    output logic                                             seq_ing_restore,
-    input  logic                                             ing_seq_gain_busy,
-    input  logic                                             ing_seq_sample_valid,
-    input  logic                                             ing_seq_power_valid,
-    input  logic      [   PowerWidth-1:0]                    ing_seq_power,
-    output logic                                             seq_derot_start,
-    output logic                                             seq_derot_coarse_load,
-    output logic                                             seq_ft_start,
-    output logic                                             seq_ft_stop,
-    output logic                                             seq_ft_candidate,
-    input  logic                                             ft_seq_candidate_confirm,
-    input  logic                                             ft_seq_candidate_fail,
-    input  logic                                             ft_seq_confirm,
-    input  logic                                             ft_seq_abort,
-    input  cause_e                                           ft_seq_abort_cause,
-    input  logic                                             ft_seq_window_valid,
-    input  logic                                             ft_seq_fine_valid,
-    input  freq_t                                            ft_seq_fine_freq,
-    input  logic      [   NoiseWidth-1:0]                    ft_seq_noise,
-    output logic                                             seq_fft_circ_start,
-    output logic                                             seq_fft_limit_valid,
-    output logic      [SymCountWidth-1:0]                    seq_fft_window_limit,
-    output logic                                             seq_fft_abort,
-    output pkt_id_t                                          seq_fft_abort_pkt,
-    input  logic                                             fft_seq_overrun,
-    input  logic                                             fft_seq_lts_done,
-    input  logic                                             fft_seq_window_done,
-    input  logic      [SymCountWidth-1:0]                    fft_seq_window_count,
-    output logic      [  NumPktSlots-1:0][SymCountWidth-1:0] seq_eq_limit,
-    output logic      [  NumPktSlots-1:0]                    seq_eq_limit_final,
-    output logic                                             seq_eq_abort,
-    output pkt_id_t                                          seq_eq_abort_pkt,
-    input  logic                                             eq_seq_symbol_done,
-    input  pkt_id_t                                          eq_seq_symbol_pkt,
-    input  logic      [SymCountWidth-1:0]                    eq_seq_symbol_number,
-    output logic                                             seq_egr_reserve,
-    output pkt_id_t                                          seq_egr_reserve_pkt,
-    input  logic      [  NumPktSlots-1:0]                    egr_seq_slot_free,
-    output logic                                             seq_egr_close_valid,
-    output close_t                                           seq_egr_close,
-    input  logic                                             hdr_valid,
-    input  logic                                             hdr_ok,
-    input  logic      [SymCountWidth-1:0]                    hdr_length,
-    input  pkt_id_t                                          hdr_packet
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    test_en,
+    input  seq_cfg_t                                                cfg_seq,
+    input  fft_cfg_t                                                cfg_seq_fft,
+    input  logic                                                    cfg_seq_enable,
+    input  logic                                                    cfg_seq_host_abort,
+    input  logic                                                    cfg_seq_soft_req,
+    output logic                                                    seq_cfg_soft_ready,
+    output rx_state_e                                               seq_cfg_state,
+    output logic                                                    seq_cfg_commit_ok,
+    output logic                                                    seq_cfg_trigger,
+    input  logic                                                    be_seq_idle,
+    output logic                                                    seq_x_det_en,
+    output logic                                                    seq_x_front_en,
+    output logic                                                    seq_x_capture_en,
+    output pkt_id_t                                                 seq_x_front_pkt,
+    input  logic                                                    det_seq_trigger,
+    output logic                                                    seq_det_take,
+    output logic                                                    seq_det_clear,
+    input  logic                                                    det_seq_coarse_valid,
+    input  freq_t                                                   det_seq_coarse_freq,
+    output logic                                                    seq_ing_accept,
+    output logic                                                    seq_ing_start,
+    output logic                                                    seq_ing_restore,
+    input  logic                                                    ing_seq_gain_busy,
+    input  logic                                                    ing_seq_sample_valid,
+    input  logic                                                    ing_seq_power_valid,
+    input  logic          [      PowerWidth-1:0]                    ing_seq_power,
+    output logic                                                    seq_derot_start,
+    output logic                                                    seq_derot_coarse_load,
+    output freq_t                                                   seq_derot_coarse_freq,
+    output logic                                                    seq_ft_start,
+    output logic                                                    seq_ft_stop,
+    output logic                                                    seq_ft_candidate,
+    input  logic                                                    ft_seq_candidate_confirm,
+    input  logic                                                    ft_seq_candidate_fail,
+    input  logic                                                    ft_seq_confirm,
+    input  logic                                                    ft_seq_abort,
+    input  cause_e                                                  ft_seq_abort_cause,
+    input  logic                                                    ft_seq_coarse_valid,
+    input  freq_t                                                   ft_seq_coarse_freq,
+    input  logic                                                    ft_seq_window_valid,
+    input  sample_index_t                                           ft_seq_window_start,
+    input  logic                                                    ft_seq_fine_valid,
+    input  freq_t                                                   ft_seq_fine_freq,
+    input  logic          [      NoiseWidth-1:0]                    ft_seq_noise,
+    output logic                                                    seq_fft_circ_start,
+    output logic                                                    seq_fft_limit_valid,
+    output logic          [   SymCountWidth-1:0]                    seq_fft_window_limit,
+    output logic                                                    seq_fft_abort,
+    output pkt_id_t                                                 seq_fft_abort_pkt,
+    input  logic                                                    fft_seq_overrun,
+    input  logic                                                    fft_seq_lts_done,
+    input  logic                                                    fft_seq_window_done,
+    input  logic          [   SymCountWidth-1:0]                    fft_seq_window_count,
+    output logic          [     NumPktSlots-1:0][SymCountWidth-1:0] seq_eq_limit,
+    output logic          [     NumPktSlots-1:0]                    seq_eq_limit_final,
+    output logic                                                    seq_eq_abort,
+    output pkt_id_t                                                 seq_eq_abort_pkt,
+    input  logic                                                    eq_seq_symbol_done,
+    input  pkt_id_t                                                 eq_seq_symbol_pkt,
+    input  logic          [   SymCountWidth-1:0]                    eq_seq_symbol_number,
+    output logic                                                    seq_egr_reserve,
+    output pkt_id_t                                                 seq_egr_reserve_pkt,
+    input  logic          [     NumPktSlots-1:0]                    egr_seq_slot_free,
+    output logic                                                    seq_egr_close_valid,
+    output close_t                                                  seq_egr_close,
+    output logic          [SampleCountWidth-1:0]                    seq_egr_close_window,
+    input  logic                                                    hdr_valid,
+    input  logic                                                    hdr_ok,
+    input  logic          [   SymCountWidth-1:0]                    hdr_length,
+    input  pkt_id_t                                                 hdr_packet
 );
 
   // Cycles the front end stays clocked after a restore request before the busy flag is trusted
@@ -80,9 +86,12 @@ module mgo_seq
   localparam int FrontDrainCycles = 63;
   localparam int FrontDrainWidth = $clog2(FrontDrainCycles + 1);
 
-  // Samples after which a window that had started before the length was known must have ended
+  // Samples after which a window that was in capture when its packet left the front must have ended
   localparam int DrainSamples = NMax + NMax / 4 + 2;
   localparam int DrainWidth = $clog2(DrainSamples + 1);
+
+  // Smallest FFT size, the unit of FFT_CFG.SIZE
+  localparam int MinFftPoints = 128;
 
   localparam int HdrTimerWidth = $bits(cfg_seq.header_timeout);
   localparam int StallWidth = $bits(cfg_seq.stall_timeout);
@@ -106,8 +115,10 @@ module mgo_seq
   logic start_q;
   logic start_listen_q;
   logic load_pending_q;
-  logic coarse_frozen_q;
+  logic trigger_coarse_q;
+  freq_t coarse_q;
   logic drain_q;
+  pkt_id_t drain_pkt_q;
   logic [DrainWidth-1:0] drain_count_q;
   logic [SymCountWidth-1:0] captured_q;
   logic hdr_done_q;
@@ -117,6 +128,16 @@ module mgo_seq
   logic [RestoreWidth-1:0] restore_hold_q;
   logic restore_busy_q;
 
+  // Packet that left the front to wait for its header result
+  logic back_valid_q;
+  pkt_id_t back_pkt_q;
+  logic back_done_q;
+  logic [HdrTimerWidth-1:0] back_timer_q;
+
+  // Input samples since the receiver was enabled, and the first data window of the front packet
+  logic [SampleCountWidth-1:0] sample_count_q;
+  logic [SampleCountWidth-1:0] window_start_q;
+
   // Packet slots
   logic [NumPktSlots-1:0] alive_q;
   logic [NumPktSlots-1:0] pending_q;
@@ -124,6 +145,7 @@ module mgo_seq
   logic [NumPktSlots-1:0][SymCountWidth-1:0] limit_q;
   logic [NumPktSlots-1:0] final_q;
   meas_t [NumPktSlots-1:0] meas_q;
+  logic [NumPktSlots-1:0][SampleCountWidth-1:0] window_q;
   logic slot_clk;
 
   // Registered outputs
@@ -154,10 +176,12 @@ module mgo_seq
   logic abort_all;
   logic trigger_ok;
   logic take_listen;
+  logic take_track;
   logic take_cand;
   logic cand_confirm;
   logic hdr_accept;
   logic hdr_good;
+  logic hdr_wait;
   logic length_bad;
   logic [SymCountWidth-1:0] header_symbols;
   logic header_limit_reached;
@@ -165,17 +189,31 @@ module mgo_seq
   logic circ_start;
   logic hdr_expired;
   logic stall_expired;
+  logic front_overrun;
+  logic drain_start;
   logic drain_exit;
   logic window_last;
+  logic window_decide;
   logic front_cause_valid;
   cause_e front_cause;
+  logic back_hdr_accept;
+  logic back_last_done;
+  logic back_final;
+  logic back_end;
+  logic back_expired;
+  logic back_cause_valid;
+  cause_e back_cause;
   logic promote;
   logic new_front;
   logic retire;
   logic leave_front;
   logic [FrontDrainWidth-1:0] front_drain_q;
+  logic det_coarse_accept;
+  logic ft_coarse_accept;
   logic coarse_accept;
+  freq_t coarse_pick;
   logic coarse_load_d;
+  logic [SampleCountWidth-1:0] data_offset;
   logic [NumPktSlots-1:0] end_req;
   logic [NumPktSlots-1:0] close_req;
   cause_e [NumPktSlots-1:0] close_cause;
@@ -183,6 +221,7 @@ module mgo_seq
   pkt_id_t serve_pkt;
   logic meas_power_we;
   logic meas_fine_we;
+  logic meas_window_we;
   logic slot_we;
 
   // Keep the front gate open after a packet until the derotator and fine-timing pipelines have shifted out
@@ -211,22 +250,27 @@ module mgo_seq
   assign cand_confirm = ft_seq_candidate_confirm && (cand_q == CandSearch) &&
       ((state_q == StAcquire) || (state_q == StTrain));
 
-  // Header result
+  // Header result of the front packet
   assign hdr_accept = hdr_valid && (state_q == StTrack) && front_live && !final_q[front_pkt_q] &&
       (hdr_packet == front_pkt_q);
   assign length_bad = (hdr_length < header_symbols) || (hdr_length > cfg_seq.max_length);
   assign hdr_good = hdr_accept && hdr_ok && !length_bad;
+
+  // The header windows are captured and only the result is missing, so a trigger is taken as in listen
+  assign hdr_wait = (state_q == StTrack) && front_live && !final_q[front_pkt_q] &&
+      (captured_q >= header_symbols);
 
   // Timers
   assign hdr_expired = hdr_done_q && !final_q[front_pkt_q] && (cfg_seq.header_timeout != '0) &&
       (hdr_timer_q == cfg_seq.header_timeout);
   assign stall_expired = (cfg_seq.stall_timeout != '0) && (stall_q == cfg_seq.stall_timeout);
 
+  // Overruns before the circular capture start belong to the capture of an older packet
+  assign front_overrun = fft_seq_overrun && capture_q;
+
   // Capture end
   assign window_last = fft_seq_window_done && final_q[front_pkt_q] &&
       (fft_seq_window_count >= limit_q[front_pkt_q]);
-  assign drain_exit = drain_q && (fft_seq_window_done || fft_seq_overrun || stall_expired ||
-      (drain_count_q == DrainWidth'(DrainSamples)));
   assign hdr_last_done = (state_q == StTrack) && front_live && eq_seq_symbol_done &&
       (eq_seq_symbol_pkt == front_pkt_q) && (eq_seq_symbol_number == header_symbols - 1'b1);
   assign header_limit_reached = (hdr_done_q || hdr_last_done) && (hdr_length == header_symbols);
@@ -235,7 +279,7 @@ module mgo_seq
   always_comb begin
     front_cause_valid = 1'b0;
     front_cause = CauseHostAbort;
-    if (front_live && !drain_q) begin
+    if (front_live) begin
       if (ft_seq_abort && ((state_q == StAcquire) || (state_q == StTrain))) begin
         front_cause_valid = 1'b1;
         front_cause = ft_seq_abort_cause;
@@ -245,14 +289,14 @@ module mgo_seq
       end else if (hdr_accept && !hdr_ok) begin
         front_cause_valid = 1'b1;
         front_cause = CauseHeaderError;
-      end else if (hdr_expired || (fft_seq_overrun && (state_q == StTrack) && hdr_done_q &&
+      end else if (hdr_expired || (front_overrun && (state_q == StTrack) && hdr_done_q &&
                                    !final_q[front_pkt_q])) begin
         front_cause_valid = 1'b1;
         front_cause = CauseHeaderTimeout;
       end else if (hdr_accept && length_bad) begin
         front_cause_valid = 1'b1;
         front_cause = CauseBadLength;
-      end else if (fft_seq_overrun) begin
+      end else if (front_overrun) begin
         front_cause_valid = 1'b1;
         front_cause = CauseOverrun;
       end else if (stall_expired) begin
@@ -262,17 +306,56 @@ module mgo_seq
     end
   end
 
+  // Header result of the packet behind the front
+  assign back_hdr_accept = hdr_valid && back_valid_q && (hdr_packet == back_pkt_q) &&
+      alive_q[back_pkt_q] && !pending_q[back_pkt_q];
+  assign back_last_done = back_valid_q && eq_seq_symbol_done && (eq_seq_symbol_pkt == back_pkt_q) &&
+      (eq_seq_symbol_number == header_symbols - 1'b1);
+  assign back_expired = back_valid_q && back_done_q && (cfg_seq.header_timeout != '0) &&
+      (back_timer_q == cfg_seq.header_timeout);
+  assign back_final = back_hdr_accept && hdr_ok && (hdr_length == header_symbols);
+  assign back_end = back_final && (back_done_q || back_last_done);
+
+  // A longer packet than its header symbols lost its data windows to the newer packet
+  always_comb begin
+    back_cause_valid = 1'b0;
+    back_cause = CauseHostAbort;
+    if (back_hdr_accept && hdr_ok && !length_bad && (hdr_length != header_symbols)) begin
+      back_cause_valid = 1'b1;
+      back_cause = CausePreempted;
+    end else if (back_hdr_accept && !hdr_ok) begin
+      back_cause_valid = 1'b1;
+      back_cause = CauseHeaderError;
+    end else if (back_expired) begin
+      back_cause_valid = 1'b1;
+      back_cause = CauseHeaderTimeout;
+    end else if (back_hdr_accept && length_bad) begin
+      back_cause_valid = 1'b1;
+      back_cause = CauseBadLength;
+    end
+  end
+
   // A candidate outlives a failed front packet
   assign promote = front_cause_valid && !host_abort && (cand_q != CandNone) &&
       ((state_q == StAcquire) || (state_q == StTrain));
   assign take_cand = ((state_q == StAcquire) || (state_q == StTrain)) && front_live &&
       (cand_q == CandNone) && !front_cause_valid && !host_abort && trigger_ok;
-  assign new_front = take_listen || promote;
+  assign take_track = hdr_wait && !back_valid_q && !hdr_accept && !front_cause_valid &&
+      !host_abort && trigger_ok;
+  assign new_front = take_listen || take_track || promote;
 
-  // Last window captured
+  // Last needed window captured
   assign retire = (state_q == StTrack) && !host_abort && !front_cause_valid &&
-      (window_last || drain_exit || (hdr_good && fft_seq_window_done &&
-                                     (fft_seq_window_count >= hdr_length)));
+      (window_last || (hdr_good && ((captured_q >= hdr_length) ||
+                                    (fft_seq_window_done && (fft_seq_window_count >= hdr_length)))));
+
+  // A window beyond the packet's needs may be in capture when it leaves the front. The FFT limit stops the
+  // capture after that window, and the front gate stays open until it has ended.
+  assign drain_start = (take_track || (retire && hdr_good && (captured_q >= hdr_length))) &&
+      !fft_seq_window_done;
+  assign drain_exit = drain_q && (fft_seq_window_done || fft_seq_overrun || circ_start ||
+                                  (serve_valid && (serve_pkt == drain_pkt_q)) || stall_expired ||
+                                  (drain_count_q == DrainWidth'(DrainSamples)));
 
   // Next state
   always_comb begin
@@ -299,7 +382,7 @@ module mgo_seq
           state_d = StSoftRst;
         end else if (host_abort) begin
           state_d = StAbort;
-        end else if (promote) begin
+        end else if (promote || take_track) begin
           state_d = StAcquire;
         end else if (front_cause_valid) begin
           state_d = StAbort;
@@ -341,15 +424,27 @@ module mgo_seq
     end
   end
 
-  // Coarse refresh, after any start in flight
-  assign coarse_accept = det_seq_coarse_valid && (state_q == StAcquire) && front_live &&
-      (cand_q == CandNone) && !coarse_frozen_q && !new_front;
+  // Coarse frequency. The detector's estimate of the take is loaded first, then every fine-timing refresh
+  // in acquire replaces it. A refresh in the two start cycles still belongs to the previous packet.
+  assign det_coarse_accept = det_seq_coarse_valid && trigger_coarse_q && (cand_q == CandNone);
+  assign ft_coarse_accept = ft_seq_coarse_valid && !start_q && !ft_start_q;
+  assign coarse_accept = (det_coarse_accept || ft_coarse_accept) && (state_q == StAcquire) &&
+      front_live && !new_front;
+  assign coarse_pick = ft_coarse_accept ? ft_seq_coarse_freq : det_seq_coarse_freq;
   assign coarse_load_d = (coarse_accept || load_pending_q) && (state_q == StAcquire) &&
       front_live && !new_front && !start_q && !derot_start_q;
 
   // Circular capture starts at the first confirmation
   assign circ_start = (state_q == StAcquire) && ft_seq_confirm && front_live && !capture_q &&
       !front_cause_valid && !host_abort && !new_front;
+
+  // Window decision of the front packet
+  assign window_decide = (state_q == StAcquire) && ft_seq_window_valid && front_live &&
+      !front_cause_valid && !host_abort && !new_front;
+
+  // Data window 0 starts 2N + CP samples after LTS1
+  assign data_offset = (SampleCountWidth'(2 * MinFftPoints) << cfg_seq_fft.size) +
+      SampleCountWidth'(cfg_seq_fft.cp_len);
 
   // Closing requests
   always_comb begin
@@ -359,12 +454,18 @@ module mgo_seq
       if (hdr_good && header_limit_reached && (front_pkt_q == pkt_id_t'(slot))) begin
         end_req[slot] = 1'b1;
       end
+      if (back_end && (back_pkt_q == pkt_id_t'(slot))) begin
+        end_req[slot] = 1'b1;
+      end
       close_req[slot] = alive_q[slot] && !pending_q[slot] &&
-          (end_req[slot] || abort_all || (front_cause_valid && (front_pkt_q == pkt_id_t'(slot))));
+          (end_req[slot] || abort_all || (front_cause_valid && (front_pkt_q == pkt_id_t'(slot))) ||
+           (back_cause_valid && (back_pkt_q == pkt_id_t'(slot))));
       if (end_req[slot]) begin
         close_cause[slot] = CauseEnd;
       end else if (front_cause_valid && (front_pkt_q == pkt_id_t'(slot))) begin
         close_cause[slot] = front_cause;
+      end else if (back_cause_valid && (back_pkt_q == pkt_id_t'(slot))) begin
+        close_cause[slot] = back_cause;
       end else begin
         close_cause[slot] = CauseHostAbort;
       end
@@ -393,8 +494,6 @@ module mgo_seq
       capture_q <= 1'b0;
       start_q <= 1'b0;
       start_listen_q <= 1'b0;
-      load_pending_q <= 1'b0;
-      coarse_frozen_q <= 1'b0;
     end else begin
       state_q <= state_d;
       cand_q <= cand_d;
@@ -409,7 +508,16 @@ module mgo_seq
       end else if (circ_start) begin
         capture_q <= 1'b1;
       end
+    end
+  end
 
+  // Coarse value for the derotator and the record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_pending_q <= 1'b0;
+      trigger_coarse_q <= 1'b0;
+      coarse_q <= '0;
+    end else begin
       if (new_front) begin
         load_pending_q <= promote && (cand_q == CandSearch);
       end else if (coarse_load_d || leave_front) begin
@@ -418,11 +526,17 @@ module mgo_seq
         load_pending_q <= 1'b1;
       end
 
-      // A candidate restarts the detector sums, so later refreshes belong to it
+      // A promoted candidate already has its estimate, a new take waits for it
       if (new_front) begin
-        coarse_frozen_q <= 1'b0;
-      end else if (take_cand) begin
-        coarse_frozen_q <= 1'b1;
+        trigger_coarse_q <= !(promote && (cand_q == CandSearch));
+      end else if (coarse_accept || leave_front) begin
+        trigger_coarse_q <= 1'b0;
+      end
+
+      if (promote && (cand_q == CandSearch)) begin
+        coarse_q <= det_seq_coarse_freq;
+      end else if (coarse_accept) begin
+        coarse_q <= coarse_pick;
       end
     end
   end
@@ -432,6 +546,7 @@ module mgo_seq
     if (!rst_n) begin
       captured_q <= '0;
       drain_q <= 1'b0;
+      drain_pkt_q <= '0;
       drain_count_q <= '0;
       hdr_done_q <= 1'b0;
       hdr_timer_q <= '0;
@@ -442,13 +557,14 @@ module mgo_seq
         captured_q <= fft_seq_window_count;
       end
 
-      if (new_front || leave_front) begin
-        drain_q <= 1'b0;
-      end else if (hdr_good && !fft_seq_window_done && (captured_q >= hdr_length)) begin
+      if (drain_start) begin
         drain_q <= 1'b1;
+        drain_pkt_q <= front_pkt_q;
+      end else if (drain_exit) begin
+        drain_q <= 1'b0;
       end
 
-      if (!drain_q) begin
+      if (!drain_q || drain_start) begin
         drain_count_q <= '0;
       end else if (ing_seq_sample_valid && (drain_count_q != DrainWidth'(DrainSamples))) begin
         drain_count_q <= drain_count_q + 1'b1;
@@ -468,14 +584,69 @@ module mgo_seq
     end
   end
 
-  // Input stall watchdog
+  // Packet waiting behind the front for its header result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_valid_q <= 1'b0;
+      back_pkt_q   <= '0;
+      back_done_q  <= 1'b0;
+      back_timer_q <= '0;
+    end else begin
+      if (take_track) begin
+        back_valid_q <= 1'b1;
+        back_pkt_q   <= front_pkt_q;
+      end else if (back_hdr_accept || back_expired || close_req[back_pkt_q]) begin
+        back_valid_q <= 1'b0;
+      end
+
+      if (take_track) begin
+        back_done_q <= hdr_done_q || hdr_last_done;
+      end else if (back_last_done) begin
+        back_done_q <= 1'b1;
+      end
+
+      // The timer carries on from the front packet's own
+      if (take_track) begin
+        back_timer_q <= (hdr_done_q && (hdr_timer_q != cfg_seq.header_timeout)) ?
+            hdr_timer_q + 1'b1 : hdr_timer_q;
+      end else if (back_valid_q && back_done_q && (back_timer_q != cfg_seq.header_timeout)) begin
+        back_timer_q <= back_timer_q + 1'b1;
+      end
+    end
+  end
+
+  // Input stall watchdog, also for a window drain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stall_q <= '0;
-    end else if (!front_active || ing_seq_sample_valid || new_front) begin
+    end else if (!(front_active || drain_q) || ing_seq_sample_valid || new_front) begin
       stall_q <= '0;
     end else if (stall_q != cfg_seq.stall_timeout) begin
       stall_q <= stall_q + 1'b1;
+    end
+  end
+
+  // Count input samples from enable, and note the first one of the packet's derotated stream. A sample
+  // strobed in the start cycle is not passed on, so the stream begins with the next one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_count_q <= '0;
+    end else if (state_q == StDisabled) begin
+      if (sample_count_q != '0) begin
+        sample_count_q <= '0;
+      end
+    end else if (ing_seq_sample_valid) begin
+      sample_count_q <= sample_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_start_q <= '0;
+    end else if (ing_start_q) begin
+      window_start_q <= sample_count_q + SampleCountWidth'(ing_seq_sample_valid);
+    end else if (window_decide) begin
+      window_start_q <= window_start_q + SampleCountWidth'(ft_seq_window_start) + data_offset;
     end
   end
 
@@ -530,7 +701,10 @@ module mgo_seq
   // Limits and measurements sit behind their own gate
   assign meas_power_we = ing_seq_power_valid && (state_q == StAcquire) && front_live;
   assign meas_fine_we = ft_seq_fine_valid && front_live;
-  assign slot_we = new_front || hdr_good || coarse_load_d || meas_power_we || meas_fine_we;
+  assign meas_window_we = (state_q == StTrack) && front_live && fft_seq_window_done &&
+      (captured_q == '0);
+  assign slot_we = new_front || hdr_good || back_final || coarse_load_d || meas_power_we ||
+      meas_fine_we || meas_window_we || take_track || circ_start;
 
   // Open the slot gate for writes
   mgo_clock_gate u_slot_gate (
@@ -542,22 +716,24 @@ module mgo_seq
 
   always_ff @(posedge slot_clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_q <= '0;
-      final_q <= '0;
-      meas_q  <= '0;
+      limit_q  <= '0;
+      final_q  <= '0;
+      meas_q   <= '0;
+      window_q <= '0;
     end else begin
       for (int slot = 0; slot < NumPktSlots; slot++) begin
         if (new_front && (next_pkt_q == pkt_id_t'(slot))) begin
-          limit_q[slot] <= header_symbols;
-          final_q[slot] <= 1'b0;
-          meas_q[slot]  <= '0;
+          limit_q[slot]  <= header_symbols;
+          final_q[slot]  <= 1'b0;
+          meas_q[slot]   <= '0;
+          window_q[slot] <= '0;
         end else if (front_pkt_q == pkt_id_t'(slot)) begin
           if (hdr_good) begin
             limit_q[slot] <= hdr_length;
             final_q[slot] <= 1'b1;
           end
           if (coarse_load_d) begin
-            meas_q[slot].coarse_freq <= det_seq_coarse_freq;
+            meas_q[slot].coarse_freq <= coarse_accept ? coarse_pick : coarse_q;
           end
           if (meas_power_we) begin
             meas_q[slot].power <= ing_seq_power;
@@ -566,6 +742,11 @@ module mgo_seq
             meas_q[slot].fine_freq <= ft_seq_fine_freq;
             meas_q[slot].noise <= ft_seq_noise;
           end
+          if (meas_window_we) begin
+            window_q[slot] <= window_start_q;
+          end
+        end else if (back_final && (back_pkt_q == pkt_id_t'(slot))) begin
+          final_q[slot] <= 1'b1;
         end
       end
     end
@@ -587,7 +768,7 @@ module mgo_seq
       reserve_q <= 1'b0;
       reserve_pkt_q <= '0;
     end else begin
-      det_take_q <= take_listen || take_cand;
+      det_take_q <= take_listen || take_track || take_cand;
       det_clear_q <= ((state_q == StDisabled) && (state_d == StListen)) ||
           (restore_q && restore_busy_q && (restore_hold_q == '0) && !ing_seq_gain_busy);
       ing_start_q <= start_q;
@@ -605,13 +786,17 @@ module mgo_seq
     end
   end
 
-  // FFT limit of the front packet
+  // FFT limit. It stays in force after its packet has left the front, until the next circular capture
+  // start, so that a capture still running for that packet ends after its current window.
   always_ff @(posedge slot_clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_valid_q  <= 1'b0;
       window_limit_q <= '0;
-    end else if (new_front) begin
+    end else if (circ_start) begin
       limit_valid_q <= 1'b0;
+    end else if (take_track) begin
+      limit_valid_q  <= 1'b1;
+      window_limit_q <= header_symbols;
     end else if (hdr_good) begin
       limit_valid_q  <= 1'b1;
       window_limit_q <= hdr_length;
@@ -639,6 +824,7 @@ module mgo_seq
   assign close_record.pkt = close_pkt_q;
   assign close_record.cause = close_cause_q;
   assign close_record.meas = meas_q[close_pkt_q];
+  assign seq_egr_close_window = window_q[close_pkt_q];
 
   // Outputs
   assign seq_cfg_state = state_q;
@@ -653,8 +839,8 @@ module mgo_seq
   // ingress drops a strobe left in its pipeline only in the start cycle.
   assign seq_x_front_en = (front_active && !start_listen_q) || ing_start_q || derot_start_q ||
       ft_start_q || ft_stop_q || ing_restore_q || coarse_load_q || restore_q || ing_seq_gain_busy ||
-      (front_drain_q != '0);
-  assign seq_x_capture_en = capture_q || circ_start_q || abort_q;
+      drain_q || (front_drain_q != '0);
+  assign seq_x_capture_en = capture_q || circ_start_q || serve_valid;
   assign seq_x_front_pkt = front_pkt_q;
 
   assign seq_det_take = det_take_q;
@@ -664,14 +850,18 @@ module mgo_seq
   assign seq_ing_restore = ing_restore_q;
   assign seq_derot_start = derot_start_q;
   assign seq_derot_coarse_load = coarse_load_q;
+  assign seq_derot_coarse_freq = coarse_q;
   assign seq_ft_start = ft_start_q;
   assign seq_ft_stop = ft_stop_q;
   assign seq_ft_candidate = ft_candidate_q;
   assign seq_fft_circ_start = circ_start_q;
   assign seq_fft_limit_valid = limit_valid_q;
   assign seq_fft_window_limit = window_limit_q;
-  assign seq_fft_abort = abort_q;
-  assign seq_fft_abort_pkt = close_pkt_q;
+  // Every close also drops what the FFT still holds of its packet, in the cycle the packet stops being open
+  // and one cycle ahead of its record. After an end that is at most a window captured beyond the packet's
+  // length, which nothing reads.
+  assign seq_fft_abort = serve_valid;
+  assign seq_fft_abort_pkt = serve_pkt;
   assign seq_eq_limit = limit_q;
   assign seq_eq_limit_final = final_q;
   assign seq_eq_abort = abort_q;

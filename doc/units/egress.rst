@@ -33,7 +33,8 @@ Closing records
 Every packet number has one record slot. ``seq_egr_reserve`` takes the slot of its packet
 (``egr_seq_slot_free`` goes low in the next cycle) and clears the packet's tone and symbol counts. The egress
 counts every tone it receives for the packet, and every tone with ``last_tone`` as one symbol.
-``seq_egr_close_valid`` stores the cause and the measurements in the slot.
+``seq_egr_close_valid`` stores the cause and the measurements in the slot, and the window start from
+``seq_egr_close_window``.
 
 A closed record is queued when both of these hold:
 
@@ -43,10 +44,10 @@ A closed record is queued when both of these hold:
   which is packet order
 
 When a record is queued, ``egr_cfg_record_valid`` pulses with the record and its counts, and the record takes its
-place in the output stream behind every tone received up to that cycle. It leaves as five beats with the packet
+place in the output stream behind every tone received up to that cycle. It leaves as six beats with the packet
 number in ``tuser.pkt``, the beat number in ``tuser.bin``, ``end_record`` for cause End or ``abort_record`` for any
-other cause on every beat, and ``tlast`` on beat 4. The output register stays empty for one cycle after a record.
-The slot is free again in the cycle after beat 4 is taken.
+other cause on every beat, and ``tlast`` on beat 5. The output register stays empty for one cycle after a record.
+The slot is free again in the cycle after beat 5 is taken.
 
 .. list-table:: Record beats
    :header-rows: 1
@@ -64,6 +65,8 @@ The slot is free again in the cycle after beat 4 is taken.
      - [31:0] power, [47:32] zero
    * - 4
      - [31:0] noise, [47:32] zero
+   * - 5
+     - [31:0] window start, [47:32] zero
 
 Records leave in reservation order. The record of the oldest open packet leaves as soon as it is queued and no
 tone of that packet is left in the FIFO. A tone of any other packet waits at the head of the FIFO until that
@@ -101,11 +104,11 @@ The scoreboard checks every beat against the tones pushed and the records closed
    * - Figure
      - Value
    * - Tones checked
-     - 1,431
+     - 1,511
    * - Records checked
-     - 18
+     - 20
    * - Records that waited for an older record
-     - 5
+     - 6
 
 The egress is not reset by a soft reset, so there is no soft-reset case in this test. Its interaction with a
 soft reset of the equalizer is described in the equalizer document.

@@ -25,15 +25,17 @@ States
    * - TRAIN
      - The window is decided. Waits for ``fft_seq_lts_done``
    * - TRACK
-     - Data windows are captured until the last window of the packet
+     - Data windows are captured until the last window of the packet, or until a trigger is taken while the packet
+       only waits for its header result
    * - ABORT
      - Closing records of aborted packets are being sent. Lasts a few cycles
    * - SOFT_RESET
      - A soft reset has been requested. Open packets are aborted and the sequencer waits for an idle back end
 
 The packet in ACQUIRE, TRAIN or TRACK is the front packet (``seq_x_front_pkt``). A packet stays open after it
-leaves the front, until the equalizer reports its last symbol. Up to four packets can be open, one per egress
-record slot, and packet ids are taken modulo 4.
+leaves the front, until the equalizer reports its last symbol or, for a packet that left to wait for its header
+result, until that result closes it. Up to four packets can be open, one per egress record slot, and packet ids
+are taken modulo 4.
 
 Packet start
 ------------
@@ -55,12 +57,23 @@ armed, because ``seq_det_take`` is not sent. The start sequence is:
      - ``seq_ing_start``, ``seq_derot_start`` and ``seq_ft_start`` together, one cycle after the take so that the
        detector has latched its DC estimate
    * - later
-     - ``seq_derot_coarse_load`` one cycle after each ``det_seq_coarse_valid`` in ACQUIRE. A coarse value that
-       arrives while a start is in flight is loaded one cycle after the start pulses. The load is never in the
-       cycle of ``seq_derot_start``
+     - ``seq_derot_coarse_load`` one cycle after the first ``det_seq_coarse_valid`` that follows the take (the
+       detector's estimate of the trigger) and one cycle after every ``ft_seq_coarse_valid`` in ACQUIRE, with the
+       value on ``seq_derot_coarse_freq`` in the load cycle. Later detector refreshes are not loaded, and a
+       fine-timing refresh in the cycle of ``seq_ing_start`` or ``seq_ft_start`` belongs to the previous packet and
+       is ignored. A value that arrives while a start is in flight is loaded one cycle after the start pulses.
+       The load is never in the cycle of ``seq_derot_start``
 
 ``seq_fft_circ_start`` follows the first ``ft_seq_confirm`` by one cycle. ``ft_seq_window_valid`` moves the state
-to TRAIN and ``fft_seq_lts_done`` to TRACK.
+to TRAIN and ``fft_seq_lts_done`` to TRACK. An ``fft_seq_overrun`` before the circular capture start of the front
+packet comes from the capture of an older packet and is ignored.
+
+**Take in TRACK.** While the front packet is in TRACK with at least H windows captured and no accepted header
+result, a trigger is taken under the LISTEN rules. The start sequence is the one above, without
+``seq_ing_restore`` or ``seq_ft_stop``, so the AGC step sum carries into the new packet. The older packet becomes
+the waiting packet, and ``seq_fft_window_limit`` is set to H with ``seq_fft_limit_valid`` one cycle after the take
+so that its capture ends after the window in progress. Only one packet waits at a time. The waiting packet's
+header timer continues from the value it had at the front.
 
 Symbol counting
 ---------------
@@ -72,10 +85,13 @@ discarded. An accepted result with ``hdr_ok`` low aborts with HEADER_ERROR, a le
 HDR_CFG.MAX_LENGTH with BAD_LENGTH. A valid length L sets ``seq_eq_limit[p]`` to L with the final flag and
 ``seq_fft_window_limit`` to L with ``seq_fft_limit_valid``, both one cycle after the result.
 
-The front packet leaves TRACK for LISTEN at the ``fft_seq_window_done`` whose count reaches L. When the result
-arrives after L windows were already captured (a header-only packet, for example), a window may still be in
-capture, so the packet stays in TRACK until the next ``fft_seq_window_done``, an overrun, an input stall or
-1,282 input samples (N + N/4 + 2 at N = 1,024), whichever comes first. Triggers are not taken during that time.
+The front packet leaves TRACK for LISTEN at the ``fft_seq_window_done`` whose count reaches L, or at once when
+the result arrives after L windows were already captured (a header-only packet, for example). The FFT limit
+stays valid after the packet leaves, until the next ``seq_fft_circ_start``, so a window still in capture is the
+last one. Until that window ends the front gate stays open (window drain): the drain ends at the next
+``fft_seq_window_done``, an overrun, the next circular capture start, the closing record of the packet, an input
+stall or 1,282 input samples (N + N/4 + 2 at N = 1,024), whichever comes first. A take in TRACK starts the same
+drain for the waiting packet. Triggers are taken during a drain.
 
 A packet ends with an END record at ``eq_seq_symbol_done`` for symbol L − 1. If symbols 0 to H − 1 are already
 done when a result with L = H is accepted (also in the same cycle), the END record is sent at once.
@@ -115,13 +131,20 @@ Aborts and closing records
    * - HOST_ABORT
      - any
      - ``cfg_seq_host_abort``, ``cfg_seq_enable`` low, or ``cfg_seq_soft_req``, for every open packet
+   * - PREEMPTED, HEADER_ERROR, HEADER_TIMEOUT, BAD_LENGTH
+     - any, waiting packet
+     - Result with a valid length above H, result with ``hdr_ok`` low, timer, or a bad length. A result with
+       L = H gives the END record once symbol H − 1 is done
 
 When several causes hit the front packet in one cycle, the lowest cause code is used. An END in the same cycle as
 an abort cause wins. A packet that already has its record pending takes no further cause.
 
-Each decided close is queued in a per-slot pending bit. One pending close is sent per cycle, oldest id first,
-with ``seq_egr_close_valid`` and, for an abort, ``seq_fft_abort`` and ``seq_eq_abort`` for the same packet in the
-same cycle. The record is sent two cycles after its cause. An abort of the front packet also pulses
+Each decided close is queued in a per-slot pending bit. One pending close is served per cycle, oldest id first.
+In the serve cycle the packet stops being open and ``seq_fft_abort`` names it. One cycle later
+``seq_egr_close_valid`` sends the record, with the window start on ``seq_egr_close_window`` and, for an abort,
+``seq_eq_abort`` for the same packet. ``seq_fft_abort`` comes with every close, so that the FFT drops a window
+captured beyond an ended packet's length before the receiver counts as idle. A normal end finds nothing of its
+packet left in the FFT. The record is sent two cycles after its cause. An abort of the front packet also pulses
 ``seq_ft_stop`` one cycle after the cause. Only the named packet's work is cancelled, so an older packet that
 finishes in the back end is not touched. The sequencer returns to LISTEN (or DISABLED) at most 2 + 4 cycles after
 a cause, far inside the 64-cycle bound.
@@ -130,9 +153,9 @@ Preemption
 ----------
 
 In ACQUIRE and TRAIN a trigger that passes the take rules is taken as a candidate: ``seq_det_take`` is sent, but no
-slot is reserved and the packet id does not advance. From then on the front packet's coarse value is frozen,
-because the detector has restarted its sums for the candidate. The first ``det_seq_coarse_valid`` that follows
-the take by two cycles or more starts the candidate search with ``seq_ft_candidate``.
+slot is reserved and the packet id does not advance. The front packet keeps loading the fine-timing coarse
+refreshes. The first ``det_seq_coarse_valid`` that follows the take by two cycles or more is the candidate's
+estimate and starts the candidate search with ``seq_ft_candidate``.
 
 * ``ft_seq_candidate_confirm``: the front packet is closed with PREEMPTED, the candidate gets the next id and its
   reserve in the same cycle, and it starts as a new packet in ACQUIRE (start pulses one cycle later, coarse load
@@ -160,12 +183,12 @@ from DISABLED to LISTEN, which covers enable and the end of a soft reset.
    * - ``seq_x_det_en``
      - CTRL.ENABLE or state not DISABLED
    * - ``seq_x_front_en``
-     - ACQUIRE, TRAIN or TRACK, any start, stop, restore or coarse-load pulse, 4 cycles after a restore, and
-       ``ing_seq_gain_busy``. After a take from LISTEN the gate opens with the start pulses, not in the first
+     - ACQUIRE, TRAIN or TRACK, any start, stop, restore or coarse-load pulse, 4 cycles after a restore,
+       ``ing_seq_gain_busy`` and a window drain. After a take from LISTEN the gate opens with the start pulses, not in the first
        ACQUIRE cycle, because the ingress drops a strobe left in its pipeline only in the start cycle
    * - ``seq_x_capture_en``
      - From the circular capture start until the front packet leaves, and with ``seq_fft_circ_start`` or
-       ``seq_fft_abort``
+       ``seq_fft_abort``. A capture that runs on after its packet left keeps the FFT clock with its own busy flag
 
 ``seq_ing_accept`` is high while CTRL.ENABLE is set and the state is neither DISABLED nor SOFT_RESET.
 
@@ -187,17 +210,25 @@ Measurements
 ------------
 
 The measurements of each packet are kept in its slot and travel with its closing record. The coarse frequency is
-the value of each coarse load, the fine frequency and noise are taken at ``ft_seq_fine_valid``, and the power at
-every ``ing_seq_power_valid`` in ACQUIRE, so the last update before the window decision is kept. Fields the packet
-did not reach are zero.
+the value of the last coarse load, the fine frequency and noise are taken at ``ft_seq_fine_valid``, and the power
+at every ``ing_seq_power_valid`` in ACQUIRE, so the last update before the window decision is kept. Fields the
+packet did not reach are zero.
+
+The window start counts ``ing_seq_sample_valid`` pulses from the last step from DISABLED to LISTEN (32 bits,
+wrapping). In the cycle of ``seq_ing_start`` the sequencer notes the count of the next sample, the first one the
+derotator numbers 0, because a sample strobed in the start cycle is not passed on. At ``ft_seq_window_valid`` it
+adds ``ft_seq_window_start`` + 2N + CP (N and CP from the active FFT_CFG on ``cfg_seq_fft``), the derotator index
+of data window 0. The slot takes the value at the first ``fft_seq_window_done`` of the packet in TRACK.
 
 Listen power
 ------------
 
-The slot storage (limits, final flags, FFT limit and measurements) sits behind a clock gate inside the sequencer
-that opens only for the cycles that write it. In the configuration block, shadows, active copies and the tap and
+The slot storage (limits, final flags, FFT limit, measurements and window starts) sits behind a clock gate
+inside the sequencer that opens only for the cycles that write it. In listen the input sample count is the only
+register that changes, once per sample. In the configuration block, shadows, active copies and the tap and
 pilot tables sit behind a gate opened by APB writes to them and by commits, and interrupt status, measurements and
-counters behind a gate opened by their events and by APB writes. Flop bits after elaboration with Yosys:
+counters behind a gate opened by their events and by APB writes. Flop bits after elaboration with Yosys (``proc``,
+``flatten`` and ``opt``):
 
 .. list-table::
    :header-rows: 1
@@ -207,8 +238,8 @@ counters behind a gate opened by their events and by APB writes. Flop bits after
      - Free-running clock
      - Gated
    * - ``mgo_seq``
-     - 126
-     - 597
+     - 259
+     - 725
    * - ``mgo_cfg``
      - 21
      - 3,584
@@ -219,8 +250,8 @@ Checkers
 --------
 
 ``mgo_seq_chk`` asserts legal states, a reserve only on a free slot, one close per reserve, that no close stays
-pending and no ABORT state lasts 64 cycles, that every FFT or equalizer abort comes with its abort record, takes
-only after a trigger and never from TRACK, open gates for every command, start pulses together, commits only in
+pending and no ABORT state lasts 64 cycles, that every equalizer abort comes with its abort record and every
+record one cycle after the FFT drop of its packet, takes only after a trigger, open gates for every command, start pulses together, commits only in
 LISTEN or DISABLED without open packets, and no input acceptance while disabled or in soft reset.
 ``mgo_cfg_chk`` asserts the APB request rules, PSLVERR only in the completing cycle, at most one wait state and
 exactly the address-determined timing, no meeting of the host and the back end on the tone table, commits only in
@@ -233,14 +264,21 @@ Unit tests
 ``make test-seq`` drives the sequencer directly with an egress slot model and a scoreboard that pairs every
 reserve with one close. Its directed cases cover every state transition, every abort cause in each state where it
 can arrive, stale and foreign header results, header-only packets (result after extra windows, with and without a
-window in capture, before the last header symbol and in the same cycle), simultaneous causes, an abort in the cycle
-of the last symbol, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed
-candidate, promotion of a candidate after a failed front packet, gain restore, trigger refusal (TRACK, no free
-slot, gain busy) and soft reset from TRACK and from DISABLED. A random phase on the runner's fixed seed then
-sends 400 packets down random paths (abort in any front state by any cause that can arrive there, or a header
-result in TRACK that ends the packet, aborts it or is stale), and checks each record's cause against the injected
-event. The run passes with 439 packets, each closed once, and every cause except PREEMPTED (covered by the
-directed cases) produced at least 6 times.
+window in capture, the window drain by count and a trigger taken during it, before the last header symbol and in
+the same cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the
+last symbol, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed candidate,
+promotion of a candidate after a failed front packet, gain restore, trigger refusal (TRACK before the header
+windows and after the result, no free slot, gain busy), the coarse sources (the detector's estimate of the take,
+fine-timing refreshes in ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and soft
+reset from TRACK and from DISABLED. The take in TRACK is covered with every result of the waiting packet (END
+before and after its last header symbol, PREEMPTED, HEADER_ERROR, BAD_LENGTH, HEADER_TIMEOUT), a newer packet
+aborted first, the limit of one waiting packet, host abort and soft reset with a packet waiting. A random phase on
+the runner's fixed seed then sends 400 packets down random paths (abort in any front state by any cause that can
+arrive there, a header result in TRACK that ends the packet, aborts it or is stale, or a take in TRACK followed by
+a random result for the waiting packet), and checks each record's cause against the injected event. Every record
+is also checked for its coarse word (the last value loaded), its window start (from the bench's own sample count)
+and its FFT and equalizer abort pulses. The run passes with 486 packets, each closed once, 24 of them taken in
+TRACK, and every cause produced at least 4 times.
 
 ``make test-cfg`` is a C++ testbench that takes every offset, field mask and reset value from
 ``sw/mgo_ofdmrx_regs.h``. It checks reset values, an access started in reset and one in the first cycle after

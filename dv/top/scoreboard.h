@@ -35,6 +35,7 @@ struct Record {
   int32_t fine = 0;
   uint32_t power = 0;
   uint32_t noise = 0;
+  uint32_t window_start = 0;  // input samples from enable to data window 0
   bool end = false;
   int pkt = 0;
 };
@@ -68,6 +69,8 @@ class Scoreboard {
   int max_extra_records = 1;
   std::vector<int> extra_causes;
   bool renumber_after_close = false;  // packet numbering may restart after the next closing record
+
+  static constexpr int RecordBeats = 6;
 
   int open_symbols() const { return open ? symbol : 0; }
 
@@ -146,7 +149,7 @@ class Scoreboard {
       return fail(where + "END_RECORD and ABORT_RECORD both " + std::to_string(user.end_record));
     if (user.first_tone || user.last_tone || user.header || user.first_symbol)
       return fail(where + "tone flags set (tuser " + hex(beat_in.user) + ")");
-    if (beat_in.last != (beat == 4)) return fail(where + "tlast " + std::to_string(beat_in.last));
+    if (beat_in.last != (beat == RecordBeats - 1)) return fail(where + "tlast " + std::to_string(beat_in.last));
     Record& rec = current.record;
     rec.end = user.end_record;
     rec.pkt = user.pkt;
@@ -168,12 +171,15 @@ class Scoreboard {
       case 3:
         rec.power = low;
         break;
-      default:
+      case 4:
         rec.noise = low;
+        break;
+      default:
+        rec.window_start = low;
         break;
     }
     if (beat >= 2 && high != 0) fail(where + "bits 47:32 not zero");
-    if (++beat < 5) return;
+    if (++beat < RecordBeats) return;
 
     // Closing record complete
     open = false;

@@ -22,6 +22,7 @@ module mgo_seq_chk
     input logic                        seq_ft_candidate,
     input logic                        seq_fft_circ_start,
     input logic                        seq_fft_abort,
+    input pkt_id_t                     seq_fft_abort_pkt,
     input logic                        seq_eq_abort,
     input logic                        seq_egr_reserve,
     input pkt_id_t                     seq_egr_reserve_pkt,
@@ -37,9 +38,11 @@ module mgo_seq_chk
 
   localparam int BoundWidth = $clog2(AbortBound + 2);
 
-  logic [NumPktSlots-1:0] reserved_q;
-  logic [ BoundWidth-1:0] abort_cycles_q;
-  logic [ BoundWidth-1:0] pending_cycles_q;
+  logic    [NumPktSlots-1:0] reserved_q;
+  logic    [ BoundWidth-1:0] abort_cycles_q;
+  logic    [ BoundWidth-1:0] pending_cycles_q;
+  logic                      drop_q;
+  pkt_id_t                   drop_pkt_q;
 
   // Reserved slots seen at the egress port
   always_ff @(posedge clk or negedge rst_n) begin
@@ -53,6 +56,17 @@ module mgo_seq_chk
           reserved_q[slot] <= 1'b0;
         end
       end
+    end
+  end
+
+  // FFT drop of the previous cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= 1'b0;
+      drop_pkt_q <= '0;
+    end else begin
+      drop_q <= seq_fft_abort;
+      drop_pkt_q <= seq_fft_abort_pkt;
     end
   end
 
@@ -107,18 +121,23 @@ module mgo_seq_chk
 
   a_abort_with_close :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (seq_fft_abort || seq_eq_abort) |-> seq_egr_close_valid && (seq_egr_close.cause != CauseEnd))
-  else $error("mgo_seq_chk: abort without its closing record");
+    seq_eq_abort |-> seq_egr_close_valid && (seq_egr_close.cause != CauseEnd))
+  else $error("mgo_seq_chk: equalizer abort without its abort record");
+
+  a_fft_drop_with_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_egr_close_valid == drop_q) && (!drop_q || (seq_egr_close.pkt == drop_pkt_q)))
+  else $error("mgo_seq_chk: closing record without the FFT drop of its packet a cycle before");
 
   // Triggers
   a_take_trigger :
   assert property (@(posedge clk) disable iff (!rst_n) seq_det_take |-> $past(det_seq_trigger))
   else $error("mgo_seq_chk: take without a trigger");
 
-  a_take_not_track :
+  a_take_state :
   assert property (@(posedge clk) disable iff (!rst_n) seq_det_take |-> ($past(
       state_q
-  ) inside {StListen, StAcquire, StTrain}))
+  ) inside {StListen, StAcquire, StTrain, StTrack}))
   else $error("mgo_seq_chk: take in state %0d", $past(state_q));
 
   // Gates open for every command

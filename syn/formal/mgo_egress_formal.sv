@@ -3,17 +3,18 @@
 module mgo_egress_formal
   import mgo_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input pkt_id_t                   watch_free,
-    input logic                      eq_egr_valid,
-    input tone_t                     eq_egr_tone,
-    input logic    [NumPktSlots-1:0] eq_egr_pending,
-    input logic                      seq_egr_reserve,
-    input pkt_id_t                   seq_egr_reserve_pkt,
-    input logic                      seq_egr_close_valid,
-    input close_t                    seq_egr_close,
-    input logic                      m_axis_tready
+    input logic                           clk,
+    input logic                           rst_n,
+    input pkt_id_t                        watch_free,
+    input logic                           eq_egr_valid,
+    input tone_t                          eq_egr_tone,
+    input logic    [     NumPktSlots-1:0] eq_egr_pending,
+    input logic                           seq_egr_reserve,
+    input pkt_id_t                        seq_egr_reserve_pkt,
+    input logic                           seq_egr_close_valid,
+    input close_t                         seq_egr_close,
+    input logic    [SampleCountWidth-1:0] seq_egr_close_window,
+    input logic                           m_axis_tready
 );
 
   localparam int CreditWidth = $clog2(EgressToneDepth + 1);
@@ -128,6 +129,7 @@ module mgo_egress_formal
       .egr_seq_slot_free   (egr_seq_slot_free),
       .seq_egr_close_valid (seq_egr_close_valid),
       .seq_egr_close       (seq_egr_close),
+      .seq_egr_close_window(seq_egr_close_window),
       .m_axis_tvalid       (m_axis_tvalid),
       .m_axis_tready       (m_axis_tready),
       .m_axis_tdata        (m_axis_tdata),

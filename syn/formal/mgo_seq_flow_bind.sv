@@ -14,6 +14,7 @@ bind mgo_seq mgo_seq_flow_chk u_flow_chk (
     .limit_q            (limit_q),
     .final_q            (final_q),
     .meas_q             (meas_q),
+    .window_q           (window_q),
     .limit_valid_q      (limit_valid_q),
     .window_limit_q     (window_limit_q),
     .seq_egr_reserve    (seq_egr_reserve),

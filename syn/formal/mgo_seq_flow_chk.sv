@@ -3,52 +3,56 @@
 module mgo_seq_flow_chk
   import mgo_pkg::*;
 (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input rx_state_e                                        state_q,
-    input logic                                             front_active,
-    input logic                                             front_cause_valid,
-    input logic                                             host_abort,
-    input logic                                             new_front,
-    input logic      [  NumPktSlots-1:0]                    alive_q,
-    input logic      [  NumPktSlots-1:0]                    pending_q,
-    input logic                                             slot_we,
-    input logic      [  NumPktSlots-1:0][SymCountWidth-1:0] limit_q,
-    input logic      [  NumPktSlots-1:0]                    final_q,
-    input meas_t     [  NumPktSlots-1:0]                    meas_q,
-    input logic                                             limit_valid_q,
-    input logic      [SymCountWidth-1:0]                    window_limit_q,
-    input logic                                             seq_egr_reserve,
-    input pkt_id_t                                          seq_egr_reserve_pkt,
-    input logic                                             seq_egr_close_valid,
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input rx_state_e                                           state_q,
+    input logic                                                front_active,
+    input logic                                                front_cause_valid,
+    input logic                                                host_abort,
+    input logic                                                new_front,
+    input logic      [  NumPktSlots-1:0]                       alive_q,
+    input logic      [  NumPktSlots-1:0]                       pending_q,
+    input logic                                                slot_we,
+    input logic      [  NumPktSlots-1:0][   SymCountWidth-1:0] limit_q,
+    input logic      [  NumPktSlots-1:0]                       final_q,
+    input meas_t     [  NumPktSlots-1:0]                       meas_q,
+    input logic      [  NumPktSlots-1:0][SampleCountWidth-1:0] window_q,
+    input logic                                                limit_valid_q,
+    input logic      [SymCountWidth-1:0]                       window_limit_q,
+    input logic                                                seq_egr_reserve,
+    input pkt_id_t                                             seq_egr_reserve_pkt,
+    input logic                                                seq_egr_close_valid,
     // Only the packet and cause of a close are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input close_t                                           seq_egr_close,
+    input close_t                                              seq_egr_close,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                             seq_fft_abort,
-    input pkt_id_t                                          seq_fft_abort_pkt,
-    input logic                                             seq_eq_abort,
-    input pkt_id_t                                          seq_eq_abort_pkt
+    input logic                                                seq_fft_abort,
+    input pkt_id_t                                             seq_fft_abort_pkt,
+    input logic                                                seq_eq_abort,
+    input pkt_id_t                                             seq_eq_abort_pkt
 );
 
   localparam int BoundWidth = $clog2(AbortBound + 2);
 
   typedef struct packed {
-    logic [NumPktSlots-1:0][SymCountWidth-1:0] limit;
-    logic [NumPktSlots-1:0]                    final_flag;
-    meas_t [NumPktSlots-1:0]                   meas;
-    logic                                      limit_valid;
-    logic [SymCountWidth-1:0]                  window_limit;
+    logic [NumPktSlots-1:0][SymCountWidth-1:0]    limit;
+    logic [NumPktSlots-1:0]                       final_flag;
+    meas_t [NumPktSlots-1:0]                      meas;
+    logic [NumPktSlots-1:0][SampleCountWidth-1:0] window;
+    logic                                         limit_valid;
+    logic [SymCountWidth-1:0]                     window_limit;
   } gated_t;
 
-  logic   [NumPktSlots-1:0] reserved_q;
-  logic                     abort_seen;
-  logic                     settled;
-  logic                     counting_q;
-  logic   [ BoundWidth-1:0] abort_cycles_q;
-  gated_t                   gated;
-  gated_t                   gated_q;
-  logic                     hold_q;
+  logic    [NumPktSlots-1:0] reserved_q;
+  logic                      abort_seen;
+  logic                      settled;
+  logic                      counting_q;
+  logic    [ BoundWidth-1:0] abort_cycles_q;
+  gated_t                    gated;
+  gated_t                    gated_q;
+  logic                      hold_q;
+  logic                      drop_q;
+  pkt_id_t                   drop_pkt_q;
 
   // Abort causes and the states that end the wait
   assign abort_seen = front_cause_valid || (host_abort && (front_active || (|alive_q)));
@@ -87,10 +91,22 @@ module mgo_seq_flow_chk
     end
   end
 
+  // FFT drop of the previous cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q     <= 1'b0;
+      drop_pkt_q <= '0;
+    end else begin
+      drop_q     <= seq_fft_abort;
+      drop_pkt_q <= seq_fft_abort_pkt;
+    end
+  end
+
   // Copy the flops behind the slot clock gate
   assign gated.limit        = limit_q;
   assign gated.final_flag   = final_q;
   assign gated.meas         = meas_q;
+  assign gated.window       = window_q;
   assign gated.limit_valid  = limit_valid_q;
   assign gated.window_limit = window_limit_q;
 
@@ -111,9 +127,10 @@ module mgo_seq_flow_chk
       f_reserve_once : assert (!seq_egr_reserve || !reserved_q[seq_egr_reserve_pkt]);
       f_close_once : assert (!seq_egr_close_valid || reserved_q[seq_egr_close.pkt]);
       f_abort_record :
-      assert (!(seq_fft_abort || seq_eq_abort) || (seq_egr_close_valid
-          && seq_egr_close.cause != CauseEnd && seq_fft_abort_pkt == seq_egr_close.pkt
+      assert (!seq_eq_abort || (seq_egr_close_valid && seq_egr_close.cause != CauseEnd
           && seq_eq_abort_pkt == seq_egr_close.pkt));
+      f_drop_record :
+      assert (seq_egr_close_valid == drop_q && (!drop_q || seq_egr_close.pkt == drop_pkt_q));
       f_pending_alive : assert ((pending_q & ~alive_q) == '0);
       f_gate_hold : assert (!hold_q || gated == gated_q);
     end
@@ -135,9 +152,14 @@ module mgo_seq_flow_chk
 
   a_abort_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_fft_abort || seq_eq_abort |-> seq_egr_close_valid && seq_egr_close.cause != CauseEnd
-      && seq_fft_abort_pkt == seq_egr_close.pkt && seq_eq_abort_pkt == seq_egr_close.pkt)
-  else $error("mgo_seq_flow_chk: abort without its own abort record");
+      seq_eq_abort |-> seq_egr_close_valid && seq_egr_close.cause != CauseEnd
+      && seq_eq_abort_pkt == seq_egr_close.pkt)
+  else $error("mgo_seq_flow_chk: equalizer abort without its own abort record");
+
+  a_drop_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_egr_close_valid == drop_q && (!drop_q || seq_egr_close.pkt == drop_pkt_q))
+  else $error("mgo_seq_flow_chk: closing record without the FFT drop of its packet a cycle before");
 
   a_pending_alive :
   assert property (@(posedge clk) disable iff (!rst_n) (pending_q & ~alive_q) == '0)

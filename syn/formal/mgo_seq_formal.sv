@@ -6,6 +6,7 @@ module mgo_seq_formal
     input logic clk,
     input logic rst_n,
     input seq_cfg_t cfg_seq_free,
+    input fft_cfg_t cfg_fft_free,
     input logic cfg_seq_enable,
     input logic cfg_seq_host_abort,
     input logic cfg_seq_soft_req,
@@ -22,7 +23,10 @@ module mgo_seq_formal
     input logic ft_seq_confirm,
     input logic ft_seq_abort,
     input cause_e ft_seq_abort_cause,
+    input logic ft_seq_coarse_valid,
+    input freq_t ft_seq_coarse_freq,
     input logic ft_seq_window_valid,
+    input sample_index_t ft_seq_window_start,
     input logic ft_seq_fine_valid,
     input freq_t ft_seq_fine_freq,
     input logic [NoiseWidth-1:0] ft_seq_noise,
@@ -55,6 +59,7 @@ module mgo_seq_formal
   logic seq_ing_restore;
   logic seq_derot_start;
   logic seq_derot_coarse_load;
+  freq_t seq_derot_coarse_freq;
   logic seq_ft_start;
   logic seq_ft_stop;
   logic seq_ft_candidate;
@@ -71,8 +76,11 @@ module mgo_seq_formal
   pkt_id_t seq_egr_reserve_pkt;
   logic seq_egr_close_valid;
   close_t seq_egr_close;
+  logic [SampleCountWidth-1:0] seq_egr_close_window;
   seq_cfg_t cfg_seq;
   seq_cfg_t cfg_first_q;
+  fft_cfg_t cfg_fft;
+  fft_cfg_t cfg_fft_first_q;
   logic [NumPktSlots-1:0] slot_busy_q;
   logic started_q = 1'b0;
 
@@ -89,10 +97,12 @@ module mgo_seq_formal
   always_ff @(posedge clk) begin
     if (!started_q) begin
       cfg_first_q <= cfg_seq_free;
+      cfg_fft_first_q <= cfg_fft_free;
     end
   end
 
   assign cfg_seq = started_q ? cfg_first_q : cfg_seq_free;
+  assign cfg_fft = started_q ? cfg_fft_first_q : cfg_fft_free;
 
   // Egress keeps a slot busy from its reserve until at least its close
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,6 +130,7 @@ module mgo_seq_formal
       .rst_n                   (rst_n),
       .test_en                 (1'b0),
       .cfg_seq                 (cfg_seq),
+      .cfg_seq_fft             (cfg_fft),
       .cfg_seq_enable          (cfg_seq_enable),
       .cfg_seq_host_abort      (cfg_seq_host_abort),
       .cfg_seq_soft_req        (cfg_seq_soft_req),
@@ -146,6 +157,7 @@ module mgo_seq_formal
       .ing_seq_power           (ing_seq_power),
       .seq_derot_start         (seq_derot_start),
       .seq_derot_coarse_load   (seq_derot_coarse_load),
+      .seq_derot_coarse_freq   (seq_derot_coarse_freq),
       .seq_ft_start            (seq_ft_start),
       .seq_ft_stop             (seq_ft_stop),
       .seq_ft_candidate        (seq_ft_candidate),
@@ -154,7 +166,10 @@ module mgo_seq_formal
       .ft_seq_confirm          (ft_seq_confirm),
       .ft_seq_abort            (ft_seq_abort),
       .ft_seq_abort_cause      (ft_seq_abort_cause),
+      .ft_seq_coarse_valid     (ft_seq_coarse_valid),
+      .ft_seq_coarse_freq      (ft_seq_coarse_freq),
       .ft_seq_window_valid     (ft_seq_window_valid),
+      .ft_seq_window_start     (ft_seq_window_start),
       .ft_seq_fine_valid       (ft_seq_fine_valid),
       .ft_seq_fine_freq        (ft_seq_fine_freq),
       .ft_seq_noise            (ft_seq_noise),
@@ -179,6 +194,7 @@ module mgo_seq_formal
       .egr_seq_slot_free       (egr_seq_slot_free),
       .seq_egr_close_valid     (seq_egr_close_valid),
       .seq_egr_close           (seq_egr_close),
+      .seq_egr_close_window    (seq_egr_close_window),
       .hdr_valid               (hdr_valid),
       .hdr_ok                  (hdr_ok),
       .hdr_length              (hdr_length),

@@ -10,6 +10,7 @@ module tb_egress;
     int     pkt;
     cause_e cause;
     meas_t  meas;
+    logic   [SampleCountWidth-1:0] window;
     longint tones;
     longint symbols;
   } record_t;
@@ -38,6 +39,7 @@ module tb_egress;
   logic [NumPktSlots-1:0] egr_seq_slot_free;
   logic seq_egr_close_valid;
   close_t seq_egr_close;
+  logic [SampleCountWidth-1:0] seq_egr_close_window;
   logic m_axis_tvalid;
   logic m_axis_tready;
   logic [OutDataWidth-1:0] m_axis_tdata;
@@ -71,6 +73,7 @@ module tb_egress;
       .egr_seq_slot_free   (egr_seq_slot_free),
       .seq_egr_close_valid (seq_egr_close_valid),
       .seq_egr_close       (seq_egr_close),
+      .seq_egr_close_window(seq_egr_close_window),
       .m_axis_tvalid       (m_axis_tvalid),
       .m_axis_tready       (m_axis_tready),
       .m_axis_tdata        (m_axis_tdata),
@@ -197,7 +200,8 @@ module tb_egress;
               1: data = {12'd0, want.cause, want.meas.coarse_freq};
               2: data = {16'd0, want.meas.fine_freq};
               3: data = {16'd0, want.meas.power};
-              default: data = {16'd0, want.meas.noise};
+              4: data = {16'd0, want.meas.noise};
+              default: data = {16'd0, want.window};
             endcase
             if (m_axis_tdata != data) begin
               error($sformatf(
@@ -356,6 +360,7 @@ module tb_egress;
     record.pkt = pkt;
     record.cause = cause;
     record.meas = value.meas;
+    record.window = $urandom;
     record.tones = tones_requested[pkt];
     record.symbols = symbols_requested[pkt];
     record_of[pkt] = record;
@@ -364,6 +369,7 @@ module tb_egress;
     status_closed[pkt] = 1'b1;
     seq_egr_close_valid <= 1'b1;
     seq_egr_close       <= value;
+    seq_egr_close_window <= record.window;
     @(posedge clk);
     seq_egr_close_valid <= 1'b0;
     close_port.put(1);
@@ -390,6 +396,7 @@ module tb_egress;
     seq_egr_reserve_pkt = '0;
     seq_egr_close_valid = 1'b0;
     seq_egr_close = '0;
+    seq_egr_close_window = '0;
     m_axis_tready = 1'b0;
     for (int pkt = 0; pkt < NumPktSlots; pkt++) begin
       issue_count[pkt] = 0;

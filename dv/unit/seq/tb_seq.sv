@@ -15,6 +15,9 @@ module tb_seq;
   localparam int HeaderTimeout = 500;
   localparam int StallTimeout = 200;
   localparam int DrainSamples = NMax + NMax / 4 + 2;
+  localparam fft_size_e FftSize = Fft512;
+  localparam int CpLength = 64;
+  localparam int DataOffset = 2 * 512 + CpLength;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -24,6 +27,7 @@ module tb_seq;
 
   // Sequencer inputs
   seq_cfg_t cfg_seq;
+  fft_cfg_t cfg_seq_fft;
   logic cfg_seq_enable = 1'b0;
   logic cfg_seq_host_abort = 1'b0;
   logic cfg_seq_soft_req = 1'b0;
@@ -40,7 +44,10 @@ module tb_seq;
   logic ft_seq_confirm = 1'b0;
   logic ft_seq_abort = 1'b0;
   cause_e ft_seq_abort_cause = CauseNotConfirmed;
+  logic ft_seq_coarse_valid = 1'b0;
+  freq_t ft_seq_coarse_freq = '0;
   logic ft_seq_window_valid = 1'b0;
+  sample_index_t ft_seq_window_start = '0;
   logic ft_seq_fine_valid = 1'b0;
   freq_t ft_seq_fine_freq = '0;
   logic [NoiseWidth-1:0] ft_seq_noise = '0;
@@ -75,6 +82,7 @@ module tb_seq;
   logic seq_ing_restore;
   logic seq_derot_start;
   logic seq_derot_coarse_load;
+  freq_t seq_derot_coarse_freq;
   logic seq_ft_start;
   logic seq_ft_stop;
   logic seq_ft_candidate;
@@ -91,6 +99,7 @@ module tb_seq;
   pkt_id_t seq_egr_reserve_pkt;
   logic seq_egr_close_valid;
   close_t seq_egr_close;
+  logic [SampleCountWidth-1:0] seq_egr_close_window;
 
   always #5 clk = !clk;
 
@@ -175,6 +184,61 @@ module tb_seq;
     if (seq_fft_abort) aborts++;
   end
 
+  // Coarse loads: the derotator value at every load, and the last one per packet for its record
+  freq_t last_load[NumPktSlots];
+  freq_t load_values[$];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (seq_egr_reserve) last_load[seq_egr_reserve_pkt] = '0;
+      if (seq_derot_coarse_load) begin
+        last_load[seq_x_front_pkt] = seq_derot_coarse_freq;
+        load_values.push_back(seq_derot_coarse_freq);
+      end
+    end
+  end
+
+  // Input samples since enable, the first derotated sample of each start, and data window 0
+  longint sample_count = 0;
+  longint stream_base[NumPktSlots];
+  longint window_expect[NumPktSlots];
+  bit window_reached[NumPktSlots];
+  int windows_checked = 0;
+  bit drop_seen = 1'b0;
+  pkt_id_t drop_pkt = '0;
+  always @(posedge clk) begin
+    if (!rst_n || seq_cfg_state == StDisabled) begin
+      sample_count = 0;
+    end else begin
+      if (seq_egr_reserve) window_reached[seq_egr_reserve_pkt] = 1'b0;
+      if (seq_ing_start) stream_base[seq_x_front_pkt] = sample_count + longint'(ing_seq_sample_valid);
+      if (ft_seq_window_valid && seq_cfg_state == StAcquire)
+        window_expect[seq_x_front_pkt] = stream_base[seq_x_front_pkt] +
+            longint'(ft_seq_window_start) + longint'(DataOffset);
+      if (fft_seq_window_done && seq_cfg_state == StTrack && !window_reached[seq_x_front_pkt] &&
+          u_seq.front_live)
+        window_reached[seq_x_front_pkt] = 1'b1;
+      if (seq_egr_close_valid) begin
+        automatic longint want = window_reached[seq_egr_close.pkt] ?
+            window_expect[seq_egr_close.pkt] : 0;
+        if (seq_egr_close_window != SampleCountWidth'(want))
+          fail($sformatf("packet %0d record window start %0d, expected %0d", seq_egr_close.pkt,
+                         seq_egr_close_window, SampleCountWidth'(want)));
+        if (!drop_seen || drop_pkt != seq_egr_close.pkt)
+          fail($sformatf("packet %0d record without its FFT drop a cycle before", seq_egr_close.pkt));
+        if (seq_eq_abort != (seq_egr_close.cause != CauseEnd) || seq_eq_abort_pkt != seq_egr_close.pkt)
+          fail($sformatf("packet %0d record cause %0d with equalizer abort %0d", seq_egr_close.pkt,
+                         seq_egr_close.cause, seq_eq_abort));
+        if (seq_egr_close.meas.coarse_freq != last_load[seq_egr_close.pkt])
+          fail($sformatf("packet %0d record coarse %h, last load %h", seq_egr_close.pkt,
+                         seq_egr_close.meas.coarse_freq, last_load[seq_egr_close.pkt]));
+        windows_checked++;
+      end
+      if (ing_seq_sample_valid) sample_count++;
+    end
+    drop_seen = rst_n && seq_fft_abort;
+    drop_pkt  = seq_fft_abort_pkt;
+  end
+
   // Stimulus helpers, all driven at the falling edge
   task automatic wait_cycles(input int count);
     repeat (count) @(negedge clk);
@@ -255,7 +319,6 @@ module tb_seq;
     if (seq_x_front_pkt != next_pkt) fail("front packet id");
     if (seq_eq_limit[next_pkt] != SymCountWidth'(HeaderSymbols) || seq_eq_limit_final[next_pkt])
       fail("initial eq limit");
-    if (seq_fft_limit_valid) fail("fft limit valid at start");
     expect_state(StAcquire, "after take");
     next_pkt++;
     det_seq_coarse_freq = coarse;
@@ -266,12 +329,14 @@ module tb_seq;
   task automatic confirm_packet();
     `PULSE(ft_seq_confirm)
     if (!seq_fft_circ_start || !seq_x_capture_en) fail("no circular capture start at the confirm");
+    if (seq_fft_limit_valid) fail("fft limit still valid at the circular capture start");
   endtask
 
   task automatic train_packet(input freq_t fine, input logic [NoiseWidth-1:0] noise,
                               input logic [PowerWidth-1:0] power);
     ing_seq_power = power;
     `PULSE(ing_seq_power_valid)
+    ft_seq_window_start = sample_index_t'($urandom_range(200, 3000));
     `PULSE(ft_seq_window_valid)
     expect_state(StTrain, "after window");
     ing_seq_power = 32'hDEAD_BEEF;
@@ -395,28 +460,58 @@ module tb_seq;
   task automatic header_only();
     pkt_id_t pkt;
     int drain_start;
-    $display("header-only packet, result after extra windows");
+    $display("header-only packet, result after extra windows: the record drops the window in capture");
     packet_to_header(pkt);
     window_done(3);
     header(1'b1, HeaderSymbols, pkt);
+    expect_state(StListen, "at once after the result");
     expect_close(pkt, CauseEnd, "header only");
-    expect_state(StTrack, "draining the window in capture");
-    window_done(4);
+    if (!seq_fft_limit_valid || seq_fft_window_limit != SymCountWidth'(HeaderSymbols))
+      fail("fft limit after a header-only result");
     @(negedge clk);
-    expect_state(StListen, "after the drained window");
+    if (u_seq.drain_q) fail("window drain outlived the record of its packet");
     settle_restore();
 
-    $display("header-only packet, no window in capture");
-    packet_to_header(pkt);
-    window_done(3);
-    window_done(4);
+    $display("header-only result before the last header symbol is equalized: drain by count");
+    pkt = next_pkt;
+    take_packet(32'h44);
+    confirm_packet();
+    train_packet(1, 2, 3);
+    window_done(1);
+    window_done(2);
+    symbol_done(pkt, 0);
     header(1'b1, HeaderSymbols, pkt);
-    expect_close(pkt, CauseEnd, "header only, drain by count");
+    expect_state(StListen, "at once after the result, record still owed");
     drain_start = samples_seen;
-    while (seq_cfg_state == StTrack && samples_seen - drain_start < DrainSamples + 10)
-      @(negedge clk);
-    if (seq_cfg_state != StListen) fail("drain did not end");
+    wait_cycles(200);
+    if (!seq_x_front_en) fail("front gate closed with a window in capture");
+    while (u_seq.drain_q && samples_seen - drain_start < DrainSamples + 10) @(negedge clk);
+    if (u_seq.drain_q) fail("drain did not end");
     if (samples_seen - drain_start < DrainSamples - 2) fail("drain ended early");
+    expect_no_close("before the last header symbol");
+    symbol_done(pkt, 1);
+    expect_close(pkt, CauseEnd, "header only after the drain");
+    settle_restore();
+
+    $display("header-only result before the last header symbol, trigger taken during the drain");
+    pkt = next_pkt;
+    take_packet(32'h45);
+    confirm_packet();
+    train_packet(1, 2, 3);
+    window_done(1);
+    window_done(2);
+    symbol_done(pkt, 0);
+    header(1'b1, HeaderSymbols, pkt);
+    settle_restore();
+    if (!u_seq.drain_q) fail("no window drain after a header-only result");
+    take_packet(32'h77);
+    expect_state(StAcquire, "trigger taken while a window drains");
+    confirm_packet();
+    if (u_seq.drain_q) fail("window drain outlived the circular capture start");
+    symbol_done(pkt, 1);
+    expect_close(pkt, CauseEnd, "header-only packet behind a new packet");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(pkt + 2'd1, CauseHostAbort, "packet after a header-only packet");
     settle_restore();
 
     $display("header-only packet, result before the last header symbol");
@@ -529,9 +624,12 @@ module tb_seq;
     expect_return("no LTS");
     settle_restore();
 
-    $display("overrun in acquire, train and track");
+    $display("overrun in acquire, train and track, none before the circular capture start");
     pkt = next_pkt;
     take_packet(1);
+    `PULSE(fft_seq_overrun)
+    wait_cycles(3);
+    expect_no_close("overrun before the circular capture start");
     confirm_packet();
     `PULSE(fft_seq_overrun)
     expect_close(pkt, CauseOverrun, "overrun in acquire");
@@ -686,15 +784,29 @@ module tb_seq;
     pkt_id_t pkt;
     int takes_before;
     $display("triggers: ignored in track, without a free slot and while gain busy");
-    packet_to_header(pkt);
+    pkt = next_pkt;
+    take_packet(1);
+    confirm_packet();
+    train_packet(1, 2, 3);
+    window_done(1);
     takes_before = takes;
     det_seq_trigger = 1'b1;
     wait_cycles(20);
-    if (takes != takes_before) fail("trigger taken in track");
+    if (takes != takes_before) fail("trigger taken in track before the header windows");
     det_seq_trigger = 1'b0;
-    header(1'b1, 2, pkt);
-    expect_close(pkt, CauseEnd, "after the ignored trigger");
+    window_done(2);
+    symbol_done(pkt, 0);
+    symbol_done(pkt, 1);
+    header(1'b1, 4, pkt);
+    det_seq_trigger = 1'b1;
+    wait_cycles(20);
+    if (takes != takes_before) fail("trigger taken in track after the header result");
+    det_seq_trigger = 1'b0;
     window_done(3);
+    window_done(4);
+    symbol_done(pkt, 2);
+    symbol_done(pkt, 3);
+    expect_close(pkt, CauseEnd, "after the ignored triggers");
     settle_restore();
     hold_slots = 1'b1;
     slot_blocked[next_pkt] = 1'b1;
@@ -868,8 +980,234 @@ module tb_seq;
     settle_restore();
   endtask
 
+  // Coarse frequency sources and the value in the record
+  task automatic coarse_source();
+    pkt_id_t pkt;
+    int loads_before;
+    $display("coarse frequency: detector estimate at the take, then fine-timing refreshes");
+    pkt = next_pkt;
+    load_values.delete();
+    take_packet(32'h0ABC_0001);
+    if (load_values.size() != 1 || load_values[0] != 32'h0ABC_0001)
+      fail("detector estimate of the take not loaded");
+    loads_before = loads;
+    det_seq_coarse_freq = 32'h0BAD_0002;
+    `PULSE(det_seq_coarse_valid)
+    wait_cycles(3);
+    if (loads != loads_before) fail("detector refresh loaded after the take estimate");
+    ft_seq_coarse_freq = 32'h0123_4567;
+    `PULSE(ft_seq_coarse_valid)
+    if (!seq_derot_coarse_load || seq_derot_coarse_freq != 32'h0123_4567)
+      fail("fine-timing refresh not loaded one cycle later");
+    confirm_packet();
+    ft_seq_coarse_freq = 32'h0765_4321;
+    `PULSE(ft_seq_coarse_valid)
+    @(negedge clk);
+    if (load_values[$] != 32'h0765_4321) fail("second fine-timing refresh not loaded");
+
+    $display("coarse frequency: refreshes during a candidate still belong to the front packet");
+    det_seq_trigger = 1'b1;
+    wait_cycles(2);
+    det_seq_trigger = 1'b0;
+    wait_cycles(2);
+    det_seq_coarse_freq = 32'h0000_CAFE;
+    `PULSE(det_seq_coarse_valid)
+    ft_seq_coarse_freq = 32'h0246_8ACE;
+    `PULSE(ft_seq_coarse_valid)
+    @(negedge clk);
+    if (load_values[$] != 32'h0246_8ACE) fail("refresh with a candidate pending not loaded");
+    `PULSE(ft_seq_candidate_fail)
+    loads_before = loads;
+    ing_seq_power = 32'h10;
+    `PULSE(ing_seq_power_valid)
+    `PULSE(ft_seq_window_valid)
+    expect_state(StTrain, "coarse test in train");
+    ft_seq_coarse_freq = 32'h0DEA_D000;
+    `PULSE(ft_seq_coarse_valid)
+    wait_cycles(3);
+    if (loads != loads_before) fail("refresh loaded in train");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(pkt, CauseHostAbort, "coarse test");
+    if (last_close.meas.coarse_freq != 32'h0246_8ACE) fail("record coarse is not the last load");
+    settle_restore();
+
+    $display("coarse frequency: refresh in the start cycles is not the new packet's");
+    pkt = next_pkt;
+    det_seq_trigger = 1'b1;
+    while (!seq_det_take) @(negedge clk);
+    det_seq_trigger = 1'b0;
+    loads_before = loads;
+    ft_seq_coarse_freq = 32'h0111_0000;
+    `PULSE(ft_seq_coarse_valid)
+    ft_seq_coarse_valid = 1'b1;
+    @(negedge clk);
+    ft_seq_coarse_valid = 1'b0;
+    next_pkt++;
+    wait_cycles(3);
+    if (loads != loads_before) fail("refresh of the start cycles loaded");
+    det_seq_coarse_freq = 32'h0222_0000;
+    `PULSE(det_seq_coarse_valid)
+    wait_cycles(2);
+    if (loads != loads_before + 1 || load_values[$] != 32'h0222_0000)
+      fail("take estimate not loaded after a refresh in the start cycles");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(pkt, CauseHostAbort, "start-cycle refresh test");
+    settle_restore();
+  endtask
+
+  // Trigger in track while the front packet only waits for its header result
+  task automatic take_in_track(input pkt_id_t old_pkt);
+    int takes_before = takes;
+    int stops_before = stops;
+    int restores_before = restores;
+    take_packet(32'h0F00_0000 + 32'(old_pkt));
+    if (takes != takes_before + 1) fail("trigger in track not taken");
+    if (seq_x_front_pkt != old_pkt + 2'd1) fail("new front id after a take in track");
+    if (stops != stops_before || restores != restores_before)
+      fail("stop or restore pulsed for a take in track");
+    if (!seq_fft_limit_valid || seq_fft_window_limit != SymCountWidth'(HeaderSymbols))
+      fail("fft limit not set to the header windows at a take in track");
+    if (!u_seq.back_valid_q || u_seq.back_pkt_q != old_pkt) fail("older packet not kept behind");
+  endtask
+
+  task automatic track_take();
+    pkt_id_t first;
+    pkt_id_t second;
+    int takes_before;
+    $display("take in track: header-only result ends the older packet");
+    packet_to_header(first);
+    second = next_pkt;
+    take_in_track(first);
+    wait_cycles(5);
+    expect_no_close("older packet before its result");
+    header(1'b1, HeaderSymbols, first);
+    expect_close(first, CauseEnd, "header-only packet behind the front");
+    confirm_packet();
+    `PULSE(cfg_seq_host_abort)
+    expect_close(second, CauseHostAbort, "packet taken in track");
+    settle_restore();
+
+    $display("take in track: result before the last header symbol is equalized");
+    first = next_pkt;
+    take_packet(3);
+    confirm_packet();
+    train_packet(1, 2, 3);
+    window_done(1);
+    window_done(2);
+    symbol_done(first, 0);
+    second = next_pkt;
+    take_in_track(first);
+    header(1'b1, HeaderSymbols, first);
+    wait_cycles(4);
+    expect_no_close("older packet before its last header symbol");
+    if (!seq_eq_limit_final[first]) fail("older packet limit not final");
+    symbol_done(first, 1);
+    expect_close(first, CauseEnd, "older packet at its last header symbol");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(second, CauseHostAbort, "cleanup");
+    settle_restore();
+
+    $display("take in track: longer length, error, bad length and timeout abort the older packet");
+    for (int outcome = 0; outcome < 4; outcome++) begin
+      cause_e want;
+      packet_to_header(first);
+      second = next_pkt;
+      take_in_track(first);
+      unique case (outcome)
+        0: begin
+          header(1'b1, HeaderSymbols + 3, first);
+          want = CausePreempted;
+        end
+        1: begin
+          header(1'b0, HeaderSymbols, first);
+          want = CauseHeaderError;
+        end
+        2: begin
+          header(1'b1, MaxLength + 1, first);
+          want = CauseBadLength;
+        end
+        default: begin
+          wait_cycles(HeaderTimeout - 30);
+          expect_no_close("older packet before its header timeout");
+          want = CauseHeaderTimeout;
+        end
+      endcase
+      expect_close(first, want, "older packet behind the front", 60);
+      if (!seq_fft_abort || seq_fft_abort_pkt != first) begin
+        @(negedge clk);
+      end
+      expect_state(StAcquire, "front unaffected by the older packet's abort");
+      if (seq_x_front_pkt != second) fail("front changed by the older packet's abort");
+      header(1'b1, HeaderSymbols, first);
+      wait_cycles(3);
+      expect_no_close("second result for the older packet");
+      `PULSE(cfg_seq_host_abort)
+      expect_close(second, CauseHostAbort, "cleanup");
+      settle_restore();
+    end
+
+    $display("take in track: newer packet aborted first, records of both");
+    packet_to_header(first);
+    second = next_pkt;
+    take_in_track(first);
+    ft_seq_abort_cause = CauseNotConfirmed;
+    `PULSE(ft_seq_abort)
+    expect_close(second, CauseNotConfirmed, "newer packet not confirmed");
+    expect_return("newer packet not confirmed");
+    if (!seq_x_front_en) fail("front gate closed during the window drain");
+    header(1'b1, HeaderSymbols, first);
+    expect_close(first, CauseEnd, "older packet in listen");
+    window_done(3);
+    wait_cycles(70);
+    if (seq_x_front_en) fail("front gate open after the drained window");
+    settle_restore();
+
+    $display("take in track: one packet waits behind the front at most");
+    packet_to_header(first);
+    second = next_pkt;
+    take_in_track(first);
+    confirm_packet();
+    train_packet(4, 5, 6);
+    window_done(1);
+    window_done(2);
+    takes_before = takes;
+    det_seq_trigger = 1'b1;
+    wait_cycles(10);
+    if (takes != takes_before) fail("second take in track while a packet waits behind");
+    det_seq_trigger = 1'b0;
+    header(1'b1, HeaderSymbols, first);
+    expect_close(first, CauseEnd, "first waiting packet");
+    take_in_track(second);
+    expect_state(StAcquire, "third packet");
+
+    $display("take in track: host abort closes both, oldest first");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(second, CauseHostAbort, "waiting packet first");
+    expect_close(next_pkt - 2'd1, CauseHostAbort, "then the front packet");
+    settle_restore();
+
+    $display("take in track: soft reset with a packet waiting behind");
+    packet_to_header(first);
+    second = next_pkt;
+    take_in_track(first);
+    cfg_seq_soft_req = 1'b1;
+    @(negedge clk);
+    expect_close(first, CauseHostAbort, "waiting packet in soft reset");
+    expect_close(second, CauseHostAbort, "front packet in soft reset");
+    while (!seq_cfg_soft_ready) @(negedge clk);
+    cfg_seq_soft_req = 1'b0;
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    next_pkt = '0;
+    wait_cycles(2);
+    expect_state(StListen, "after the soft reset");
+    settle_restore();
+  endtask
+
   // Random packet paths, each with the cause the bench expects
   int random_causes[16];
+  int random_track_takes = 0;
 
   task automatic random_abort_front(input int stage, input pkt_id_t pkt);
     int choice = $urandom_range(0, 3);
@@ -891,8 +1229,18 @@ module tb_seq;
         end
       end
       1: begin
-        cause = CauseOverrun;
-        `PULSE(fft_seq_overrun)
+        // An overrun before the circular capture start is an older capture's and is ignored
+        if (stage == 0) begin
+          `PULSE(fft_seq_overrun)
+          wait_cycles(3);
+          expect_no_close("overrun before the circular capture start");
+          ft_seq_abort_cause = CauseNotConfirmed;
+          cause = CauseNotConfirmed;
+          `PULSE(ft_seq_abort)
+        end else begin
+          cause = CauseOverrun;
+          `PULSE(fft_seq_overrun)
+        end
       end
       2: begin
         cause = CauseInputStall;
@@ -912,7 +1260,7 @@ module tb_seq;
   endtask
 
   task automatic random_track(input pkt_id_t pkt);
-    int choice = $urandom_range(0, 6);
+    int choice = $urandom_range(0, 8);
     int length;
     window_done(1);
     window_done(2);
@@ -941,6 +1289,37 @@ module tb_seq;
         `PULSE(cfg_seq_host_abort)
         expect_close(pkt, CauseHostAbort, "random host abort in track");
         random_causes[CauseHostAbort]++;
+      end
+      4, 5: begin
+        pkt_id_t newer = next_pkt;
+        int outcome = $urandom_range(0, 4);
+        cause_e want;
+        take_in_track(pkt);
+        random_track_takes++;
+        wait_cycles($urandom_range(0, 30));
+        unique case (outcome)
+          0: begin
+            header(1'b1, HeaderSymbols, pkt);
+            want = CauseEnd;
+          end
+          1: begin
+            header(1'b1, HeaderSymbols + $urandom_range(1, 5), pkt);
+            want = CausePreempted;
+          end
+          2: begin
+            header(1'b0, HeaderSymbols, pkt);
+            want = CauseHeaderError;
+          end
+          3: begin
+            header(1'b1, MaxLength + 1, pkt);
+            want = CauseBadLength;
+          end
+          default: want = CauseHeaderTimeout;
+        endcase
+        expect_close(pkt, want, "random older packet behind the front", HeaderTimeout + 20);
+        random_causes[want]++;
+        `PULSE(cfg_seq_host_abort)
+        expect_close(newer, CauseHostAbort, "random packet taken in track");
       end
       default: begin
         length = $urandom_range(HeaderSymbols, HeaderSymbols + 4);
@@ -992,9 +1371,10 @@ module tb_seq;
       `PULSE(fft_seq_lts_done)
       random_track(pkt);
     end
+    $display("  %0d packets taken in track behind a waiting one", random_track_takes);
     for (int cause = 0; cause < 10; cause++) begin
       $display("  cause %0d: %0d packets", cause, random_causes[cause]);
-      if (random_causes[cause] == 0 && cause != int'(CausePreempted)) begin
+      if (random_causes[cause] == 0) begin
         fail($sformatf("random phase never produced cause %0d", cause));
       end
     end
@@ -1030,6 +1410,8 @@ module tb_seq;
     cfg_seq.max_length = 16'(MaxLength);
     cfg_seq.header_timeout = 24'(HeaderTimeout);
     cfg_seq.stall_timeout = 16'(StallTimeout);
+    cfg_seq_fft.size = FftSize;
+    cfg_seq_fft.cp_len = 9'(CpLength);
     wait_cycles(3);
     rst_n = 1'b1;
     @(negedge clk);
@@ -1046,14 +1428,16 @@ module tb_seq;
     host_and_enable();
     trigger_rules();
     preemption();
+    coarse_source();
+    track_take();
     soft_reset();
     soft_reset_idle();
     random_packets(400);
     wait_cycles(50);
     expect_no_close("end of test");
     if (open_slots != '0) fail($sformatf("packets left open: %b", open_slots));
-    $display("%0d cycles, %0d reserves, %0d closes, %0d errors", cycle, reserves, closes_seen,
-             errors);
+    $display("%0d cycles, %0d reserves, %0d closes, %0d records checked for window start and coarse, %0d errors",
+             cycle, reserves, closes_seen, windows_checked, errors);
     if (errors != 0) begin
       $display("FAIL seq: %0d checks failed", errors);
       $fatal(1);
