@@ -1173,64 +1173,7 @@ int test_weak_after_strong(uint64_t seed) {
   return finish(bench, "weak_after_strong");
 }
 
-// New detection aborted while the previous packet still drains at 1,024 points
-int test_abort_while_older_finishes(uint64_t seed) {
-  Bench bench(seed);
-  bench.watchdog = 1000000;
-  prepare(bench, 3,
-          {.n = 1024, .cp = 256, .smooth = 1, .carrier_hz = 20000.0, .decoder_delay = 20, .lengths = {6},
-           .lead_in = 700.0, .drift = false},
-          seed);
-  RxAgent& a = bench.rx[3];
-  const int burst_length = a.air.lag + DetWindow + 2 * DetHold;
-  const double packet_end = a.starts[0] + double(a.packets[0].wave.size());
-  a.received.samples.resize(a.received.samples.size() + 2000);
-  add_interferer(a, packet_end + 16.0, burst_length, -70000.0, 6000.0, seed * 13, true);
-  bench.reset(10);
-  for (int i = 0; i < 16; ++i) bench.tick();
-  if (!bring_up(bench, {3})) return finish(bench, "abort_while_older_finishes");
-
-  // Stall the output from the burst on, and watch the state
-  if (!bench.run_until([&] { return double(a.next_sample) >= packet_end + 16.0; }, "periodic burst"))
-    return finish(bench, "abort_while_older_finishes");
-  a.stall_left = 6000;
-  const uint64_t burst_cycle = bench.cycle;
-  std::printf("[%10llu] periodic burst starts, rx3 output held for 6000 cycles with %d symbols out\n",
-              (unsigned long long)bench.cycle, a.scoreboard.open_symbols());
-  uint64_t acquire = 0, relisten = 0;
-  uint32_t last_state = MGO_STATE_TRACK;
-  const bool ok = bench.run_until(
-      [&] {
-        if (bench.apb_idle() && !relisten)
-          bench.read(3, MGO_STATUS, [&](uint32_t value) {
-            const uint32_t state = value & MGO_STATUS_STATE_MASK;
-            if (state != last_state)
-              std::printf("[%10llu] rx3 STATUS.STATE %u\n", (unsigned long long)bench.cycle, state);
-            last_state = state;
-            if (state == MGO_STATE_ACQUIRE && !acquire) acquire = bench.cycle;
-            if (state == MGO_STATE_LISTEN && acquire && !relisten) relisten = bench.cycle;
-          });
-        return (a.input_done() && a.scoreboard.done() && a.scoreboard.extra_records >= 1) ||
-               bench.cycle > burst_cycle + 200000;
-      },
-      "both closing records");
-  if (ok) {
-    const PacketResult& older = a.scoreboard.results.at(0);
-    std::printf("rx3: ACQUIRE seen at cycle %llu, LISTEN again at %llu, older packet's last tone at %llu\n",
-                (unsigned long long)acquire, (unsigned long long)relisten,
-                (unsigned long long)older.symbol_end_cycle.back());
-    if (!model_skips_burst(a, int(packet_end)))
-      bench.fail("the model confirms the periodic burst, so it does not make a NOT_CONFIRMED detection");
-    check_extra_causes(bench, 3, 1, {MGO_CAUSE_NOT_CONFIRMED});
-    if (!acquire || !relisten)
-      bench.fail("rx3 new detection never seen in ACQUIRE and back in LISTEN");
-    else if (older.symbol_end_cycle.back() <= relisten)
-      bench.fail("older packet finished before the new detection was aborted, case not reached");
-    check_numerics(bench, 3, 0.5);
-    check_counters(bench);
-  }
-  return finish(bench, "abort_while_older_finishes");
-}
+#include "tests_corner.h"
 
 }  // namespace
 
@@ -1254,6 +1197,14 @@ int main(int argc, char** argv) {
   if (test == "false_alarm_then_packet") return test_false_alarm_then_packet(seed);
   if (test == "weak_after_strong") return test_weak_after_strong(seed);
   if (test == "abort_while_older_finishes") return test_abort_while_older_finishes(seed);
+  if (test == "coarse_edge") return test_coarse_edge(seed);
+  if (test == "drift_slip_1024") return test_drift_slip_1024(seed);
+  if (test == "mode_change_isolation") return test_mode_change_isolation(seed);
+  if (test == "abort_records") return test_abort_records(seed);
+  if (test == "abort_records_stalled") return test_abort_records_stalled(seed);
+  if (test == "saturation") return test_saturation(seed);
+  if (test == "soft_reset_isolation") return test_soft_reset_isolation(seed);
+  if (test == "rst_n_mid_packet") return test_rst_n_mid_packet(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

@@ -644,7 +644,8 @@ void prepare_events(Bench& bench, int r, const RxPlan& plan, std::vector<Event>&
   sb.air = &a.air;
   sb.header_symbols = a.header_symbols;
   sb.expected.clear();
-  for (const Event& e : events) sb.expected.push_back({e.kind == Event::Packet ? e.length : 0, e.cause});
+  for (const Event& e : events)
+    sb.expected.push_back({e.kind == Event::Packet ? e.length : (e.trained ? a.header_symbols : 0), e.cause});
   sb.on_header_done = [&bench, &a, list = &events](int pkt) {
     const size_t index = a.scoreboard.results.size();
     if (index >= list->size()) return;
@@ -1028,14 +1029,17 @@ std::string run_mode_change(uint64_t seed, bool change, StreamLog& log) {
       log.take(bench);
       return bench.error;
     }
-    const std::vector<SeenRecord> records = seen_records(changed);
-    const uint64_t first_close = records.empty() ? 0 : records.back().cycle;
-    std::printf("rx3: COMMIT_PENDING %s while the packet was open, commit applied by cycle %llu, packet closed at "
-                "cycle %llu\n",
-                pending_seen ? "seen" : "never seen", (unsigned long long)applied, (unsigned long long)first_close);
+    const uint64_t last_tone =
+        changed.scoreboard.results.empty() ? 0 : changed.scoreboard.results[0].symbol_end_cycle.back();
+    std::printf("rx3: COMMIT_PENDING %s while the packet was open, commit applied by cycle %llu, the packet's last "
+                "tone left at cycle %llu\n",
+                pending_seen ? "seen" : "never seen", (unsigned long long)applied, (unsigned long long)last_tone);
     if (!pending_seen) bench.fail("rx3 STATUS.COMMIT_PENDING never read as set while a packet was open");
-    if (!changed.scoreboard.results.empty() && applied < changed.scoreboard.results[0].symbol_end_cycle.back())
-      bench.fail("rx3 commit applied before the open packet's last tone");
+    // Tones of the last symbol may still wait at the output when the back end is idle, so the bound is the last
+    // tone of the symbol before it
+    const std::vector<uint64_t>& ends = changed.scoreboard.results.at(0).symbol_end_cycle;
+    if (ends.size() < 2 || applied < ends[ends.size() - 2])
+      bench.fail("rx3 commit applied while the open packet's symbols were still being equalized");
     for (size_t j = 0; j < second_events.size() && j < changed.scoreboard.results.size(); ++j) {
       const Event& e = second_events[j];
       check_packet_numerics(bench, 3, j, e.packet, std::max(0, int(e.start) - 150), e.offset(changed), 0.5, false,
@@ -1152,12 +1156,20 @@ int run_abort_records(uint64_t seed, bool stalled, const char* name) {
       {.length = 7},
   };
   const int lts_end = sp_length + 1024 / 4 + 1024;
+  const int header_end = sp_length + 1024 / 4 + 2 * 1024 + h * (1024 + 128);
   ev[3] = {
       {.kind = Event::Truncated, .length = 6, .cut = lts_end, .cause = MGO_CAUSE_PREEMPTED, .trained = false},
       {.length = 6, .gap = 0.0, .carrier_hz = 12000.0},
       {.length = 10, .cause = MGO_CAUSE_OVERRUN},
       {.length = 6, .cause = MGO_CAUSE_INPUT_STALL, .trained = false},
       {.length = 6},
+
+      // Packets that end after their header, each followed at once by another packet that is taken while the
+      // first waits for its header result: a longer length preempts it, a length of H ends it
+      {.kind = Event::Truncated, .length = 8, .cut = header_end, .cause = MGO_CAUSE_PREEMPTED},
+      {.length = 6, .gap = 0.0},
+      {.length = h, .cause = MGO_CAUSE_END},
+      {.length = 5, .gap = 0.0},
   };
   for (int r = 0; r < NumRx; ++r) prepare_events(bench, r, plans[r], ev[r], seed);
   if (!bench.error.empty()) return finish(bench, name);
@@ -1258,7 +1270,10 @@ int run_abort_records(uint64_t seed, bool stalled, const char* name) {
             [&] { pause_input(2, StallTimeout, "input stall in TRACK"); });
 
   // rx3: preemption, overrun and an input stall in ACQUIRE
-  if (stalled) corner.at("rx3 second preamble", at_sample(3, ev[3][1].start), [&] { hold_output(3, Stall); });
+  if (stalled) {
+    corner.at("rx3 second preamble", at_sample(3, ev[3][1].start), [&] { hold_output(3, Stall); });
+    corner.at("rx3 header out of the packet that waits", at_symbol(3, 5, h), [&] { hold_output(3, Stall); });
+  }
   corner.at("rx3 output held after the header", at_symbol(3, 2, h + 1),
             [&] { hold_output(3, stalled ? 60000 : 40000); });
   corner.at("rx3 source paused in ACQUIRE", at_sample(3, ev[3][3].sp_end - 100),
