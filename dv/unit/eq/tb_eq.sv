@@ -705,6 +705,8 @@ module tb_eq;
     end
     store[edge_data[4]].gain_mant = 11'd0;
     store[edge_data[5]].gain_mant = 11'd1024;
+    store[edge_data[5]].h_conj.re = 16'sd1;
+    store[edge_data[5]].h_conj.im = 16'sd0;
     for (int index = 6; index < 10; index++) begin
       int bin = (index < 8) ? edge_data[index] : edge_pilots[index-8];
       store[bin].h_conj.re = 16'sd32767;
@@ -721,6 +723,10 @@ module tb_eq;
       sample_mem[slot][edge_data[index+2]].re = 16'sd3;
       sample_mem[slot][edge_data[index+2]].im = -16'sd2;
     end
+
+    // With q = 15 this saturates the real part of T while P' stays inside 23 bits
+    sample_mem[slot][edge_data[5]].re = 16'sd64;
+    sample_mem[slot][edge_data[5]].im = 16'sd8;
     for (int index = 6; index < 10; index++) begin
       int bin = (index < 8) ? edge_data[index] : edge_pilots[index-8];
       sample_mem[slot][bin].re = -16'sd32768;
