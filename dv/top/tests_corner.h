@@ -738,10 +738,37 @@ int test_coarse_edge(uint64_t seed) {
   return finish(bench, "coarse_edge");
 }
 
+// Prepare ordinary packets of the listed lengths on one receiver
+void prepare_packets(Bench& bench, int r, const RxPlan& plan, std::vector<Event>& events, uint64_t seed) {
+  events.clear();
+  for (int length : plan.lengths) events.push_back({.length = length, .gap = double(plan.gap)});
+  prepare_events(bench, r, plan, events, seed);
+}
+
+// Check every end record of the listed receivers against the model
+void check_events(Bench& bench, int r, const std::vector<Event>& events, bool per_symbol = false) {
+  RxAgent& a = bench.rx[r];
+  for (size_t j = 0; j < events.size() && j < a.scoreboard.results.size() && bench.error.empty(); ++j) {
+    const Event& e = events[j];
+    if (e.cause != MGO_CAUSE_END) continue;
+    check_packet_numerics(bench, r, j, e.packet, std::max(0, int(e.start) - 150), e.offset(a), 0.5, per_symbol);
+  }
+}
+
 // New detection aborted while the previous packet still drains at 1,024 points
 int test_abort_while_older_finishes(uint64_t seed) {
   Bench bench(seed);
   bench.watchdog = 1000000;
+  const RxPlan others[3] = {
+      {.n = 128, .cp = 32, .carrier_hz = -21000.0, .ready_probability = 0.7, .stall_max = 8,
+       .lengths = {8, 8, 8, 8}, .lead_in = 610.2},
+      {.n = 256, .cp = 64, .smooth = 1, .carrier_hz = 14000.0, .ready_probability = 0.8, .stall_max = 6,
+       .lengths = {8, 8, 8}, .lead_in = 655.9},
+      {.n = 512, .cp = 64, .smooth = 2, .carrier_hz = -33000.0, .ready_probability = 0.6, .stall_max = 6,
+       .lengths = {8, 8}, .lead_in = 690.4, .loop_gain = 64},
+  };
+  std::vector<Event> events[3];
+  for (int r = 0; r < 3; ++r) prepare_packets(bench, r, others[r], events[r], seed);
   prepare(bench, 3,
           {.n = 1024, .cp = 256, .smooth = 1, .carrier_hz = 20000.0, .decoder_delay = 20, .lengths = {6},
            .lead_in = 700.0, .gap = 3000, .drift = false},
@@ -761,7 +788,7 @@ int test_abort_while_older_finishes(uint64_t seed) {
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   Corner corner(bench);
-  if (!bring_up(bench, {3})) return finish(bench, "abort_while_older_finishes");
+  if (!bring_up(bench, {0, 1, 2, 3})) return finish(bench, "abort_while_older_finishes");
 
   // Stall the output from the burst on, and watch the state
   if (!corner.run([&] { return double(a.next_sample) >= burst_start; }, "periodic burst"))
@@ -813,26 +840,11 @@ int test_abort_while_older_finishes(uint64_t seed) {
     if (!model_skips_burst(a, int(packet_end)))
       bench.fail("the model confirms the periodic burst, so it does not make a NOT_CONFIRMED detection");
     check_packet(bench, 3, 0, 0, 0.5);
+    for (int r = 0; r < 3; ++r) check_events(bench, r, events[r]);
+    check_extra(bench);
     check_record_counters(bench);
   }
   return finish(bench, "abort_while_older_finishes");
-}
-
-// Prepare ordinary packets of the listed lengths on one receiver
-void prepare_packets(Bench& bench, int r, const RxPlan& plan, std::vector<Event>& events, uint64_t seed) {
-  events.clear();
-  for (int length : plan.lengths) events.push_back({.length = length, .gap = double(plan.gap)});
-  prepare_events(bench, r, plan, events, seed);
-}
-
-// Check every end record of the listed receivers against the model
-void check_events(Bench& bench, int r, const std::vector<Event>& events, bool per_symbol = false) {
-  RxAgent& a = bench.rx[r];
-  for (size_t j = 0; j < events.size() && j < a.scoreboard.results.size() && bench.error.empty(); ++j) {
-    const Event& e = events[j];
-    if (e.cause != MGO_CAUSE_END) continue;
-    check_packet_numerics(bench, r, j, e.packet, std::max(0, int(e.start) - 150), e.offset(a), 0.5, per_symbol);
-  }
 }
 
 // Drift of +-40 ppm over 200 symbols at 1,024 points, so that windows move in mid-packet
