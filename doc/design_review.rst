@@ -148,6 +148,24 @@ top-level runs with ``make test-top``, and proofs with ``make formal``.
      - While a new trigger awaits confirmation, the short-preamble taps are rotated by the difference between
        its coarse frequency and the derotator's.
      - ``finetime_candidate`` (unit level), ``false_alarm_then_packet`` (fails at N = 128 and 1,024, see the README)
+   * - 32
+     - Pilot tracking as rebuilt, any second pass at N = 1,024: the loop steps add a rounded and shifted
+       product to the rate and the frequency in the cycle of the round-shift. The 41-bit rounding add, the
+       variable shifter and the 32-bit loop adder in one cycle take about 10.5 ns against 10.6 ns, and the
+       obvious extra register would push the loop outputs past the cycle the unit test waits for.
+     - medium
+     - The round-shift output is registered. The timing products and the new timing state are formed in idle
+       multiplier cycles after the last pilot of the second pass and held until the pass completes, and the
+       carrier products follow the final result. The loop outputs come 3 cycles after the final result.
+     - ``pilot_estimator`` to ``pilot_long`` (loop outputs within 9 cycles of the final result), unit
+       synthesis of ``mgo_pilot`` (setup slack)
+   * - 33
+     - A pilot clipped to (−32768, −32768) entered at four times its value overflows a 19-bit CORDIC word in
+       the first micro-rotation, so the smaller option of 14 micro-rotations on 19-bit words is not valid as
+       planned.
+     - low
+     - The CORDIC keeps 16 micro-rotations on 20-bit words, in which no word overflows.
+     - ``pilot_estimator`` (pilots at full scale in all four corners)
    * - 34
      - θ0 = 2\ :sup:`30` (a quarter turn), θ1 = 0, T = 1.0. The planned phasor turned by +φ instead of −φ and
        gave (0, +4096) instead of (0, −4096), so nearly every tone with a nonzero phase came out wrong.

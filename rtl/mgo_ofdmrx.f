@@ -1,5 +1,6 @@
 rtl/mgo_pkg.sv
 rtl/mgo_fft_pkg.sv
+rtl/mgo_pilot_pkg.sv
 rtl/mgo_cfg.sv
 rtl/mgo_cfg_tables.sv
 rtl/mgo_chanest_recip.sv
@@ -37,6 +38,9 @@ rtl/mgo_ingress.sv
 rtl/mgo_ingress_agc.sv
 rtl/mgo_ofdmrx.sv
 rtl/mgo_pilot.sv
+rtl/mgo_pilot_cordic.sv
+rtl/mgo_pilot_div.sv
+rtl/mgo_pilot_loop.sv
 rtl/mgo_recip.sv
 rtl/mgo_recip_seed.sv
 rtl/mgo_reset_sync.sv

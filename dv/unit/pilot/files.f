@@ -1,9 +1,10 @@
 --top-module tb_pilot
 rtl/mgo_pkg.sv
+rtl/mgo_pilot_pkg.sv
 rtl/mgo_clock_gate.sv
-rtl/mgo_recip_seed.sv
-rtl/mgo_recip.sv
-rtl/mgo_cordic.sv
+rtl/mgo_pilot_cordic.sv
+rtl/mgo_pilot_div.sv
+rtl/mgo_pilot_loop.sv
 rtl/mgo_pilot.sv
 dv/unit/pilot/tb_pilot.sv
 rtl/chk/mgo_pilot_chk.sv

@@ -6,6 +6,7 @@ module tb_pilot;
   localparam real Pi = 3.14159265358979323846;
   localparam real Two32 = 4294967296.0;
   localparam int WatchdogCycles = 2000000;
+  localparam int FinalLatency = 15;
 
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
@@ -48,6 +49,13 @@ module tb_pilot;
   int                              adjust_dir;
   pkt_id_t                         loop_pkt;
 
+  // Results and multiplier stalls seen at any time
+  int                              result_count;
+  bit                              result_again;
+  real                             result_theta0;
+  real                             result_theta1;
+  int                              stall_count;
+
   always #5 clk = !clk;
 
   // Gate the unit clock as the receiver core does
@@ -70,6 +78,18 @@ module tb_pilot;
     if (cycle > WatchdogCycles) begin
       $display("FAIL pilot: watchdog after %0d cycles", cycle);
       $fatal(1);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pilot_eq_result_valid) begin
+      result_count  <= result_count + 1;
+      result_again  <= pilot_eq_again;
+      result_theta0 <= real'(pilot_eq_theta0) / Two32;
+      result_theta1 <= real'(pilot_eq_theta1) / Two32;
+    end
+    if (dut.loop_mul_want && dut.pilot_valid_q1) begin
+      stall_count <= stall_count + 1;
     end
   end
 
@@ -158,6 +178,7 @@ module tb_pilot;
     real up_mean;
     real error_timing;
     real forecast;
+    int  spread;
     half = num_pilots / 2;
 
     // First pass, predicted slope removed
@@ -165,12 +186,17 @@ module tb_pilot;
     rotated_sum(-model_drift / real'(size_n), num_pilots - half, half, up_re, up_im);
     low_mean = 0.0;
     up_mean  = 0.0;
+    spread   = 0;
     for (int index = 0; index < half; index++) begin
       low_mean += real'(pilot_tone[index]) / real'(half);
       up_mean += real'(pilot_tone[num_pilots-half+index]) / real'(half);
+      spread += pilot_tone[num_pilots-half+index] - pilot_tone[index];
     end
-    model_residual = half > 0 ? wrap(($atan2(up_im, up_re) - $atan2(low_im, low_re)) / (2.0 * Pi)) /
-        (up_mean - low_mean) : 0.0;
+
+    // No halves, or a tone spread below the half count, gives no residual
+    model_residual = half > 0 && spread >= half ?
+        wrap(($atan2(up_im, up_re) - $atan2(low_im, low_re)) / (2.0 * Pi)) / (up_mean - low_mean) :
+        0.0;
     model_theta1 = -model_drift / real'(size_n) + model_residual;
 
     // Second pass, full slope removed
@@ -328,6 +354,8 @@ module tb_pilot;
   task automatic test_estimator();
     real theta0;
     real theta1;
+    bit  again;
+    int  latency;
     cfg_pilot.carrier_kp = 0;
     cfg_pilot.carrier_ki = 0;
     cfg_pilot.timing_kp  = 0;
@@ -373,6 +401,140 @@ module tb_pilot;
     run_symbol(0, 2'd0, theta0, theta1);
     compare("reset", 0, theta0, theta1);
     $display("pilot: reset in the middle of a pass checked");
+
+    // A single pilot has no halves and no residual
+    set_pilots(Fft256, 1);
+    model_reset();
+    for (int symbol = 0; symbol < 3; symbol++) begin
+      make_pilots(uniform() - 0.5, 0.0, 30.0, 3000.0);
+      model_symbol();
+      run_symbol(symbol, 2'd1, theta0, theta1);
+      compare("single", symbol, theta0, theta1);
+    end
+    $display("pilot: a single pilot checked");
+
+    // Pilots clipped to full scale, corners included
+    set_pilots(Fft512, 24);
+    model_reset();
+    for (int symbol = 0; symbol < 4; symbol++) begin
+      make_pilots(0.125 + 0.25 * symbol, 0.05 * symbol, 40.0, 60000.0);
+      model_symbol();
+      run_symbol(symbol, 2'd2, theta0, theta1);
+      compare("full scale", symbol, theta0, theta1);
+    end
+    $display("pilot: pilots at full scale checked");
+
+    // Lists that are not ascending, with a tone spread below the half count and above it
+    set_pilots(Fft256, 4);
+    for (int list = 0; list < 2; list++) begin
+      pilot_tone[0] = list == 0 ? 40 : -10;
+      pilot_tone[1] = list == 0 ? 30 : 20;
+      pilot_tone[2] = list == 0 ? -20 : -5;
+      pilot_tone[3] = list == 0 ? -30 : 30;
+      model_reset();
+      for (int symbol = 0; symbol < 3; symbol++) begin
+        make_pilots(uniform() - 0.5, 0.2 * uniform() - 0.1, 30.0, 3000.0);
+        model_symbol();
+        run_symbol(symbol, 2'(list + 2), theta0, theta1);
+        compare("unordered", symbol, theta0, theta1);
+      end
+    end
+    $display("pilot: pilot lists out of order checked");
+
+    test_back_to_back();
+
+    // Reset during the loop steps of a final result, then a new packet in the first cycle after it
+    cfg_pilot.carrier_kp = 8'd64;
+    cfg_pilot.carrier_ki = 8'd64;
+    cfg_pilot.timing_kp  = 8'd64;
+    cfg_pilot.timing_ki  = 8'd64;
+    set_pilots(Fft256, 24);
+    model_reset();
+    make_pilots(0.1, 0.3, 30.0, 3000.0);
+    model_symbol();
+    send_pass(1'b0, 0, 2'd1, 1'b0);
+    wait_result(again, theta0, theta1, latency);
+    send_pass(1'b1, 0, 2'd1, 1'b0);
+    wait_result(again, theta0, theta1, latency);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    model_reset();
+    make_pilots(-0.3, 0.1, 30.0, 3000.0);
+    model_symbol();
+    run_symbol(0, 2'd2, theta0, theta1);
+    compare("loop reset", 0, theta0, theta1);
+    $display("pilot: reset during the loop steps checked");
+  endtask
+
+  // Each pass starts right after the result before it. The next symbol's first pilot arrives in the
+  // cycle of the final result, so it holds the multiplier while the carrier products wait.
+  task automatic test_back_to_back();
+    int  results;
+    int  tracks;
+    int  stalls;
+    real expect_freq;
+    real expect_step;
+    real theta0;
+    real theta1;
+    cfg_pilot.carrier_kp = 8'd64;
+    cfg_pilot.carrier_ki = 8'd64;
+    cfg_pilot.timing_kp  = 8'd64;
+    cfg_pilot.timing_ki  = 8'd64;
+    set_pilots(Fft256, 24);
+    model_reset();
+    stalls = stall_count;
+    make_pilots(0.05, 0.2, 30.0, 3000.0);
+    model_symbol();
+    send_pass(1'b0, 0, 2'd3, 1'b0);
+    for (int symbol = 0; symbol < 6; symbol++) begin
+      results = result_count;
+      while (result_count == results) @(posedge clk);
+      send_pass(1'b1, symbol, 2'd3, 1'b0);
+      repeat (FinalLatency - 1) @(posedge clk);
+      tracks = track_count;
+      theta0 = model_theta0;
+      theta1 = model_theta1;
+      expect_freq = model_freq;
+      expect_step = model_step;
+      if (symbol < 5) begin
+        make_pilots(0.05 + 0.01 * symbol, 0.2, 30.0, 3000.0);
+        model_symbol();
+        send_pass(1'b0, symbol + 1, 2'd3, 1'b0);
+        repeat (8) @(posedge clk);
+      end else begin
+        repeat (40) @(posedge clk);
+      end
+      if (result_count != results + 2 || result_again) begin
+        $display("pilot: back to back symbol %0d gave %0d results", symbol, result_count - results);
+        failures++;
+      end
+      if (abs_real(
+              wrap(result_theta0 - theta0)
+          ) > 2.0 ** -13 || abs_real(
+              result_theta1 - theta1
+          ) * real'(size_n) / 2.0 > 2.0 ** -11) begin
+        $display("pilot: back to back symbol %0d theta0 %f theta1 %e, model %f %e", symbol,
+                 result_theta0, result_theta1, theta0, theta1);
+        failures++;
+      end
+      if (track_count != tracks + 1 || abs_real(
+              track_freq - expect_freq
+          ) * real'(size_n) > 2.0 ** -12 || abs_real(
+              wrap(track_step - expect_step)
+          ) > 2.0 ** -13) begin
+        $display("pilot: back to back symbol %0d loop update %0d freq*N %f step %f, model %f %f",
+                 symbol, track_count - tracks, track_freq * size_n, track_step,
+                 expect_freq * size_n, expect_step);
+        failures++;
+      end
+    end
+    if (stall_count == stalls) begin
+      $display("pilot: back to back passes never held a carrier product");
+      failures++;
+    end
+    $display("pilot: passes back to back checked, %0d cycles of held carrier products",
+             stall_count - stalls);
   endtask
 
   // Edge phase error at N = 1024, 128 pilots, 10 dB
@@ -539,6 +701,8 @@ module tb_pilot;
     cfg_pilot_size  = Fft128;
     track_count     = 0;
     adjust_count    = 0;
+    result_count    = 0;
+    stall_count     = 0;
     void'($urandom(20261220));
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
     repeat (3) @(posedge clk);
