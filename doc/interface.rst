@@ -119,11 +119,17 @@ must be loaded). The release of ``rst_n`` passes a two-stage synchronizer. An AP
 cycle after ``rst_n`` rises is held with ``pready`` low until the synchronizer has released and then completes
 normally, and input samples are accepted from the same point on.
 
+The AGC cannot request a gain step while it is in reset. ``rst_n`` clears the sum of the steps accepted for the
+packet in progress without a restore step, so after ``rst_n`` the receiver assumes that the RF gain is at its
+reference value, the gain before the first accepted step. The front end must return to that gain whenever
+``rst_n`` is low, for example by being reset together with the block.
+
 A soft reset (CTRL.SOFT_RESET) affects one receiver only. If the receiver is busy it first performs a host abort,
-so every open packet gets its abort record. It then holds the receiver's sequencer and datapath in reset for
-16 cycles plus the 2-cycle synchronizer. Registers, tables, the output FIFO and the output register keep their
-contents, so an output transfer in progress is completed normally. While the soft reset is active,
-``s_axis_tready`` of that receiver is low and STATUS.STATE reads SOFT_RESET. The other receivers are not
+so every open packet gets its abort record and the gain is restored as at the end of any packet (see Gain steps).
+The reset waits until the front end has accepted that restore step. It then holds the receiver's sequencer and
+datapath in reset for 16 cycles plus the 2-cycle synchronizer. Registers, tables, the output FIFO and the output
+register keep their contents, so an output transfer in progress is completed normally. While the soft reset is
+active, ``s_axis_tready`` of that receiver is low and STATUS.STATE reads SOFT_RESET. The other receivers are not
 affected.
 
 Sample input
@@ -273,11 +279,13 @@ AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, wit
 step's acceptance and the next power measurement. Detector triggers are not taken while a step settles. When a
 packet's last window has been captured, or when a packet ends with an abort, the receiver requests one step equal
 to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
-sums are cleared once that step has settled.
+sums are cleared once that step has settled. The settle time counts accepted input samples, so it ends at once
+while the input is closed (receiver disabled or in soft reset).
 
 A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous
 packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
-end of the newer packet returns the gain of both.
+end of the newer packet returns the gain of both. A soft reset restores the gain before the datapath enters
+reset, and ``rst_n`` does not (see Reset).
 
 Header result
 -------------

@@ -399,8 +399,8 @@ with 1.0 = 256, and UQ1.7 one with 1.0 = 128.
      - Maximum gain steps per packet
    * - 31:28
      - DC_SHIFT
-     - 6
-     - Ingress DC filter time constant 2^−DC_SHIFT
+     - 12
+     - Ingress DC filter time constant 2^−DC_SHIFT, see below
 
 .. list-table:: AGC_TIME (0x020)
    :header-rows: 1
@@ -418,6 +418,14 @@ with 1.0 = 256, and UQ1.7 one with 1.0 = 128.
      - SPAN
      - 256
      - Samples after the trigger beyond which no step is requested
+
+The ingress DC filter sits before the derotator, so its notch at 0 Hz falls on the tone at minus the carrier
+offset. The notch is 2\ :sup:`−DC_SHIFT`·fs/(2π) wide on each side at −3 dB. With the reset value of 12 and
+fs = 10 MS/s that is 389 Hz, 4% of the tone spacing at N = 1,024 (9.77 kHz) and 0.5% at N = 128 (78.1 kHz), and
+the filter remembers 4,096 samples, more than three symbols at N = 1,024, so it cannot follow a single tone within
+a symbol at any carrier offset. A value of 6 gives 24.9 kHz, more than half the tone spacing at N = 256. The
+filter starts each packet from the detector's DC estimate at the trigger (DET_CFG.DC_SHIFT), and a long time
+constant keeps any error of that estimate for the whole packet.
 
 .. list-table:: FT_CFG (0x024)
    :header-rows: 1

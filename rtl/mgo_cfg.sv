@@ -72,7 +72,7 @@ module mgo_cfg
     32'h2000_2000,  // FT_THRESH
     32'h8004_4040,  // FT_CFG
     32'h0100_0020,  // AGC_TIME
-    32'h6306_8450,  // AGC_CFG
+    32'hC306_8450,  // AGC_CFG
     32'h1000_4000,  // DET_THRESH
     32'h9610_4040,  // DET_CFG
     32'h0010_0000  // FFT_CFG

@@ -263,6 +263,7 @@ module mgo_ingress
       .clk              (gclk),
       .rst_n            (rst_n),
       .cfg_agc          (cfg_ing_agc),
+      .input_open       (seq_ing_accept),
       .sample_valid     (ing_det_sample_valid),
       .power_valid      (ing_x_power_valid),
       .power            (ing_x_power),

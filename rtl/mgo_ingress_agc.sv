@@ -9,6 +9,7 @@ module mgo_ingress_agc
     /* verilator lint_off UNUSEDSIGNAL */
     input  agc_cfg_t                        cfg_agc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            input_open,
     input  logic                            sample_valid,
     input  logic                            power_valid,
     input  logic        [   PowerWidth-1:0] power,
@@ -184,8 +185,9 @@ module mgo_ingress_agc
             settle_count_q <= '0;
           end
         end
+        // The settle time counts input samples, so it ends at once while the input is closed
         AgcSettle: begin
-          if (settle_count_q >= cfg_agc.settle) begin
+          if ((settle_count_q >= cfg_agc.settle) || !input_open) begin
             state_q <= AgcIdle;
           end else if (sample_valid) begin
             settle_count_q <= settle_count_q + 1'b1;

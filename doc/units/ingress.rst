@@ -65,7 +65,8 @@ requested when \|ε\| > HYSTERESIS and
 The step is −⌊ε/2 + 1/2⌋ dB, limited to ±31 and further limited so that the sum
 of all accepted steps stays within ±31 dB, which lets a single step restore the gain. ``gain_valid`` stays high
 with a stable ``gain_step`` until ``gain_ready``. After the handshake the AGC waits for AGC_TIME.SETTLE raw samples
-and then becomes idle. ``ing_seq_gain_busy`` is high from the request until the settle time has passed.
+and then becomes idle. ``ing_seq_gain_busy`` is high from the request until the settle time has passed. While
+``seq_ing_accept`` is low no sample can arrive, so the settle time ends at once.
 
 **Restore.** ``seq_ing_restore`` ends the packet for the AGC. If the sum S of accepted steps is not zero, the
 ingress requests one step of −S once it is idle and holds ``ing_seq_gain_busy`` high until that step has
@@ -76,8 +77,10 @@ Clocking rules
 --------------
 
 The front-end clock must be open in every cycle in which ``seq_ing_start`` or ``seq_ing_restore`` is high and in
-every cycle in which ``ing_seq_gain_busy`` is high, otherwise the gain step is never completed. A soft reset or
-``rst_n`` clears S without a restore.
+every cycle in which ``ing_seq_gain_busy`` is high, otherwise the gain step is never completed. Its reset clears S
+without a restore. A soft reset therefore restores first: the sequencer closes the input and sends
+``seq_ing_restore``, the restore step goes out without waiting for the settle time of an earlier step, and the
+soft reset waits until ``ing_seq_gain_busy`` is low. ``rst_n`` cannot restore the gain.
 
 Ports
 -----
@@ -158,11 +161,15 @@ each step against 20·log10 of the model power within 1 dB.
    * - Late restore
      - ``seq_ing_restore`` arrives while a level step waits for ``gain_ready``. ``ing_seq_gain_busy`` stays
        high, the level step is accepted and settles, and then one restore step returns the total to zero
+   * - Restore with the input closed
+     - As in a soft reset: ``seq_ing_accept`` drops with ``seq_ing_restore`` while a level step settles. The
+       settle ends at once, the restore step returns the total to zero and ``ing_seq_gain_busy`` falls without
+       another input sample
    * - AGC off
      - Power windows only, no request
    * - Reset in traffic
      - ``rst_n`` in the middle of a packet, ``tready`` low during it, then transfers resume
 
-In total 4,694 DC-free samples and 183 power windows match the model, and 12 gain requests are checked, four of
+In total 4,727 DC-free samples and 183 power windows match the model, and 15 gain requests are checked, five of
 them restores. The bound checker ``mgo_ingress_chk`` asserts the rate limit, the raw strobe one cycle after each
 transfer with its data, the saturation pulse, and the gain handshake.

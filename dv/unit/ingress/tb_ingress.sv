@@ -186,6 +186,7 @@ module tb_ingress;
   bit  restoring = 1'b0;
   int  settle_strobes;
   bit  settling = 1'b0;
+  bit  settle_closed = 1'b0;
   int  requests = 0;
   int  samples_checked = 0;
   int  windows_checked = 0;
@@ -254,6 +255,7 @@ module tb_ingress;
       pending_gain_db = front_gain_db + gain_accuracy * real'(gain_taken_q);
       gain_apply_at = GainDelay;
       settling = 1'b1;
+      settle_closed = 1'b0;
       settle_strobes = 0;
       last_level_valid = 1'b0;
     end
@@ -295,9 +297,12 @@ module tb_ingress;
 
     if (saturated) sat_seen++;
 
+    // A settle ends early only while the input is closed
+    if (settling && !accept) settle_closed = 1'b1;
     if (settling && !busy && !gain_valid) begin
       settling = 1'b0;
-      if (settle_strobes < int'(cfg.settle) || settle_strobes > int'(cfg.settle) + 1) begin
+      if ((settle_strobes < int'(cfg.settle) && !settle_closed) ||
+          settle_strobes > int'(cfg.settle) + 1) begin
         error($sformatf("busy for %0d samples after a step, settle %0d", settle_strobes, cfg.settle
               ));
       end
@@ -489,7 +494,41 @@ module tb_ingress;
     $display("ingress: restore during a pending step done, %0d restores so far", restores);
     signal_rms = 2000.0;
 
-    // Packet 5: AGC off, power windows only
+    // Packet 5: soft reset while a level step settles. The input closes in the cycle of the
+    // restore request, so the settle ends at once and the restore step still goes out.
+    signal_rms = 8000.0;
+    packet_start('{re: 16'sd690, im: -16'sd460});
+    wait (gain_valid);
+    wait (!gain_valid);
+    repeat (3) @(negedge clk);
+    if (!busy || !settling) error("soft reset case: no step settling");
+    @(posedge clk);
+    #1;
+    accept = 1'b0;
+    restore = 1'b1;
+    in_packet = 1'b0;
+    restoring = 1'b1;
+    @(posedge clk);
+    #1;
+    restore  = 1'b0;
+    front_en = 1'b0;
+    fork
+      wait (!busy);
+      begin
+        repeat (2000) @(negedge clk);
+        error("soft reset case: gain still busy 2,000 cycles after the restore request");
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    restoring = 1'b0;
+    if (total_sum != 0) error($sformatf("gain total %0d after a restore with the input closed", total_sum));
+    $display("ingress: restore with the input closed done, %0d restores so far", restores);
+    @(posedge clk);
+    #1 accept = 1'b1;
+    signal_rms = 2000.0;
+
+    // Packet 6: AGC off, power windows only
     cfg.enable = 1'b0;
     cfg.window_log2 = 4'd7;
     signal_rms = 2000.0;
