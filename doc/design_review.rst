@@ -148,6 +148,90 @@ top-level runs with ``make test-top``, and proofs with ``make formal``.
      - While a new trigger awaits confirmation, the short-preamble taps are rotated by the difference between
        its coarse frequency and the derotator's.
      - ``finetime_candidate`` (unit level), ``false_alarm_then_packet`` (fails at N = 128 and 1,024, see the README)
+   * - 21
+     - Fine timing as first planned keeps a 20-stage fine CORDIC, a 12-stage rotation CORDIC, four
+       multipliers and a 128 × 32 raw line in flops, 70,909 cells before its correlators, against a budget of
+       40,000.
+     - high
+     - One iterative vectoring CORDIC serves the coarse refresh and the fine angle, a quarter-wave table
+       rotates the candidate taps, one 18 × 18 multiplier forms the coarse products and the fine sums, and
+       the raw line is a 64 × 64 SRAM macro. The candidate shares the two correlator arrays. The budget is
+       still not met, see the README
+     - Unit synthesis of ``mgo_finetime`` (cell count in the README)
+   * - 22
+     - L = 16, SP_TAPS = 16, N = 1,024. The coarse segment is cut either 48 samples after the period or
+       48 samples in the past, so 30% of the sum is guard and LTS1 products, and LTS positions inside the last
+       period are eligible.
+     - high
+     - Taps are right-aligned, so a result forms with the last sample of its window. Raw samples wait in a
+       queue for the result of the same sample, so the cut falls on the peak's sample. LTS eligibility counts
+       from the start of the last peak's period plus L.
+     - ``finetime_timing128``, ``finetime_timing1024``, ``finetime_lag128`` (every refresh against a
+       double-precision sum between the peaks)
+   * - 23
+     - The fixed scale was one bit off and taken before every AGC step, and after a false alarm a packet
+       20 dB stronger saturated the scaled power, so thresholds were 8 times too low and guard content
+       crossed them.
+     - high
+     - Samples keep 12 bits with the scale of the 16 samples after the trigger, and every threshold is
+       normalized by the energy of the samples actually correlated, so ρ² is exact after clipping, gain steps
+       or a stronger packet.
+     - ``finetime_scale`` (levels 60 and 9,000, steps of −20 and +12 dB), ``finetime_candidate`` (new
+       packet on a noise scale)
+   * - 24
+     - With AGC_CFG.WINDOW_LOG2 = 10 the scale point falls after the short preamble, and every packet ends in
+       NOT_CONFIRMED.
+     - medium
+     - The scale point is the sixteenth sample after the start, independent of the AGC window.
+     - ``finetime_scale``
+   * - 25
+     - The candidate correlator at four times the tap scale was compared with T\ :sub:`sp` and confirmed on
+       noise with a probability of 0.61 per result.
+     - medium
+     - Candidate taps are rotated at the table scale and its threshold uses their own energy.
+     - ``finetime_candidate`` (candidate on noise fails)
+   * - 26
+     - Counted from the pipeline as built, the coarse refresh reaches the derotator about 10 samples after its
+       peak, not 6, so the guard rule undercounts by 4 samples, and with G = 26 at the default settings the
+       refresh lands 4 samples into the LTS1 window.
+     - medium
+     - R = 11 is counted from the pipeline as built, and the guard rule
+       G ≥ R + D + TIMING_ADVANCE + M\ :sub:`sp` − L − 1 is a configuration rule of the interface.
+     - ``finetime_guard`` (minimum guard)
+   * - 27
+     - L = 16, SP_TAPS = 16. A false short-preamble peak on guard or LTS content moves e\ :sub:`last`, so LTS1
+       becomes ineligible, LTS2 eligible, and the window lands one symbol late.
+     - medium
+     - A later peak must lie on the period and reach half the level of the previous one, and eligibility counts
+       from the start of the last accepted period, so the LTS2 head is never eligible and a missed LTS1 peak
+       ends in NO_LTS. The interface states when a packet stays receivable after one missed last peak.
+     - ``finetime_guard`` (late false crossing), ``finetime_no_lts`` (missed LTS1)
+   * - 28
+     - L = 64 and a trigger 192 samples before the end of the short preamble. Only the products between the
+       packet's own peaks are kept, 64 against the 115 that the interface rule asks for.
+     - medium
+     - The interface rule counts the products from the first peak after the trigger on. With fewer than two
+       peaks no refresh is made and the detector's estimate at the trigger stays in use.
+     - Refresh count checked in every ``finetime`` timing run. A packet with a single peak is not run
+   * - 29
+     - The 48-bit coarse sum overflows after 65,536 saturated products.
+     - low
+     - When a part of either sum reaches 2\ :sup:`46`, both sums and every later product are shifted right by
+       one bit.
+     - Not exercised by any run
+   * - 30
+     - One line-shift enable per eight positions drives 160 flops, above the plan's own limit of about 64.
+     - low
+     - Enables and selects are copied per two line positions, per lane and per four history entries, each
+       copy counting from its own state so that synthesis keeps it, and the netlist is searched for nets of
+       more than 64 loads.
+     - Unit synthesis of ``mgo_finetime`` (fanout report)
+   * - 31
+     - The headroom figures were wrong, and a −27 dB step left an RMS of 5.5.
+     - low
+     - A shift gives a factor of two, so the reduced RMS lies between 90.5 and 181, 21 to 27 dB of headroom
+       and an RMS of 4 to 8 after a −27 dB step, as the unit document states.
+     - ``finetime_scale``
    * - 32
      - Pilot tracking as rebuilt, any second pass at N = 1,024: the loop steps add a rounded and shifted
        product to the rate and the frequency in the cycle of the round-shift. The 41-bit rounding add, the

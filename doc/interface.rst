@@ -242,10 +242,12 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
      - L_pkt symbols delivered
    * - 1
      - NOT_CONFIRMED
-     - No short-preamble correlation peak within FT_CFG.CONFIRM_PERIODS periods of L samples after the trigger
+     - No short-preamble correlation peak within FT_CFG.CONFIRM_PERIODS periods of L samples after the 16
+       samples that follow the trigger
    * - 2
      - NO_LTS
-     - No long-training peak within FT_TIMING.SEARCH_TIMEOUT samples after the last short-preamble peak
+     - No long-training peak within FT_TIMING.SEARCH_TIMEOUT samples after the last short-preamble peak, or
+       before the long-training position reaches L + N − 8 samples after the start of that peak's period
    * - 3
      - PREEMPTED
      - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
@@ -365,12 +367,28 @@ outside them is undefined, with one guarantee: every detection still ends in exa
    * - Detector window W
      - 16 to 128 samples
    * - Coarse products
-     - The short preamble must give the coarse estimate enough products (periods × L) for its error to stay
-       inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at L = 16,
-       32, 64 and 128
+     - The coarse estimate sums the products of the short-preamble periods between the packet's own
+       correlation peaks, from the first peak after the trigger on. There must be enough of them for its error
+       to stay inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at
+       L = 16, 32, 64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger,
+       so count the preamble from there, less one period. With fewer than two peaks the detector's estimate at
+       the trigger stays in use
+   * - Fine-timing taps
+     - FT_CFG.SP_TAPS and LTS_TAPS are whole groups of 8, M = 8 to 64
+   * - Fine-timing thresholds
+     - FT_THRESH fields are the squared normalized correlation ρ² in UQ0.16 of the M samples and taps that are
+       correlated. Noise gives about 1/M on average, so the field must lie well above 65,536/M
    * - Fine-timing deadline
-     - Correlator length M + peak confirmation delay + history depth D + timing advance < N − 16 at the
-       configured N
+     - M\ :sub:`lts` + 16 + D + TIMING_ADVANCE < N − 16, and ⌊5L/4⌋ + D + TIMING_ADVANCE + 5 ≤ N + G + L −
+       M\ :sub:`sp`, with D = HISTORY_DEPTH and G the guard, at the configured N
+   * - Fine-timing guard
+     - G ≥ 11 + D + TIMING_ADVANCE + M\ :sub:`sp` − L − 1, so that the last coarse refresh is in place before
+       the LTS1 window. A packet stays receivable after one missed last short-preamble peak only when G + L plus
+       the delay spread is below N − 8. At N = 128 this excludes L = 128, and L = 64 with a guard plus spread
+       of 56 or more
+   * - Level after the trigger
+     - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
+       by more than about 21 dB clips the correlator input
    * - AGC span
      - Must end before the long training field
    * - Header symbols H

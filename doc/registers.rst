@@ -438,15 +438,17 @@ constant keeps any error of that estimate for the whole packet.
    * - 6:0
      - SP_TAPS
      - 64
-     - Short-preamble correlator length in taps, 1 to 64
+     - Short-preamble correlator length in taps, a multiple of 8 from 8 to 64. The low three bits are ignored,
+       values below 8 act as 8 and values above 64 as 64
    * - 14:8
      - LTS_TAPS
      - 64
-     - Long-training correlator length M in taps, 1 to 64
+     - Long-training correlator length M in taps, with the same encoding as SP_TAPS
    * - 20:16
      - CONFIRM_PERIODS
      - 4
-     - Periods of L samples after the trigger within which a short-preamble peak must confirm it
+     - Periods of L = DET_CFG.LAG samples, after the 16 samples that follow the trigger, within which a
+       short-preamble peak must confirm it
    * - 31:24
      - EDGE_FRACTION
      - 128
@@ -463,11 +465,12 @@ constant keeps any error of that estimate for the whole packet.
    * - 15:0
      - SP_THRESHOLD
      - 0x2000
-     - Short-preamble peak threshold, relative to the measured power
+     - Short-preamble peak threshold: the squared normalized correlation ρ² in UQ0.16 of the correlated
+       samples and taps. It also serves a preemption candidate
    * - 31:16
      - LTS_THRESHOLD
      - 0x2000
-     - Long-training peak threshold, relative to the measured power
+     - Long-training peak threshold, the squared normalized correlation ρ² in UQ0.16
 
 .. list-table:: FT_TIMING (0x02C)
    :header-rows: 1
@@ -488,7 +491,8 @@ constant keeps any error of that estimate for the whole packet.
    * - 31:16
      - SEARCH_TIMEOUT
      - 1024
-     - Samples after the last short-preamble peak within which the LTS peak must be found
+     - Samples after the last short-preamble peak within which an LTS peak must be found. The search also
+       ends when the LTS position passes L + N − 8 samples after the start of that peak's period
 
 .. list-table:: CE_CFG (0x030)
    :header-rows: 1

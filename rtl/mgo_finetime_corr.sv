@@ -1,474 +1,858 @@
-// Fine timing correlators
+// Fine timing correlator
 
 module mgo_finetime_corr
   import mgo_pkg::*;
-#(
-    parameter int QWidth = 6,
-    parameter int CandTapWidth = 7,
-    parameter int MagWidth = 16,
-    parameter int ShiftWidth = 4
-) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic                                                  flush,
-    input  logic                                                  sample_valid,
-    input  dsample_t                                              sample,
-    input  logic          [ShiftWidth-1:0]                        shift,
-    input  logic          [           6:0]                        sp_len,
-    input  logic          [           6:0]                        lts_len,
-    input  tap_t          [   NumTaps-1:0]                        sp_taps,
-    input  tap_t          [   NumTaps-1:0]                        lts_taps,
-    input  logic          [   NumTaps-1:0][1:0][CandTapWidth-1:0] cand_taps,
-    input  logic          [2*MagWidth-1:0]                        sp_threshold,
-    input  logic          [2*MagWidth-1:0]                        lts_threshold,
-    output logic                                                  corr_valid,
-    output sample_index_t                                         corr_index,
-    output logic          [ShiftWidth-1:0]                        corr_shift,
-    output logic                                                  corr_sp_above,
-    output logic                                                  corr_cand_above,
-    output logic                                                  corr_lts_above,
-    output logic          [  MagWidth-1:0]                        corr_lts_mag,
-    output logic                                                  corr_sp_strong,
-    output logic                                                  corr_lts_strong,
-    output logic          [  MagWidth-1:0]                        corr_sp_mag,
-    output logic          [          13:0]                        corr_sp_energy,
-    output logic          [          13:0]                        corr_lts_energy
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              start,
+    input  logic                              sample_valid,
+    input  dsample_t                          sample,
+    input  logic                              a_cand,
+    input  logic                              b_cand,
+    input  logic          [              6:0] sp_count,
+    input  logic          [              6:0] lts_count,
+    input  logic          [             15:0] sp_threshold,
+    input  logic          [             15:0] lts_threshold,
+    input  tap_t          [      NumTaps-1:0] sp_taps,
+    input  tap_t          [      NumTaps-1:0] lts_taps,
+    input  tap_t          [      NumTaps-1:0] cand_taps,
+    input  logic          [FtEnergyWidth-1:0] cand_energy,
+    input  logic                              cand_load,
+    output logic                              cand_ready,
+    output logic                              res_valid,
+    output sample_index_t                     res_index,
+    output logic                              res_line,
+    output logic                              sp_valid,
+    output logic          [ FtPowerWidth-1:0] sp_power,
+    output logic          [ FtPowerWidth-1:0] sp_limit,
+    output logic signed   [FtLevelWidth-1:0] sp_level,
+    output logic                              sp_above,
+    output logic                              sp_strong,
+    output logic                              lts_valid,
+    output logic          [ FtPowerWidth-1:0] lts_power,
+    output logic                              lts_above,
+    output logic                              lts_strong,
+    output logic                              cand_valid,
+    output logic                              cand_above
 );
 
+  localparam int QWidth = 12;
+  localparam int QMax = 2047;
   localparam int NumLanes = 8;
   localparam int NumSlots = NumTaps / NumLanes;
   localparam int SlotWidth = $clog2(NumSlots);
   localparam int LaneWidth = $clog2(NumLanes);
-  localparam int NumCorr = 3;
-  localparam int CorrSp = 0;
-  localparam int CorrLts = 1;
-  localparam int CorrCand = 2;
-  localparam int ProdWidth = QWidth + CandTapWidth + 1;
-  localparam int TreeWidth = ProdWidth + LaneWidth;
-  localparam int AccWidth = TreeWidth + SlotWidth;
-  localparam int CandDrop = 2;
-  localparam int TapEnergyWidth = 2 * TapWidth;
-  localparam int EnergyTreeWidth = TapEnergyWidth + LaneWidth;
-  localparam int EnergyWidth = EnergyTreeWidth + SlotWidth;
-  localparam logic signed [QWidth-1:0] QMax = {1'b0, {(QWidth - 1) {1'b1}}};
+  localparam int AccWidth = 22;
+  localparam int ScaleSamples = 16;
+  localparam int CountWidth = $clog2(ScaleSamples) + 1;
+  localparam int FillWidth = $clog2(NumTaps) + 1;
+  localparam int ScaleWidth = 2 * SampleWidth + $clog2(ScaleSamples);
+  localparam int ShiftWidth = 4;
+  localparam int ScaleTarget = 18;
+  localparam int MagWidth = QWidth - 1;
+  localparam int SquareWidth = 2 * MagWidth;
+  localparam int WindowWidth = 30;
+  localparam int OperandWidth = 30;
+  localparam int ProductWidth = 2 * OperandWidth;
+  localparam int SplitWidth = 8;
+  localparam int NumParts = (OperandWidth + SplitWidth - 1) / SplitWidth;
+  localparam int PartWidth = OperandWidth + SplitWidth + 1;
+  localparam int ThresholdShift = 16;
+  localparam int ResultStage = 19;
+  localparam int TapSquareWidth = 2 * TapWidth;
+  localparam int ShiftCopies = NumTaps / 2;
+  localparam int ClearCopies = 9;
+  localparam int ClearWindowSp = 0;
+  localparam int ClearWindowLts = 1;
+  localparam int ClearScale = 2;
+  localparam int ClearCount = 3;
+  localparam int ClearEnergyRun = 4;
+  localparam int ClearFetch = 5;
+  localparam int ClearArrayA = 6;
+  localparam int ClearArrayB = 7;
+  localparam int ClearEnergySum = 8;
+
+  typedef logic signed [QWidth-1:0] qpart_t;
+  typedef logic signed [OperandWidth-1:0] operand_t;
 
   typedef struct packed {
-    logic signed [QWidth-1:0] im;
-    logic signed [QWidth-1:0] re;
+    qpart_t im;
+    qpart_t re;
   } qsample_t;
 
+  // Per-sample flags carried down the pipeline
   typedef struct packed {
-    logic signed [ProdWidth-1:0] im;
-    logic signed [ProdWidth-1:0] re;
-  } prod_t;
-
-  typedef struct packed {
-    logic signed [TreeWidth-1:0] im;
-    logic signed [TreeWidth-1:0] re;
-  } tree_t;
-
-  typedef struct packed {
-    logic signed [AccWidth-1:0] im;
-    logic signed [AccWidth-1:0] re;
-  } acc_t;
-
-  typedef struct packed {
-    sample_index_t         index;
-    logic [ShiftWidth-1:0] shift;
-    logic                  sp_ok;
-    logic                  lts_ok;
+    sample_index_t index;
+    logic          line;
+    logic          scale_last;
+    logic          a_cand;
+    logic          b_cand;
+    logic          sp_full;
+    logic          lts_full;
+    logic          sp_leave;
+    logic          lts_leave;
   } tag_t;
 
-  // Reduce to QWidth bits with rounding and symmetric saturation
-  function automatic logic signed [QWidth-1:0] reduce(logic signed [SampleWidth-1:0] value,
-                                                      logic [ShiftWidth-1:0] amount);
+  // Flags kept for the result
+  typedef struct packed {
+    sample_index_t index;
+    logic          line;
+    logic          a_cand;
+    logic          b_cand;
+    logic          sp_full;
+    logic          lts_full;
+  } result_tag_t;
+
+  // Shared multiplier operations
+  typedef enum logic [3:0] {
+    OpNone,
+    OpScaleRe,
+    OpScaleIm,
+    OpPowARe,
+    OpPowAIm,
+    OpPowBRe,
+    OpPowBIm,
+    OpThreshA,
+    OpThreshB,
+    OpTeSp,
+    OpTeLts,
+    OpTeCand
+  } op_e;
+
+  // Whole groups of eight taps, 1 to 8
+  function automatic logic [3:0] group_count(logic [3:0] groups);
+    if (groups == 4'd0) begin
+      return 4'd1;
+    end else if (groups > 4'(NumSlots)) begin
+      return 4'(NumSlots);
+    end
+    return groups;
+  endfunction
+
+  // Round, shift and clip one part
+  function automatic qpart_t reduce(logic signed [SampleWidth-1:0] value,
+                                    logic [ShiftWidth-1:0] shift);
     logic signed [SampleWidth:0] rounded;
     rounded = (SampleWidth + 1)'(value);
-    if (amount != 0) begin
-      rounded = rounded + ((SampleWidth + 1)'(1) <<< (amount - 1));
+    if (shift != '0) begin
+      rounded = (rounded + ((SampleWidth + 1)'(1) <<< (shift - 1'b1))) >>> shift;
     end
-    rounded = rounded >>> amount;
     if (rounded > (SampleWidth + 1)'(QMax)) begin
-      return QMax;
+      return qpart_t'(QMax);
     end else if (rounded < -(SampleWidth + 1)'(QMax)) begin
-      return -QMax;
+      return -qpart_t'(QMax);
     end
-    return QWidth'(rounded);
+    return qpart_t'(rounded);
   endfunction
 
-  // Rescale a stored sample from one shift to another, rounding like the reduction. Six steps or
-  // more leave zero or full scale, so the amount is limited to QWidth.
-  function automatic logic signed [QWidth-1:0] rescale(logic signed [QWidth-1:0] value,
-                                                       logic [ShiftWidth-1:0] from_shift,
-                                                       logic [ShiftWidth-1:0] to_shift);
-    logic signed [    2*QWidth:0] wide;
-    logic        [ShiftWidth-1:0] amount;
-    wide   = (2 * QWidth + 1)'(value);
-    amount = (to_shift > from_shift) ? to_shift - from_shift : from_shift - to_shift;
-    if (amount > ShiftWidth'(QWidth)) begin
-      amount = ShiftWidth'(QWidth);
+  // Shift that puts E16 / 4^s in [2^18, 2^20)
+  function automatic logic [ShiftWidth-1:0] scale_shift(logic [ScaleWidth-1:0] energy);
+    logic [ShiftWidth-1:0] shift;
+    shift = '0;
+    for (int bit_index = ScaleTarget; bit_index < ScaleWidth; bit_index++) begin
+      if (energy[bit_index]) begin
+        shift = ShiftWidth'((bit_index - ScaleTarget) / 2);
+      end
     end
-    if (to_shift > from_shift) begin
-      wide = (wide + ((2 * QWidth + 1)'(1) <<< (amount - 1))) >>> amount;
-    end else begin
-      wide = wide <<< amount;
-    end
-    if (wide > (2 * QWidth + 1)'(QMax)) begin
-      return QMax;
-    end else if (wide < -(2 * QWidth + 1)'(QMax)) begin
-      return -QMax;
-    end
-    return QWidth'(wide);
+    return shift;
   endfunction
 
-  // Multiply a sample by a conjugated tap
-  function automatic prod_t conj_product(qsample_t value, logic signed [CandTapWidth-1:0] tap_re,
-                                         logic signed [CandTapWidth-1:0] tap_im);
-    prod_t product;
-    product.re = ProdWidth'(value.re) * ProdWidth'(tap_re) + ProdWidth'(value.im) * ProdWidth'(tap_im);
-    product.im = ProdWidth'(value.im) * ProdWidth'(tap_re) - ProdWidth'(value.re) * ProdWidth'(tap_im);
-    return product;
+  // Energy of one tap
+  function automatic logic [TapSquareWidth:0] tap_square(tap_t tap);
+    return (TapSquareWidth + 1)'(tap.re * tap.re) + (TapSquareWidth + 1)'(tap.im * tap.im);
   endfunction
 
-  // Tap energy |t|^2
-  function automatic logic [TapEnergyWidth-1:0] tap_energy(tap_t tap);
-    return TapEnergyWidth'(TapEnergyWidth'(tap.re) * TapEnergyWidth'(tap.re)) +
-        TapEnergyWidth'(TapEnergyWidth'(tap.im) * TapEnergyWidth'(tap.im));
+  function automatic logic [MagWidth-1:0] magnitude(qpart_t value);
+    return MagWidth'(value[QWidth-1] ? -value : value);
   endfunction
 
-  // Approximate magnitude, max + 3/8 min
-  function automatic logic [MagWidth-1:0] magnitude(logic [MagWidth-1:0] a, logic [MagWidth-1:0] b);
-    logic [MagWidth-1:0] larger;
-    logic [MagWidth-1:0] smaller;
-    larger  = (a > b) ? a : b;
-    smaller = (a > b) ? b : a;
-    return larger + (smaller >> 2) + (smaller >> 3);
-  endfunction
+  // Configuration
+  logic     [                  3:0] sp_groups;
+  logic     [                  3:0] lts_groups;
+  logic     [        FillWidth-1:0] sp_length;
+  logic     [        FillWidth-1:0] lts_length;
 
-  // Absolute value saturated to MagWidth - 1 bits
-  function automatic logic [MagWidth-1:0] abs_sat(logic signed [AccWidth-1:0] value);
-    logic [AccWidth-1:0] absolute;
-    absolute = value[AccWidth-1] ? AccWidth'(-value) : AccWidth'(value);
-    if (absolute > AccWidth'({(MagWidth - 1) {1'b1}})) begin
-      return {1'b0, {(MagWidth - 1) {1'b1}}};
-    end
-    return MagWidth'(absolute);
-  endfunction
+  // Strobe age, bit n set n cycles after a strobe
+  logic     [          ResultStage:1] age_q;
+  logic                             strobe;
 
-  // Stage 1: reduced sample
-  logic                                                                    reduced_valid_q1;
-  qsample_t                                                                reduced_q1;
-  sample_index_t                                                           index_q1;
-  logic          [ShiftWidth-1:0]                                          shift_q1;
-  logic          [ShiftWidth-1:0]                                          line_shift_q;
-  logic          [           6:0]                                          fill_q;
+  // Scale
+  logic     [       CountWidth-1:0] count_q;
+  logic                             line_now;
+  logic     [        FillWidth-1:0] fill_q;
+  logic     [        FillWidth-1:0] fill_next;
+  logic     [       ScaleWidth-1:0] scale_sum_q;
+  logic     [       ShiftWidth-1:0] shift_q;
 
-  // Delay lines, oldest at position 0
-  qsample_t      [   NumTaps-1:0]                                          sp_line_q;
-  qsample_t      [   NumTaps-1:0]                                          lts_line_q;
+  // Sample stage
+  tag_t                             tag_d;
+  tag_t                             tag_q1;
+  qsample_t                         q_d1;
+  cplx16_t                          x_q1;
 
-  // Multiply-accumulate slots
-  logic                                                                    mac_run_q;
-  logic          [ SlotWidth-1:0]                                          slot_q;
-  tag_t                                                                    mac_tag_q;
-  logic                                                                    prod_valid_q;
-  logic                                                                    prod_first_q;
-  logic                                                                    prod_last_q;
-  tag_t                                                                    prod_tag_q;
-  prod_t         [   NumCorr-1:0][       NumLanes-1:0]                     prod_d;
-  prod_t         [   NumCorr-1:0][       NumLanes-1:0]                     prod_q;
-  logic                                                                    tree_valid_q;
-  logic                                                                    tree_first_q;
-  logic                                                                    tree_last_q;
-  tag_t                                                                    tree_tag_q;
-  tree_t         [   NumCorr-1:0]                                          tree_d;
-  tree_t         [   NumCorr-1:0]                                          tree_q;
-  logic                                                                    acc_done_q;
-  tag_t                                                                    acc_tag_q;
-  acc_t          [   NumCorr-1:0]                                          acc_q;
+  // Delay line, oldest at position 0
+  qsample_t [          NumTaps-1:0] line_q;
+  qsample_t                         out_q;
+  logic     [      ShiftCopies-1:0] shift_copy_q;
+  qsample_t                         leave_sp_q;
+  qsample_t                         leave_lts_q;
 
-  // Tap energy of the short-preamble and LTS tables, summed like the products
-  logic          [           1:0][       NumLanes-1:0][TapEnergyWidth-1:0] energy_d;
-  logic          [           1:0][       NumLanes-1:0][TapEnergyWidth-1:0] energy_q;
-  logic          [           1:0][EnergyTreeWidth-1:0]                     energy_tree_d;
-  logic          [           1:0][EnergyTreeWidth-1:0]                     energy_tree_q;
-  logic          [           1:0][    EnergyWidth-1:0]                     energy_acc_q;
+  // Slots
+  logic                             fetch_start;
+  logic     [         NumLanes-1:0] fetch_run_q;
+  logic     [NumLanes-1:0][SlotWidth-1:0] fetch_slot_q;
+  logic                             mode_a_q;
+  logic                             mode_b_q;
+  logic     [                  3:0] groups_b_q;
+  result_tag_t                      tag_slot_q;
+  logic     [NumLanes-1:0][1:0][QWidth-1:0] lane_sample;
+  logic                             energy_tap_q;
+  logic                             energy_sum_q;
+  logic                             energy_last_q;
+  logic     [1:0][LaneWidth-1:0]    energy_lane_q;
+  tap_t     [         NumLanes-1:0] lane_tap_a;
+  tap_t     [         NumLanes-1:0] lane_tap_b;
+  logic signed [        AccWidth-1:0] acc_a_re;
+  logic signed [        AccWidth-1:0] acc_a_im;
+  logic signed [        AccWidth-1:0] acc_b_re;
+  logic signed [        AccWidth-1:0] acc_b_im;
 
-  // Magnitude stages
-  logic          [           4:1]                                          mag_valid_q;
-  tag_t          [           4:1]                                          mag_tag_q;
-  logic          [   NumCorr-1:0][                1:0][      MagWidth-1:0] abs_q1;
-  logic          [   NumCorr-1:0][       MagWidth-1:0]                     mag_q2;
-  logic          [   NumCorr-1:0][       MagWidth-1:0]                     mag_q3;
-  logic          [   NumCorr-1:0][     2*MagWidth-1:0]                     square_q3;
+  // Tap energies
+  logic                             energy_run_q;
+  logic     [    SlotWidth+LaneWidth-1:0] energy_step_q;
+  logic     [    SlotWidth+LaneWidth-1:0] energy_next;
+  logic     [    FtEnergyWidth-1:0] energy_sp_q;
+  logic     [    FtEnergyWidth-1:0] energy_lts_q;
+  logic     [    FtEnergyWidth-1:0] energy_cand_q;
+  logic                             te_sp_pending_q;
+  logic                             te_lts_pending_q;
+  logic                             te_cand_pending_q;
+  logic     [    OperandWidth-1:0] te_sp_q;
+  logic     [    OperandWidth-1:0] te_lts_q;
+  logic     [    OperandWidth-1:0] te_cand_q;
 
-  // Reduce and count fill
+  // Window energies
+  logic     [         MagWidth-1:0] small_op_q;
+  logic                             small_issue;
+  logic                             small_valid_q;
+  logic     [      SquareWidth-1:0] small_prod_q;
+  logic     [      ClearCopies-1:0] clear_q;
+  logic     [      WindowWidth-1:0] window_sp_q;
+  logic     [      WindowWidth-1:0] window_lts_q;
+
+  // Result stage
+  result_tag_t                      tag_res_q;
+  logic signed [        AccWidth-1:0] corr_a_im_q;
+  logic signed [        AccWidth-1:0] corr_b_re_q;
+  logic signed [        AccWidth-1:0] corr_b_im_q;
+  logic     [      WindowWidth-1:0] window_a_q;
+  logic     [      WindowWidth-1:0] window_b_q;
+  op_e                              op_d;
+  op_e                              op_q;
+  op_e                              part_op_q;
+  op_e                              prod_op_q;
+  logic signed [NumParts-1:0][PartWidth-1:0] part_q;
+  operand_t                         part_a_q;
+  logic     [NumParts*SplitWidth-1:0] op_b_pad;
+  logic                             part_negative_q;
+  operand_t                         op_a_d;
+  operand_t                         op_b_d;
+  operand_t                         op_a_q;
+  operand_t                         op_b_q;
+  logic signed [      ProductWidth-1:0] prod_q;
+  logic     [     FtPowerWidth-1:0] power_a_q;
+  logic     [     FtPowerWidth-1:0] power_b_q;
+  logic     [     FtPowerWidth-1:0] limit_now;
+  logic                             above_a_q;
+  logic     [     FtPowerWidth-1:0] limit_a_q;
+  logic     [      FtCodeWidth-1:0] power_code_a;
+  logic     [      FtCodeWidth-1:0] limit_code_a;
+  logic                             strong_a_q;
+  logic                             above_b;
+  logic                             strong_b;
+
+  // Take the group counts at start. The low three bits of the tap counts are ignored.
+  logic [5:0] unused_count_bits;
+
+  assign unused_count_bits = {sp_count[2:0], lts_count[2:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reduced_valid_q1 <= 1'b0;
-      fill_q           <= '0;
-    end else begin
-      reduced_valid_q1 <= sample_valid & ~flush;
-      if (flush) begin
-        fill_q <= '0;
-      end else if (reduced_valid_q1 && fill_q != 7'(NumTaps)) begin
-        fill_q <= fill_q + 7'd1;
+      sp_groups  <= 4'd1;
+      lts_groups <= 4'd1;
+    end else if (start) begin
+      sp_groups  <= group_count(sp_count[6:3]);
+      lts_groups <= group_count(lts_count[6:3]);
+    end
+  end
+  assign sp_length  = FillWidth'({sp_groups, 3'b000});
+  assign lts_length = FillWidth'({lts_groups, 3'b000});
+
+  // Track strobes in flight
+  assign strobe = sample_valid && !start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (start) begin
+      age_q <= '0;
+    end else if (strobe || age_q != '0) begin
+      age_q <= {age_q[ResultStage-1:1], strobe};
+    end
+  end
+
+  // Count scale samples and the line fill
+  assign line_now  = count_q == CountWidth'(ScaleSamples);
+  assign fill_next = (fill_q == FillWidth'(NumTaps)) ? fill_q : fill_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      fill_q  <= '0;
+    end else if (clear_q[ClearCount]) begin
+      count_q <= '0;
+      fill_q  <= '0;
+    end else if (strobe) begin
+      if (line_now) begin
+        fill_q <= fill_next;
+      end else begin
+        count_q <= count_q + 1'b1;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (sample_valid) begin
-      reduced_q1.re <= reduce(sample.value.re, shift);
-      reduced_q1.im <= reduce(sample.value.im, shift);
-      index_q1      <= sample.index;
-      shift_q1      <= shift;
-    end
-  end
-
-  // Track the shift of the samples held in the lines
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_shift_q <= '0;
-    end else if (reduced_valid_q1) begin
-      line_shift_q <= shift_q1;
-    end
-  end
-
-  // Shift delay lines, entering at the last used tap. A new shift rescales the held samples, so that
-  // no result mixes two scales (the first samples of a packet are reduced before its power is known).
-  always_ff @(posedge clk) begin
-    if (reduced_valid_q1) begin
-      for (int position = 0; position < NumTaps; position++) begin
-        if (7'(position) == sp_len - 7'd1) begin
-          sp_line_q[position] <= reduced_q1;
-        end else if (position < NumTaps - 1) begin
-          sp_line_q[position].re <= rescale(sp_line_q[position+1].re, line_shift_q, shift_q1);
-          sp_line_q[position].im <= rescale(sp_line_q[position+1].im, line_shift_q, shift_q1);
-        end
-        if (7'(position) == lts_len - 7'd1) begin
-          lts_line_q[position] <= reduced_q1;
-        end else if (position < NumTaps - 1) begin
-          lts_line_q[position].re <= rescale(lts_line_q[position+1].re, line_shift_q, shift_q1);
-          lts_line_q[position].im <= rescale(lts_line_q[position+1].im, line_shift_q, shift_q1);
-        end
-      end
-    end
-  end
-
-  // Run eight slots per sample
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mac_run_q <= 1'b0;
-      slot_q    <= '0;
-    end else if (flush) begin
-      mac_run_q <= 1'b0;
-      slot_q    <= '0;
-    end else if (reduced_valid_q1) begin
-      mac_run_q <= 1'b1;
-      slot_q    <= '0;
-    end else if (mac_run_q) begin
-      mac_run_q <= (slot_q != SlotWidth'(NumSlots - 1));
-      slot_q    <= slot_q + SlotWidth'(1);
-    end
-  end
-
-  // Fill counts this sample in, so compare with the length minus one.
-  always_ff @(posedge clk) begin
-    if (reduced_valid_q1) begin
-      mac_tag_q.index  <= index_q1;
-      mac_tag_q.shift  <= shift_q1;
-      mac_tag_q.sp_ok  <= (fill_q >= sp_len - 7'd1);
-      mac_tag_q.lts_ok <= (fill_q >= lts_len - 7'd1);
-    end
-  end
-
-  // Select eight taps per correlator
   always_comb begin
+    tag_d.index      = sample.index;
+    tag_d.line       = line_now;
+    tag_d.scale_last = !line_now && count_q == CountWidth'(ScaleSamples - 1);
+    tag_d.a_cand     = a_cand;
+    tag_d.b_cand     = b_cand;
+    tag_d.sp_full    = line_now && fill_next >= sp_length;
+    tag_d.lts_full   = line_now && fill_next >= lts_length;
+    tag_d.sp_leave   = line_now && fill_q >= sp_length;
+    tag_d.lts_leave  = line_now && fill_q >= lts_length;
+  end
+
+  // Capture and reduce the sample
+  always_ff @(posedge clk) begin
+    if (strobe) begin
+      tag_q1  <= tag_d;
+      x_q1    <= sample.value;
+    end
+  end
+
+  // Reduce in the cycle after the strobe, and shift the line at its end
+  assign q_d1.re = reduce(x_q1.re, shift_q);
+  assign q_d1.im = reduce(x_q1.im, shift_q);
+
+  // One copy of the shift enable per two positions. Each copy reads its own state, which keeps
+  // synthesis from merging them, and is low whenever a strobe comes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_copy_q <= '0;
+    end else begin
+      for (int copy = 0; copy < ShiftCopies; copy++) begin
+        if (strobe || shift_copy_q[copy]) begin
+          shift_copy_q[copy] <= strobe && line_now && !shift_copy_q[copy];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int position = 0; position < NumTaps; position++) begin
+      if (shift_copy_q[position/2]) begin
+        line_q[position] <= (position == NumTaps - 1) ? q_d1 : line_q[position+1];
+      end
+    end
+    if (shift_copy_q[0]) begin
+      out_q <= line_q[0];
+    end
+  end
+
+  // Samples that left the short-preamble and LTS windows
+  always_ff @(posedge clk) begin
+    if (age_q[2] && tag_q1.line) begin
+      leave_sp_q  <= (sp_groups == 4'(NumSlots)) ? out_q : line_q[NumTaps-1-NumLanes*sp_groups[2:0]];
+      leave_lts_q <= (lts_groups == 4'(NumSlots)) ? out_q : line_q[NumTaps-1-NumLanes*lts_groups[2:0]];
+    end
+  end
+
+  // Square |q| parts, newest sample first, then the leaving ones
+  assign small_issue = tag_q1.line && (|age_q[6:1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      small_valid_q <= 1'b0;
+    end else if (start) begin
+      small_valid_q <= 1'b0;
+    end else if (small_issue || small_valid_q) begin
+      small_valid_q <= small_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (small_issue) begin
+      unique case (1'b1)
+        age_q[1]: small_op_q <= magnitude(q_d1.re);
+        age_q[2]: small_op_q <= magnitude(line_q[NumTaps-1].im);
+        age_q[3]: small_op_q <= magnitude(leave_sp_q.re);
+        age_q[4]: small_op_q <= magnitude(leave_sp_q.im);
+        age_q[5]: small_op_q <= magnitude(leave_lts_q.re);
+        default:  small_op_q <= magnitude(leave_lts_q.im);
+      endcase
+    end
+    if (small_valid_q) begin
+      small_prod_q <= small_op_q * small_op_q;
+    end
+  end
+
+  // Copies of the start pulse for the state that is first used several cycles later, so that the
+  // start input drives few loads. Each copy reads its own state, which keeps synthesis from merging
+  // them. No sample comes in the cycle after a start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= '0;
+    end else begin
+      for (int copy = 0; copy < ClearCopies; copy++) begin
+        if (start || clear_q[copy]) begin
+          clear_q[copy] <= start && !clear_q[copy];
+        end
+      end
+    end
+  end
+
+  // Keep the window energies as running sums
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_sp_q <= '0;
+    end else if (clear_q[ClearWindowSp]) begin
+      window_sp_q <= '0;
+    end else if (tag_q1.line && (age_q[3] || age_q[4])) begin
+      window_sp_q <= window_sp_q + WindowWidth'(small_prod_q);
+    end else if (tag_q1.line && (age_q[5] || age_q[6]) && tag_q1.sp_leave) begin
+      window_sp_q <= window_sp_q - WindowWidth'(small_prod_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_lts_q <= '0;
+    end else if (clear_q[ClearWindowLts]) begin
+      window_lts_q <= '0;
+    end else if (tag_q1.line && (age_q[3] || age_q[4])) begin
+      window_lts_q <= window_lts_q + WindowWidth'(small_prod_q);
+    end else if (tag_q1.line && (age_q[7] || age_q[8]) && tag_q1.lts_leave) begin
+      window_lts_q <= window_lts_q - WindowWidth'(small_prod_q);
+    end
+  end
+
+  assign energy_next = energy_step_q + 1'b1;
+  assign fetch_start = strobe && line_now;
+
+  // Take the array assignment with the strobe, and run a tap-energy pass after a start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_a_q      <= 1'b0;
+      mode_b_q      <= 1'b0;
+      groups_b_q    <= 4'd1;
+      energy_run_q  <= 1'b0;
+      energy_step_q <= '0;
+    end else if (clear_q[ClearEnergyRun]) begin
+      mode_a_q      <= 1'b0;
+      mode_b_q      <= 1'b0;
+      groups_b_q    <= lts_groups;
+      energy_run_q  <= 1'b1;
+      energy_step_q <= '0;
+    end else begin
+      if (fetch_start) begin
+        mode_a_q   <= a_cand;
+        mode_b_q   <= b_cand;
+        groups_b_q <= b_cand ? sp_groups : lts_groups;
+      end
+      if (energy_run_q) begin
+        energy_run_q  <= energy_step_q != '1;
+        energy_step_q <= energy_next;
+      end
+    end
+  end
+
+  // Delay the lane of the energy pass to the fetched taps
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_sum_q  <= 1'b0;
+      energy_tap_q  <= 1'b0;
+      energy_lane_q <= '0;
+      energy_last_q <= 1'b0;
+    end else if (energy_run_q || energy_sum_q || energy_tap_q) begin
+      energy_tap_q  <= energy_run_q;
+      energy_sum_q  <= energy_tap_q;
+      energy_lane_q <= {energy_lane_q[0], energy_step_q[LaneWidth-1:0]};
+      energy_last_q <= energy_tap_q && !energy_run_q;
+    end
+  end
+
+  // Hold the flags past the next strobe, which can overwrite the sample stage in cycle 8
+  always_ff @(posedge clk) begin
+    if (age_q[3]) begin
+      tag_slot_q.index    <= tag_q1.index;
+      tag_slot_q.line     <= tag_q1.line;
+      tag_slot_q.a_cand   <= tag_q1.a_cand;
+      tag_slot_q.b_cand   <= tag_q1.b_cand;
+      tag_slot_q.sp_full  <= tag_q1.sp_full;
+      tag_slot_q.lts_full <= tag_q1.lts_full;
+    end
+  end
+
+  // Each lane counts its own slots and fetches its samples one cycle ahead of the products. In the
+  // first slot the line has not shifted yet, so the positions are read one place up.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_run_q  <= '0;
+      fetch_slot_q <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (clear_q[ClearFetch] || fetch_start) begin
+          fetch_run_q[lane]  <= fetch_start;
+          fetch_slot_q[lane] <= '0;
+        end else if (fetch_run_q[lane]) begin
+          fetch_run_q[lane]  <= fetch_slot_q[lane] != SlotWidth'(NumSlots - 1);
+          fetch_slot_q[lane] <= fetch_slot_q[lane] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
     for (int lane = 0; lane < NumLanes; lane++) begin
-      logic     [6:0] tap_index;
-      qsample_t       sp_value;
-      qsample_t       lts_value;
-      tap_index = {1'b0, slot_q, LaneWidth'(lane)};
-      sp_value = sp_line_q[tap_index[5:0]];
-      lts_value = lts_line_q[tap_index[5:0]];
-      prod_d[CorrSp][lane] = '0;
-      prod_d[CorrLts][lane] = '0;
-      prod_d[CorrCand][lane] = '0;
-      energy_d[0][lane] = '0;
-      energy_d[1][lane] = '0;
-      if (tap_index < sp_len) begin
-        energy_d[0][lane] = tap_energy(sp_taps[tap_index[5:0]]);
-        prod_d[CorrSp][lane] = conj_product(
-          sp_value,
-          CandTapWidth'(sp_taps[tap_index[5:0]].re),
-          CandTapWidth'(sp_taps[tap_index[5:0]].im)
-        );
-        prod_d[CorrCand][lane] =
-            conj_product(sp_value, cand_taps[tap_index[5:0]][0], cand_taps[tap_index[5:0]][1]);
-      end
-      if (tap_index < lts_len) begin
-        energy_d[1][lane] = tap_energy(lts_taps[tap_index[5:0]]);
-        prod_d[CorrLts][lane] = conj_product(
-          lts_value,
-          CandTapWidth'(lts_taps[tap_index[5:0]].re),
-          CandTapWidth'(lts_taps[tap_index[5:0]].im)
-        );
-      end
-    end
-  end
-
-  // Stage: products
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prod_valid_q <= 1'b0;
-    end else begin
-      prod_valid_q <= mac_run_q & ~flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mac_run_q) begin
-      prod_q       <= prod_d;
-      energy_q     <= energy_d;
-      prod_first_q <= (slot_q == '0);
-      prod_last_q  <= (slot_q == SlotWidth'(NumSlots - 1));
-    end
-    if (mac_run_q && slot_q == SlotWidth'(NumSlots - 1)) begin
-      prod_tag_q <= mac_tag_q;
-    end
-  end
-
-  // Stage: adder tree
-  always_comb begin
-    for (int corr = 0; corr < NumCorr; corr++) begin
-      tree_d[corr] = '0;
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        tree_d[corr].re = tree_d[corr].re + TreeWidth'(prod_q[corr][lane].re);
-        tree_d[corr].im = tree_d[corr].im + TreeWidth'(prod_q[corr][lane].im);
-      end
-    end
-    for (int table_index = 0; table_index < 2; table_index++) begin
-      energy_tree_d[table_index] = '0;
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        energy_tree_d[table_index] = energy_tree_d[table_index] +
-            EnergyTreeWidth'(energy_q[table_index][lane]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tree_valid_q <= 1'b0;
-    end else begin
-      tree_valid_q <= prod_valid_q & ~flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (prod_valid_q) begin
-      tree_q        <= tree_d;
-      energy_tree_q <= energy_tree_d;
-      tree_first_q  <= prod_first_q;
-      tree_last_q   <= prod_last_q;
-      tree_tag_q    <= prod_tag_q;
-    end
-  end
-
-  // Stage: accumulate
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_done_q <= 1'b0;
-    end else begin
-      acc_done_q <= tree_valid_q & tree_last_q & ~flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tree_valid_q) begin
-      for (int corr = 0; corr < NumCorr; corr++) begin
-        acc_q[corr].re <= (tree_first_q ? '0 : acc_q[corr].re) + AccWidth'(tree_q[corr].re);
-        acc_q[corr].im <= (tree_first_q ? '0 : acc_q[corr].im) + AccWidth'(tree_q[corr].im);
-      end
-      for (int table_index = 0; table_index < 2; table_index++) begin
-        energy_acc_q[table_index] <= (tree_first_q ? '0 : energy_acc_q[table_index]) +
-            EnergyWidth'(energy_tree_q[table_index]);
-      end
-    end
-    if (tree_valid_q && tree_last_q) begin
-      acc_tag_q <= tree_tag_q;
-    end
-  end
-
-  // Magnitude pipeline valid
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mag_valid_q <= '0;
-    end else if (flush) begin
-      mag_valid_q <= '0;
-    end else begin
-      mag_valid_q <= {mag_valid_q[3:1], acc_done_q};
-    end
-  end
-
-  // Stage M1: absolute values, candidate scaled back to tap units
-  always_ff @(posedge clk) begin
-    if (acc_done_q) begin
-      mag_tag_q[1]    <= acc_tag_q;
-      corr_sp_energy  <= energy_acc_q[0];
-      corr_lts_energy <= energy_acc_q[1];
-      for (int corr = 0; corr < NumCorr; corr++) begin
-        acc_t scaled;
-        scaled = acc_q[corr];
-        if (corr == CorrCand) begin
-          scaled.re = (acc_q[corr].re + AccWidth'(1 << (CandDrop - 1))) >>> CandDrop;
-          scaled.im = (acc_q[corr].im + AccWidth'(1 << (CandDrop - 1))) >>> CandDrop;
+      if (fetch_run_q[lane]) begin
+        if (fetch_slot_q[lane] == '0) begin
+          lane_sample[lane][0] <= line_q[lane+1].re;
+          lane_sample[lane][1] <= line_q[lane+1].im;
+        end else begin
+          lane_sample[lane][0] <= line_q[NumLanes*fetch_slot_q[lane]+lane].re;
+          lane_sample[lane][1] <= line_q[NumLanes*fetch_slot_q[lane]+lane].im;
         end
-        abs_q1[corr][0] <= abs_sat(scaled.re);
-        abs_q1[corr][1] <= abs_sat(scaled.im);
       end
     end
   end
 
-  // Stage M2: magnitude
+  // Array A: short preamble or candidate
+  mgo_finetime_array #(
+      .QWidth  (QWidth),
+      .NumLanes(NumLanes),
+      .AccWidth(AccWidth)
+  ) u_array_a (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (clear_q[ClearArrayA]),
+      .fetch_start(fetch_start),
+      .energy_load(energy_run_q),
+      .energy_row (energy_step_q[SlotWidth+LaneWidth-1:LaneWidth]),
+      .lane_sample(lane_sample),
+      .use_cand   (mode_a_q),
+      .groups     (sp_groups),
+      .main_taps  (sp_taps),
+      .cand_taps  (cand_taps),
+      .lane_tap   (lane_tap_a),
+      .acc_re     (acc_a_re),
+      .acc_im     (acc_a_im)
+  );
+
+  // Array B: long training symbol or candidate
+  mgo_finetime_array #(
+      .QWidth  (QWidth),
+      .NumLanes(NumLanes),
+      .AccWidth(AccWidth)
+  ) u_array_b (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (clear_q[ClearArrayB]),
+      .fetch_start(fetch_start),
+      .energy_load(energy_run_q),
+      .energy_row (energy_step_q[SlotWidth+LaneWidth-1:LaneWidth]),
+      .lane_sample(lane_sample),
+      .use_cand   (mode_b_q),
+      .groups     (groups_b_q),
+      .main_taps  (lts_taps),
+      .cand_taps  (cand_taps),
+      .lane_tap   (lane_tap_b),
+      .acc_re     (acc_b_re),
+      .acc_im     (acc_b_im)
+  );
+
+  // Sum the energies of the used taps, one tap of each table per cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_sp_q  <= '0;
+      energy_lts_q <= '0;
+    end else if (clear_q[ClearEnergySum]) begin
+      energy_sp_q  <= '0;
+      energy_lts_q <= '0;
+    end else if (energy_sum_q) begin
+      energy_sp_q  <= energy_sp_q + FtEnergyWidth'(tap_square(lane_tap_a[energy_lane_q[1]]));
+      energy_lts_q <= energy_lts_q + FtEnergyWidth'(tap_square(lane_tap_b[energy_lane_q[1]]));
+    end
+  end
+
+  // Capture both correlations and the window energies they use
   always_ff @(posedge clk) begin
-    if (mag_valid_q[1]) begin
-      mag_tag_q[2] <= mag_tag_q[1];
-      for (int corr = 0; corr < NumCorr; corr++) begin
-        mag_q2[corr] <= magnitude(abs_q1[corr][0], abs_q1[corr][1]);
+    if (age_q[11]) begin
+      tag_res_q   <= tag_slot_q;
+      corr_a_im_q <= acc_a_im;
+      corr_b_re_q <= acc_b_re;
+      corr_b_im_q <= acc_b_im;
+      window_a_q  <= window_sp_q;
+      window_b_q  <= tag_slot_q.b_cand ? window_sp_q : window_lts_q;
+    end
+  end
+
+  // Schedule the shared multiplier. Sample operations have fixed cycles, and the threshold products
+  // of the tap energies take any free cycle.
+  always_comb begin
+    op_d   = OpNone;
+    op_a_d = '0;
+    op_b_d = '0;
+    if (age_q[1] && !tag_q1.line) begin
+      op_d   = OpScaleRe;
+      op_a_d = operand_t'(x_q1.re);
+      op_b_d = operand_t'(x_q1.re);
+    end else if (age_q[2] && !tag_q1.line) begin
+      op_d   = OpScaleIm;
+      op_a_d = operand_t'(x_q1.im);
+      op_b_d = operand_t'(x_q1.im);
+    end else if (age_q[11] && tag_slot_q.line) begin
+      op_d   = OpPowARe;
+      op_a_d = operand_t'(acc_a_re);
+      op_b_d = operand_t'(acc_a_re);
+    end else if (age_q[12] && tag_res_q.line) begin
+      op_d   = OpPowAIm;
+      op_a_d = operand_t'(corr_a_im_q);
+      op_b_d = operand_t'(corr_a_im_q);
+    end else if (age_q[13] && tag_res_q.line) begin
+      op_d   = OpPowBRe;
+      op_a_d = operand_t'(corr_b_re_q);
+      op_b_d = operand_t'(corr_b_re_q);
+    end else if (age_q[14] && tag_res_q.line) begin
+      op_d   = OpPowBIm;
+      op_a_d = operand_t'(corr_b_im_q);
+      op_b_d = operand_t'(corr_b_im_q);
+    end else if (age_q[15] && tag_res_q.line) begin
+      op_d   = OpThreshA;
+      op_a_d = operand_t'(tag_res_q.a_cand ? te_cand_q : te_sp_q);
+      op_b_d = operand_t'(window_a_q);
+    end else if (age_q[16] && tag_res_q.line) begin
+      op_d   = OpThreshB;
+      op_a_d = operand_t'(tag_res_q.b_cand ? te_cand_q : te_lts_q);
+      op_b_d = operand_t'(window_b_q);
+    end else if (te_sp_pending_q) begin
+      op_d   = OpTeSp;
+      op_a_d = operand_t'(sp_threshold);
+      op_b_d = operand_t'(energy_sp_q);
+    end else if (te_lts_pending_q) begin
+      op_d   = OpTeLts;
+      op_a_d = operand_t'(lts_threshold);
+      op_b_d = operand_t'(energy_lts_q);
+    end else if (te_cand_pending_q) begin
+      op_d   = OpTeCand;
+      op_a_d = operand_t'(sp_threshold);
+      op_b_d = operand_t'(energy_cand_q);
+    end
+  end
+
+  assign op_b_pad = (NumParts * SplitWidth)'(unsigned'(op_b_q));
+
+  // Operand, partial product and product stages. The second operand is split in bytes, so that each
+  // stage fits the clock; a product is ready three cycles after its operation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q      <= OpNone;
+      part_op_q <= OpNone;
+      prod_op_q <= OpNone;
+    end else if (start) begin
+      op_q      <= OpNone;
+      part_op_q <= OpNone;
+      prod_op_q <= OpNone;
+    end else if (op_d != OpNone || op_q != OpNone || part_op_q != OpNone || prod_op_q != OpNone) begin
+      op_q      <= op_d;
+      part_op_q <= op_q;
+      prod_op_q <= part_op_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_d != OpNone) begin
+      op_a_q <= op_a_d;
+      op_b_q <= op_b_d;
+    end
+    if (op_q != OpNone) begin
+      // Every byte of the second operand is taken as unsigned, and its sign weight is subtracted in
+      // the next stage, so that its sign bit does not fan out into the partial products.
+      for (int part = 0; part < NumParts; part++) begin
+        part_q[part] <= PartWidth'(op_a_q * $signed({1'b0, op_b_pad[SplitWidth*part+:SplitWidth]}));
+      end
+      part_a_q        <= op_a_q;
+      part_negative_q <= op_b_q[OperandWidth-1];
+    end
+    if (part_op_q != OpNone) begin
+      prod_q <= (ProductWidth'($signed(part_q[3])) <<< (3 * SplitWidth)) +
+          (ProductWidth'($signed(part_q[2])) <<< (2 * SplitWidth)) +
+          (ProductWidth'($signed(part_q[1])) <<< SplitWidth) + ProductWidth'($signed(part_q[0])) -
+          (part_negative_q ? (ProductWidth'(part_a_q) <<< OperandWidth) : '0);
+    end
+  end
+
+  // Threshold products of the tap energies
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_sp_pending_q   <= 1'b0;
+      te_lts_pending_q  <= 1'b0;
+      te_cand_pending_q <= 1'b0;
+      cand_ready        <= 1'b0;
+    end else begin
+      if (start) begin
+        te_sp_pending_q  <= 1'b0;
+        te_lts_pending_q <= 1'b0;
+      end else if (energy_last_q) begin
+        te_sp_pending_q  <= 1'b1;
+        te_lts_pending_q <= 1'b1;
+      end else begin
+        if (op_d == OpTeSp) begin
+          te_sp_pending_q <= 1'b0;
+        end
+        if (op_d == OpTeLts) begin
+          te_lts_pending_q <= 1'b0;
+        end
+      end
+      if (cand_load) begin
+        te_cand_pending_q <= 1'b1;
+        cand_ready        <= 1'b0;
+      end else begin
+        if (op_d == OpTeCand) begin
+          te_cand_pending_q <= 1'b0;
+        end
+        if (prod_op_q == OpTeCand) begin
+          cand_ready <= 1'b1;
+        end
       end
     end
   end
 
-  // Stage M3: square
   always_ff @(posedge clk) begin
-    if (mag_valid_q[2]) begin
-      mag_tag_q[3] <= mag_tag_q[2];
-      for (int corr = 0; corr < NumCorr; corr++) begin
-        mag_q3[corr]    <= mag_q2[corr];
-        square_q3[corr] <= mag_q2[corr] * mag_q2[corr];
+    if (cand_load) begin
+      energy_cand_q <= cand_energy;
+    end
+    if (prod_op_q == OpTeSp) begin
+      te_sp_q <= OperandWidth'(prod_q);
+    end
+    if (prod_op_q == OpTeLts) begin
+      te_lts_q <= OperandWidth'(prod_q);
+    end
+    if (prod_op_q == OpTeCand) begin
+      te_cand_q <= OperandWidth'(prod_q);
+    end
+  end
+
+  // Sum the scale energy and fix the shift after the sixteenth sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_sum_q <= '0;
+    end else if (clear_q[ClearScale]) begin
+      scale_sum_q <= '0;
+    end else if (prod_op_q == OpScaleRe || prod_op_q == OpScaleIm) begin
+      scale_sum_q <= scale_sum_q + ScaleWidth'(prod_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_q <= '0;
+    end else if (clear_q[ClearCount]) begin
+      shift_q <= '0;
+    end else begin
+      if (age_q[6] && tag_q1.scale_last) begin
+        shift_q <= scale_shift(scale_sum_q);
       end
     end
   end
 
-  // Stage M4: threshold
+  // Magnitudes and threshold tests
+  assign limit_now = FtPowerWidth'(prod_q >>> ThresholdShift);
+
   always_ff @(posedge clk) begin
-    if (mag_valid_q[3]) begin
-      mag_tag_q[4] <= mag_tag_q[3];
-      corr_sp_above <= mag_tag_q[3].sp_ok && (square_q3[CorrSp] >= sp_threshold);
-      corr_cand_above <= mag_tag_q[3].sp_ok && (square_q3[CorrCand] >= sp_threshold);
-      corr_lts_above <= mag_tag_q[3].lts_ok && (square_q3[CorrLts] >= lts_threshold);
-      corr_lts_mag <= mag_tag_q[3].lts_ok ? mag_q3[CorrLts] : '0;
-      corr_sp_mag <= mag_tag_q[3].sp_ok ? mag_q3[CorrSp] : '0;
-      corr_lts_strong <= mag_tag_q[3].lts_ok &&
-          ((2 * MagWidth + 1)'(square_q3[CorrLts]) >= ((2 * MagWidth + 1)'(lts_threshold) << 1));
-      corr_sp_strong  <= mag_tag_q[3].sp_ok &&
-          ((2 * MagWidth + 1)'(square_q3[CorrSp]) >= ((2 * MagWidth + 1)'(sp_threshold) << 1));
+    if (prod_op_q == OpPowARe || prod_op_q == OpPowAIm) begin
+      power_a_q <= (prod_op_q == OpPowAIm ? power_a_q : '0) + FtPowerWidth'(prod_q);
+    end
+    if (prod_op_q == OpPowBRe || prod_op_q == OpPowBIm) begin
+      power_b_q <= (prod_op_q == OpPowBIm ? power_b_q : '0) + FtPowerWidth'(prod_q);
+    end
+    if (prod_op_q == OpThreshA) begin
+      limit_a_q  <= limit_now;
+      above_a_q  <= power_a_q >= limit_now && power_a_q != '0;
+      strong_a_q <= {1'b0, power_a_q} >= {limit_now, 1'b0} && power_a_q != '0;
     end
   end
 
-  assign corr_valid = mag_valid_q[4];
-  assign corr_index = mag_tag_q[4].index;
-  assign corr_shift = mag_tag_q[4].shift;
+  assign above_b  = power_b_q >= limit_now && power_b_q != '0;
+
+  // Level of the short-preamble result against its threshold, in 1/1024 octaves of |c|^2
+  mgo_finetime_code u_power_code (
+      .value(power_a_q),
+      .code (power_code_a)
+  );
+
+  mgo_finetime_code u_limit_code (
+      .value(limit_a_q),
+      .code (limit_code_a)
+  );
+  assign strong_b = {1'b0, power_b_q} >= {limit_now, 1'b0} && power_b_q != '0;
+
+  // Results
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid <= 1'b0;
+    end else if (start) begin
+      res_valid <= 1'b0;
+    end else if (age_q[ResultStage] || res_valid) begin
+      res_valid <= age_q[ResultStage];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_index  <= '0;
+      res_line   <= 1'b0;
+      sp_valid   <= 1'b0;
+      sp_power   <= '0;
+      sp_limit   <= '0;
+      sp_level   <= '0;
+      sp_above   <= 1'b0;
+      sp_strong  <= 1'b0;
+      lts_valid  <= 1'b0;
+      lts_power  <= '0;
+      lts_above  <= 1'b0;
+      lts_strong <= 1'b0;
+      cand_valid <= 1'b0;
+      cand_above <= 1'b0;
+    end else if (age_q[ResultStage]) begin
+      res_index  <= tag_res_q.index;
+      res_line   <= tag_res_q.line;
+      sp_valid   <= !tag_res_q.a_cand && tag_res_q.sp_full;
+      sp_power   <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? power_a_q : '0;
+      sp_limit   <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? limit_a_q : '0;
+      sp_level   <= (!tag_res_q.a_cand && tag_res_q.sp_full) ?
+          FtLevelWidth'(power_code_a) - FtLevelWidth'(limit_code_a) : '0;
+      sp_above   <= !tag_res_q.a_cand && tag_res_q.sp_full && above_a_q;
+      sp_strong  <= !tag_res_q.a_cand && tag_res_q.sp_full && strong_a_q;
+      lts_valid  <= !tag_res_q.b_cand && tag_res_q.lts_full;
+      lts_power  <= (!tag_res_q.b_cand && tag_res_q.lts_full) ? power_b_q : '0;
+      lts_above  <= !tag_res_q.b_cand && tag_res_q.lts_full && above_b;
+      lts_strong <= !tag_res_q.b_cand && tag_res_q.lts_full && strong_b;
+      cand_valid <= (tag_res_q.a_cand || tag_res_q.b_cand) && tag_res_q.sp_full;
+      cand_above <= tag_res_q.sp_full &&
+          ((tag_res_q.a_cand && above_a_q) || (!tag_res_q.a_cand && tag_res_q.b_cand && above_b));
+    end
+  end
 
 endmodule

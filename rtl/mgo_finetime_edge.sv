@@ -1,61 +1,161 @@
-// Leading-edge search
+// Fine timing leading-edge search
 
-module mgo_finetime_edge #(
-    parameter int MagWidth = 16,
+module mgo_finetime_edge
+  import mgo_pkg::*;
+#(
     parameter int PeakHold = 16,
     parameter int MaxDepth = 63
 ) (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic                mag_valid,
-    input  logic [MagWidth-1:0] mag,
-    input  logic                start,
-    input  logic [         5:0] depth,
-    input  logic [         7:0] fraction,
-    output logic                done,
-    output logic [         5:0] offset
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    push,
+    input  logic [FtPowerWidth-1:0] power,
+    input  logic                    limit_start,
+    input  logic [FtPowerWidth-1:0] peak_power,
+    input  logic [             7:0] fraction,
+    input  logic                    search,
+    input  logic [             5:0] depth,
+    output logic                    done,
+    output logic [             5:0] offset
 );
 
   localparam int HistLength = PeakHold + MaxDepth + 1;
-  localparam int ScaledWidth = MagWidth + 8;
+  localparam int FractionWidth = 16;
+  localparam int ScaledWidth = FtPowerWidth + FractionWidth;
+  localparam int StepWidth = $clog2(FractionWidth + 1);
 
-  logic [HistLength-1:0][MagWidth-1:0] hist_q;
-  logic                                limit_valid_q;
-  logic [  MagWidth-1:0]               limit_q;
-  logic                                flags_valid_q;
-  logic [    MaxDepth:1]               flags_q;
+  typedef logic [FtCodeWidth-1:0] code_t;
 
-  // Keep the latest magnitudes, newest at 0
-  always_ff @(posedge clk) begin
-    if (mag_valid) begin
-      hist_q <= {hist_q[HistLength-2:0], mag};
+  localparam int PushCopies = HistLength / 4;
+  localparam int CompareSplit = 32;
+
+  code_t [HistLength-1:0] hist_q;
+  logic  [PushCopies-1:0] push_copy_q;
+  logic [1:0]             busy_scaled_q;
+  logic                   busy_square_q;
+  logic [  StepWidth-1:0] limit_step_q;
+  logic                   limit_ready_q;
+  logic                   limit_late_q;
+  logic [FtPowerWidth-1:0] peak_q;
+  logic [FractionWidth-1:0] square_q;
+  logic [  ScaledWidth-1:0] scaled_q;
+  logic [  ScaledWidth-1:0] scaled_next;
+  code_t                  limit_code_q;
+  code_t                  limit_code_late_q;
+  code_t                  push_code;
+  code_t                  scaled_code;
+  logic                   flags_valid_q;
+  logic [     MaxDepth:1] flags_q;
+
+  // Keep the latest codes, newest at 0. The shift follows each push by one cycle, through one enable
+  // copy per four entries, each of which reads its own state so that synthesis keeps it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_copy_q <= '0;
+    end else begin
+      for (int copy = 0; copy < PushCopies; copy++) begin
+        if (push || push_copy_q[copy]) begin
+          push_copy_q[copy] <= push && !push_copy_q[copy];
+        end
+      end
     end
   end
 
-  // Scale the peak by the edge fraction
+  mgo_finetime_code u_push_code (
+      .value(power),
+      .code (push_code)
+  );
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < HistLength; entry++) begin
+      if (push_copy_q[entry/4]) begin
+        hist_q[entry] <= (entry == 0) ? push_code : hist_q[entry-1];
+      end
+    end
+  end
+
+  // Scale the peak by the squared fraction, most significant bit of the square first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_valid_q <= 1'b0;
+      busy_scaled_q <= '0;
+      busy_square_q <= 1'b0;
+      limit_step_q  <= '0;
+      limit_ready_q <= 1'b0;
+      limit_late_q  <= 1'b0;
+    end else if (limit_start) begin
+      busy_scaled_q <= '1;
+      busy_square_q <= 1'b1;
+      limit_step_q  <= '0;
+      limit_ready_q <= 1'b0;
+    end else begin
+      if (busy_square_q) begin
+        busy_square_q <= busy_square_q && limit_step_q != StepWidth'(FractionWidth - 1);
+        limit_step_q  <= limit_step_q + 1'b1;
+      end
+      for (int copy = 0; copy < 2; copy++) begin
+        if (busy_scaled_q[copy]) begin
+          busy_scaled_q[copy] <= limit_step_q != StepWidth'(FractionWidth - 1);
+        end
+      end
+      if (busy_square_q || limit_ready_q || limit_late_q) begin
+        limit_ready_q <= busy_square_q && limit_step_q == StepWidth'(FractionWidth - 1);
+        limit_late_q  <= limit_ready_q;
+      end
+    end
+  end
+
+  assign scaled_next = (scaled_q << 1) + (square_q[FractionWidth-1] ? ScaledWidth'(peak_q) : '0);
+
+  always_ff @(posedge clk) begin
+    if (limit_start) begin
+      peak_q   <= peak_power;
+      square_q <= FractionWidth'(fraction * fraction);
+    end else if (busy_square_q) begin
+      square_q <= square_q << 1;
+    end
+    if (limit_start) begin
+      scaled_q <= '0;
+    end else begin
+      if (busy_scaled_q[0]) begin
+        scaled_q[ScaledWidth/2-1:0] <= scaled_next[ScaledWidth/2-1:0];
+      end
+      if (busy_scaled_q[1]) begin
+        scaled_q[ScaledWidth-1:ScaledWidth/2] <= scaled_next[ScaledWidth-1:ScaledWidth/2];
+      end
+    end
+  end
+
+  mgo_finetime_code u_limit_code (
+      .value(FtPowerWidth'(scaled_q >> FractionWidth)),
+      .code (scaled_code)
+  );
+
+  // A second copy of the limit serves the older half of the comparators
+  always_ff @(posedge clk) begin
+    if (limit_ready_q) begin
+      limit_code_q <= scaled_code;
+    end
+    if (limit_late_q) begin
+      limit_code_late_q <= limit_code_q;
+    end
+  end
+
+  // Compare the codes before the peak in parallel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       flags_valid_q <= 1'b0;
       done          <= 1'b0;
-    end else begin
-      limit_valid_q <= start;
-      flags_valid_q <= limit_valid_q;
+    end else if (search || flags_valid_q || done) begin
+      flags_valid_q <= search;
       done          <= flags_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      limit_q <= MagWidth'((ScaledWidth'(hist_q[PeakHold]) * ScaledWidth'(fraction)) >> 8);
-    end
-  end
-
-  // Compare the magnitudes before the peak in parallel
-  always_ff @(posedge clk) begin
-    if (limit_valid_q) begin
+    if (search) begin
       for (int back = 1; back <= MaxDepth; back++) begin
-        flags_q[back] <= (back <= int'(depth)) && (hist_q[PeakHold+back] >= limit_q);
+        flags_q[back] <= (back <= int'(depth)) &&
+            (hist_q[PeakHold+back] >= (back < CompareSplit ? limit_code_q : limit_code_late_q));
       end
     end
   end

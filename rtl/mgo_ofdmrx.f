@@ -30,9 +30,12 @@ rtl/mgo_fft_readout.sv
 rtl/mgo_fft_twiddle.sv
 rtl/mgo_fifo.sv
 rtl/mgo_finetime.sv
+rtl/mgo_finetime_angle.sv
+rtl/mgo_finetime_code.sv
+rtl/mgo_finetime_array.sv
 rtl/mgo_finetime_corr.sv
 rtl/mgo_finetime_edge.sv
-rtl/mgo_finetime_fine.sv
+rtl/mgo_finetime_freq.sv
 rtl/mgo_finetime_taprot.sv
 rtl/mgo_ingress.sv
 rtl/mgo_ingress_agc.sv

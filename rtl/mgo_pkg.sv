@@ -166,6 +166,12 @@ package mgo_pkg;
     logic [3:0]  dc_shift;
   } agc_cfg_t;
 
+  // Fine-timing result widths
+  localparam int FtPowerWidth = 43;
+  localparam int FtEnergyWidth = 14;
+  localparam int FtCodeWidth = 16;
+  localparam int FtLevelWidth = FtCodeWidth + 2;
+
   typedef struct packed {
     logic [6:0]  sp_taps;
     logic [6:0]  lts_taps;

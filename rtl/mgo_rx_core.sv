@@ -115,10 +115,6 @@ module mgo_rx_core
   logic ft_x_coarse_valid;
   freq_t ft_x_coarse_freq;
 
-  // The detector's estimates stand in for the refresh until fine timing drives it
-  assign ft_x_coarse_valid = det_x_coarse_valid;
-  assign ft_x_coarse_freq  = det_x_coarse_freq;
-
   // FFT outputs
   logic fft_derot_window_valid;
   sample_index_t fft_derot_window_start;
@@ -451,12 +447,14 @@ module mgo_rx_core
     .rst_n                   (core_rst_n),
     .cfg_ft                  (cfg_x_active.ft),
     .cfg_ft_size             (cfg_x_active.fft.size),
+    .cfg_ft_lag              (cfg_x_active.det.lag),
     .cfg_ft_sp_taps          (cfg_x_sp_taps),
     .cfg_ft_lts_taps         (cfg_x_lts_taps),
+    .ing_ft_sample_valid     (ing_derot_sample_valid),
+    .ing_ft_sample           (ing_derot_sample),
     .derot_ft_sample_valid   (derot_x_sample_valid),
     .derot_ft_sample         (derot_x_sample),
     .derot_ft_freq           (derot_x_freq),
-    .ing_ft_power            (ing_x_power),
     .seq_ft_start            (seq_ft_start),
     .seq_ft_stop             (seq_ft_stop),
     .seq_ft_candidate        (seq_ft_candidate),
@@ -467,6 +465,8 @@ module mgo_rx_core
     .ft_seq_confirm          (ft_seq_confirm),
     .ft_seq_abort            (ft_seq_abort),
     .ft_seq_abort_cause      (ft_seq_abort_cause),
+    .ft_x_coarse_valid       (ft_x_coarse_valid),
+    .ft_x_coarse_freq        (ft_x_coarse_freq),
     .ft_x_window_valid       (ft_x_window_valid),
     .ft_x_window_start       (ft_x_window_start),
     .ft_fft_delay_req        (ft_fft_delay_req),

@@ -15,7 +15,8 @@ module mgo_sram_sp #(
   localparam int AddrWidth = $clog2(Depth);
   localparam int Bits = Depth * Width;
 
-  if (Bits > 4096) begin : g_large
+  // The 64 x 64 array is exactly 4,096 bits, and its macro is smaller than the flops.
+  if (Bits > 4096 || (Depth == 64 && Width == 64)) begin : g_large
 `ifdef MGO_IHP_MACROS
     // The read enable is dropped on writes so that the macro output holds the last read.
     `define MGO_SRAM_MACRO(NAME) \
@@ -39,7 +40,9 @@ module mgo_sram_sp #(
         .A_BIST_BM('0) \
     );
 
-    if (Depth == 256 && Width == 32) begin : g_256x32
+    if (Depth == 64 && Width == 64) begin : g_64x64
+      `MGO_SRAM_MACRO(RM_IHPSG13_1P_64x64_c2_bm_bist)
+    end else if (Depth == 256 && Width == 32) begin : g_256x32
       `MGO_SRAM_MACRO(RM_IHPSG13_1P_256x32_c2_bm_bist)
     end else if (Depth == 256 && Width == 48) begin : g_256x48
       `MGO_SRAM_MACRO(RM_IHPSG13_1P_256x48_c2_bm_bist)

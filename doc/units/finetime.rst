@@ -61,7 +61,7 @@ integer arithmetic and is specified here bit for bit.
    * - ``sample_valid``
      - in
      - 1
-     - Sample strobe, at least 8 cycles apart and never in the cycle of ``start``
+     - Sample strobe, at least 8 cycles apart and never in the cycle of ``start`` or the one after
    * - ``sample``
      - in
      - ``dsample_t``
@@ -101,7 +101,7 @@ integer arithmetic and is specified here bit for bit.
    * - ``res_valid``
      - out
      - 1
-     - One result per sample, 19 cycles after its ``sample_valid``
+     - One result per sample, 20 cycles after its ``sample_valid``
    * - ``res_index``
      - out
      - 20
@@ -122,6 +122,10 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 43
      - Threshold T\ :sub:`sp` of the short-preamble test, zero when not valid
+   * - ``sp_level``
+     - out
+     - 18
+     - Signed level code(\|c\ :sub:`sp`\|\ :sup:`2`) − code(T\ :sub:`sp`), zero when not valid
    * - ``sp_above``, ``sp_strong``
      - out
      - 1
@@ -237,9 +241,11 @@ and \|c\|\ :sup:`2` > 0. The short-preamble and candidate tests use P\ :sub:`sp`
 in UQ0.16 of exactly the samples and taps that were correlated. A noise-only input gives ρ\ :sup:`2` of about 1/M
 on average, and a matched signal at an SNR γ about γ/(1 + γ). The reset value 0x2000 is ρ\ :sup:`2` = 0.125.
 
-**Timing.** ``res_valid`` rises exactly 19 cycles after ``sample_valid``, for scale samples as well. The two
-arrays finish their slots 10 cycles after the strobe, and one multiplier forms the four squares and the two
-threshold products of a sample in turn.
+**Timing.** ``res_valid`` rises exactly 20 cycles after ``sample_valid``, for scale samples as well. Each
+array fetches the taps and samples of a slot one cycle ahead, forms the slot's products and carry-save sum in
+the next cycle and accumulates in the one after, so the correlations are complete 11 cycles after the strobe.
+One multiplier, in three pipeline stages, then forms the four squares and the two threshold products of the
+sample in turn. The function code() is defined under the leading edge below.
 
 Search and window
 -----------------
@@ -345,7 +351,7 @@ angle(A)/(2πL), which the sequencer loads into the derotator's coarse term at o
 double-precision value lies within 2\ :sup:`14`/L + 1,100 words, below 3 Hz at 10 MS/s. If fewer than two peaks are found before the window
 is decided, no refresh is made and the derotator keeps the detector's trigger estimate.
 
-The refresh of peak e\ :sub:`j` pulses 57 to 61 cycles after the derotated strobe of e\ :sub:`j` (38 to 42
+The refresh of peak e\ :sub:`j` pulses 58 to 62 cycles after the derotated strobe of e\ :sub:`j` (38 to 42
 after its result), the spread coming from the multiplier that the coarse products of later samples also use. At
 the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11.
 
@@ -440,3 +446,65 @@ Limitations
   peak if its level is within two octaves of the previous peak.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047.
+
+Verification
+------------
+
+``make test-finetime`` drives both input streams of the unit. A packet starts 48 samples into its short
+preamble (L/2 + 16 in general), as a trigger would, followed by a guard that is a cyclic prefix of the LTS, LTS1,
+LTS2 and data, through two paths (gain 0.8, and 1.0 four samples later) with AWGN and a carrier offset. The
+testbench models the derotator: each raw sample reaches the unit's raw input and, 25 cycles later, its derotated
+input, derotated with the frequency in force at its raw strobe. Every coarse refresh replaces that frequency from
+the next raw sample on, as the sequencer and derotator do. The testbench also models buffer A and the delay-read
+port.
+
+Every window must start at the first path's LTS1 position minus the advance and be decided before its deadline.
+Every coarse refresh is compared with angle(A)/(2πL) in double precision over the raw samples between the
+observed peaks, within 2\ :sup:`14`/L + 1,100 words. The coarse term must end within a quarter bin of the true
+offset, the derotator frequency must be the same over LTS1 and LTS2, and the fine frequency and noise are compared
+with a double-precision model of the sums over the decided window (8·2\ :sup:`12`/N words, and 2% plus
+3·10\ :sup:`−5` of the mean power). The scale shift is compared with the value computed from the first 16
+samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Run
+     - Packets
+   * - ``finetime_timing128``
+     - N = 128 with 32 LTS taps, no offset, +0.2 bin with a start error of 0.0004 turns, and an LTS
+       threshold of ρ² = 0.05 that the LTS head crosses inside the preamble
+   * - ``finetime_timing1024``
+     - N = 1,024, D = 32 and 16, offset −0.3 bin, start errors of −0.0002 and 0.0003 turns
+   * - ``finetime_fine``
+     - N = 128 at 30 and 10 dB, N = 256 and 1,024 at 20 and 10 dB, offsets up to 0.45 bin
+   * - ``finetime_scale``
+     - Levels of 60 and 9,000 LSB, gain steps of −20 and +12 dB in the preamble after the scale point
+   * - ``finetime_taps``
+     - SP taps 8, 40 and 16 with LTS taps 64, 24 and 8, and L = 32 with 32 and 48 taps
+   * - ``finetime_lag128``
+     - L = 128 with 64 SP taps at N = 1,024 and 512, the second at 6 dB
+   * - ``finetime_guard``
+     - The shortest guard the refresh rule allows (26 samples for D = TIMING_ADVANCE = 8), and a
+       short-preamble period copied into a 128-sample guard half a period off, which must not become a peak
+   * - ``finetime_not_confirmed``
+     - Noise only. NOT_CONFIRMED after CONFIRM_PERIODS × L results (measured after 274 samples)
+   * - ``finetime_no_lts``
+     - A short preamble with no training field, and a packet whose LTS1 is replaced by data. Both end in
+       NO_LTS, the second without a window from the LTS2 peak
+   * - ``finetime_candidate``
+     - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm within
+       70 samples of the preamble. A candidate on noise, one whose Δ is forced to zero at +0.012, and one on the
+       current packet's own preamble fail, and a candidate on a second preamble after the window confirms
+
+In every timing run the window lay at its expected position, the refreshes were within 313 words of the model
+(L = 32) and 173 words otherwise, and pulsed 58 to 62 cycles after the derotated strobe of their peak, and the
+fine result came 42 cycles after the last LTS2 sample. The fine frequency stayed within 35 words of the model.
+
+The checker (``mgo_finetime_chk``) reads only the present cycle and flops that the reset clears, so that no
+property attempt outlives a reset on the gated clock, whether ``test_en`` is high or low. It asserts the input
+rates, one result per sample, that a raw sample waits for every result of the coarse line and that its queue never
+fills, one confirm, window and fine result per packet in that order, exactly N delay reads before the fine
+result, refreshes only after two peaks and before the window, abort causes that match the phase of the search,
+one-cycle pulses, and candidate answers only for an open candidate.

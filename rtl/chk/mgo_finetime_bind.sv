@@ -1,8 +1,33 @@
 // Fine timing checker binding
 
 bind mgo_finetime mgo_finetime_chk u_chk (
-    .mac_run    (u_corr.mac_run_q),
-    .mac_slot   (u_corr.slot_q),
-    .mac_restart(u_corr.reduced_valid_q1),
-    .*
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .derot_ft_sample_valid   (derot_ft_sample_valid),
+    .ing_ft_sample_valid     (ing_ft_sample_valid),
+    .seq_ft_start            (seq_ft_start),
+    .seq_ft_stop             (seq_ft_stop),
+    .seq_ft_candidate        (seq_ft_candidate),
+    .ft_seq_candidate_confirm(ft_seq_candidate_confirm),
+    .ft_seq_candidate_fail   (ft_seq_candidate_fail),
+    .ft_x_sp_peak            (ft_x_sp_peak),
+    .ft_seq_confirm          (ft_seq_confirm),
+    .ft_seq_abort            (ft_seq_abort),
+    .ft_seq_abort_cause      (ft_seq_abort_cause),
+    .ft_x_coarse_valid       (ft_x_coarse_valid),
+    .ft_x_window_valid       (ft_x_window_valid),
+    .ft_fft_delay_req        (ft_fft_delay_req),
+    .ft_x_fine_valid         (ft_x_fine_valid),
+    .cfg_ft_size             (cfg_ft_size),
+    .res_valid               (res_valid),
+    .coarse_run              (coarse_run),
+    .raw_count               (raw_count),
+    .raw_have                (u_freq.raw_have),
+    .slot_run                (u_corr.fetch_run_q[0]),
+    .slot                    (u_corr.fetch_slot_q[0]),
+    .line_shift              (u_corr.fetch_start),
+    .a_cand                  (a_cand),
+    .b_cand                  (b_cand),
+    .angle_start             (u_freq.angle_start),
+    .angle_busy              (u_freq.u_angle.state_q != 2'd0)
 );

@@ -4,8 +4,12 @@ module mgo_finetime_chk
   import mgo_pkg::*;
 (
     input logic            clk,
+    // The reset clears the checker flops and disables the properties, so it is used both ways.
+    /* verilator lint_off SYNCASYNCNET */
     input logic            rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input logic            derot_ft_sample_valid,
+    input logic            ing_ft_sample_valid,
     input logic            seq_ft_start,
     input logic            seq_ft_stop,
     input logic            seq_ft_candidate,
@@ -15,49 +19,94 @@ module mgo_finetime_chk
     input logic            ft_seq_confirm,
     input logic            ft_seq_abort,
     input cause_e          ft_seq_abort_cause,
+    input logic            ft_x_coarse_valid,
     input logic            ft_x_window_valid,
     input logic            ft_fft_delay_req,
     input logic            ft_x_fine_valid,
     input fft_size_e       cfg_ft_size,
-    input logic            mac_run,
-    input logic      [2:0] mac_slot,
-    input logic            mac_restart
+    input logic            res_valid,
+    input logic            coarse_run,
+    input logic      [3:0] raw_count,
+    input logic            raw_have,
+    input logic            slot_run,
+    input logic      [2:0] slot,
+    input logic            line_shift,
+    input logic            a_cand,
+    input logic            b_cand,
+    input logic            angle_start,
+    input logic            angle_busy
 );
 
   localparam int SampleSlot = 8;
+  localparam int RawDepth = 8;
+  localparam int MaxInFlight = 3;
 
-  logic [       3:0] gap_q;
-  logic              confirmed_q;
-  logic              window_seen_q;
-  logic              fine_seen_q;
-  logic              cand_active_q;
-  logic [Log2NMax:0] requests_q;
+  // Every property reads only this cycle and the flops below, which the reset clears. A property
+  // that spans cycles would keep an attempt from before a reset alive on the gated clock.
+  logic [           3:0] gap_q;
+  logic [           3:0] raw_gap_q;
+  logic                  confirmed_q;
+  logic                  window_seen_q;
+  logic                  fine_seen_q;
+  logic                  cand_active_q;
+  logic [    Log2NMax:0] requests_q;
+  logic [           3:0] in_flight_q;
+  logic [           1:0] peaks_q;
+  logic                  pulse_q;
+  logic                  coarse_valid_q;
+  logic                  sp_peak_q;
+  logic                  cand_answer_q;
+  logic [    Log2NMax:0] size_n;
+
+  assign size_n = (Log2NMax + 1)'(128) << cfg_ft_size;
 
   // Track the packet since the last start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gap_q         <= 4'(SampleSlot);
-      confirmed_q   <= 1'b0;
-      window_seen_q <= 1'b0;
-      fine_seen_q   <= 1'b0;
-      cand_active_q <= 1'b0;
-      requests_q    <= '0;
+      gap_q          <= 4'(SampleSlot);
+      raw_gap_q      <= 4'(SampleSlot);
+      confirmed_q    <= 1'b0;
+      window_seen_q  <= 1'b0;
+      fine_seen_q    <= 1'b0;
+      cand_active_q  <= 1'b0;
+      requests_q     <= '0;
+      in_flight_q    <= '0;
+      peaks_q        <= '0;
+      pulse_q        <= 1'b0;
+      coarse_valid_q <= 1'b0;
+      sp_peak_q      <= 1'b0;
+      cand_answer_q  <= 1'b0;
     end else begin
-      if (derot_ft_sample_valid) begin
-        gap_q <= '0;
-      end else if (gap_q != 4'(SampleSlot)) begin
-        gap_q <= gap_q + 4'd1;
-      end
+      pulse_q        <= ft_seq_confirm || ft_x_window_valid || ft_x_fine_valid || ft_seq_abort;
+      coarse_valid_q <= ft_x_coarse_valid;
+      sp_peak_q      <= ft_x_sp_peak;
+      cand_answer_q  <= ft_seq_candidate_confirm || ft_seq_candidate_fail;
       if (seq_ft_start) begin
+        gap_q         <= 4'(SampleSlot);
+        raw_gap_q     <= 4'(SampleSlot);
         confirmed_q   <= 1'b0;
         window_seen_q <= 1'b0;
         fine_seen_q   <= 1'b0;
         requests_q    <= '0;
+        in_flight_q   <= '0;
+        peaks_q       <= '0;
       end else begin
+        if (derot_ft_sample_valid) begin
+          gap_q <= '0;
+        end else if (gap_q != 4'(SampleSlot)) begin
+          gap_q <= gap_q + 4'd1;
+        end
+        if (ing_ft_sample_valid) begin
+          raw_gap_q <= '0;
+        end else if (raw_gap_q != 4'(SampleSlot)) begin
+          raw_gap_q <= raw_gap_q + 4'd1;
+        end
         if (ft_seq_confirm) confirmed_q <= 1'b1;
         if (ft_x_window_valid) window_seen_q <= 1'b1;
         if (ft_x_fine_valid) fine_seen_q <= 1'b1;
         if (ft_fft_delay_req) requests_q <= requests_q + 1'b1;
+        if (ft_x_sp_peak && peaks_q != 2'd3) peaks_q <= peaks_q + 1'b1;
+        in_flight_q <= in_flight_q + 4'(derot_ft_sample_valid) - 4'(res_valid);
       end
       if (seq_ft_candidate) begin
         cand_active_q <= 1'b1;
@@ -67,30 +116,65 @@ module mgo_finetime_chk
     end
   end
 
-  // Input rate and correlator slots
+  // Input rates and correlator slots
   a_input_rate :
   assert property (@(posedge clk) disable iff (!rst_n) derot_ft_sample_valid |-> gap_q >= 4'(SampleSlot - 1))
-  else $error("mgo_finetime_chk: input strobes %0d cycles apart", gap_q + 1);
+  else $error("mgo_finetime_chk: derotated strobes %0d cycles apart", gap_q + 1);
+
+  a_raw_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_ft_sample_valid |-> raw_gap_q >= 4'(SampleSlot - 1))
+  else $error("mgo_finetime_chk: raw strobes %0d cycles apart", raw_gap_q + 1);
 
   a_slot_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) mac_restart |-> !mac_run || mac_slot == 3'd7)
-  else $error("mgo_finetime_chk: new sample while the correlator slots still run");
+  assert property (@(posedge clk) disable iff (!rst_n) line_shift |-> !slot_run || slot == 3'd7)
+  else $error("mgo_finetime_chk: new line sample while the slots of the previous one run");
+
+  a_one_candidate_array :
+  assert property (@(posedge clk) disable iff (!rst_n) !(a_cand && b_cand))
+  else $error("mgo_finetime_chk: both arrays assigned to the candidate");
+
+  // One result per sample
+  a_result_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_flight_q <= 4'(MaxInFlight) && !(res_valid && in_flight_q == '0 && !derot_ft_sample_valid))
+  else $error("mgo_finetime_chk: %0d samples without a result", in_flight_q);
+
+  // Raw samples wait for their results
+  a_raw_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid && coarse_run && !seq_ft_start |-> raw_have)
+  else $error("mgo_finetime_chk: result with no raw sample queued");
+
+  a_raw_room :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_count < 4'(RawDepth))
+  else $error("mgo_finetime_chk: raw queue full");
 
   // Pulses
   a_pulses :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ft_seq_confirm || ft_x_window_valid || ft_x_fine_valid || ft_seq_abort |=>
-      !(ft_seq_confirm || ft_x_window_valid || ft_x_fine_valid || ft_seq_abort))
+    pulse_q |-> !(ft_seq_confirm || ft_x_window_valid || ft_x_fine_valid || ft_seq_abort))
   else $error("mgo_finetime_chk: result pulse longer than one cycle");
+
+  a_coarse_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) coarse_valid_q |-> !ft_x_coarse_valid)
+  else $error("mgo_finetime_chk: coarse refresh wider than one cycle");
+
+  a_peak_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sp_peak_q |-> !ft_x_sp_peak)
+  else $error("mgo_finetime_chk: short-preamble peak wider than one cycle");
+
+  a_cand_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cand_answer_q |-> !(ft_seq_candidate_confirm || ft_seq_candidate_fail))
+  else $error("mgo_finetime_chk: candidate answer wider than one cycle");
 
   // Order of results within a packet
   a_confirm_once :
-  assert property (@(posedge clk) disable iff (!rst_n) ft_seq_confirm |-> !confirmed_q)
-  else $error("mgo_finetime_chk: second confirm");
+  assert property (@(posedge clk) disable iff (!rst_n) ft_seq_confirm |-> !confirmed_q && ft_x_sp_peak)
+  else $error("mgo_finetime_chk: second confirm, or confirm without a peak");
 
-  a_confirm_peak :
-  assert property (@(posedge clk) disable iff (!rst_n) ft_seq_confirm |-> ft_x_sp_peak)
-  else $error("mgo_finetime_chk: confirm without a peak");
+  a_peak_before_window :
+  assert property (@(posedge clk) disable iff (!rst_n) ft_x_sp_peak |-> !window_seen_q)
+  else $error("mgo_finetime_chk: short-preamble peak after the window");
 
   a_window_once :
   assert property (@(posedge clk) disable iff (!rst_n) ft_x_window_valid |-> confirmed_q && !window_seen_q)
@@ -101,13 +185,11 @@ module mgo_finetime_chk
   else $error("mgo_finetime_chk: fine result without a window, or twice");
 
   a_request_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ft_fft_delay_req |-> window_seen_q && requests_q < ((Log2NMax + 1)'(128) << cfg_ft_size))
+  assert property (@(posedge clk) disable iff (!rst_n) ft_fft_delay_req |-> window_seen_q && requests_q < size_n)
   else $error("mgo_finetime_chk: delay read %0d beyond N", requests_q);
 
   a_fine_requests :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ft_x_fine_valid |-> requests_q == ((Log2NMax + 1)'(128) << cfg_ft_size))
+  assert property (@(posedge clk) disable iff (!rst_n) ft_x_fine_valid |-> requests_q == size_n)
   else $error("mgo_finetime_chk: fine result after %0d delay reads", requests_q);
 
   a_abort_cause :
@@ -115,6 +197,15 @@ module mgo_finetime_chk
     ft_seq_abort |-> (ft_seq_abort_cause == CauseNotConfirmed && !confirmed_q) ||
       (ft_seq_abort_cause == CauseNoLts && confirmed_q && !window_seen_q))
   else $error("mgo_finetime_chk: abort cause %0d in the wrong phase", ft_seq_abort_cause);
+
+  // Coarse refresh from the second peak on, before the window, one angle at a time
+  a_coarse_after_peaks :
+  assert property (@(posedge clk) disable iff (!rst_n) ft_x_coarse_valid |-> peaks_q >= 2'd2 && !window_seen_q)
+  else $error("mgo_finetime_chk: coarse refresh after %0d peaks", peaks_q);
+
+  a_angle_free :
+  assert property (@(posedge clk) disable iff (!rst_n) angle_start |-> !angle_busy)
+  else $error("mgo_finetime_chk: angle started while busy");
 
   // Candidate answers
   a_candidate_answer :
@@ -130,6 +221,7 @@ module mgo_finetime_chk
         ft_seq_abort,
         ft_x_window_valid,
         ft_x_fine_valid,
+        ft_x_coarse_valid,
         ft_fft_delay_req,
         ft_x_sp_peak,
         ft_seq_candidate_confirm,

@@ -1,9 +1,13 @@
 --top-module tb_finetime
 rtl/mgo_pkg.sv
-rtl/mgo_cordic.sv
+rtl/mgo_sram_sp.sv
+rtl/mgo_fifo.sv
+rtl/mgo_finetime_array.sv
+rtl/mgo_finetime_code.sv
 rtl/mgo_finetime_corr.sv
 rtl/mgo_finetime_edge.sv
-rtl/mgo_finetime_fine.sv
+rtl/mgo_finetime_angle.sv
+rtl/mgo_finetime_freq.sv
 rtl/mgo_finetime_taprot.sv
 rtl/mgo_finetime.sv
 rtl/chk/mgo_finetime_chk.sv

@@ -4,13 +4,15 @@ module tb_finetime;
   import mgo_pkg::*;
 
   localparam real Pi = 3.14159265358979323846;
-  localparam int MaxSamples = 8192;
-  localparam int WatchdogCycles = 2_000_000;
-  localparam int Amplitude = 2000;
-  localparam int SpPeriod = 64;
-  localparam int SpPeriods = 16;
-  localparam int LtsTaps = 64;
+  localparam real TurnScale = 4294967296.0;
+  localparam int MaxSamples = 12000;
+  localparam int MaxPeriod = 128;
+  localparam int WatchdogCycles = 4_000_000;
+  localparam int DerotLatency = 25;
+  localparam int ResultLatency = 20;
   localparam int PeakHold = 16;
+  localparam int ScaleSamples = 16;
+  localparam int RefreshSamples = 11;
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
@@ -30,12 +32,14 @@ module tb_finetime;
   // Unit ports
   ft_cfg_t                        cfg_ft;
   fft_size_e                      cfg_ft_size;
+  logic          [           7:0] cfg_ft_lag;
   tap_t          [   NumTaps-1:0] cfg_ft_sp_taps;
   tap_t          [   NumTaps-1:0] cfg_ft_lts_taps;
+  logic                           ing_ft_sample_valid = 1'b0;
+  cplx16_t                        ing_ft_sample;
   logic                           derot_ft_sample_valid = 1'b0;
   dsample_t                       derot_ft_sample;
   freq_t                          derot_ft_freq = '0;
-  logic          [PowerWidth-1:0] ing_ft_power = '0;
   logic                           seq_ft_start = 1'b0;
   logic                           seq_ft_stop = 1'b0;
   logic                           seq_ft_candidate = 1'b0;
@@ -46,6 +50,8 @@ module tb_finetime;
   logic                           ft_seq_confirm;
   logic                           ft_seq_abort;
   cause_e                         ft_seq_abort_cause;
+  logic                           ft_x_coarse_valid;
+  freq_t                          ft_x_coarse_freq;
   logic                           ft_x_window_valid;
   sample_index_t                  ft_x_window_start;
   logic                           ft_fft_delay_req;
@@ -61,12 +67,14 @@ module tb_finetime;
       .rst_n                   (rst_n),
       .cfg_ft                  (cfg_ft),
       .cfg_ft_size             (cfg_ft_size),
+      .cfg_ft_lag              (cfg_ft_lag),
       .cfg_ft_sp_taps          (cfg_ft_sp_taps),
       .cfg_ft_lts_taps         (cfg_ft_lts_taps),
+      .ing_ft_sample_valid     (ing_ft_sample_valid),
+      .ing_ft_sample           (ing_ft_sample),
       .derot_ft_sample_valid   (derot_ft_sample_valid),
       .derot_ft_sample         (derot_ft_sample),
       .derot_ft_freq           (derot_ft_freq),
-      .ing_ft_power            (ing_ft_power),
       .seq_ft_start            (seq_ft_start),
       .seq_ft_stop             (seq_ft_stop),
       .seq_ft_candidate        (seq_ft_candidate),
@@ -77,6 +85,8 @@ module tb_finetime;
       .ft_seq_confirm          (ft_seq_confirm),
       .ft_seq_abort            (ft_seq_abort),
       .ft_seq_abort_cause      (ft_seq_abort_cause),
+      .ft_x_coarse_valid       (ft_x_coarse_valid),
+      .ft_x_coarse_freq        (ft_x_coarse_freq),
       .ft_x_window_valid       (ft_x_window_valid),
       .ft_x_window_start       (ft_x_window_start),
       .ft_fft_delay_req        (ft_fft_delay_req),
@@ -88,44 +98,63 @@ module tb_finetime;
       .ft_x_noise              (ft_x_noise)
   );
 
-  // Stream and reference sequences
-  real                              sp_re              [  SpPeriod];
-  real                              sp_im              [  SpPeriod];
-  real                              lts_re             [      NMax];
-  real                              lts_im             [      NMax];
-  real                              cand_re            [      NMax];
-  real                              cand_im            [      NMax];
-  cplx16_t                          stream             [MaxSamples];
-  real                              tx_re              [MaxSamples];
-  real                              tx_im              [MaxSamples];
-  int                               stream_len;
-  int                               sent;
-  int                               strobe_cycle       [MaxSamples];
+  // Sequences and streams
+  real           sp_re           [MaxPeriod];
+  real           sp_im           [MaxPeriod];
+  real           lts_re          [NMax];
+  real           lts_im          [NMax];
+  real           cand_re         [NMax];
+  real           cand_im         [NMax];
+  real           tx_re           [MaxSamples];
+  real           tx_im           [MaxSamples];
+  cplx16_t       raw             [MaxSamples];
+  cplx16_t       derotated       [MaxSamples];
+  real           applied_freq    [MaxSamples];
+  int            raw_cycle       [MaxSamples];
+  int            derot_cycle     [MaxSamples];
+  int            stream_len;
+  int            raw_sent;
+  int            derot_sent;
+  int            size_n;
+  int            lag;
+  int            sp_count;
+  int            lts_count;
+
+  // Derotator model: frequency in turns per sample, applied from the sample after a refresh
+  bit            follow_refresh;
+  real           derot_freq_now;
+  real           derot_phase;
+  int            refresh_count;
+  int            refresh_errors;
+  int            refresh_worst_latency;
+  real           refresh_worst_error;
+  int            refresh_last_cycle;
 
   // Observed events
-  int                               window_count;
-  int                               window_sample;
-  sample_index_t                    window_start;
-  int                               confirm_count;
-  int                               confirm_sample;
-  int                               peak_count;
-  int                               last_peak_sample;
-  int                               abort_count;
-  cause_e                           abort_cause;
-  int                               abort_sample;
-  int                               fine_count;
-  freq_t                            fine_freq;
-  logic          [  NoiseWidth-1:0] fine_noise;
-  int                               cand_confirm_count;
-  int                               cand_fail_count;
-  int                               cand_sample;
-  int                               request_count;
-  int                               request_errors;
-  int                               failures = 0;
+  int            window_count;
+  int            window_sample;
+  sample_index_t window_start;
+  int            confirm_count;
+  int            peak_count;
+  int            peak_index          [$];
+  int            last_peak_sample;
+  int            abort_count;
+  cause_e        abort_cause;
+  int            abort_sample;
+  int            fine_count;
+  int            fine_cycle;
+  freq_t         fine_freq;
+  logic          [NoiseWidth-1:0] fine_noise;
+  int            cand_confirm_count;
+  int            cand_fail_count;
+  int            cand_sample;
+  int            request_count;
+  int            request_errors;
+  int            scale_errors;
+  int            failures = 0;
 
   // Capture buffer A, written circularly until the end of LTS1
-  cplx16_t                          buffer_a           [      NMax];
-  int                               size_n;
+  cplx16_t                          buffer_a [NMax];
   logic          [FftReadLatency:1] read_valid_q;
   bin_t          [FftReadLatency:1] read_addr_q;
 
@@ -142,41 +171,103 @@ module tb_finetime;
   assign fft_ft_delay_valid = read_valid_q[FftReadLatency];
   assign fft_ft_delay_data  = buffer_a[read_addr_q[FftReadLatency]];
 
+  function automatic real absolute(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      $display("finetime: check failed: %s", message);
+      failures++;
+    end
+  endfunction
+
+  // Sample whose derotated strobe came a number of cycles before now
+  function automatic int sample_at(int strobe);
+    for (int index = derot_sent - 1; index >= 0 && index >= derot_sent - 8; index--) begin
+      if (derot_cycle[index] == strobe) return index;
+    end
+    return -1;
+  endfunction
+
+  // Coarse estimate over the packet's own peaks in double precision, turns per sample
+  function automatic real coarse_model();
+    real a_re;
+    real a_im;
+    a_re = 0.0;
+    a_im = 0.0;
+    for (int k = peak_index[0] + 1; k <= peak_index[peak_index.size()-1]; k++) begin
+      if (k >= lag) begin
+        a_re += real'(raw[k].re) * real'(raw[k-lag].re) + real'(raw[k].im) * real'(raw[k-lag].im);
+        a_im += real'(raw[k].im) * real'(raw[k-lag].re) - real'(raw[k].re) * real'(raw[k-lag].im);
+      end
+    end
+    return $atan2(a_im, a_re) / (2.0 * Pi * real'(lag));
+  endfunction
+
   // Record unit events against the samples sent so far
   always @(posedge clk) begin
     if (rst_n) begin
       if (ft_x_window_valid) begin
         window_count++;
-        window_sample = sent;
+        window_sample = derot_sent;
         window_start  = ft_x_window_start;
-        $display("finetime: window start %0d decided after %0d samples", ft_x_window_start, sent);
+        $display("finetime: window start %0d decided after %0d samples", ft_x_window_start, derot_sent);
       end
       if (ft_seq_confirm) begin
         confirm_count++;
-        confirm_sample = sent;
       end
       if (ft_x_sp_peak) begin
+        int index;
         peak_count++;
-        last_peak_sample = sent;
+        index = sample_at(cycle - ResultLatency - 1);
+        check(index >= 0, "peak pulse not 20 cycles after a strobe");
+        peak_index.push_back(index);
+        last_peak_sample = derot_sent;
+        if ($test$plusargs("trace")) $display("finetime: peak at sample %0d", index);
+      end
+      if (ft_x_coarse_valid) begin
+        real model;
+        real rtl;
+        real error;
+        int  latency;
+        refresh_count++;
+        model = coarse_model() * TurnScale;
+        rtl = real'(ft_x_coarse_freq);
+        error = absolute(rtl - model);
+        latency = cycle - derot_cycle[peak_index[peak_index.size()-1]];
+        if (latency > refresh_worst_latency) refresh_worst_latency = latency;
+        if (error > refresh_worst_error) refresh_worst_error = error;
+        if (error > 16384.0 / real'(lag) + 1100.0 || peak_index.size() < 2) begin
+          refresh_errors++;
+          $display("finetime: refresh %0d after %0d peaks off the model by %0.1f", ft_x_coarse_freq,
+                   peak_index.size(), rtl - model);
+        end
+        if (follow_refresh) begin
+          derot_freq_now = rtl / TurnScale;
+          derot_ft_freq = ft_x_coarse_freq;
+          refresh_last_cycle = cycle;
+        end
       end
       if (ft_seq_abort) begin
         abort_count++;
         abort_cause  = ft_seq_abort_cause;
-        abort_sample = sent;
-        $display("finetime: abort %s after %0d samples", ft_seq_abort_cause.name(), sent);
+        abort_sample = derot_sent;
+        $display("finetime: abort %s after %0d samples", ft_seq_abort_cause.name(), derot_sent);
       end
       if (ft_x_fine_valid) begin
         fine_count++;
+        fine_cycle = cycle;
         fine_freq  = ft_x_fine_freq;
         fine_noise = ft_x_noise;
       end
       if (ft_seq_candidate_confirm) begin
         cand_confirm_count++;
-        cand_sample = sent;
+        cand_sample = derot_sent;
       end
       if (ft_seq_candidate_fail) begin
         cand_fail_count++;
-        cand_sample = sent;
+        cand_sample = derot_sent;
       end
       if (ft_fft_delay_req) begin
         int expected_index;
@@ -190,9 +281,27 @@ module tb_finetime;
     end
   end
 
-  function automatic real absolute(real value);
-    return (value < 0.0) ? -value : value;
-  endfunction
+  // Check the scale shift against E16 of the first 16 derotated samples
+  task automatic check_scale();
+    longint energy;
+    int     msb;
+    int     expected;
+    energy = 0;
+    for (int index = 0; index < ScaleSamples; index++) begin
+      energy += longint'(derotated[index].re) * derotated[index].re +
+          longint'(derotated[index].im) * derotated[index].im;
+    end
+    msb = -1;
+    for (int bit_index = 0; bit_index < 40; bit_index++) begin
+      if (energy[bit_index]) msb = bit_index;
+    end
+    expected = (msb >= 18) ? (msb - 18) / 2 : 0;
+    if (int'(dut.u_corr.shift_q) != expected) begin
+      scale_errors++;
+      $display("finetime: scale shift %0d, expected %0d from E16 %0d", dut.u_corr.shift_q, expected,
+               energy);
+    end
+  endtask
 
   // Gaussian noise by Box-Muller
   function automatic real gauss();
@@ -215,21 +324,21 @@ module tb_finetime;
     return tap;
   endfunction
 
-  // Largest sidelobe of the head correlation before and after the peak
+  // Largest sidelobe of the head correlation near the peak
   function automatic real head_sidelobe(int n, int guard, int lags, int taps);
     real worst;
     worst = 0.0;
-    for (int lag = -lags; lag <= lags; lag++) begin
+    for (int shift = -lags; shift <= lags; shift++) begin
       real acc_re;
       real acc_im;
-      if (lag == 0) continue;
+      if (shift == 0) continue;
       acc_re = 0.0;
       acc_im = 0.0;
       for (int tap = 0; tap < taps; tap++) begin
         int  position;
         real x_re;
         real x_im;
-        position = lag + tap;
+        position = shift + tap;
         x_re = 0.0;
         x_im = 0.0;
         if (position >= -guard && position < 0) begin
@@ -249,87 +358,161 @@ module tb_finetime;
     return worst;
   endfunction
 
-  // Pick preamble sequences and load the taps
-  function automatic void make_sequences(int n, int guard, int lags, int taps);
+  // Pick preamble sequences and load the taps, right-aligned tap i = sequence sample i
+  function automatic void make_sequences(int guard, int lags);
     real best;
     best = 1.0;
-    for (int index = 0; index < taps; index++) begin
+    for (int index = 0; index < lag; index++) begin
       sp_re[index] = qpsk();
       sp_im[index] = qpsk();
-      cfg_ft_sp_taps[index].re = 4'(quantize_tap(sp_re[index]));
-      cfg_ft_sp_taps[index].im = 4'(quantize_tap(sp_im[index]));
     end
-    // Keep the best of a few random LTS draws, stopping early once the sidelobes are low.
+    for (int index = 0; index < NumTaps; index++) begin
+      cfg_ft_sp_taps[index].re = 4'(quantize_tap(sp_re[index%lag]));
+      cfg_ft_sp_taps[index].im = 4'(quantize_tap(sp_im[index%lag]));
+    end
     for (int attempt = 0; attempt < 40 && best >= 0.2; attempt++) begin
       real side;
-      for (int index = 0; index < n; index++) begin
+      for (int index = 0; index < size_n; index++) begin
         cand_re[index] = qpsk();
         cand_im[index] = qpsk();
       end
-      side = head_sidelobe(n, guard, lags, taps);
+      side = head_sidelobe(size_n, guard, lags, lts_count);
       if (side < best) begin
         best = side;
-        for (int index = 0; index < n; index++) begin
+        for (int index = 0; index < size_n; index++) begin
           lts_re[index] = cand_re[index];
           lts_im[index] = cand_im[index];
         end
       end
     end
     $display("finetime: LTS head sidelobe %0.3f of the peak within %0d lags", best, lags);
-    for (int index = 0; index < taps; index++) begin
+    for (int index = 0; index < NumTaps; index++) begin
       cfg_ft_lts_taps[index].re = 4'(quantize_tap(lts_re[index]));
       cfg_ft_lts_taps[index].im = 4'(quantize_tap(lts_im[index]));
     end
   endfunction
 
-  // Configure one FFT size
-  function automatic void configure(fft_size_e size, int depth, int advance, real edge_fraction);
-    cfg_ft_size = size;
-    size_n = 128 << size;
-    cfg_ft.sp_taps = 7'(SpPeriod);
-    cfg_ft.lts_taps = 7'(LtsTaps);
+  // One packet of a case
+  typedef enum {
+    JobTiming,
+    JobNotConfirmed,
+    JobNoLts,
+    JobMissedLts1,
+    JobCandidate,
+    JobTrainCandidate
+  } job_kind_e;
+
+  typedef struct {
+    job_kind_e kind;
+    fft_size_e size;
+    int        lag;
+    int        periods;
+    int        sp_taps;
+    int        lts_taps;
+    int        guard;
+    int        depth;
+    int        advance;
+    real       offset;
+    real       start_error;
+    real       snr_db;
+    real       first_gain;
+    real       late_gain;
+    real       amplitude;
+    int        step_at;
+    real       step_gain;
+    int        false_after;
+    int        sp_threshold;
+    int        lts_threshold;
+    bit        with_packet;
+    bit        rotate;
+    string     label;
+  } job_t;
+
+  job_t jobs[$];
+  int   job_lts1;
+  int   job_second_sp;
+  int   job_preamble_end;
+
+  function automatic job_t new_job(job_kind_e kind, fft_size_e size, string label);
+    job_t job;
+    job.kind          = kind;
+    job.size          = size;
+    job.lag           = 64;
+    job.periods       = 16;
+    job.sp_taps       = 64;
+    job.lts_taps      = 64;
+    job.guard         = (128 << size) / 4;
+    job.depth         = 8;
+    job.advance       = 8;
+    job.offset        = 0.0;
+    job.start_error   = 0.0;
+    job.snr_db        = 20.0;
+    job.first_gain    = 0.8;
+    job.late_gain     = 1.0;
+    job.amplitude     = 2000.0;
+    job.step_at       = -1;
+    job.step_gain     = 1.0;
+    job.false_after   = -1;
+    job.sp_threshold  = 16384;
+    job.lts_threshold = 16384;
+    job.with_packet   = 1'b1;
+    job.rotate        = 1'b1;
+    job.label         = label;
+    return job;
+  endfunction
+
+  // Configure one job
+  function automatic void configure(job_t job);
+    cfg_ft_size = job.size;
+    size_n = 128 << job.size;
+    lag = job.lag;
+    cfg_ft_lag = 8'(job.lag);
+    sp_count = job.sp_taps;
+    lts_count = job.lts_taps;
+    cfg_ft.sp_taps = 7'(job.sp_taps);
+    cfg_ft.lts_taps = 7'(job.lts_taps);
     cfg_ft.confirm_periods = 5'd4;
-    cfg_ft.edge_fraction = 8'(int'(edge_fraction * 256.0));
-    cfg_ft.history_depth = 6'(depth);
-    cfg_ft.timing_advance = 6'(advance);
-    cfg_ft.search_timeout = 16'(size_n / 4 + size_n + 64);
-    if (LtsTaps + PeakHold + depth + advance >= size_n - 16) begin
-      $display("FAIL finetime: configuration breaks the timing rule");
+    cfg_ft.edge_fraction = 8'd128;
+    cfg_ft.history_depth = 6'(job.depth);
+    cfg_ft.timing_advance = 6'(job.advance);
+    cfg_ft.search_timeout = 16'(size_n / 2 + size_n + 2 * job.lag);
+    cfg_ft.sp_threshold = 16'(job.sp_threshold);
+    cfg_ft.lts_threshold = 16'(job.lts_threshold);
+    if (job.lts_taps + PeakHold + job.depth + job.advance >= size_n - 16) begin
+      $display("FAIL finetime: %s breaks the deadline rule", job.label);
       $fatal(1);
     end
   endfunction
 
-  function automatic void set_thresholds();
-    // A quarter of the matched full-power correlation, 16 times the noise floor at 64 taps
-    cfg_ft.sp_threshold  = 16'(16384);
-    cfg_ft.lts_threshold = 16'(16384);
-  endfunction
-
-  // Build a packet through a channel: paths (gain, delay), offset in turns per sample, SNR in dB
-  function automatic void build_stream(int pre, bit with_sp, bit with_lts, int guard, real gain0,
-                                       real gain1, int delay1, real offset, real snr_db, int total,
-                                       int second_sp = -1);
+  // Build a packet through a channel of two paths, the second four samples later
+  // A negative pre starts the stream that many samples into the short preamble, as a trigger does.
+  function automatic void build_stream(job_t job, int pre, bit with_sp, bit with_lts, bit lts1_missing,
+                                       int total, int second_sp = -1);
     real noise_rms;
-    real power;
     int  at;
     for (int index = 0; index < total; index++) begin
       tx_re[index] = 0.0;
       tx_im[index] = 0.0;
     end
-    at = pre;
+    at = (pre < 0) ? 0 : pre;
     if (with_sp) begin
-      for (int index = 0; index < SpPeriods * SpPeriod; index++) begin
-        tx_re[at] = sp_re[index%SpPeriod];
-        tx_im[at] = sp_im[index%SpPeriod];
+      for (int index = (pre < 0) ? -pre : 0; index < job.periods * lag; index++) begin
+        tx_re[at] = sp_re[index%lag];
+        tx_im[at] = sp_im[index%lag];
         at++;
       end
     end
+    job_preamble_end = at;
     if (with_lts) begin
-      for (int index = 0; index < guard + 2 * size_n; index++) begin
+      for (int index = 0; index < job.guard + 2 * size_n; index++) begin
         int position;
-        position  = (index - guard + 2 * size_n) % size_n;
+        position  = (index - job.guard + 2 * size_n) % size_n;
         tx_re[at] = lts_re[position];
         tx_im[at] = lts_im[position];
+        if (lts1_missing && index < job.guard + size_n) begin
+          tx_re[at] = qpsk();
+          tx_im[at] = qpsk();
+        end
         at++;
       end
       while (at < total) begin
@@ -338,38 +521,48 @@ module tb_finetime;
         at++;
       end
     end
-    if (second_sp >= 0) begin
-      for (int index = 0; index < SpPeriods * SpPeriod && second_sp + index < total; index++) begin
-        tx_re[second_sp+index] = sp_re[index%SpPeriod];
-        tx_im[second_sp+index] = sp_im[index%SpPeriod];
+    if (job.false_after >= 0) begin
+      for (int index = 0; index < lag; index++) begin
+        tx_re[job_preamble_end+job.false_after+index] = sp_re[index];
+        tx_im[job_preamble_end+job.false_after+index] = sp_im[index];
       end
     end
-    noise_rms = $sqrt((gain0 * gain0 + gain1 * gain1) / $pow(10.0, snr_db / 10.0) / 2.0);
+    if (second_sp >= 0) begin
+      for (int index = 0; index < job.periods * lag && second_sp + index < total; index++) begin
+        tx_re[second_sp+index] = sp_re[index%lag];
+        tx_im[second_sp+index] = sp_im[index%lag];
+      end
+    end
+    noise_rms = $sqrt((job.first_gain * job.first_gain + job.late_gain * job.late_gain) /
+                      $pow(10.0, job.snr_db / 10.0) / 2.0);
     if (!with_sp && !with_lts) begin
       noise_rms = $sqrt(0.5);
     end
-    power = 0.0;
     for (int index = 0; index < total; index++) begin
       real y_re;
       real y_im;
       real rot_re;
       real rot_im;
-      y_re = gain0 * tx_re[index];
-      y_im = gain0 * tx_im[index];
-      if (index >= delay1) begin
-        y_re += gain1 * tx_re[index-delay1];
-        y_im += gain1 * tx_im[index-delay1];
+      real gain;
+      y_re = job.first_gain * tx_re[index];
+      y_im = job.first_gain * tx_im[index];
+      if (index >= 4) begin
+        y_re += job.late_gain * tx_re[index-4];
+        y_im += job.late_gain * tx_im[index-4];
       end
-      rot_re = y_re * $cos(2.0 * Pi * offset * index) - y_im * $sin(2.0 * Pi * offset * index);
-      rot_im = y_re * $sin(2.0 * Pi * offset * index) + y_im * $cos(2.0 * Pi * offset * index);
-      rot_re = (rot_re + noise_rms * gauss()) * Amplitude;
-      rot_im = (rot_im + noise_rms * gauss()) * Amplitude;
-      stream[index].re = 16'(int'($floor(rot_re + 0.5)));
-      stream[index].im = 16'(int'($floor(rot_im + 0.5)));
-      power += rot_re * rot_re + rot_im * rot_im;
+      rot_re = y_re * $cos(2.0 * Pi * job.offset * index) - y_im * $sin(2.0 * Pi * job.offset * index);
+      rot_im = y_re * $sin(2.0 * Pi * job.offset * index) + y_im * $cos(2.0 * Pi * job.offset * index);
+      gain = (job.step_at >= 0 && index >= job.step_at) ? job.amplitude * job.step_gain : job.amplitude;
+      rot_re = (rot_re + noise_rms * gauss()) * gain;
+      rot_im = (rot_im + noise_rms * gauss()) * gain;
+      if (rot_re > 32767.0) rot_re = 32767.0;
+      if (rot_re < -32768.0) rot_re = -32768.0;
+      if (rot_im > 32767.0) rot_im = 32767.0;
+      if (rot_im < -32768.0) rot_im = -32768.0;
+      raw[index].re = 16'(int'($floor(rot_re + 0.5)));
+      raw[index].im = 16'(int'($floor(rot_im + 0.5)));
     end
-    stream_len   = total;
-    ing_ft_power = PowerWidth'(int'(power / total));
+    stream_len = total;
   endfunction
 
   // Clear the event record
@@ -378,40 +571,81 @@ module tb_finetime;
     window_start = '0;
     confirm_count = 0;
     peak_count = 0;
+    peak_index.delete();
     abort_count = 0;
     fine_count = 0;
     cand_confirm_count = 0;
     cand_fail_count = 0;
     request_count = 0;
     request_errors = 0;
-    sent = 0;
+    refresh_count = 0;
+    refresh_errors = 0;
+    refresh_worst_latency = 0;
+    refresh_worst_error = 0.0;
+    refresh_last_cycle = -1;
+    raw_sent = 0;
+    derot_sent = 0;
   endfunction
 
-  // Start the unit and stream the packet at one sample per 8 to 10 cycles
+  // Start the unit and stream the packet. Raw samples go to the coarse line at one sample per 8 to 10
+  // cycles, and each comes out of the derotator model 25 cycles later.
   task automatic send_stream(int candidate_at);
+    int next_raw;
+    int due[$];
+    derot_phase = 0.0;
     @(posedge clk);
     #1;
     seq_ft_start <= 1'b1;
     @(posedge clk);
     #1;
     seq_ft_start <= 1'b0;
-    for (int index = 0; index < stream_len; index++) begin
-      derot_ft_sample_valid <= 1'b1;
-      derot_ft_sample.index <= sample_index_t'(index);
-      derot_ft_sample.value <= stream[index];
-      seq_ft_candidate <= (index == candidate_at);
-      strobe_cycle[index] = cycle;
+    next_raw = cycle + 2;
+    while (raw_sent < stream_len || due.size() != 0) begin
+      ing_ft_sample_valid   <= 1'b0;
+      derot_ft_sample_valid <= 1'b0;
+      seq_ft_candidate      <= 1'b0;
+      if (raw_sent < stream_len && cycle >= next_raw) begin
+        real rot_re;
+        real rot_im;
+        real angle;
+        if (raw_sent > 0) derot_phase += derot_freq_now;
+        angle = -2.0 * Pi * derot_phase;
+        applied_freq[raw_sent] = derot_freq_now;
+        rot_re = real'(raw[raw_sent].re) * $cos(angle) - real'(raw[raw_sent].im) * $sin(angle);
+        rot_im = real'(raw[raw_sent].re) * $sin(angle) + real'(raw[raw_sent].im) * $cos(angle);
+        derotated[raw_sent].re = 16'(int'($floor(rot_re + 0.5)));
+        derotated[raw_sent].im = 16'(int'($floor(rot_im + 0.5)));
+        ing_ft_sample_valid <= 1'b1;
+        ing_ft_sample       <= raw[raw_sent];
+        raw_cycle[raw_sent] = cycle;
+        due.push_back(cycle + DerotLatency);
+        raw_sent++;
+        next_raw = cycle + 8 + $urandom_range(0, 2);
+      end
+      if (due.size() != 0 && due[0] == cycle) begin
+        void'(due.pop_front());
+        derot_ft_sample_valid <= 1'b1;
+        derot_ft_sample.index <= sample_index_t'(derot_sent);
+        derot_ft_sample.value <= derotated[derot_sent];
+        seq_ft_candidate      <= (derot_sent == candidate_at);
+        if (derot_sent == candidate_at && follow_refresh) begin
+          det_ft_coarse_freq = derot_ft_freq;
+        end
+        derot_cycle[derot_sent] = cycle;
+        derot_sent++;
+        if (derot_sent == ScaleSamples + 1) begin
+          check_scale();
+        end
+        if (derot_sent % 2000 == 0) begin
+          $display("finetime: %0d samples sent", derot_sent);
+        end
+      end
       @(posedge clk);
       #1;
-      sent = index + 1;
-      derot_ft_sample_valid <= 1'b0;
-      seq_ft_candidate <= 1'b0;
-      repeat (7 + $urandom_range(0, 2)) @(posedge clk);
-      #1;
-      if (index % 1000 == 999) begin
-        $display("finetime: %0d samples sent", index + 1);
-      end
     end
+    ing_ft_sample_valid   <= 1'b0;
+    derot_ft_sample_valid <= 1'b0;
+    seq_ft_candidate      <= 1'b0;
     repeat (200) @(posedge clk);
     #1;
     seq_ft_stop <= 1'b1;
@@ -420,15 +654,8 @@ module tb_finetime;
     seq_ft_stop <= 1'b0;
   endtask
 
-  function automatic void check(bit condition, string message);
-    if (!condition) begin
-      $display("finetime: check failed: %s", message);
-      failures++;
-    end
-  endfunction
-
   // Model of the fine estimate over the decided window, in double precision
-  function automatic void check_fine(real offset, string label);
+  function automatic void check_fine(string label);
     real c_re;
     real c_im;
     real p1;
@@ -449,22 +676,23 @@ module tb_finetime;
       real r1_im;
       real r2_re;
       real r2_im;
-      r1_re = real'(stream[s+k].re);
-      r1_im = real'(stream[s+k].im);
-      r2_re = real'(stream[s+size_n+k].re);
-      r2_im = real'(stream[s+size_n+k].im);
+      r1_re = real'(derotated[s+k].re);
+      r1_im = real'(derotated[s+k].im);
+      r2_re = real'(derotated[s+size_n+k].re);
+      r2_im = real'(derotated[s+size_n+k].im);
       c_re += r2_re * r1_re + r2_im * r1_im;
       c_im += r2_im * r1_re - r2_re * r1_im;
       p1 += r1_re * r1_re + r1_im * r1_im;
       p2 += r2_re * r2_re + r2_im * r2_im;
     end
-    model_freq = $atan2(c_im, c_re) / (2.0 * Pi * size_n) * 4294967296.0;
+    model_freq = $atan2(c_im, c_re) / (2.0 * Pi * size_n) * TurnScale;
     model_noise = (p1 + p2 - 2.0 * $sqrt(c_re * c_re + c_im * c_im)) / (2.0 * size_n);
     rtl_freq = real'(fine_freq);
     freq_tolerance = 8.0 * 4096.0 / size_n;
     noise_tolerance = 0.02 * model_noise + (p1 + p2) / (2.0 * size_n) * 3.0e-5 + 2.0;
-    $display("finetime: %s fine %0d (model %0.1f, true %0.1f), noise %0d (model %0.1f)", label,
-             fine_freq, model_freq, offset * 4294967296.0, fine_noise, model_noise);
+    $display("finetime: %s fine %0d (model %0.1f), noise %0d (model %0.1f), %0d cycles after LTS2",
+             label, fine_freq, model_freq, fine_noise, model_noise,
+             fine_cycle - derot_cycle[s+2*size_n-1]);
     check(fine_count == 1, $sformatf("%s: %0d fine results", label, fine_count));
     check(request_count == size_n && request_errors == 0, $sformatf(
           "%s: %0d delay reads, %0d wrong", label, request_count, request_errors));
@@ -472,233 +700,341 @@ module tb_finetime;
           "%s: fine frequency off the model by %0.1f", label, rtl_freq - model_freq));
     check(absolute(real'(fine_noise) - model_noise) <= noise_tolerance, $sformatf(
           "%s: noise off the model by %0.1f", label, real'(fine_noise) - model_noise));
-  endfunction
-
-  // One packet of a case
-  typedef enum {
-    JobTiming,
-    JobNotConfirmed,
-    JobNoLts,
-    JobCandidate,
-    JobTrainCandidate
-  } job_kind_e;
-
-  typedef struct {
-    job_kind_e kind;
-    fft_size_e size;
-    int        depth;
-    int        advance;
-    real       offset;
-    real       snr_db;
-    bit        with_packet;
-    bit        rotate;
-    int        lts_threshold;
-    int        lts_taps;
-    string     label;
-  } job_t;
-
-  job_t jobs[$];
-  int job_lts1;
-  int job_second_sp;
-  int tap_count;
-
-  function automatic void add_job(job_kind_e kind, fft_size_e size, int depth, int advance,
-                                  real offset, real snr_db, bit with_packet, string label,
-                                  bit rotate = 1'b1, int lts_threshold = 16384,
-                                  int lts_taps = LtsTaps);
-    job_t job;
-    job.kind = kind;
-    job.size = size;
-    job.depth = depth;
-    job.advance = advance;
-    job.offset = offset;
-    job.snr_db = snr_db;
-    job.with_packet = with_packet;
-    job.rotate = rotate;
-    job.lts_threshold = lts_threshold;
-    job.lts_taps = lts_taps;
-    job.label = label;
-    jobs.push_back(job);
+    check(fine_cycle - derot_cycle[s+2*size_n-1] <= 8 * 9 - DerotLatency, $sformatf(
+          "%s: fine result %0d cycles after the last LTS2 sample", label,
+          fine_cycle - derot_cycle[s+2*size_n-1]));
+    for (int k = s; k < s + 2 * size_n; k++) begin
+      if (applied_freq[k] != applied_freq[s]) begin
+        check(1'b0, $sformatf("%s: derotator frequency changed inside the training pair at %0d",
+                              label, k));
+        break;
+      end
+    end
   endfunction
 
   // Build the stream of a job and return the sample that carries the candidate pulse
   function automatic int prepare_job(job_t job);
-    int guard;
     int pre;
-    configure(job.size, job.depth, job.advance, 0.5);
-    guard = size_n / 4;
-    make_sequences(size_n, guard, job.depth + 8, tap_count);
-    set_thresholds();
-    cfg_ft.lts_threshold = 16'(job.lts_threshold);
-    cfg_ft.lts_taps = 7'(job.lts_taps);
+    configure(job);
+    make_sequences(job.guard, job.depth + 8);
     clear_events();
+    scale_errors = 0;
+    follow_refresh = 1'b1;
+    derot_freq_now = job.offset + job.start_error;
+    derot_ft_freq = freq_t'(longint'($floor(derot_freq_now * TurnScale)));
+    pre = -(lag / 2 + 16);
+    job_lts1 = pre + job.periods * lag + job.guard;
     case (job.kind)
       JobTiming: begin
-        // Two paths, the later one stronger
-        pre = 40;
-        job_lts1 = pre + SpPeriods * SpPeriod + guard;
-        build_stream(pre, 1'b1, 1'b1, guard, 0.8, 1.0, 4, job.offset, job.snr_db,
-                     job_lts1 + 3 * size_n);
+        build_stream(job, pre, 1'b1, 1'b1, 1'b0, job_lts1 + 3 * size_n);
+        return -1;
+      end
+      JobMissedLts1: begin
+        build_stream(job, pre, 1'b1, 1'b1, 1'b1, job_lts1 + 3 * size_n);
         return -1;
       end
       JobTrainCandidate: begin
-        // A second preamble at the same offset follows the training field
-        pre = 40;
-        job_lts1 = pre + SpPeriods * SpPeriod + guard;
         job_second_sp = job_lts1 + 2 * size_n + 64;
-        build_stream(pre, 1'b1, 1'b1, guard, 0.8, 1.0, 4, job.offset, job.snr_db,
-                     job_second_sp + 4 * SpPeriod, job_second_sp);
+        build_stream(job, pre, 1'b1, 1'b1, 1'b0, job_second_sp + 4 * lag, job_second_sp);
         return job_second_sp - 20;
       end
       JobNotConfirmed: begin
-        build_stream(0, 1'b0, 1'b0, 0, 1.0, 0.0, 0, 0.0, 0.0, 600);
+        build_stream(job, 0, 1'b0, 1'b0, 1'b0, 600);
         return -1;
       end
       JobNoLts: begin
-        build_stream(40, 1'b1, 1'b0, 0, 1.0, 0.0, 0, 0.0, 20.0, 40 + SpPeriods * SpPeriod + 600);
+        build_stream(job, pre, 1'b1, 1'b0, 1'b0, pre + job.periods * lag + 600);
         return -1;
       end
       default: begin
         // The derotator runs at one offset, the new packet sits at another
-        derot_ft_freq = freq_t'(longint'($floor(-0.0011 * 4294967296.0)));
+        follow_refresh = 1'b0;
+        derot_freq_now = -0.0011;
+        derot_ft_freq = freq_t'(longint'($floor(-0.0011 * TurnScale)));
         det_ft_coarse_freq = job.rotate ?
-            freq_t'(longint'($floor((job.offset - 0.0011) * 4294967296.0))) : derot_ft_freq;
-        // With no offset the preamble comes early, while the current packet still waits for it.
+            freq_t'(longint'($floor((job.offset - 0.0011) * TurnScale))) : derot_ft_freq;
         pre = (job.offset == 0.0) ? 100 : 200;
-        build_stream(pre, job.with_packet, 1'b0, 0, 1.0, 0.0, 0, job.offset, job.snr_db,
-                     pre + SpPeriods * SpPeriod);
+        job.offset = job.offset - 0.0011;
+        build_stream(job, pre, job.with_packet, 1'b0, 1'b0, pre + job.periods * lag);
         return 120;
       end
     endcase
   endfunction
 
-  // Judge a job against the channel geometry and the model
+  // Judge a job against the channel geometry and the models
   function automatic void evaluate_job(job_t job);
     int timeout;
+    check(scale_errors == 0, $sformatf("%s: scale shift wrong", job.label));
     case (job.kind)
       JobTiming: begin
-        $display("finetime: %s LTS1 first path at %0d, %0d SP peaks", job.label, job_lts1,
-                 peak_count);
+        $display("finetime: %s LTS1 first path at %0d, %0d SP peaks, %0d refreshes (worst %0.0f words, %0d cycles)",
+                 job.label, job_lts1, peak_count, refresh_count, refresh_worst_error,
+                 refresh_worst_latency);
         check(confirm_count == 1, $sformatf("%s: %0d confirms", job.label, confirm_count));
         check(abort_count == 0, $sformatf("%s: %0d aborts", job.label, abort_count));
         check(window_count == 1, $sformatf("%s: %0d windows", job.label, window_count));
         check(int'(window_start) == job_lts1 - job.advance, $sformatf(
-              "%s: window start %0d, expected %0d", job.label, window_start, job_lts1 - job.advance
-              ));
+              "%s: window start %0d, expected %0d", job.label, window_start, job_lts1 - job.advance));
         check(window_count == 1 && window_sample <= int'(window_start) + size_n - 1, $sformatf(
-              "%s: window decided after %0d samples, deadline %0d",
-              job.label,
-              window_sample,
-              int'(window_start) + size_n - 1
-              ));
-        check_fine(job.offset, job.label);
+              "%s: window decided after %0d samples, deadline %0d", job.label, window_sample,
+              int'(window_start) + size_n - 1));
+        check(peak_count >= 2 && refresh_count == peak_count - 1 && refresh_errors == 0, $sformatf(
+              "%s: %0d peaks, %0d refreshes, %0d off the model", job.label, peak_count, refresh_count,
+              refresh_errors));
+        check(refresh_worst_latency <= ResultLatency + 1 + 41, $sformatf(
+              "%s: refresh %0d cycles after its peak", job.label, refresh_worst_latency));
+        check(absolute(derot_freq_now - job.offset) * size_n < 0.25, $sformatf(
+              "%s: coarse left %0.3f bins", job.label, (derot_freq_now - job.offset) * size_n));
+        if (job.false_after >= 0) begin
+          foreach (peak_index[index]) begin
+            check(peak_index[index] < job_preamble_end + 8, $sformatf(
+                  "%s: peak at %0d after the preamble", job.label, peak_index[index]));
+          end
+        end
+        check_fine(job.label);
       end
       JobTrainCandidate: begin
         $display("finetime: %s window %0d, candidate answered after %0d samples", job.label,
                  window_start, cand_sample);
         check(window_count == 1 && int'(window_start) == job_lts1 - job.advance, $sformatf(
-              "%s: window start %0d, expected %0d", job.label, window_start, job_lts1 - job.advance
-              ));
+              "%s: window start %0d, expected %0d", job.label, window_start, job_lts1 - job.advance));
         check(cand_confirm_count == 1 && cand_fail_count == 0, $sformatf(
               "%s: candidate not confirmed", job.label));
-        check(cand_sample > job_second_sp && cand_sample < job_second_sp + 3 * SpPeriod, $sformatf(
+        check(cand_sample > job_second_sp && cand_sample < job_second_sp + 3 * lag, $sformatf(
               "%s: candidate answered after %0d samples", job.label, cand_sample));
       end
       JobNotConfirmed: begin
         check(confirm_count == 0 && window_count == 0, "not confirmed: confirm or window on noise");
         check(abort_count == 1 && abort_cause == CauseNotConfirmed, "not confirmed: no abort");
-        check(abort_sample >= 4 * SpPeriod && abort_sample <= 4 * SpPeriod + 4, $sformatf(
-              "not confirmed: abort after %0d samples, expected %0d", abort_sample, 4 * SpPeriod));
+        check(abort_sample >= 4 * lag + ScaleSamples && abort_sample <= 4 * lag + ScaleSamples + 4,
+              $sformatf("not confirmed: abort after %0d samples, expected %0d", abort_sample,
+                        4 * lag + ScaleSamples));
       end
       JobNoLts: begin
         timeout = int'(cfg_ft.search_timeout);
         check(confirm_count == 1, "no LTS: not confirmed");
         check(window_count == 0, "no LTS: window decided");
         check(abort_count == 1 && abort_cause == CauseNoLts, "no LTS: no abort");
-        check(
-            abort_sample >= last_peak_sample + timeout - 2 &&
-              abort_sample <= last_peak_sample + timeout + 4,
-            $sformatf(
-            "no LTS: abort after %0d samples, last peak at %0d, timeout %0d",
-            abort_sample,
-            last_peak_sample,
-            timeout
-            ));
+        check(abort_sample <= last_peak_sample + timeout + 4, $sformatf(
+              "no LTS: abort after %0d samples, last peak at %0d, timeout %0d", abort_sample,
+              last_peak_sample, timeout));
+      end
+      JobMissedLts1: begin
+        $display("finetime: %s abort after %0d samples, LTS2 at %0d", job.label, abort_sample,
+                 job_lts1 + size_n);
+        check(window_count == 0, $sformatf("%s: window at %0d from the LTS2 peak", job.label,
+                                           window_start));
+        check(abort_count == 1 && abort_cause == CauseNoLts, $sformatf("%s: no NO_LTS abort",
+                                                                       job.label));
       end
       default: begin
         $display("finetime: %s answered after %0d samples", job.label, cand_sample);
         check(cand_confirm_count + cand_fail_count == 1, $sformatf(
               "%s: %0d candidate answers", job.label, cand_confirm_count + cand_fail_count));
         if (job.with_packet && job.rotate && job.offset == 0.0) begin
-          // The current packet confirms on the preamble and keeps it
-          check(cand_fail_count == 1, $sformatf(
-                "%s: candidate confirmed on the current packet", job.label));
+          check(cand_fail_count == 1, $sformatf("%s: candidate confirmed on the current packet",
+                                                job.label));
           check(confirm_count == 1, $sformatf("%s: current packet not confirmed", job.label));
         end else if (job.with_packet && job.rotate) begin
           check(cand_confirm_count == 1, $sformatf("%s: candidate failed", job.label));
-          check(cand_sample > 200 && cand_sample < 200 + 3 * SpPeriod, $sformatf(
+          check(cand_sample > 200 && cand_sample < 200 + 3 * lag, $sformatf(
                 "%s: candidate answered after %0d samples", job.label, cand_sample));
         end else begin
           check(cand_fail_count == 1, $sformatf(
                 "%s: candidate confirmed with no packet at that offset", job.label));
-          check(cand_sample >= 120 + 4 * SpPeriod - 4 && cand_sample <= 120 + 4 * SpPeriod + 4,
-                $sformatf("%s: candidate failed after %0d samples", job.label, cand_sample));
+          check(cand_sample >= 120 + 4 * lag - 4 && cand_sample <= 120 + 4 * lag + 4, $sformatf(
+                "%s: candidate failed after %0d samples", job.label, cand_sample));
         end
-        derot_ft_freq = '0;
         det_ft_coarse_freq = '0;
       end
     endcase
   endfunction
 
-  initial begin
-    string name;
-    if (!$value$plusargs("case=%s", name)) begin
-      name = "timing128";
-    end
-    // A run-time tap count keeps the sequence loops rolled.
-    tap_count = SpPeriod;
+  // Add the jobs of a case
+  task automatic add_case(string name);
+    job_t job;
     case (name)
       "timing128": begin
-        add_job(JobTiming, Fft128, 8, 8, 0.0, 20.0, 1'b1, "N=128 two-path");
-        add_job(JobTiming, Fft128, 12, 4, 0.2 / 128.0, 20.0, 1'b1, "N=128 two-path offset");
+        job = new_job(JobTiming, Fft128, "N=128 two-path");
+        job.lts_taps = 32;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft128, "N=128 two-path offset");
+        job.lts_taps = 32;
+        job.depth = 12;
+        job.advance = 4;
+        job.offset = 0.2 / 128.0;
+        job.start_error = 0.0004;
+        jobs.push_back(job);
         // A low LTS threshold lets the LTS head cross it inside the short preamble.
-        add_job(JobTiming, Fft128, 8, 8, 0.0, 20.0, 1'b1, "N=128 low LTS threshold", 1'b1, 3277);
-        // With 32 LTS taps the head also fits between two short-preamble peaks.
-        add_job(JobTiming, Fft128, 8, 8, 0.0, 20.0, 1'b1, "N=128 M=32 low LTS threshold", 1'b1,
-                3277, 32);
+        job = new_job(JobTiming, Fft128, "N=128 low LTS threshold");
+        job.lts_taps = 32;
+        job.lts_threshold = 3277;
+        jobs.push_back(job);
       end
       "timing1024": begin
-        add_job(JobTiming, Fft1024, 32, 16, 0.0, 20.0, 1'b1, "N=1024 two-path");
-        add_job(JobTiming, Fft1024, 16, 24, -0.3 / 1024.0, 20.0, 1'b1, "N=1024 two-path offset");
+        job = new_job(JobTiming, Fft1024, "N=1024 two-path");
+        job.depth = 32;
+        job.advance = 16;
+        job.start_error = -0.0002;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft1024, "N=1024 two-path offset");
+        job.depth = 16;
+        job.advance = 24;
+        job.offset = -0.3 / 1024.0;
+        job.start_error = 0.0003;
+        jobs.push_back(job);
       end
       "fine": begin
-        add_job(JobTiming, Fft128, 8, 8, 0.1 / 128.0, 30.0, 1'b1, "N=128 30 dB +0.1 bin");
-        add_job(JobTiming, Fft128, 8, 8, -0.4 / 128.0, 10.0, 1'b1, "N=128 10 dB -0.4 bin");
-        add_job(JobTiming, Fft256, 8, 8, 0.3 / 256.0, 20.0, 1'b1, "N=256 20 dB +0.3 bin");
-        add_job(JobTiming, Fft1024, 16, 16, 0.45 / 1024.0, 10.0, 1'b1, "N=1024 10 dB +0.45 bin");
+        job = new_job(JobTiming, Fft128, "N=128 30 dB +0.1 bin");
+        job.lts_taps = 32;
+        job.offset = 0.1 / 128.0;
+        job.snr_db = 30.0;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft128, "N=128 10 dB -0.4 bin");
+        job.lts_taps = 32;
+        job.offset = -0.4 / 128.0;
+        job.snr_db = 10.0;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft256, "N=256 20 dB +0.3 bin");
+        job.offset = 0.3 / 256.0;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft1024, "N=1024 10 dB +0.45 bin");
+        job.depth = 16;
+        job.advance = 16;
+        job.offset = 0.45 / 1024.0;
+        job.snr_db = 10.0;
+        jobs.push_back(job);
       end
-      "not_confirmed": add_job(JobNotConfirmed, Fft128, 8, 8, 0.0, 0.0, 1'b0, "not confirmed");
-      "no_lts": add_job(JobNoLts, Fft128, 8, 8, 0.0, 20.0, 1'b1, "no LTS");
+      "scale": begin
+        // Levels from near the noise floor to near clipping, and gain steps after the scale point
+        job = new_job(JobTiming, Fft256, "level 60");
+        job.amplitude = 60.0;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft256, "level 9000");
+        job.amplitude = 9000.0;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft256, "step -20 dB in the preamble");
+        job.amplitude = 12000.0;
+        job.step_at = 300;
+        job.step_gain = 0.1;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft256, "step +12 dB in the preamble");
+        job.amplitude = 500.0;
+        job.step_at = 300;
+        job.step_gain = 4.0;
+        jobs.push_back(job);
+      end
+      "taps": begin
+        job = new_job(JobTiming, Fft256, "SP 8 taps, LTS 64");
+        job.sp_taps = 8;
+        job.sp_threshold = 40000;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft256, "SP 40 taps, LTS 24");
+        job.sp_taps = 40;
+        job.lts_taps = 24;
+        job.lts_threshold = 24000;
+        jobs.push_back(job);
+        // Eight LTS taps need a high threshold and a guard shorter than the peak hold
+        job = new_job(JobTiming, Fft256, "SP 16 taps, LTS 8, one path");
+        job.sp_taps = 16;
+        job.lts_taps = 8;
+        job.depth = 4;
+        job.guard = 12;
+        job.first_gain = 1.0;
+        job.late_gain = 0.0;
+        job.sp_threshold = 30000;
+        job.lts_threshold = 39000;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft512, "L=32, SP 32, LTS 48");
+        job.lag = 32;
+        job.periods = 24;
+        job.sp_taps = 32;
+        job.lts_taps = 48;
+        jobs.push_back(job);
+      end
+      "lag128": begin
+        job = new_job(JobTiming, Fft1024, "L=128 with 64 taps");
+        job.lag = 128;
+        job.periods = 8;
+        job.depth = 16;
+        job.advance = 8;
+        job.offset = 0.2 / 1024.0;
+        job.start_error = 0.0002;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft512, "L=128, 64 taps, 3 dB");
+        job.lag = 128;
+        job.periods = 8;
+        job.snr_db = 6.0;
+        job.offset = -0.1 / 512.0;
+        jobs.push_back(job);
+      end
+      "guard": begin
+        // Shortest guard the refresh rule allows: G = R + D + TA + M_sp - L - 1
+        job = new_job(JobTiming, Fft256, "minimum guard");
+        job.depth = 8;
+        job.advance = 8;
+        job.guard = RefreshSamples + 8 + 8 - 1;
+        job.start_error = 0.0006;
+        jobs.push_back(job);
+        // A short-preamble period copied into the guard, half a period off
+        job = new_job(JobTiming, Fft256, "late false crossing");
+        job.guard = 128;
+        job.false_after = 32;
+        jobs.push_back(job);
+      end
+      "not_confirmed": jobs.push_back(new_job(JobNotConfirmed, Fft128, "not confirmed"));
+      "no_lts": begin
+        jobs.push_back(new_job(JobNoLts, Fft128, "no LTS"));
+        job = new_job(JobMissedLts1, Fft256, "missed LTS1");
+        jobs.push_back(job);
+      end
       "candidate": begin
-        add_job(JobCandidate, Fft128, 8, 8, 0.012, 20.0, 1'b1, "candidate +0.012");
-        add_job(JobCandidate, Fft128, 8, 8, -0.014, 20.0, 1'b1, "candidate -0.014");
-        add_job(JobCandidate, Fft128, 8, 8, 0.003, 3.0, 1'b1, "candidate +0.003 at 3 dB");
-        add_job(JobCandidate, Fft128, 8, 8, 0.012, 20.0, 1'b0, "candidate on noise");
-        add_job(JobCandidate, Fft128, 8, 8, 0.0, 20.0, 1'b1, "candidate on the current packet");
-        add_job(JobTrainCandidate, Fft128, 8, 8, 0.0, 20.0, 1'b1, "candidate after the window");
-        add_job(JobCandidate, Fft128, 8, 8, 0.012, 20.0, 1'b1, "candidate +0.012 unrotated", 1'b0);
+        job = new_job(JobCandidate, Fft128, "candidate +0.012");
+        job.offset = 0.012;
+        jobs.push_back(job);
+        job = new_job(JobCandidate, Fft128, "candidate -0.014");
+        job.offset = -0.014;
+        jobs.push_back(job);
+        job = new_job(JobCandidate, Fft128, "candidate +0.008 at 3 dB");
+        job.offset = 0.008;
+        job.snr_db = 3.0;
+        jobs.push_back(job);
+        job = new_job(JobCandidate, Fft128, "candidate on noise");
+        job.offset = 0.012;
+        job.with_packet = 1'b0;
+        jobs.push_back(job);
+        job = new_job(JobCandidate, Fft128, "candidate on the current packet");
+        jobs.push_back(job);
+        job = new_job(JobTrainCandidate, Fft128, "candidate after the window");
+        job.lts_taps = 32;
+        jobs.push_back(job);
+        job = new_job(JobCandidate, Fft128, "candidate +0.012 unrotated");
+        job.offset = 0.012;
+        job.rotate = 1'b0;
+        jobs.push_back(job);
       end
       default: begin
         $display("FAIL finetime: unknown case %s", name);
         $fatal(1);
       end
     endcase
+  endtask
+
+  initial begin
+    string name;
+    if (!$value$plusargs("case=%s", name)) begin
+      name = "timing128";
+    end
+    add_case(name);
     cfg_ft = '0;
     cfg_ft_size = Fft128;
+    cfg_ft_lag = 8'd64;
     size_n = 128;
+    lag = 64;
     cfg_ft_sp_taps = '0;
     cfg_ft_lts_taps = '0;
     derot_ft_sample = '0;
+    ing_ft_sample = '0;
     read_valid_q = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

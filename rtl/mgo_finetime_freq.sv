@@ -1,0 +1,715 @@
+// Fine timing coarse and fine frequency
+
+module mgo_finetime_freq
+  import mgo_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start,
+    input  logic                           stop,
+    input  logic          [           7:0] lag,
+    input  fft_size_e                      size,
+    input  logic                           raw_valid,
+    input  cplx16_t                        raw_sample,
+    input  logic                           coarse_run,
+    input  logic                           res_valid,
+    input  logic                           res_peak,
+    input  logic                           window_valid,
+    input  sample_index_t                  window_start,
+    input  logic                           sample_valid,
+    input  dsample_t                       sample,
+    output logic                           ft_fft_delay_req,
+    output bin_t                           ft_fft_delay_addr,
+    input  logic                           fft_ft_delay_valid,
+    input  cplx16_t                        fft_ft_delay_data,
+    output logic                           coarse_valid,
+    output freq_t                          coarse_freq,
+    output logic                           fine_valid,
+    output freq_t                          fine_freq,
+    output logic          [NoiseWidth-1:0] noise,
+    output logic          [           3:0] raw_count
+);
+
+  localparam int MinPoints = 128;
+  localparam int LagMin = 16;
+  localparam int LagMax = 128;
+  localparam int SlotWidth = $clog2(LagMax);
+  localparam int RamDepth = LagMax / 2;
+  localparam int RamAddrWidth = $clog2(RamDepth);
+  localparam int RamWidth = 2 * $bits(cplx16_t);
+  localparam int RawDepth = 8;
+  localparam int MultWidth = 18;
+  localparam int ProductWidth = 2 * MultWidth;
+  localparam int SumWidth = 48;
+  localparam int SumLimit = 46;
+  localparam int ProdShiftWidth = 6;
+  localparam int CoarseStages = 11;
+  localparam int FineOps = 8;
+  localparam int VectorLimit = 18;
+  localparam int VectorAngleWidth = 20;
+  localparam int MagWidth = VectorLimit + 2;
+  localparam int Iterations = 20;
+  localparam int ShiftWidth = $clog2(SumWidth);
+  localparam int RecipShift = 20;
+  localparam int RecipWidth = RecipShift - $clog2(LagMin) + 1;
+  localparam int CoarseDrop = 6;
+  localparam int GainShift = 17;
+  localparam int MagSplit = 10;
+  localparam int GainSumWidth = MagWidth + GainShift + 1;
+  localparam int NoiseFullWidth = SumWidth + 4;
+
+  typedef logic signed [MultWidth-1:0] operand_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+
+  // Accumulators, shared by the coarse sums before the window and the fine sums after it
+  typedef enum logic [1:0] {
+    SumSegRe   = 2'd0,
+    SumSegIm   = 2'd1,
+    SumTotalRe = 2'd2,
+    SumTotalIm = 2'd3
+  } sum_e;
+
+  localparam sum_e SumCrossRe = SumSegRe;
+  localparam sum_e SumCrossIm = SumSegIm;
+  localparam sum_e SumPower1 = SumTotalRe;
+  localparam sum_e SumPower2 = SumTotalIm;
+
+  typedef enum logic [1:0] {
+    MiscNone,
+    MiscRecip,
+    MiscGainHigh,
+    MiscGainLow
+  } misc_e;
+
+  typedef struct packed {
+    logic valid;
+    sum_e target;
+    logic negate;
+    logic scaled;
+    misc_e misc;
+  } op_tag_t;
+
+  // 2^20 / L, so that the angle in turns times 2^18 gives turns times 2^32 after a shift by 6
+  function automatic logic [RecipWidth-1:0] lag_recip(int value);
+    int clamped;
+    clamped = value < LagMin ? LagMin : value > LagMax ? LagMax : value;
+    return RecipWidth'(((1 << RecipShift) + clamped / 2) / clamped);
+  endfunction
+
+  // 2^17 divided by the gain of the CORDIC
+  function automatic int inverse_gain();
+    real gain;
+    gain = 1.0;
+    for (int step = 0; step < Iterations; step++) begin
+      gain = gain * $sqrt(1.0 + 2.0 ** (-2 * step));
+    end
+    return int'((2.0 ** GainShift) / gain + 0.5);
+  endfunction
+
+  localparam int InverseGain = inverse_gain();
+
+  function automatic logic at_limit(sum_t value);
+    return value >= (sum_t'(1) <<< SumLimit) || value <= -(sum_t'(1) <<< SumLimit);
+  endfunction
+
+  // Reciprocal table over every lag value
+  logic          [       RecipWidth-1:0] recip_table[256];
+
+  for (genvar index = 0; index < 256; index++) begin : g_recip
+    assign recip_table[index] = lag_recip(index);
+  end
+
+  // Configuration at start
+  logic          [         SlotWidth:0] lag_q;
+  logic          [       RecipWidth-1:0] recip_q;
+  logic          [                  1:0] start_late_q;
+  fft_size_e                            size_q;
+  logic          [           Log2NMax:0] size_n;
+
+  // Raw samples waiting for their result
+  logic                                 raw_push;
+  logic                                 raw_pop;
+  logic                                 raw_flush;
+  logic                                 raw_have;
+  cplx16_t                              raw_head;
+  cplx16_t       [         RawDepth-1:0] raw_q;
+  logic          [                  3:0] raw_tail;
+  logic          [                  3:0] clear_q;
+
+  // Raw delay line
+  logic          [        SlotWidth-1:0] slot_q;
+  logic                                 lap_q;
+  logic                                 ram_ce;
+  logic                                 ram_we;
+  logic          [     RamAddrWidth-1:0] ram_addr;
+  logic          [     RamAddrWidth-1:0] ram_addr_q;
+  logic          [         RamWidth-1:0] ram_wmask;
+  logic          [         RamWidth-1:0] ram_rdata;
+
+  // Coarse product stages
+  logic          [       CoarseStages:1] coarse_age_q;
+  cplx16_t                              new_q;
+  cplx16_t                              old_q;
+  logic                                 half_q;
+  logic                                 lap_use_q;
+  logic                                 peak_q;
+  logic                                 peak_late_q;
+  logic          [                  1:0] peaks_q;
+  logic          [   ProdShiftWidth-1:0] prod_shift_q;
+
+  // Fine product stages
+  logic                                 fine_armed_q;
+  sample_index_t                        fine_start_q;
+  sample_index_t                        offset_d;
+  logic                                 lts2_sample;
+  logic                                 last_d;
+  cplx16_t                              lts2_q;
+  logic                                 req_last_q;
+  logic          [     FftReadLatency:1] read_last_q;
+  logic          [            FineOps:1] fine_age_q;
+  cplx16_t                              lts1_q;
+  cplx16_t                              lts2_hold_q;
+  logic                                 fine_last_q;
+
+  // Shared multiplier and accumulator
+  op_tag_t                              op_d;
+  operand_t                             op_a_d;
+  operand_t                             op_b_d;
+  op_tag_t                              op_q;
+  operand_t                             op_a_q;
+  operand_t                             op_b_q;
+  op_tag_t                              prod_tag_q;
+  logic signed   [     ProductWidth-1:0] prod_q;
+  logic                                 add_valid_q;
+  sum_e                                 add_target_q;
+  logic                                 add_negate_q;
+  sum_t                                 addend_q;
+  sum_t          [                  3:0] sum_q;
+  sum_t          [                  3:0] sum_d;
+  logic          [                  3:0] sum_we;
+  logic                                 range_shift;
+
+  // Angles and results
+  logic                                 angle_start;
+  logic                                 angle_fine_q;
+  logic                                 angle_done;
+  logic signed   [       VectorAngleWidth-1:0] angle;
+  logic          [         MagWidth-1:0] magnitude;
+  logic          [       ShiftWidth-1:0] norm_shift;
+  logic          [       ShiftWidth-1:0] noise_shift_q;
+  misc_e                                misc_pending_q;
+  logic signed   [        MultWidth-1:0] angle18_q;
+  logic          [         MagWidth-1:0] mag_q;
+  logic          [                  2:0] noise_stage_q;
+  logic          [     GainSumWidth-1:0] gain_sum_q;
+  logic          [         MagWidth:0] cross_mag;
+  logic          [   NoiseFullWidth-1:0] cross_scaled_q;
+  logic signed   [   NoiseFullWidth-1:0] noise_full_q;
+  logic          [   NoiseFullWidth-1:0] noise_scaled;
+
+  assign size_n = (Log2NMax + 1)'(MinPoints) << size_q;
+
+  // Latch the period, the size and the reciprocal in the two cycles after the start, through copies
+  // of the start pulse. The first raw sample is popped 45 cycles after the start at the earliest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_late_q <= '0;
+    end else if (start || start_late_q != '0) begin
+      start_late_q <= {start_late_q[0], start && !start_late_q[0]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_q  <= (SlotWidth + 1)'(LagMin);
+      size_q <= Fft128;
+    end else if (start_late_q[0]) begin
+      lag_q <= (lag < 8'(LagMin)) ? (SlotWidth + 1)'(LagMin) :
+          (lag > 8'(LagMax)) ? (SlotWidth + 1)'(LagMax) : (SlotWidth + 1)'(lag);
+      size_q <= size;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_q <= lag_recip(LagMin);
+    end else if (start_late_q[1]) begin
+      recip_q <= recip_table[lag_q];
+    end
+  end
+
+  // Queue raw samples until the result of the same sample
+  assign raw_flush = start || stop || window_valid;
+  assign raw_push  = raw_valid && coarse_run && !raw_flush;
+  assign raw_pop   = res_valid && coarse_run && raw_have && !raw_flush;
+
+  // The queue shifts towards its head on every pop, so the head needs no read multiplexer. It never
+  // fills, because a result follows its raw sample by 45 cycles.
+  assign raw_have = raw_count != '0;
+  assign raw_head = raw_q[0];
+  assign raw_tail = raw_count - 4'(raw_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_count <= '0;
+    end else if (raw_flush) begin
+      raw_count <= '0;
+    end else if (raw_push != raw_pop) begin
+      raw_count <= raw_push ? raw_count + 1'b1 : raw_count - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < RawDepth; entry++) begin
+      if (raw_push && raw_tail == 4'(entry)) begin
+        raw_q[entry] <= raw_sample;
+      end else if (raw_pop && entry < RawDepth - 1) begin
+        raw_q[entry] <= raw_q[entry+1];
+      end
+    end
+  end
+
+  // Copies of the start pulse for the wide sums, which are first used many cycles later. Each copy
+  // reads its own state, so synthesis keeps the copies apart.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= '0;
+    end else begin
+      for (int copy = 0; copy < 4; copy++) begin
+        if (start || window_valid || clear_q[copy]) begin
+          clear_q[copy] <= (start || window_valid) && !clear_q[copy];
+        end
+      end
+    end
+  end
+
+  // Slot k mod L of the raw line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_q <= '0;
+      lap_q  <= 1'b0;
+    end else if (start_late_q[0]) begin
+      slot_q <= '0;
+      lap_q  <= 1'b0;
+    end else if (raw_pop) begin
+      if ({1'b0, slot_q} == lag_q - 1'b1) begin
+        slot_q <= '0;
+        lap_q  <= 1'b1;
+      end else begin
+        slot_q <= slot_q + 1'b1;
+      end
+    end
+  end
+
+  // Read r[k - L], then write r[k] over it
+  assign ram_ce    = raw_pop || coarse_age_q[1];
+  assign ram_we    = coarse_age_q[1];
+  assign ram_addr  = coarse_age_q[1] ? ram_addr_q : slot_q[SlotWidth-1:1];
+  assign ram_wmask = half_q ? {{RamWidth / 2{1'b1}}, {RamWidth / 2{1'b0}}} :
+      {{RamWidth / 2{1'b0}}, {RamWidth / 2{1'b1}}};
+
+  mgo_sram_sp #(
+      .Depth(RamDepth),
+      .Width(RamWidth)
+  ) u_raw_line (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wmask(ram_wmask),
+      .wdata({new_q, new_q}),
+      .rdata(ram_rdata)
+  );
+
+  // Coarse stages after each popped sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coarse_age_q <= '0;
+    end else if (raw_flush) begin
+      coarse_age_q <= '0;
+    end else if (raw_pop || coarse_age_q != '0) begin
+      coarse_age_q <= {coarse_age_q[CoarseStages-1:1], raw_pop};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (raw_pop) begin
+      new_q      <= raw_head;
+      half_q     <= slot_q[0];
+      ram_addr_q <= slot_q[SlotWidth-1:1];
+      lap_use_q  <= lap_q;
+      peak_q     <= res_peak;
+    end
+    if (coarse_age_q[1]) begin
+      old_q <= half_q ? ram_rdata[RamWidth-1:RamWidth/2] : ram_rdata[RamWidth/2-1:0];
+    end
+  end
+
+  // The next sample can be popped in stage 8, so the peak flag moves on before then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_late_q <= 1'b0;
+    end else if (coarse_age_q[7]) begin
+      peak_late_q <= peak_q;
+    end
+  end
+
+  // Fine: LTS2 samples request their LTS1 partners one cycle after the strobe
+  assign offset_d = sample.index - fine_start_q;
+  assign lts2_sample = sample_valid && fine_armed_q && offset_d >= sample_index_t'(size_n) &&
+      offset_d < (sample_index_t'(size_n) << 1);
+  assign last_d = offset_d == (sample_index_t'(size_n) << 1) - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_armed_q     <= 1'b0;
+      ft_fft_delay_req <= 1'b0;
+      read_last_q      <= '0;
+    end else begin
+      if (start || stop) begin
+        fine_armed_q <= 1'b0;
+      end else if (window_valid) begin
+        fine_armed_q <= 1'b1;
+      end else if (lts2_sample && last_d) begin
+        fine_armed_q <= 1'b0;
+      end
+      if (lts2_sample || ft_fft_delay_req || read_last_q != '0) begin
+        ft_fft_delay_req <= lts2_sample && !start && !stop;
+        read_last_q      <= {read_last_q[FftReadLatency-1:1], ft_fft_delay_req && req_last_q};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_valid) begin
+      fine_start_q <= window_start;
+    end
+    if (lts2_sample) begin
+      ft_fft_delay_addr <= bin_t'(sample.index) & bin_t'(size_n - 1'b1);
+      lts2_q            <= sample.value;
+      req_last_q        <= last_d;
+    end
+  end
+
+  // Fine stages after each returned LTS1 sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_age_q <= '0;
+    end else if (start || stop) begin
+      fine_age_q <= '0;
+    end else if (fft_ft_delay_valid || fine_age_q != '0) begin
+      fine_age_q <= {fine_age_q[FineOps-1:1], fft_ft_delay_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fft_ft_delay_valid) begin
+      lts1_q      <= fft_ft_delay_data;
+      lts2_hold_q <= lts2_q;
+      fine_last_q <= read_last_q[FftReadLatency];
+    end
+  end
+
+  // Schedule the shared multiplier: sample products first, single operations in free cycles
+  always_comb begin
+    op_d        = '0;
+    op_d.target = SumSegRe;
+    op_d.misc   = MiscNone;
+    op_a_d      = '0;
+    op_b_d      = '0;
+    if (coarse_age_q[2] || coarse_age_q[3] || coarse_age_q[4] || coarse_age_q[5]) begin
+      op_d.valid  = lap_use_q;
+      op_d.scaled = 1'b1;
+      unique case (1'b1)
+        coarse_age_q[2]: begin
+          op_a_d = operand_t'(new_q.re);
+          op_b_d = operand_t'(old_q.re);
+        end
+        coarse_age_q[3]: begin
+          op_a_d = operand_t'(new_q.im);
+          op_b_d = operand_t'(old_q.im);
+        end
+        coarse_age_q[4]: begin
+          op_d.target = SumSegIm;
+          op_a_d      = operand_t'(new_q.im);
+          op_b_d      = operand_t'(old_q.re);
+        end
+        default: begin
+          op_d.target = SumSegIm;
+          op_d.negate = 1'b1;
+          op_a_d      = operand_t'(new_q.re);
+          op_b_d      = operand_t'(old_q.im);
+        end
+      endcase
+    end else if (fine_age_q != '0) begin
+      op_d.valid = 1'b1;
+      unique case (1'b1)
+        fine_age_q[1]: begin
+          op_d.target = SumCrossRe;
+          op_a_d      = operand_t'(lts2_hold_q.re);
+          op_b_d      = operand_t'(lts1_q.re);
+        end
+        fine_age_q[2]: begin
+          op_d.target = SumCrossRe;
+          op_a_d      = operand_t'(lts2_hold_q.im);
+          op_b_d      = operand_t'(lts1_q.im);
+        end
+        fine_age_q[3]: begin
+          op_d.target = SumCrossIm;
+          op_a_d      = operand_t'(lts2_hold_q.im);
+          op_b_d      = operand_t'(lts1_q.re);
+        end
+        fine_age_q[4]: begin
+          op_d.target = SumCrossIm;
+          op_d.negate = 1'b1;
+          op_a_d      = operand_t'(lts2_hold_q.re);
+          op_b_d      = operand_t'(lts1_q.im);
+        end
+        fine_age_q[5]: begin
+          op_d.target = SumPower1;
+          op_a_d      = operand_t'(lts1_q.re);
+          op_b_d      = operand_t'(lts1_q.re);
+        end
+        fine_age_q[6]: begin
+          op_d.target = SumPower1;
+          op_a_d      = operand_t'(lts1_q.im);
+          op_b_d      = operand_t'(lts1_q.im);
+        end
+        fine_age_q[7]: begin
+          op_d.target = SumPower2;
+          op_a_d      = operand_t'(lts2_hold_q.re);
+          op_b_d      = operand_t'(lts2_hold_q.re);
+        end
+        default: begin
+          op_d.target = SumPower2;
+          op_a_d      = operand_t'(lts2_hold_q.im);
+          op_b_d      = operand_t'(lts2_hold_q.im);
+        end
+      endcase
+    end else if (misc_pending_q != MiscNone) begin
+      op_d.misc = misc_pending_q;
+      unique case (misc_pending_q)
+        MiscRecip: begin
+          op_a_d = angle18_q;
+          op_b_d = operand_t'(recip_q);
+        end
+        MiscGainHigh: begin
+          op_a_d = operand_t'(mag_q >> MagSplit);
+          op_b_d = operand_t'(InverseGain);
+        end
+        default: begin
+          op_a_d = operand_t'(mag_q[MagSplit-1:0]);
+          op_b_d = operand_t'(InverseGain);
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q        <= '0;
+      prod_tag_q  <= '0;
+      add_valid_q <= 1'b0;
+    end else if (start || stop || window_valid) begin
+      op_q        <= '0;
+      prod_tag_q  <= '0;
+      add_valid_q <= 1'b0;
+    end else if (op_d.valid || op_d.misc != MiscNone || op_q.valid || op_q.misc != MiscNone ||
+                 prod_tag_q.valid || prod_tag_q.misc != MiscNone || add_valid_q) begin
+      op_q        <= op_d;
+      prod_tag_q  <= op_q;
+      add_valid_q <= prod_tag_q.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_d.valid || op_d.misc != MiscNone) begin
+      op_a_q <= op_a_d;
+      op_b_q <= op_b_d;
+    end
+    if (op_q.valid || op_q.misc != MiscNone) begin
+      prod_q <= op_a_q * op_b_q;
+    end
+  end
+
+  // Scale the product in a stage of its own, then accumulate it. Move the segment into the total at a
+  // peak, and guard the range.
+  always_ff @(posedge clk) begin
+    if (prod_tag_q.valid) begin
+      addend_q     <= prod_tag_q.scaled ? (sum_t'(prod_q) >>> prod_shift_q) : sum_t'(prod_q);
+      add_target_q <= prod_tag_q.target;
+      add_negate_q <= prod_tag_q.negate;
+    end
+  end
+
+  always_comb begin
+    sum_d  = sum_q;
+    sum_we = '0;
+    if (add_valid_q) begin
+      sum_we[add_target_q] = 1'b1;
+      sum_d[add_target_q]  = add_negate_q ? sum_q[add_target_q] - addend_q :
+          sum_q[add_target_q] + addend_q;
+    end else if (coarse_age_q[9] && peak_late_q) begin
+      sum_we[SumSegRe]   = 1'b1;
+      sum_we[SumTotalRe] = peaks_q != '0;
+      sum_d[SumSegRe]    = '0;
+      sum_d[SumTotalRe]  = sum_q[SumTotalRe] + sum_q[SumSegRe];
+    end else if (coarse_age_q[10] && peak_late_q) begin
+      sum_we[SumSegIm]   = 1'b1;
+      sum_we[SumTotalIm] = peaks_q != '0;
+      sum_d[SumSegIm]    = '0;
+      sum_d[SumTotalIm]  = sum_q[SumTotalIm] + sum_q[SumSegIm];
+    end else if (range_shift) begin
+      sum_we = '1;
+      for (int index = 0; index < 4; index++) begin
+        sum_d[index] = sum_q[index] >>> 1;
+      end
+    end
+  end
+
+  assign range_shift = coarse_age_q[11] &&
+      (at_limit(sum_q[0]) || at_limit(sum_q[1]) || at_limit(sum_q[2]) || at_limit(sum_q[3]));
+
+  // Each sum has its own copy of the clear
+  for (genvar index = 0; index < 4; index++) begin : g_sum
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sum_q[index] <= '0;
+      end else if (clear_q[index]) begin
+        sum_q[index] <= '0;
+      end else if (sum_we[index]) begin
+        sum_q[index] <= sum_d[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peaks_q      <= '0;
+      prod_shift_q <= '0;
+    end else if (clear_q[0]) begin
+      peaks_q      <= '0;
+      prod_shift_q <= '0;
+    end else begin
+      if (coarse_age_q[10] && peak_late_q && peaks_q != 2'd2) begin
+        peaks_q <= peaks_q + 1'b1;
+      end
+      if (range_shift && prod_shift_q != '1) begin
+        prod_shift_q <= prod_shift_q + 1'b1;
+      end
+    end
+  end
+
+  // Refresh from the second peak on, fine angle after the last LTS2 product
+  assign angle_start = (coarse_age_q[11] && peak_late_q && peaks_q == 2'd2) ||
+      (fine_age_q[FineOps] && fine_last_q);
+
+  always_ff @(posedge clk) begin
+    if (angle_start) begin
+      angle_fine_q <= !coarse_age_q[11];
+    end
+  end
+
+  mgo_finetime_angle #(
+      .InWidth    (SumWidth),
+      .VectorLimit(VectorLimit),
+      .AngleWidth (VectorAngleWidth),
+      .Iterations (Iterations)
+  ) u_angle (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (angle_start),
+      .in_re    (angle_start && !coarse_age_q[11] ? sum_q[SumCrossRe] : sum_q[SumTotalRe]),
+      .in_im    (angle_start && !coarse_age_q[11] ? sum_q[SumCrossIm] : sum_q[SumTotalIm]),
+      .done     (angle_done),
+      .angle    (angle),
+      .magnitude(magnitude),
+      .shift    (norm_shift)
+  );
+
+  // Queue the single operations that follow an angle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      misc_pending_q <= MiscNone;
+    end else if (start || stop || window_valid) begin
+      misc_pending_q <= MiscNone;
+    end else if (angle_done) begin
+      misc_pending_q <= angle_fine_q ? MiscGainHigh : MiscRecip;
+    end else if (op_d.misc != MiscNone) begin
+      misc_pending_q <= (op_d.misc == MiscGainHigh) ? MiscGainLow : MiscNone;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (angle_done) begin
+      angle18_q     <= operand_t'((angle + VectorAngleWidth'(2)) >>> 2);
+      mag_q         <= magnitude;
+      noise_shift_q <= norm_shift;
+    end
+  end
+
+  // Coarse word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coarse_valid <= 1'b0;
+      coarse_freq  <= '0;
+    end else begin
+      if (prod_tag_q.misc == MiscRecip || coarse_valid) begin
+        coarse_valid <= prod_tag_q.misc == MiscRecip;
+      end
+      if (prod_tag_q.misc == MiscRecip) begin
+        coarse_freq <= freq_t'((prod_q + ProductWidth'(1 << (CoarseDrop - 1))) >>> CoarseDrop);
+      end
+    end
+  end
+
+  // Fine word, then the magnitude scaled by the inverse gain and the noise
+  always_ff @(posedge clk) begin
+    if (angle_done && angle_fine_q) begin
+      fine_freq <= freq_t'(angle) <<< (FreqWidth - VectorAngleWidth - 7 - int'(size_q));
+    end
+    if (prod_tag_q.misc == MiscGainHigh) begin
+      gain_sum_q <= GainSumWidth'(prod_q) << MagSplit;
+    end else if (prod_tag_q.misc == MiscGainLow) begin
+      gain_sum_q <= gain_sum_q + GainSumWidth'(prod_q);
+    end
+  end
+
+  // Noise in three stages: the scaled magnitude of C, the difference, then the division by 2N
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_stage_q <= '0;
+      fine_valid    <= 1'b0;
+    end else if (start || stop) begin
+      noise_stage_q <= '0;
+      fine_valid    <= 1'b0;
+    end else if (prod_tag_q.misc == MiscGainLow || noise_stage_q != '0 || fine_valid) begin
+      noise_stage_q <= {noise_stage_q[1:0], prod_tag_q.misc == MiscGainLow};
+      fine_valid    <= noise_stage_q[2];
+    end
+  end
+
+  assign cross_mag = (MagWidth + 1)'((gain_sum_q + GainSumWidth'(1 << (GainShift - 1))) >> GainShift);
+
+  always_ff @(posedge clk) begin
+    if (noise_stage_q[0]) begin
+      cross_scaled_q <= (NoiseFullWidth'(cross_mag) << noise_shift_q) << 1;
+    end
+    if (noise_stage_q[1]) begin
+      noise_full_q <= NoiseFullWidth'(sum_q[SumPower1]) + NoiseFullWidth'(sum_q[SumPower2]) -
+          cross_scaled_q;
+    end
+    if (noise_stage_q[2]) begin
+      if (noise_full_q < 0) begin
+        noise <= '0;
+      end else if (noise_scaled > NoiseFullWidth'({NoiseWidth{1'b1}})) begin
+        noise <= '1;
+      end else begin
+        noise <= NoiseWidth'(noise_scaled);
+      end
+    end
+  end
+
+  assign noise_scaled = NoiseFullWidth'(noise_full_q >>> (8 + int'(size_q)));
+
+endmodule
