@@ -210,7 +210,8 @@ Timing
 The unit accepts one pilot per cycle, with gaps allowed. Counted from the cycle of the last pilot of a pass, the
 result follows 19 cycles later for a first pass and 15 cycles later for a second pass. A first pass that computes
 n/spread (the first of a packet, or the next one if that was cut short) answers 23 + e cycles after its last
-pilot, where e is the exponent above, so 23 to 33 cycles. The loop outputs follow 3 cycles after the final result.
+pilot, where e is the exponent above, so 23 to 33 cycles, or after 19 cycles when m = 0. The loop outputs follow
+3 cycles after the final result.
 A pilot of a new pass that arrives in those cycles keeps the multiplier, and the loop outputs are then delayed by
 one cycle for every such pilot.
 
