@@ -13,7 +13,6 @@ module mgo_detect
     input  logic     seq_det_take,
     output logic     det_seq_trigger,
     output cplx16_t  det_ing_dc,
-    input  logic     ft_det_sp_peak,
     output logic     det_x_coarse_valid,
     output freq_t    det_x_coarse_freq
 );
@@ -35,7 +34,6 @@ module mgo_detect
   localparam int DeltaWidth = TermWidth + 1;
   localparam int SumWidth = 16;
   localparam int EnergyWidth = 16;
-  localparam int CorrWidth = 24;
   localparam int RunWidth = 8;
   localparam int NumStages = 7;
 
@@ -46,7 +44,6 @@ module mgo_detect
   typedef logic signed [TermWidth-1:0] term_t;
   typedef logic signed [DeltaWidth-1:0] delta_t;
   typedef logic signed [SumWidth-1:0] sum_t;
-  typedef logic signed [CorrWidth-1:0] corr_t;
   typedef logic [AddrWidth-1:0] addr_t;
   typedef logic [FillWidth-1:0] fill_t;
 
@@ -182,7 +179,7 @@ module mgo_detect
   function automatic quant_t quantize(dcfree_t value, logic [3:0] shift);
     rounded_t half;
     rounded_t scaled;
-    half = (shift == '0) ? '0 : rounded_t'(1) <<< (shift - 4'd1);
+    half   = (shift == '0) ? '0 : rounded_t'(1) <<< (shift - 4'd1);
     scaled = (rounded_t'(value) + half) >>> shift;
     if (scaled > rounded_t'(QuantMax)) begin
       return quant_t'(QuantMax);
@@ -202,30 +199,45 @@ module mgo_detect
     end
   end
 
-  // True when both parts round into +-QuantMax at a shift
-  function automatic logic fits(dcfree_t re, dcfree_t im, int shift);
-    rounded_t bound;
-    if (shift == 0) begin
-      return re >= -dcfree_t'(QuantMax) && re <= dcfree_t'(QuantMax) &&
-          im >= -dcfree_t'(QuantMax) && im <= dcfree_t'(QuantMax);
-    end
-    bound = rounded_t'(2 * QuantMax + 1) <<< (shift - 1);
-    return rounded_t'(re) >= -bound && rounded_t'(re) < bound && rounded_t'(im) >= -bound &&
-        rounded_t'(im) < bound;
-  endfunction
-
   // Scale a loud sample down by whole powers of two instead of clipping each part. Clipping the parts
   // separately pulls the correlation angle towards multiples of a quarter turn, which biased the coarse
   // frequency by several hundred hertz at 20 dB SNR.
+  //
+  // Both parts fit at a shift s >= 1 exactly when m < 15 * 2^(s-1), with m the larger of the parts after
+  // a one's complement of negative values. With the leading one of m at bit p, the smallest such s is
+  // p - 2, plus one when bits p to p - 3 are all set. At s = 0 a part of -8 does not fit although its
+  // complement is 7, so that shift is tested on the parts themselves.
+  typedef logic [DcFreeWidth-2:0] magnitude_t;
+
+  function automatic magnitude_t ones_magnitude(dcfree_t value);
+    return magnitude_t'(value[DcFreeWidth-1] ? ~value : value);
+  endfunction
+
+  function automatic logic fits_unshifted(dcfree_t value);
+    return value >= -dcfree_t'(QuantMax) && value <= dcfree_t'(QuantMax);
+  endfunction
+
+  magnitude_t magnitude_re;
+  magnitude_t magnitude_im;
+  magnitude_t quant_magnitude;
+  logic [3:0] fit_shift;
   logic [3:0] quant_shift_d;
 
+  assign magnitude_re = ones_magnitude(dcfree_re_q1);
+  assign magnitude_im = ones_magnitude(dcfree_im_q1);
+  assign quant_magnitude = magnitude_re > magnitude_im ? magnitude_re : magnitude_im;
+
   always_comb begin
-    quant_shift_d = cfg_det.quant_shift;
-    for (int shift = 15; shift >= 0; shift--) begin
-      if (shift >= int'(cfg_det.quant_shift) && fits(dcfree_re_q1, dcfree_im_q1, shift)) begin
-        quant_shift_d = 4'(shift);
+    fit_shift = 4'd1;
+    for (int lead = 3; lead < DcFreeWidth - 1; lead++) begin
+      if (quant_magnitude[lead]) begin
+        fit_shift = 4'(lead - 2) + 4'(&quant_magnitude[lead-:4]);
       end
     end
+    if (fits_unshifted(dcfree_re_q1) && fits_unshifted(dcfree_im_q1)) begin
+      fit_shift = '0;
+    end
+    quant_shift_d = fit_shift > cfg_det.quant_shift ? fit_shift : cfg_det.quant_shift;
   end
 
   always_ff @(posedge quant_clk) begin
@@ -267,7 +279,7 @@ module mgo_detect
   ) u_delay (
       .clk       (clk),
       .rst_n     (rst_n),
-      .test_en     (test_en),
+      .test_en   (test_en),
       .write_en  (stage[2]),
       .write_addr(write_addr_q),
       .write_data(quant_q2),
@@ -309,11 +321,10 @@ module mgo_detect
   end
 
   // Form the products entering and leaving the window
-  term_pair_t corr_new_q6;
   delta_t corr_delta_re_q6;
   delta_t corr_delta_im_q6;
   delta_t energy_delta_q6;
-  logic ready_q6;
+  logic   ready_q6;
 
   function automatic term_pair_t corr_term(qsample_t now, qsample_t past);
     term_pair_t term;
@@ -335,7 +346,6 @@ module mgo_detect
 
   always_ff @(posedge product_clk) begin
     if (stage[5]) begin
-      corr_new_q6 <= corr_new;
       corr_delta_re_q6 <= delta_t'(corr_new.re) - delta_t'(corr_old.re);
       corr_delta_im_q6 <= delta_t'(corr_new.im) - delta_t'(corr_old.im);
       energy_delta_q6 <= (add_q3 ? delta_t'(energy_term(
@@ -347,34 +357,17 @@ module mgo_detect
     end
   end
 
-  // Running sums and the correlation since the take
+  // Running sums
   sum_t sum_re_q;
   sum_t sum_im_q;
   logic [EnergyWidth-1:0] energy_q;
-  corr_t acc_re_q;
-  corr_t acc_im_q;
   logic ready_q7;
-
-  localparam corr_t CorrMax = corr_t'((1 <<< (CorrWidth - 1)) - 1);
-
-  function automatic corr_t add_saturate(corr_t acc, term_t term);
-    logic signed [CorrWidth:0] total;
-    total = (CorrWidth + 1)'(acc) + (CorrWidth + 1)'(term);
-    if (total > (CorrWidth + 1)'(CorrMax)) begin
-      return CorrMax;
-    end else if (total < -(CorrWidth + 1)'(CorrMax)) begin
-      return -CorrMax;
-    end
-    return CorrWidth'(total);
-  endfunction
 
   always_ff @(posedge sum_clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_re_q   <= '0;
       sum_im_q   <= '0;
       energy_q   <= '0;
-      acc_re_q   <= '0;
-      acc_im_q   <= '0;
       ready_q7   <= 1'b0;
       det_ing_dc <= '0;
     end else begin
@@ -388,13 +381,6 @@ module mgo_detect
         sum_im_q <= sum_im_q + sum_t'(corr_delta_im_q6);
         energy_q <= energy_q + EnergyWidth'(energy_delta_q6);
         ready_q7 <= ready_q6;
-      end
-      if (seq_det_take) begin
-        acc_re_q <= '0;
-        acc_im_q <= '0;
-      end else if (stage[6]) begin
-        acc_re_q <= add_saturate(acc_re_q, corr_new_q6.re);
-        acc_im_q <= add_saturate(acc_im_q, corr_new_q6.im);
       end
       if (seq_det_take) begin
         det_ing_dc.re <= dc_estimate(dc_re_q);
@@ -411,7 +397,7 @@ module mgo_detect
   ) u_metric (
       .clk            (clk),
       .rst_n          (rst_n),
-      .test_en          (test_en),
+      .test_en        (test_en),
       .in_flush       (seq_det_clear),
       .in_valid       (stage[7]),
       .in_ready       (ready_q7),
@@ -466,18 +452,18 @@ module mgo_detect
     end
   end
 
-  // Coarse frequency from the window sum at a take, else from the correlation since the take
+  // Coarse frequency from the window sum at a take
   mgo_detect_coarse #(
-      .CorrWidth(CorrWidth),
+      .CorrWidth(SumWidth),
       .LagMin   (LagMin),
       .LagMax   (LagMax)
   ) u_coarse (
       .clk         (clk),
       .rst_n       (rst_n),
-      .test_en       (test_en),
-      .launch      (seq_det_take || ft_det_sp_peak),
-      .corr_re     (seq_det_take ? corr_t'(sum_re_q) : acc_re_q),
-      .corr_im     (seq_det_take ? corr_t'(sum_im_q) : acc_im_q),
+      .test_en     (test_en),
+      .launch      (seq_det_take),
+      .corr_re     (sum_re_q),
+      .corr_im     (sum_im_q),
       .lag         (lag[7:0]),
       .coarse_valid(det_x_coarse_valid),
       .coarse_freq (det_x_coarse_freq)

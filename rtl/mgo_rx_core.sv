@@ -413,10 +413,13 @@ module mgo_rx_core
     .seq_det_take        (seq_det_take),
     .det_seq_trigger     (det_seq_trigger),
     .det_ing_dc          (det_ing_dc),
-    .ft_det_sp_peak      (ft_x_sp_peak),
     .det_x_coarse_valid  (det_x_coarse_valid),
     .det_x_coarse_freq   (det_x_coarse_freq)
   );
+
+  // Fine timing refreshes the coarse frequency itself, so its short-preamble peak has no reader here.
+  logic unused_ft_x_sp_peak;
+  assign unused_ft_x_sp_peak = ft_x_sp_peak;
 
   // Derotator
   mgo_derot u_derot (

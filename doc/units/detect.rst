@@ -5,7 +5,7 @@ The detector (``mgo_detect``) is the only unit that runs while a receiver listen
 the raw input, quantizes every sample to four bits per part, and computes the delayed autocorrelation of the
 short preamble over a sliding window. When the normalized correlation has stayed above a threshold for K samples
 it raises ``det_seq_trigger``. Once the sequencer takes the trigger, the detector supplies the coarse frequency
-from the correlation angle, first from the window sum and later from the correlation accumulated since the take.
+from the angle of the window sum. Later refinements of the coarse frequency come from fine timing.
 
 Its clock is open whenever the receiver is enabled. Inside, every pipeline stage sits behind its own clock gate
 that opens only in the cycle in which a sample reaches that stage, and the delay line is split into gated banks
@@ -28,6 +28,12 @@ with s = DET_CFG.DC_SHIFT and every division rounding towards minus infinity. d 
 exceeds ±7, the sample is shifted further by the smallest number of whole bits at which both parts fit, instead of
 clipping each part, so a loud sample keeps its angle and the coarse frequency is not pulled towards multiples of a
 quarter turn. Choose QUANT_SHIFT so that the listen noise floor is 1 to 2 LSB after the shift.
+
+The shift s used is the smallest s ≥ QUANT_SHIFT at which both rounded parts lie within ±7. For s ≥ 1 that holds
+exactly when −15·2\ :sup:`s−1` ≤ y < 15·2\ :sup:`s−1` for both parts, and for s = 0 when −7 ≤ y ≤ 7. The
+hardware forms a = y for y ≥ 0 and a = −y − 1 otherwise, takes the larger a of the two parts as m, and finds the
+leading one of m at bit p. The smallest fitting s ≥ 1 is then p − 2, plus one when bits p to p − 3 of m are all
+set, and 1 when m < 8. The shift is 0 instead when both parts lie within ±7, so a part of −8 (a = 7) needs s = 1.
 
 **Running sums.** With lag L and window W, sample i counted from the last clear contributes
 
@@ -70,20 +76,28 @@ count i and the counter, arms the detector and lowers the trigger. Every sample 
 sample strobed after the clear cycle is i = 0 and no trigger can occur before sample L + W − 1 + K − 1 of the new
 run. The DC estimate is kept.
 
-**Coarse frequency.** At ``seq_det_take`` the correlation accumulator A is zeroed, and from then on every
-product c\ :sub:`i` with i ≥ L is added to it, each part saturating at ±(2\ :sup:`23` − 1). The take launches
-one coarse estimate from the window sum P, and every later ``ft_det_sp_peak`` launches one from A. The vector is
-shifted left until its larger part fills 24 bits, and a CORDIC in vectoring mode gives the angle θ in turns
-times 2\ :sup:`16`, and
+**Coarse frequency.** Every ``seq_det_take`` launches one coarse estimate from the window sum P as it stands in
+the take cycle. Both 16-bit parts of P are shifted left by the same amount, the smallest leading-sign count of the
+two, so that the larger part fills the word. A vectoring CORDIC then finds the angle. It works on 24-bit x and y
+(the 16-bit value with 6 guard bits below and 2 integer bits above) and a 22-bit angle z in turns times
+2\ :sup:`22`. It starts from x = P\ :sub:`re`·2\ :sup:`6`, y = P\ :sub:`im`·2\ :sup:`6`, z = 0, or from the
+negated vector and z = 2\ :sup:`21` (half a turn) when P\ :sub:`re` < 0. Each of the 16 steps k = 0 to 15 rotates
+towards the x axis by ±atan 2\ :sup:`−k`, with the shifts x >> k and y >> k rounding towards minus infinity:
+for y < 0, x ← x − (y >> k), y ← y + (x >> k) and z ← z − a\ :sub:`k`, and otherwise the opposite signs.
+a\ :sub:`k` is atan 2\ :sup:`−k`/(2π)·2\ :sup:`22` rounded to the nearest integer. The angle
+θ = ⌊(z + 32)/64⌋, kept to 16 bits, is in turns times 2\ :sup:`16`, and
 
 .. math::
 
    f = \left\lfloor (\theta \cdot \lfloor (2^{24} + L/2)/L \rfloor + 128) / 256 \right\rfloor
 
-is the frequency word (turns per sample times 2\ :sup:`32`). The reciprocal of L comes from a constant table, so
-any L from 16 to 128 is allowed. The result appears on ``det_x_coarse_freq`` with a one-cycle
-``det_x_coarse_valid`` exactly 21 cycles after the launch and holds until the next one. Launches may follow each
-other in consecutive cycles.
+is the frequency word (turns per sample times 2\ :sup:`32`). The reciprocal of L comes from a 113-entry
+constant table, so any L from 16 to 128 is allowed. The result appears on ``det_x_coarse_freq`` with a one-cycle
+``det_x_coarse_valid`` exactly 21 cycles after the launch and holds until the next one.
+
+The CORDIC does one step per cycle in a single set of registers, so a launch occupies the coarse path for 21
+cycles. A second launch within that time restarts the estimate and the first one is lost. Takes are at least
+L + W samples apart because a take disarms the detector, so this cannot happen in use.
 
 The DC estimate at the take, rounded and saturated to 16 bits, is latched into ``det_ing_dc`` for the ingress.
 
@@ -106,7 +120,7 @@ All times count from the cycle in which ``ing_det_sample_valid`` is high for sam
      - Cycle
    * - Sample written to the delay line
      - n + 2
-   * - P, E and A include sample n
+   * - P and E include sample n
      - from n + 7
    * - Trigger decision for sample n
      - n + 16
@@ -119,8 +133,7 @@ If the detector clock stops while a coarse estimate is in flight (the receiver i
 launch), the pending ``det_x_coarse_valid`` appears once the clock runs again, so a consumer must ignore it
 unless it is waiting for an estimate. The clear at enable removes every other stale strobe.
 
-A take in cycle c counts, for the accumulator, every sample whose sums update after c (strobed in c − 5 or
-later), and the window-sum estimate it launches uses P as it stands in cycle c. A clear or take in the same cycle
+The estimate that a take in cycle c launches uses P as it stands in cycle c. A clear or take in the same cycle
 as a sample's trigger decision wins over that decision. Sample strobes must be at least 8 cycles apart, because
 one multiplier computes the seven products of the metric over the 8-cycle slot.
 
@@ -149,9 +162,6 @@ Ports
    * - ``seq_det_take``
      - in
      - Take pulse
-   * - ``ft_det_sp_peak``
-     - in
-     - Short-preamble peak, launches a coarse estimate from A
    * - ``det_seq_trigger``
      - out
      - Trigger level
@@ -165,8 +175,7 @@ Ports
 Flops and listen power
 ----------------------
 
-The detector holds 3,699 flop bits (generic Yosys synthesis of ``mgo_detect`` alone). A flop bit counts as
-enabled in every cycle in which its gate is open.
+The detector holds 2,696 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
 
 .. list-table::
    :header-rows: 1
@@ -176,10 +185,10 @@ enabled in every cycle in which its gate is open.
      - Bits
      - Open cycles per sample
      - Enabled bits per cycle at 10 MS/s
-   * - Stage strobes and coarse timer (detector clock)
-     - 12
+   * - Stage strobes (detector clock)
+     - 7
      - 8
-     - 12.0
+     - 7.0
    * - DC subtraction
      - 102
      - 1
@@ -197,13 +206,13 @@ enabled in every cycle in which its gate is open.
      - 1 for one bank
      - 8.0
    * - Products
-     - 49
+     - 31
      - 1
-     - 6.1
-   * - Sums, accumulator and DC latch
-     - 129
+     - 3.9
+   * - Sums and DC latch
+     - 81
      - 1
-     - 16.1
+     - 10.1
    * - Metric steps, product and partial results
      - 177
      - 1 to 10 per group
@@ -212,30 +221,32 @@ enabled in every cycle in which its gate is open.
      - 10
      - 1
      - 1.3
-   * - Coarse normalization, CORDIC and output
-     - 1,061
+   * - Coarse step counter, CORDIC and output
+     - 108
      - 0 in listen
      - 0
    * - Total
-     - 3,720
+     - 2,696
      -
-     - 157
+     - 144
 
 The widths come from the RTL. The testbench counts the edges of every gated clock and weighs them with these
-widths. On noise at one sample every 8 cycles it measures 154 enabled bits per cycle (``detect_noise``).
+widths. On noise at one sample every 8 cycles it measures 141 enabled bits per cycle (``detect_noise``).
 
 Verification
 ------------
 
-``make test-detect`` runs four cases of ``dv/unit/detect``. The testbench drives samples with random gaps of 8 to
-12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait five
-samples, sends eight short-preamble peaks one period apart, and clears after every other packet at a random phase
-of the sample slot), and dumps every input sample, trigger and event. ``check.py`` replays the input through a
-model written from the equations above. It compares the trigger after every sample and the DC estimate at every
-take exactly, and every coarse word within four angle LSBs of the exact angle. Each packet has a 16-period
-preamble of twelve random QPSK tones and 1,500 samples of Gaussian data at 3 dB SNR (signal 1,448 LSB rms per
-part, noise 1,024), with a DC offset of (310, −170) and a carrier offset of up to ±0.0036 turns per sample. In
-every run the trigger and the DC estimate match the model exactly and the coarse words are within 0.8 angle LSB.
+``make test-detect`` runs the seven cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
+8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
+five samples, and clears after every other packet at a random phase of the sample slot), and dumps every input
+sample, trigger and event. ``check.py`` replays the input through a model written from the equations above. It
+compares the trigger after every sample and the DC estimate at every take exactly, and every coarse word from a
+window sum of magnitude 16 or more within four angle LSBs of the exact angle of the model's P. Each packet has a
+16-period preamble of twelve random QPSK tones and 1,500 samples of Gaussian data at 3 dB SNR (signal 1,448 LSB
+rms per part, noise 1,024), with a DC offset of (310, −170) and a carrier offset of up to ±0.0036 turns per
+sample. In every run the trigger and the DC estimate match the model exactly and the coarse words are within
+0.8 angle LSB. The error of the coarse word against the true offset is reported, not checked, because the
+estimate at the take only has to bring fine timing within its range.
 
 .. list-table::
    :header-rows: 1
@@ -244,24 +255,33 @@ every run the trigger and the DC estimate match the model exactly and the coarse
    * - Run
      - Content and result
    * - ``detect_preamble``
-     - 40,000 samples, L = W = 64, T = 0.30, T\ :sub:`r` = 0.15, K = 16, DC_SHIFT = 10, and a commit that
-       changes W to 32. All 5 packets are detected inside their preamble with no other take. The coarse error is
-       2.9·10\ :sup:`−4` turns per sample rms at the take and 4.5·10\ :sup:`−5` rms (worst 7.3·10\ :sup:`−5`)
-       after the eighth peak, against 1/2048 = 4.9·10\ :sup:`−4` for N = 1,024. The smallest preamble metric
-       peak is 0.54 and the largest metric outside the packets 0.23
+     - 40,000 samples, L = W = 64, T = 0.30, T\ :sub:`r` = 0.15, K = 16, DC_SHIFT = 10, QUANT_SHIFT = 9, and a
+       commit that changes W to 32. All 5 packets are detected inside their preamble with no other take. The
+       coarse error at the take is 3.0·10\ :sup:`−4` turns per sample rms (worst 4.1·10\ :sup:`−4`). The smallest
+       preamble metric peak is 0.50 and the largest metric outside the packets 0.21
    * - ``detect_noise``
      - 200,000 samples of noise with the same DC offset and a commit that changes W to 32. No trigger. The
-       largest single-sample metric is 0.30 (reached with W = 32). 154 flop bits are enabled per cycle
+       largest single-sample metric is 0.29 (reached with W = 32). 141 flop bits are enabled per cycle
    * - ``detect_reset_cfg``
      - 300,000 samples with the reset values of DET_CFG and DET_THRESH (T = 0.25, T\ :sub:`r` = 0.0625,
        K = 16, W = 64, DC_SHIFT = 6) and a commit that keeps W. All 46 packets are detected inside their
-       preamble with no other take. The smallest preamble metric peak is 0.43 and the largest metric outside
-       the packets 0.17. The coarse error after the eighth peak is 5.6·10\ :sup:`−5` rms (worst
-       1.6·10\ :sup:`−4`) turns per sample
+       preamble with no other take. The smallest preamble metric peak is 0.41 and the largest metric outside
+       the packets 0.17. The coarse error at the take is 3.2·10\ :sup:`−4` rms (worst 8.2·10\ :sup:`−4`)
+       turns per sample
    * - ``detect_lag48``
      - 40,000 samples with L = W = 48, a lag that is not a power of two, and a commit to W = 40. All 6 packets
-       are detected. The coarse error after the eighth peak is 9.8·10\ :sup:`−5` rms (worst
-       1.8·10\ :sup:`−4`) turns per sample
+       are detected. The coarse error at the take is 3.8·10\ :sup:`−4` rms (worst 6.6·10\ :sup:`−4`) turns per
+       sample
+   * - ``detect_weak``
+     - 40,000 samples at a 16 times lower input level with QUANT_SHIFT = 5. All 5 packets are detected
+   * - ``detect_quant0``
+     - 40,000 samples at a 256 times lower input level (noise 4 LSB rms) with QUANT_SHIFT = 0, so that parts of
+       −8 to 8 reach the quantizer unshifted and the rule for a shift of 0 decides. All 5 packets are detected
+       and the triggers match the model exactly
+   * - ``detect_short_window``
+     - 40,000 samples with L = W = 16 and QUANT_SHIFT = 10, a noise floor of 1 LSB after the shift. The window
+       sums at the takes are small (\|P\| of 62 to 118), which tests the normalization ahead of the CORDIC. All 6
+       packets are detected and the coarse words are within 0.33 angle LSB of the model
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger

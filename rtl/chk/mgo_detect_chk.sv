@@ -9,7 +9,6 @@ module mgo_detect_chk
     input logic       seq_det_clear,
     input logic       seq_det_take,
     input logic       det_seq_trigger,
-    input logic       ft_det_sp_peak,
     input logic       det_x_coarse_valid,
     input logic       armed_q,
     input logic [8:0] fill_q,
@@ -40,7 +39,7 @@ module mgo_detect_chk
     end
   end
 
-  // Remember takes, clears and coarse launches
+  // Remember takes and clears
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_q   <= 1'b0;
@@ -49,7 +48,7 @@ module mgo_detect_chk
     end else begin
       take_q   <= seq_det_take && !seq_det_clear;
       clear_q  <= seq_det_clear;
-      launch_q <= {launch_q[CoarseLatency-2:0], seq_det_take || ft_det_sp_peak};
+      launch_q <= {launch_q[CoarseLatency-2:0], seq_det_take};
     end
   end
 

@@ -9,7 +9,6 @@ import numpy as np
 
 QUANT_MAX = 7
 DC_FRAC = 16
-CORR_MAX = (1 << 23) - 1
 LAG_MIN, LAG_MAX, WINDOW_MAX = 16, 128, 128
 
 
@@ -20,7 +19,7 @@ def fail(reason):
 
 def load(path):
     cfg = None
-    packets, samples, trig, takes, clears, peaks, coarse, dcs = [], [], {}, [], [], [], [], []
+    packets, samples, trig, takes, clears, coarse, dcs = [], [], {}, [], [], [], []
     for line in path.read_text().splitlines():
         f = line.split()
         if not f:
@@ -37,13 +36,11 @@ def load(path):
             takes.append((int(f[1]), int(f[2])))
         elif f[0] == "C":
             clears.append((int(f[1]), int(f[2])))
-        elif f[0] == "K":
-            peaks.append(int(f[1]))
         elif f[0] == "F":
             coarse.append((int(f[1]), int(f[2])))
         elif f[0] == "D":
             dcs.append((int(f[2]), int(f[3])))
-    return cfg, packets, samples, trig, takes, clears, peaks, coarse, dcs
+    return cfg, packets, samples, trig, takes, clears, coarse, dcs
 
 
 def quantize(samples, dc_shift, quant_shift, clear_cycles):
@@ -74,7 +71,7 @@ def main():
     dump = out_dir / "detect_dump.txt"
     if not dump.exists():
         fail(f"no dump at {dump}")
-    cfg, packets, samples, trig, takes, clears, peaks, coarse, dcs = load(dump)
+    cfg, packets, samples, trig, takes, clears, coarse, dcs = load(dump)
     if cfg is None or not samples:
         fail("dump has no configuration or samples")
     lag, window, thresh, rearm, hold, dc_shift, delay, quant_shift = cfg
@@ -83,7 +80,7 @@ def main():
     strobe = [s[0] for s in samples]
     q, dc_at = quantize(samples, dc_shift, quant_shift, [c for c, _ in clears])
     n_samples = len(samples)
-    print(f"model: {n_samples} samples, {len(takes)} takes, {len(clears)} clears, {len(peaks)} peaks")
+    print(f"model: {n_samples} samples, {len(takes)} takes, {len(clears)} clears")
 
     # Run membership: a clear at c starts a new run with the first sample strobed after c
     run_start = [0] * n_samples
@@ -110,13 +107,11 @@ def main():
     for c, n_after in takes:
         events.append((c, 0, "launch_take", None))
         events.append((c, 3, "take", None))
-    for c in peaks:
-        events.append((c, 0, "launch_peak", None))
     for c, w in clears:
         events.append((c, 3, "clear", w))
     events.sort(key=lambda e: (e[0], e[1]))
 
-    p_sum, e_sum, acc = 0j, 0, 0j
+    p_sum, e_sum = 0j, 0
     metric = np.zeros(n_samples)
     armed, run, trig_state = True, 0, 0
     model_trig = {}
@@ -135,8 +130,6 @@ def main():
             if remove:
                 p_sum -= q[n - w] * np.conj(q[n - w - lag])
                 e_sum -= abs(q[n - w]) ** 2 + abs(q[n - w - lag]) ** 2
-            acc = complex(max(-CORR_MAX, min(CORR_MAX, acc.real + new.real)),
-                          max(-CORR_MAX, min(CORR_MAX, acc.imag + new.imag)))
             metric_inputs = (p_sum, int(round(e_sum)), i >= lag + w - 1)
             if i >= lag + w - 1 and e_sum > 0:
                 metric[n] = 4 * abs(p_sum) ** 2 / e_sum ** 2
@@ -163,14 +156,11 @@ def main():
             model_trig[n] = trig_state
         elif kind == "take":
             armed, run, trig_state = False, 0, 0
-            acc = 0j
         elif kind == "clear":
             armed, run, trig_state = True, 0, 0
             p_sum, e_sum = 0j, 0
         elif kind == "launch_take":
             launches.append((cycle, p_sum, "take"))
-        elif kind == "launch_peak":
-            launches.append((cycle, acc, "peak"))
 
     # Observed trigger of each sample, one cycle after its decision
     observed_model = {}
@@ -224,7 +214,7 @@ def main():
         fail(f"{len(coarse)} coarse results for {len(launches)} launches")
     lsb = (1 << 16) / lag
     worst = 0.0
-    for (cycle, vec, kind), (_, word) in zip(launches, coarse):
+    for (cycle, vec, _), (_, word) in zip(launches, coarse):
         if abs(vec) < 16:
             continue
         expect = math.atan2(vec.imag, vec.real) / (2 * math.pi * lag) * 2 ** 32
@@ -232,27 +222,19 @@ def main():
         err = min(err, abs(err - 2 ** 32 / lag))
         worst = max(worst, err / lsb)
         if err > 4 * lsb:
-            fail(f"coarse {word} at cycle {cycle} ({kind}) differs from model {expect:.0f}, vector {vec}")
+            fail(f"coarse {word} at cycle {cycle} differs from model {expect:.0f}, vector {vec}")
     print(f"model: {len(coarse)} coarse results within {worst:.2f} angle LSB of the model")
 
     # Detection and coarse accuracy against the known offsets
     if packets:
         take_samples = [n for _, n in takes]
         preamble = 16 * lag
-        errors_first, errors_last = [], []
-        per_take = {}
-        ki = 0
-        for idx, (cycle, _, kind) in enumerate(launches):
-            if kind == "take":
-                ki += 1
-            per_take.setdefault(ki - 1, []).append(coarse[idx][1])
+        errors = []
         for start, freq in packets:
             hit = [k for k, n in enumerate(take_samples) if start <= n < start + preamble]
             if not hit:
                 fail(f"packet at sample {start} not detected within its preamble")
-            words = per_take[hit[0]]
-            errors_first.append(words[0] / 2 ** 32 - freq)
-            errors_last.append(words[-1] / 2 ** 32 - freq)
+            errors.append(coarse[hit[0]][1] / 2 ** 32 - freq)
         false_takes = [n for n in take_samples
                        if not any(s <= n < s + preamble + 1500 for s, _ in packets)]
         peaks_metric = [metric[s:s + preamble].max() for s, _ in packets]
@@ -261,17 +243,12 @@ def main():
             quiet[s0:s0 + preamble + 1500 + lag + 128] = False
         print(f"metric |P|^2/R^2 on preambles: min peak {min(peaks_metric):.3f}, "
               f"threshold {thresh / 65536:.3f}; largest outside packets {metric[quiet].max():.3f}")
-        rms_first = float(np.sqrt(np.mean(np.square(errors_first))))
-        rms_last = float(np.sqrt(np.mean(np.square(errors_last))))
-        worst_last = float(np.max(np.abs(errors_last)))
-        print(f"coarse error at take: rms {rms_first:.2e} turns/sample")
-        print(f"coarse error at last peak: rms {rms_last:.2e}, worst {worst_last:.2e} turns/sample "
-              f"(limit 4.88e-04)")
+        rms = float(np.sqrt(np.mean(np.square(errors))))
+        worst = float(np.max(np.abs(errors)))
+        print(f"coarse error at take: rms {rms:.2e}, worst {worst:.2e} turns/sample")
         print(f"detected {len(packets)} of {len(packets)} packets, {len(false_takes)} takes outside packets")
         if false_takes:
             fail(f"take at sample {false_takes[0]} outside every packet")
-        if worst_last > 1 / 2048:
-            fail(f"coarse error {worst_last:.2e} above 1/(2N) at N = 1024")
     else:
         rising = sum(1 for n in range(1, n_samples) if trig.get(n, 0) and not trig.get(n - 1, 0))
         print(f"noise: {rising} trigger events in {n_samples} samples, largest metric "

@@ -12,7 +12,6 @@ module tb_detect;
   localparam real SignalRms = 1448.0;
   localparam real NoiseRms = 1024.0;
   localparam int TriggerDelay = 17;
-  localparam int NumPeaks = 8;
   localparam int BusySamples = 2600;
 
   logic clk = 1'b0;
@@ -22,7 +21,6 @@ module tb_detect;
   cplx16_t sample = '0;
   logic clear = 1'b0;
   logic take = 1'b0;
-  logic sp_peak = 1'b0;
   logic trigger;
   cplx16_t dc;
   logic coarse_valid;
@@ -41,7 +39,6 @@ module tb_detect;
       .seq_det_take        (take),
       .det_seq_trigger     (trigger),
       .det_ing_dc          (dc),
-      .ft_det_sp_peak      (sp_peak),
       .det_x_coarse_valid  (coarse_valid),
       .det_x_coarse_freq   (coarse_freq)
   );
@@ -165,10 +162,10 @@ module tb_detect;
   // Flop bits behind each gate, from the register widths of the RTL
   function automatic real enabled_bits();
     longint total;
-    total = 12 * listen_cycles + 102 * edges_dc + 72 * edges_quant + 60 * edges_read +
-        64 * edges_write + 49 * edges_product + 129 * edges_sum + 10 * edges_decide +
+    total = 7 * listen_cycles + 102 * edges_dc + 72 * edges_quant + 60 * edges_read +
+        64 * edges_write + 31 * edges_product + 81 * edges_sum + 10 * edges_decide +
         9 * edges_step + 32 * edges_prod + 32 * edges_corr + 32 * edges_energy +
-        34 * edges_thresh + 34 * edges_rearm + 5 * edges_result + 1061 * edges_coarse;
+        34 * edges_thresh + 34 * edges_rearm + 5 * edges_result + 108 * edges_coarse;
     return real'(total) / real'(listen_cycles);
   endfunction
 
@@ -320,7 +317,6 @@ module tb_detect;
   int strobe_cycle[$];
   logic listening = 1'b1;
   int take_sample = -1;
-  int peaks_sent = 0;
   int takes = 0;
   int coarse_count = 0;
   int trigger_count = 0;
@@ -398,7 +394,6 @@ module tb_detect;
       sample_valid <= 1'b0;
       take <= 1'b0;
       clear <= 1'b0;
-      sp_peak <= 1'b0;
 
       // Strobe a sample
       if (cycle == next_strobe && sample_count < num_samples) begin
@@ -447,7 +442,6 @@ module tb_detect;
             take <= 1'b1;
             listening   = 1'b0;
             take_sample = number;
-            peaks_sent  = 0;
             takes++;
             $fdisplay(fd, "T %0d %0d", cycle, number);
             $display("detect: take at sample %0d", number);
@@ -458,13 +452,9 @@ module tb_detect;
         void'(strobe_cycle.pop_front());
       end
 
-      // Short-preamble peaks after the take, then back to listen
+      // Back to listen once the packet has passed
       if (!listening && cycle == next_strobe - 3) begin
-        if (peaks_sent < NumPeaks && sample_count >= take_sample + lag * (peaks_sent + 1)) begin
-          sp_peak <= 1'b1;
-          peaks_sent++;
-          $fdisplay(fd, "K %0d", cycle);
-        end else if (sample_count >= take_sample + BusySamples) begin
+        if (sample_count >= take_sample + BusySamples) begin
           listening = 1'b1;
           clear_after_packet = !clear_after_packet;
           if (clear_after_packet) begin
@@ -503,7 +493,7 @@ module tb_detect;
                    metric_vectors, metric_done);
           $fatal(1);
         end
-        if (coarse_count != takes * (NumPeaks + 1)) begin
+        if (coarse_count != takes) begin
           $display("FAIL detect: %0d coarse results for %0d takes", coarse_count, takes);
           $fatal(1);
         end
