@@ -32,10 +32,11 @@ module mgo_finetime_angle #(
     return z_t'(longint'($atan(2.0 ** (-step)) / (2.0 * Pi) * (2.0 ** ZWidth) + 0.5));
   endfunction
 
-  z_t atan_table[Iterations];
+  // The table covers every value of the step, zero past the last iteration
+  z_t atan_table[2**StepWidth];
 
-  for (genvar step = 0; step < Iterations; step++) begin : g_atan
-    assign atan_table[step] = atan_step(step);
+  for (genvar step = 0; step < 2 ** StepWidth; step++) begin : g_atan
+    assign atan_table[step] = (step < Iterations) ? atan_step(step) : '0;
   end
 
   typedef enum logic [1:0] {
@@ -53,11 +54,15 @@ module mgo_finetime_angle #(
   logic         [StepWidth-1:0]  step_q;
   logic         [StepWidth-1:0]  step_x_q;
   logic         [StepWidth-1:0]  step_y_q;
+  logic                          run_x_q;
+  logic                          run_y_q;
   work_t                         x_q;
   work_t                         y_q;
   z_t                            z_q;
   work_t                         x_shift;
   work_t                         y_shift;
+  work_t                         y_next;
+  logic                          down_q;
   logic signed  [VectorLimit:0]  norm_part;
 
   // Iterate once per cycle
@@ -116,17 +121,28 @@ module mgo_finetime_angle #(
   // One shifter normalizes the real part, then the imaginary part
   assign norm_part = (VectorLimit + 1)'((state_q == AnLoadRe ? hold_re_q : hold_im_q) >>> shift);
 
-  // Each shifter has its own copy of the step, counting from its own state
+  // x and y each have their own copy of the step and of the rotate flag, counting from their own
+  // state, so that the state register drives few loads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_x_q <= '0;
       step_y_q <= '0;
+      run_x_q  <= 1'b0;
+      run_y_q  <= 1'b0;
     end else if (state_q == AnLoadIm) begin
       step_x_q <= '0;
       step_y_q <= '0;
-    end else if (state_q == AnRotate) begin
-      step_x_q <= step_x_q + 1'b1;
-      step_y_q <= step_y_q + 1'b1;
+      run_x_q  <= 1'b1;
+      run_y_q  <= 1'b1;
+    end else begin
+      if (run_x_q) begin
+        step_x_q <= step_x_q + 1'b1;
+        run_x_q  <= step_x_q != StepWidth'(Iterations - 1);
+      end
+      if (run_y_q) begin
+        step_y_q <= step_y_q + 1'b1;
+        run_y_q  <= step_y_q != StepWidth'(Iterations - 1);
+      end
     end
   end
 
@@ -134,24 +150,35 @@ module mgo_finetime_angle #(
   assign x_shift = x_q >>> step_x_q;
   assign y_shift = y_q >>> step_y_q;
 
+  // The sign of y steers the three registers, so x and z read a copy of it taken with y
   always_ff @(posedge clk) begin
     if (state_q == AnLoadRe) begin
       x_q <= hold_re_q[InWidth-1] ? -(work_t'(norm_part) <<< FracBits) :
           work_t'(norm_part) <<< FracBits;
-    end else if (state_q == AnLoadIm) begin
-      y_q <= hold_re_q[InWidth-1] ? -(work_t'(norm_part) <<< FracBits) :
-          work_t'(norm_part) <<< FracBits;
+    end else if (run_x_q) begin
+      x_q <= down_q ? x_q - y_shift : x_q + y_shift;
+    end
+    if (state_q == AnLoadIm || run_y_q) begin
+      y_q <= y_next;
+    end
+    if (state_q == AnLoadIm) begin
       z_q <= hold_re_q[InWidth-1] ? z_t'(1) <<< (ZWidth - 1) : '0;
     end else if (state_q == AnRotate) begin
-      if (y_q[WorkWidth-1]) begin
-        x_q <= x_q - y_shift;
-        y_q <= y_q + x_shift;
-        z_q <= z_q - atan_table[step_q];
-      end else begin
-        x_q <= x_q + y_shift;
-        y_q <= y_q - x_shift;
-        z_q <= z_q + atan_table[step_q];
-      end
+      z_q <= down_q ? z_q - atan_table[step_q] : z_q + atan_table[step_q];
+    end
+  end
+
+  always_comb begin
+    if (state_q == AnLoadIm) begin
+      y_next = hold_re_q[InWidth-1] ? -(work_t'(norm_part) <<< FracBits) : work_t'(norm_part) <<< FracBits;
+    end else begin
+      y_next = y_q[WorkWidth-1] ? y_q + x_shift : y_q - x_shift;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == AnLoadIm || run_y_q) begin
+      down_q <= y_next[WorkWidth-1];
     end
   end
 

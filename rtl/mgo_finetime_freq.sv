@@ -124,6 +124,8 @@ module mgo_finetime_freq
   logic          [       RecipWidth-1:0] recip_q;
   logic          [                  1:0] start_late_q;
   fft_size_e                            size_q;
+  fft_size_e                            size_fine_q;
+  fft_size_e                            size_noise_q;
   logic          [           Log2NMax:0] size_n;
 
   // Raw samples waiting for their result
@@ -230,11 +232,16 @@ module mgo_finetime_freq
     end
   end
 
+  // The fine word and the noise each take their own copy of the size
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recip_q <= lag_recip(LagMin);
+      recip_q      <= lag_recip(LagMin);
+      size_fine_q  <= Fft128;
+      size_noise_q <= Fft128;
     end else if (start_late_q[1]) begin
-      recip_q <= recip_table[lag_q];
+      recip_q      <= recip_table[lag_q];
+      size_fine_q  <= size_q;
+      size_noise_q <= size_q;
     end
   end
 
@@ -666,7 +673,7 @@ module mgo_finetime_freq
   // Fine word, then the magnitude scaled by the inverse gain and the noise
   always_ff @(posedge clk) begin
     if (angle_done && angle_fine_q) begin
-      fine_freq <= freq_t'(angle) <<< (FreqWidth - VectorAngleWidth - 7 - int'(size_q));
+      fine_freq <= freq_t'(angle) <<< (FreqWidth - VectorAngleWidth - 7 - int'(size_fine_q));
     end
     if (prod_tag_q.misc == MiscGainHigh) begin
       gain_sum_q <= GainSumWidth'(prod_q) << MagSplit;
@@ -710,6 +717,6 @@ module mgo_finetime_freq
     end
   end
 
-  assign noise_scaled = NoiseFullWidth'(noise_full_q >>> (8 + int'(size_q)));
+  assign noise_scaled = NoiseFullWidth'(noise_full_q >>> (8 + int'(size_noise_q)));
 
 endmodule

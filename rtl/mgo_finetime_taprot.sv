@@ -36,10 +36,11 @@ module mgo_finetime_taprot
     return trig_t'(longint'($floor((2.0 ** TableScale) * $sin(2.0 * Pi * index / (4.0 * QuarterSize)) + 0.5)));
   endfunction
 
-  trig_t sine_table[QuarterSize+1];
+  // The table covers every value of its index, zero past the quarter
+  trig_t sine_table[2*QuarterSize];
 
-  for (genvar index = 0; index <= QuarterSize; index++) begin : g_table
-    assign sine_table[index] = quarter_sine(index);
+  for (genvar index = 0; index < 2 * QuarterSize; index++) begin : g_table
+    assign sine_table[index] = (index <= QuarterSize) ? quarter_sine(index) : '0;
   end
 
   // Round a scaled product to the tap format
