@@ -95,3 +95,4 @@ include dv/mutants/mutants.mk
 
 # Targets that run outside CI
 include $(wildcard syn/*.mk)
+include dv/perf.mk

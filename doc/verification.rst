@@ -374,3 +374,68 @@ Results
      - Older packet first, then one NOT_CONFIRMED record
      - Fail. The burst's detection stays in ACQUIRE for about 1,540 samples and closes with NO_LTS, after the
        older packet has finished, so the case is not reached
+
+Performance sweep
+-----------------
+
+The performance targets are measured by three parametrized runs of the top-level harness. One simulation is one
+point of the sweep, with all four receivers at once. ``make test`` runs the nine points of ``runs.txt`` whose
+names begin with ``perf_``. ``make perf`` runs the full sweep outside CI, one simulation per point and
+``MGO_TEST_JOBS`` points at a time (every core by default), and prints one table: the worst point per FFT size and
+channel, the detection rate per size with its one-sided 95 % lower confidence bound (Clopper-Pearson), and the
+false alarms. It exits non-zero when any point fails. The full sweep takes about an hour with three points at a
+time.
+
+The registers are those of Register settings, with three differences. AGC_CFG.DC_SHIFT keeps its reset value of
+12, which every sweep run reads back after reset and compares with the register map. The loop gains are 64, and
+receivers 0 to 3 use no smoothing, three taps, five taps and no smoothing. The output is stalled at random (ready
+with probability 0.8, stalls of up to 6 cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Run
+     - Content and pass condition
+   * - ``perf_loss``
+     - Six packets of six data symbols per receiver (24 per point), H = 2, all receivers at the same N, CP,
+       channel, SNR, carrier offset and sampling offset (``+n``, ``+cp``, ``+profile``, ``+snr``, ``+carrier``,
+       ``+ppm``), and optionally a DC offset (``+dc``). Each end record is matched to a sent packet by its window
+       start. The loss is the model's SNR minus the block's, each 10·log10(Σ\|X\|² / Σ\|Z − X\|²) over every
+       packet that both receive, so it is taken on the mean error over the packets. The point passes with at
+       least 20 packets scored and a loss of at most 0.5 dB
+   * - ``perf_detect``
+     - One-symbol packets with H = 1 at 3 dB in AWGN, each at its own carrier offset drawn from a stratified
+       spread over ±36.6 kHz with the matching sampling offset. A packet counts when an end record is matched to
+       it and its first data window (closing-record beat 5) starts in the ISI-free part of the cyclic prefix, from
+       CP samples before to exactly at the first sample of data symbol 0 after the channel's timing. At least
+       99 % must count
+   * - ``perf_false_alarm``
+     - Noise only, with QUANT_SHIFT set to ``+qs`` on every receiver and levels of 2^qs·{1, 2^(1/3), 2^(2/3), 2}
+       LSB rms per part on receivers 0 to 3, which spans the input range that the register map gives for that
+       setting. A false alarm is a trigger (the larger of COUNT_TRIGGER and the closing records). At most one
+       per 10^6 samples is allowed
+
+The multipath profiles of the sweep have an RMS delay spread of exactly CP/8 (profile 1) and CP/4 (profile 2).
+Their taps reach CP samples, and the decay constant is chosen so that the profile cut at CP has the stated spread.
+The other runs cut the taps 8 samples short of the CP, which lowers the spread. With a DC offset, the model
+receives the input with the known DC subtracted and removes DC with the ingress time constant, so the block's DC
+removal is compared with a DC-free ideal.
+
+.. list-table:: Full sweep
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Target
+     - Points
+   * - Loss
+     - N = 128 to 1,024, every CP of 8, 16, 32 up to N/4, AWGN and both profiles, 0 to 30 dB in steps of 5 dB,
+       and offsets of 0, +36.6 kHz with +40 ppm, and −36.6 kHz with −40 ppm (1,134 points)
+   * - Loss with DC
+     - A DC of 400 − 240j LSB, every N with CP = N/8, AWGN at 0, 15 and 30 dB, carrier offsets from −36.6 to
+       +36.6 kHz in steps of 9.15 kHz and at every multiple of the tone spacing in that range, each with its
+       sampling offset (132 points)
+   * - Detection
+     - N = 128 and 1,024, each with CP = N/8 and N/4, 1,024 packets per size and CP
+   * - False alarms
+     - QUANT_SHIFT of 4 to 13, 256,000 samples per receiver and setting, 10,240,000 samples in all

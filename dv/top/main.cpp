@@ -1174,6 +1174,7 @@ int test_weak_after_strong(uint64_t seed) {
 }
 
 #include "tests_corner.h"
+#include "tests_perf.h"
 
 }  // namespace
 
@@ -1205,6 +1206,9 @@ int main(int argc, char** argv) {
   if (test == "saturation") return test_saturation(seed);
   if (test == "soft_reset_isolation") return test_soft_reset_isolation(seed);
   if (test == "rst_n_mid_packet") return test_rst_n_mid_packet(seed);
+  if (test == "perf_loss") return test_perf_loss(seed);
+  if (test == "perf_detect") return test_perf_detect(seed);
+  if (test == "perf_false_alarm") return test_perf_false_alarm(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

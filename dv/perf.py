@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+"""Full performance sweep of the top-level harness, run point by point in parallel."""
+
+import math
+import os
+import re
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.realpath(os.environ.get("MGO_TEST_BUILD", os.path.join(ROOT, "build", "perf")))
+JOBS = int(os.environ.get("MGO_TEST_JOBS", os.cpu_count() or 1))
+RUNNER = os.path.join(ROOT, "dv", "run_tests.sh")
+CARRIER = 36600.0
+SNRS = [0, 5, 10, 15, 20, 25, 30]
+OFFSETS = [(0.0, 0.0), (CARRIER, 40.0), (-CARRIER, -40.0)]
+DETECT_RUNS = 4
+DETECT_PACKETS = 256
+ALARM_SHIFTS = [4, 5, 6, 7, 8, 9, 10, 11, 12, 13]
+ALARM_SAMPLES = 256000
+
+
+# List every point as (run name, plusargs)
+def points():
+    runs = []
+    for n in (128, 256, 512, 1024):
+        cps = [cp for cp in (8, 16, 32, 64, 128, 256) if cp <= n // 4]
+        for cp in cps:
+            for profile in (0, 1, 2):
+                for snr in SNRS:
+                    for carrier, ppm in OFFSETS:
+                        name = f"loss_{n}_cp{cp}_p{profile}_{snr}db_{carrier:+.0f}"
+                        args = f"+test=perf_loss +n={n} +cp={cp} +profile={profile} +snr={snr} +carrier={carrier:.0f} +ppm={ppm}"
+                        runs.append((name, args))
+
+        # DC offset over the carrier range, tone spacings included
+        spacing = 10.0e6 / n
+        carriers = {round(CARRIER * k / 4) for k in range(-4, 5)}
+        carriers |= {round(spacing * k) for k in range(-4, 5) if k and abs(spacing * k) <= CARRIER}
+        for carrier in sorted(carriers):
+            for snr in (0, 15, 30):
+                name = f"dc_{n}_{snr}db_{carrier:+.0f}"
+                args = (f"+test=perf_loss +n={n} +cp={n // 8} +profile=0 +snr={snr} +carrier={carrier} "
+                        f"+ppm={carrier / 915.0e6 * 1e6:.4f} +dc=400")
+                runs.append((name, args))
+
+    for n in (128, 1024):
+        for cp in (n // 8, n // 4):
+            for k in range(DETECT_RUNS):
+                runs.append((f"detect_{n}_cp{cp}_{k}",
+                             f"+test=perf_detect +n={n} +cp={cp} +packets={DETECT_PACKETS}"))
+    for shift in ALARM_SHIFTS:
+        runs.append((f"false_alarm_qs{shift}", f"+test=perf_false_alarm +qs={shift} +samples={ALARM_SAMPLES}"))
+    return runs
+
+
+def run(point, seed, index, total):
+    name, args = point
+    subprocess.run([RUNNER, "--run", "top", name, *args.split(), f"+seed={seed}"], check=False,
+                   env=dict(os.environ, MGO_TEST_BUILD=BUILD))
+    with open(os.path.join(BUILD, "top", name + ".result")) as f:
+        result = f.read().strip()
+    print(f"[{index + 1}/{total}] {name}: {result}", flush=True)
+    log = os.path.join(BUILD, "top", name, "sim.log")
+    summary = None
+    if os.path.exists(log):
+        with open(log) as f:
+            for line in f:
+                if line.startswith("perf "):
+                    summary = line
+    return name, result, summary
+
+
+def fields(summary):
+    text = summary.split(":", 1)[1].split()
+    return {text[i]: text[i + 1] for i in range(0, len(text) - 1, 2)}
+
+
+def lower_bound(successes, trials):
+    if successes <= 0:
+        return 0.0
+
+    def tail(p):
+        return sum(math.exp(math.lgamma(trials + 1) - math.lgamma(k + 1) - math.lgamma(trials - k + 1)
+                            + k * math.log(p) + (trials - k) * math.log1p(-p)) for k in range(successes, trials + 1))
+
+    low, high = 0.0, 1.0
+    for _ in range(60):
+        mid = (low + high) / 2
+        if tail(mid) < 0.05:
+            low = mid
+        else:
+            high = mid
+    return low
+
+
+def main():
+    runs = points()
+    if "--list" in sys.argv:
+        for name, args in runs:
+            print(name, args)
+        return 0
+    if "--no-build" not in sys.argv:
+        print(f"building the top-level harness into {BUILD}/top", flush=True)
+        subprocess.run([RUNNER, "--build", "top"], check=True, env=dict(os.environ, MGO_TEST_BUILD=BUILD))
+    if not os.access(os.path.join(BUILD, "top", "obj", "sim"), os.X_OK):
+        print("FAIL perf: the harness did not build")
+        return 1
+
+    # Run the longest points first
+    order = sorted(range(len(runs)), key=lambda i: -int(re.search(r"\+n=(\d+)", runs[i][1] + " +n=128").group(1)))
+    print(f"running {len(runs)} points, {JOBS} at a time", flush=True)
+    with ThreadPoolExecutor(JOBS) as pool:
+        futures = [pool.submit(run, runs[i], 1000 + i, k, len(runs)) for k, i in enumerate(order)]
+        results = [f.result() for f in futures]
+
+    # Collect
+    failures = []
+    loss_rows, dc_rows, detect, alarms = {}, {}, {}, [0, 0]
+    for name, result, summary in results:
+        if result != "PASS":
+            failures.append(f"{name}: {result}")
+        if summary is None:
+            if result == "PASS":
+                failures.append(f"{name}: no summary line")
+            continue
+        f = fields(summary)
+        if summary.startswith("perf loss"):
+            key = (int(f["n"]), "DC" if float(f["dc"]) else ["AWGN", "CP/8", "CP/4"][int(f["profile"])])
+            rows = dc_rows if key[1] == "DC" else loss_rows
+            row = rows.setdefault(key, {"points": 0, "passed": 0, "worst": None, "min_scored": 10**9, "missed": 0})
+            row["points"] += 1
+            row["passed"] += result == "PASS"
+            row["min_scored"] = min(row["min_scored"], int(f["scored"]))
+            row["missed"] += int(f["rtl_missed"])
+            if int(f["scored"]) and (row["worst"] is None or float(f["loss"]) > float(row["worst"]["loss"])):
+                row["worst"] = f
+        elif summary.startswith("perf detect"):
+            entry = detect.setdefault((int(f["n"]), int(f["cp"])), [0, 0])
+            entry[0] += int(f["placed"])
+            entry[1] += int(f["packets"])
+        elif summary.startswith("perf false_alarm"):
+            alarms[0] += int(f["alarms"])
+            alarms[1] += int(f["samples"])
+
+    # Print the table
+    print()
+    print("Implementation loss against the double-precision model (target: at most 0.5 dB on the mean per point)")
+    print(f"{'N':>5} {'channel':<7} {'points':>6} {'pass':>5} {'worst loss':>10} {'CP':>4} {'SNR':>4} "
+          f"{'carrier':>8} {'ppm':>6} {'scored':>6} {'missed':>6}")
+    for key in sorted(loss_rows) + sorted(dc_rows):
+        row = (loss_rows | dc_rows)[key]
+        w = row["worst"]
+        if w is None:
+            print(f"{key[0]:>5} {key[1]:<7} {row['points']:>6} {row['passed']:>5} {'none':>10}")
+            continue
+        print(f"{key[0]:>5} {key[1]:<7} {row['points']:>6} {row['passed']:>5} {float(w['loss']):>+9.2f}  "
+              f"{w['cp']:>4} {float(w['snr']):>4.0f} {float(w['carrier']):>+8.0f} {float(w['ppm']):>+6.1f} "
+              f"{row['min_scored']:>6} {row['missed']:>6}")
+    print()
+    print("Detection at 3 dB, AWGN, window placed in the ISI-free part of the CP (target: at least 99 %)")
+    for n, cp in sorted(detect):
+        placed, total = detect[(n, cp)]
+        print(f"  N = {n:>4}, CP = {cp:>3}: {placed} of {total} ({100.0 * placed / max(total, 1):.2f} %), one-sided 95 % lower "
+              f"bound {100.0 * lower_bound(placed, total):.2f} %")
+    print()
+    print("False alarms on noise, QUANT_SHIFT {}..{} with levels across each octave (target: at most 1 per 10^6)"
+          .format(ALARM_SHIFTS[0], ALARM_SHIFTS[-1]))
+    print(f"  {alarms[0]} in {alarms[1]} samples ({1e6 * alarms[0] / max(alarms[1], 1):.3f} per 10^6)")
+    print()
+    for line in failures:
+        print("FAIL " + line)
+    print(f"{len(results) - len(failures)} of {len(results)} points passed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
