@@ -6,6 +6,7 @@ module mgo_ingress
     input  logic                            clk,
     input  logic                            gclk,
     input  logic                            rst_n,
+    input  logic                            blk_rst_n,
     input  logic                            test_en,
     input  agc_cfg_t                        cfg_ing_agc,
     input  logic                            seq_ing_accept,
@@ -62,9 +63,11 @@ module mgo_ingress
   assign s_axis_tready = seq_ing_accept && gap_q == '0;
   assign handshake = s_axis_tvalid && s_axis_tready;
 
-  // Hold tready low for seven cycles after each accepted sample, and after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Hold tready low for seven cycles after each accepted sample, and after rst_n. The gap runs on the block
+  // reset, so a soft reset neither shortens it nor adds one, and a sample offered when a soft reset ends is
+  // taken in the first cycle the sequencer accepts input.
+  always_ff @(posedge clk or negedge blk_rst_n) begin
+    if (!blk_rst_n) begin
       gap_q <= GapCycles;
     end else if (handshake || gap_q != '0) begin
       gap_q <= handshake ? GapCycles : gap_q - 1'b1;

@@ -379,6 +379,7 @@ module mgo_rx_core
     .clk                   (clk),
     .gclk                  (front_clk),
     .rst_n                 (core_rst_n),
+    .blk_rst_n             (rst_n),
     .test_en               (test_en),
     .cfg_ing_agc           (cfg_x_active.agc),
     .seq_ing_accept        (seq_ing_accept),

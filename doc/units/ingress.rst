@@ -11,7 +11,9 @@ Input handshake
 ---------------
 
 ``s_axis_tready`` is high when ``seq_ing_accept`` is high and no sample has been accepted in the previous 7
-cycles. It is low in reset and for the first 7 cycles after reset. One cycle after every transfer,
+cycles. It is low in reset and for the first 7 cycles after ``rst_n``. The gap counter runs on the block reset
+``blk_rst_n``, so a soft reset leaves it running and the input opens in the first cycle the sequencer accepts
+again. One cycle after every transfer,
 ``ing_det_sample_valid`` pulses with the raw sample on ``ing_det_sample``. ``ing_cfg_saturated`` pulses with it
 when either part of the sample is −32,768 or 32,767. The sample register sits behind its own clock gate, opened
 by the transfer.
@@ -92,9 +94,9 @@ Ports
    * - Port
      - Dir
      - Function
-   * - ``clk``, ``gclk``, ``rst_n``
+   * - ``clk``, ``gclk``, ``rst_n``, ``blk_rst_n``
      - in
-     - Free-running clock, front-end clock and core reset
+     - Free-running clock, front-end clock, core reset and block reset
    * - ``cfg_ing_agc``
      - in
      - Active AGC_CFG and AGC_TIME fields

@@ -44,6 +44,7 @@ module tb_ingress;
       .clk                   (clk),
       .gclk                  (gclk),
       .rst_n                 (rst_n),
+      .blk_rst_n             (rst_n),
       .test_en               (1'b0),
       .cfg_ing_agc           (cfg),
       .seq_ing_accept        (accept),
