@@ -60,8 +60,8 @@ armed, because ``seq_det_take`` is not sent. The start sequence is:
      - ``seq_derot_coarse_load`` one cycle after the first ``det_seq_coarse_valid`` that follows the take (the
        detector's estimate of the trigger) and one cycle after every ``ft_seq_coarse_valid`` in ACQUIRE, with the
        value on ``seq_derot_coarse_freq`` in the load cycle. Later detector refreshes are not loaded, and a
-       fine-timing refresh in the cycle of ``seq_ing_start`` or ``seq_ft_start`` belongs to the previous packet and
-       is ignored. A value that arrives while a start is in flight is loaded one cycle after the start pulses.
+       fine-timing refresh in the cycle of ``seq_ft_start`` or the cycle before it belongs to the previous packet
+       and is ignored. A value that arrives while a start is in flight is loaded one cycle after the start pulses.
        The load is never in the cycle of ``seq_derot_start``
 
 ``seq_fft_circ_start`` follows the first ``ft_seq_confirm`` by one cycle. ``ft_seq_window_valid`` moves the state
