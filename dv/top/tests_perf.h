@@ -279,14 +279,20 @@ int test_perf_loss(uint64_t seed) {
         continue;
       }
       const PacketResult& got = a.scoreboard.results[owner[j]];
+      dump_tones(a, j, got, model);
       const PerfEnergy rtl = perf_energy(got.tones, a.packets[j].data);
       const PerfEnergy ref = perf_energy(model.tones, a.packets[j].data);
       const double loss = 10.0 * std::log10(rtl.error / std::max(ref.error, 1e-30));
       const double window = double(got.record.window_start) - perf_symbol_start(a, j, a.channel.sample_ppm);
+      const double model_window =
+          double(model.window_start + 2 * a.air.n + a.air.cp) - perf_symbol_start(a, j, a.channel.sample_ppm);
+      const double frequency = (double(got.record.coarse) + double(got.record.fine)) / TurnScale * SampleRate;
       std::printf("rx%d packet %zu: SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB), first data window RTL %+.2f, "
-                  "model %+.2f samples from the first path\n",
+                  "model %+.2f samples from the first path, frequency RTL %+.1f Hz, model %+.1f Hz, noise RTL %u, "
+                  "model %.0f LSB^2\n",
                   r, j, 10.0 * std::log10(rtl.signal / rtl.error), 10.0 * std::log10(ref.signal / ref.error), loss,
-                  window, double((model.window_start + 2 * a.air.n + a.air.cp)) - perf_symbol_start(a, j, a.channel.sample_ppm));
+                  window, model_window, frequency, (model.coarse + model.fine) * SampleRate, got.record.noise,
+                  model.noise);
       worst_packet = std::max(worst_packet, loss);
       rtl_sum.signal += rtl.signal;
       rtl_sum.error += rtl.error;
