@@ -80,13 +80,15 @@ inline std::vector<cplx> unit_rms_time(const std::vector<cplx>& spectrum) {
 }
 
 // Build the air interface for one FFT size
-inline AirInterface make_air_interface(int n, int cp, int guard, uint64_t seed) {
+inline AirInterface make_air_interface(int n, int cp, int guard, uint64_t seed, int preamble_period = 64) {
   AirInterface air;
   air.n = n;
+  air.lag = preamble_period;
   air.cp = cp;
   air.guard = guard;
   while ((1 << air.log2n) < n) ++air.log2n;
   air.used_half = (n * 2) / 5;
+  air.sp_tap_count = std::min(64, air.lag);
   air.lts_tap_count = std::min(64, n / 4);
   std::mt19937_64 rng(seed);
   std::uniform_int_distribution<int> quarter(0, 3);

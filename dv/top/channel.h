@@ -62,7 +62,8 @@ struct Received {
 // Render a sequence of bursts into one stream of the given length
 struct Burst {
   const std::vector<cplx>* wave;
-  double start;  // received-sample time of transmitted sample 0
+  double start;                             // received-sample time of transmitted sample 0
+  const std::vector<cplx>* taps = nullptr;  // the stream's multipath taps when null
 };
 
 inline Received render_stream(const std::vector<Burst>& bursts, int length, const ChannelConfig& config,
@@ -75,9 +76,10 @@ inline Received render_stream(const std::vector<Burst>& bursts, int length, cons
   // Place each burst through the multipath taps at the drifted sampling instants
   const double ratio = 1.0 + config.sample_ppm * 1e-6;
   for (const Burst& burst : bursts) {
-    std::vector<cplx> faded(burst.wave->size() + rx.taps.size(), 0.0);
+    const std::vector<cplx>& taps = burst.taps ? *burst.taps : rx.taps;
+    std::vector<cplx> faded(burst.wave->size() + taps.size(), 0.0);
     for (size_t i = 0; i < burst.wave->size(); ++i)
-      for (size_t t = 0; t < rx.taps.size(); ++t) faded[i + t] += (*burst.wave)[i] * rx.taps[t];
+      for (size_t t = 0; t < taps.size(); ++t) faded[i + t] += (*burst.wave)[i] * taps[t];
     const int first = std::max(0, int(std::floor(burst.start)) - 30);
     const int last = std::min(length, int(std::ceil(burst.start + double(faded.size()) / ratio)) + 30);
     for (int n = first; n < last; ++n) {

@@ -1174,6 +1174,7 @@ int test_weak_after_strong(uint64_t seed) {
 }
 
 #include "tests_corner.h"
+#include "tests_ft.h"
 #include "tests_perf.h"
 
 }  // namespace
@@ -1206,6 +1207,20 @@ int main(int argc, char** argv) {
   if (test == "saturation") return test_saturation(seed);
   if (test == "soft_reset_isolation") return test_soft_reset_isolation(seed);
   if (test == "rst_n_mid_packet") return test_rst_n_mid_packet(seed);
+  if (test == "false_alarm_128") return test_false_alarm_size(seed, 128);
+  if (test == "false_alarm_256") return test_false_alarm_size(seed, 256);
+  if (test == "false_alarm_512") return test_false_alarm_size(seed, 512);
+  if (test == "false_alarm_1024") return test_false_alarm_size(seed, 1024);
+  if (test == "window_position") return test_window_position(seed);
+  if (test == "leading_edge_128") return test_leading_edge(seed, 128);
+  if (test == "leading_edge_1024") return test_leading_edge(seed, 1024);
+  if (test == "fine_freq_128") return test_fine_freq(seed, 128);
+  if (test == "fine_freq_256") return test_fine_freq(seed, 256);
+  if (test == "fine_freq_512") return test_fine_freq(seed, 512);
+  if (test == "fine_freq_1024") return test_fine_freq(seed, 1024);
+  if (test == "multipath_cp4_0db") return test_multipath_spread(seed, 0.0);
+  if (test == "multipath_cp4_20db") return test_multipath_spread(seed, 20.0);
+  if (test == "lag_32_128") return test_lag_range(seed);
   if (test == "perf_loss") return test_perf_loss(seed);
   if (test == "perf_detect") return test_perf_detect(seed);
   if (test == "perf_false_alarm") return test_perf_false_alarm(seed);

@@ -13,7 +13,7 @@ struct ModelConfig {
   double threshold = 0.5;
   int hold = 8;
   int dc_shift = 8;
-  double sp_threshold = 0.35;  // normalized correlation magnitude
+  double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
   double edge_fraction = 0.5;
   int history_depth = 16;
@@ -28,18 +28,32 @@ struct ModelConfig {
   double w5_center = 1.0, w5_inner = 0.0, w5_outer = 0.0;
 };
 
+// Fixed quantities of the fine-timing search
+constexpr int ModelScaleSamples = 16;        // samples after the start that fix the scale and skip the line
+constexpr int ModelPeakDelay = 16;           // H, results without a larger one that keep an LTS peak
+constexpr double ModelReplaceRatio = 2.25;   // |c|^2 ratio by which a later LTS result replaces a kept peak
+constexpr int ModelDeadlineMargin = 6;       // the window is decided with the result of sample s + N - 6
+constexpr int ModelRefreshDelay = 11;        // R, first sample derotated with a coarse refresh after its peak
+
 struct ModelPacket {
   bool found = false;
   int trigger = -1;
-  int unconfirmed = 0;  // triggers skipped before this packet
+  int unconfirmed = 0;  // triggers skipped before this packet for want of a short-preamble peak
+  int no_lts = 0;       // confirmed detections skipped for want of a long-training peak
+  int scale_point = -1;
+  std::vector<int> sp_peaks;  // newest sample of every accepted short-preamble peak
   int last_sp_peak = -1;
-  int lts_peak = -1;
-  int edge = -1;
+  int lts_peak = -1;  // position (first sample) of the kept long-training result
+  int edge = -1;      // position of the leading edge
   int window_start = -1;
+  int data_start = -1;  // first data window
+  int decided = -1;     // sample whose result decided the window
+  int ended = -1;       // sample whose result ended the search
+  double detector_coarse = 0.0;
   double coarse = 0.0;  // turns per sample
   double fine = 0.0;
   double noise = 0.0;  // per derotated sample, LSB^2
-  int end = 0;          // last sample used
+  int end = 0;         // last sample used
   double power_low = 0.0;
   double power_high = 0.0;
   std::vector<std::vector<cplx>> tones;
@@ -50,22 +64,190 @@ inline double turns(const cplx& value) { return std::arg(value) / (2.0 * M_PI); 
 
 inline cplx rotation(double turn) { return cplx(std::cos(2.0 * M_PI * turn), std::sin(2.0 * M_PI * turn)); }
 
-// Normalized magnitude of a tap correlation ending at sample end
-inline double tap_correlation(const std::vector<cplx>& signal, int end, const std::vector<Tap>& taps,
-                              double* magnitude = nullptr) {
-  const int count = int(taps.size());
-  if (end - count + 1 < 0 || end >= int(signal.size())) return 0.0;
+// Tap count in whole groups of 8, from 8 to 64
+inline int model_tap_count(int field) { return 8 * std::min(8, std::max(1, field / 8)); }
+
+// Correlation of the count samples ending at sample newest with the first count taps, and their energies
+struct ModelCorrelation {
+  double power = 0.0;         // |c|^2
+  double tap_energy = 0.0;    // sum of |t|^2 over the taps used
+  double sample_energy = 0.0; // sum of |v|^2 over the samples correlated
+};
+
+inline ModelCorrelation model_correlate(const std::vector<cplx>& signal, int newest, const std::vector<Tap>& taps,
+                                        int count) {
+  ModelCorrelation out;
   cplx sum = 0.0;
-  double energy = 0.0, tap_energy = 0.0;
   for (int i = 0; i < count; ++i) {
-    const cplx& sample = signal[end - count + 1 + i];
+    const cplx value = signal[newest - count + 1 + i];
     const cplx tap(taps[i].re, taps[i].im);
-    sum += sample * std::conj(tap);
-    energy += std::norm(sample);
-    tap_energy += std::norm(tap);
+    sum += value * std::conj(tap);
+    out.tap_energy += std::norm(tap);
+    out.sample_energy += std::norm(value);
   }
-  if (magnitude) *magnitude = std::abs(sum);
-  return energy > 0.0 ? std::abs(sum) / std::sqrt(energy * tap_energy) : 0.0;
+  out.power = std::norm(sum);
+  return out;
+}
+
+// Above a normalized threshold rho^2: |c|^2 >= rho^2 * E * P and not zero
+inline bool model_above(const ModelCorrelation& c, double rho2) {
+  return c.power > 0.0 && c.power >= rho2 * c.tap_energy * c.sample_energy;
+}
+
+// Monotonic code of a magnitude, 1024 steps per octave above 1024 with a linear mantissa
+inline double model_code(double value) {
+  if (value < 1024.0) return value;
+  const int octave = int(std::floor(std::log2(value)));
+  return 1024.0 * (octave - 9) + (value / std::ldexp(1.0, octave - 10) - 1024.0);
+}
+
+// Outcome of one detection in fine timing
+enum ModelOutcome { ModelWindow, ModelNotConfirmed, ModelNoLts, ModelStreamEnd };
+
+// Fine timing and coarse frequency of one detection whose first packet sample is first
+// The derotated stream d is phase continuous, and each coarse refresh replaces its frequency R samples after the
+// peak that made it.
+inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double detector_coarse,
+                                  const AirInterface& air, const ModelConfig& config, ModelPacket& packet,
+                                  std::vector<cplx>& d) {
+  const int length = int(r.size());
+  const int n = air.n;
+  const int lag = air.lag;
+  const int sp_count = model_tap_count(int(air.sp_taps.size()));
+  const int lts_count = model_tap_count(int(air.lts_taps.size()));
+  const double sp_rho2 = config.sp_threshold * config.sp_threshold;
+  const double lts_rho2 = config.lts_threshold * config.lts_threshold;
+  const double edge_rho2 = config.edge_fraction * config.edge_fraction;
+  const int blanking = lag / 2;
+  const int quiet = 5 * lag / 4;
+
+  d.assign(length, 0.0);
+  packet.detector_coarse = detector_coarse;
+  packet.coarse = detector_coarse;
+  packet.sp_peaks.clear();
+  const int line_first = first + ModelScaleSamples;
+  packet.scale_point = line_first;
+
+  double freq = detector_coarse, next_freq = detector_coarse, phase = 0.0;
+  int refresh_at = -1;
+  cplx segment = 0.0, accumulated = 0.0;
+  std::vector<double> lts_history(length, 0.0);
+  bool confirmed = false, decided = false;
+  int e_last = -1;
+  double last_level = 0.0;
+  struct Pending {
+    bool valid = false;
+    bool kept = false;
+    int position = -1;
+    double power = 0.0;
+    int age = 0;
+    int start = 0;
+  } pending;
+
+  for (int k = first; k < length; ++k) {
+    if (k == refresh_at) freq = next_freq;
+    d[k] = r[k] * rotation(-phase);
+    phase += freq;
+    if (decided) continue;
+
+    // Lag-L products of the raw stream into the current segment
+    if (k - first >= lag) segment += r[k] * std::conj(r[k - lag]);
+    if (k < line_first) continue;
+
+    // Results of sample k, counted from the first line sample
+    const int fill = k - line_first + 1;
+    const int results = fill;
+    ModelCorrelation sp, lts;
+    if (fill >= sp_count) sp = model_correlate(d, k, air.sp_taps, sp_count);
+    if (fill >= lts_count) {
+      lts = model_correlate(d, k, air.lts_taps, lts_count);
+      lts_history[k - lts_count + 1] = lts.power;
+    }
+    const bool sp_above = fill >= sp_count && model_above(sp, sp_rho2);
+    const bool lts_above = fill >= lts_count && model_above(lts, lts_rho2);
+    const double level = model_code(sp.power) - model_code(sp_rho2 * sp.tap_energy * sp.sample_energy);
+
+    // Confirmation by the first short-preamble result above its threshold
+    if (!confirmed) {
+      if (sp_above) {
+        confirmed = true;
+        e_last = k;
+        last_level = level;
+        segment = 0.0;
+        packet.sp_peaks.push_back(k);
+        packet.last_sp_peak = k;
+      } else if (results >= config.confirm_periods * lag) {
+        packet.ended = k;
+        return ModelNotConfirmed;
+      }
+      continue;
+    }
+
+    // Later short-preamble peaks on the period, at least half the previous normalized magnitude
+    const int since = k - e_last;
+    const int phase_in_period = since % lag;
+    const bool peak = sp_above && since >= blanking && (phase_in_period <= 2 || phase_in_period >= lag - 2) &&
+                      level >= last_level - 2048.0 && !(pending.kept && since >= quiet);
+    if (peak) {
+      accumulated += segment;
+      segment = 0.0;
+      packet.sp_peaks.push_back(k);
+      packet.last_sp_peak = k;
+      if (packet.sp_peaks.size() >= 2) {
+        next_freq = turns(accumulated) / double(lag);
+        refresh_at = k + ModelRefreshDelay;
+        packet.coarse = next_freq;
+      }
+      e_last = k;
+      last_level = level;
+      pending = Pending();
+      continue;
+    }
+
+    // Largest eligible LTS result, kept once H results pass without a larger one
+    const int n_last = e_last - sp_count + 1;
+    const int position = k - lts_count + 1;
+    const bool eligible = fill >= lts_count && position - n_last >= lag && position - n_last < lag + n - 8;
+    bool fresh = false;
+    if (eligible && lts_above) {
+      const double ratio = pending.kept ? ModelReplaceRatio : 1.0;
+      if (!pending.valid || lts.power > ratio * pending.power) {
+        pending = Pending();
+        pending.valid = true;
+        pending.position = position;
+        pending.power = lts.power;
+        fresh = true;
+      }
+    }
+    if (pending.valid && !fresh && !pending.kept && ++pending.age >= ModelPeakDelay) {
+      // Leading edge, the earliest of the D positions before the peak that reaches the limit
+      pending.kept = true;
+      int offset = 0;
+      for (int j = config.history_depth; j >= 1; --j)
+        if (pending.position - j >= 0 && lts_history[pending.position - j] >= edge_rho2 * pending.power) {
+          offset = j;
+          break;
+        }
+      packet.lts_peak = pending.position;
+      packet.edge = pending.position - offset;
+      pending.start = pending.position - offset - config.timing_advance;
+    }
+
+    // Window released at its deadline once the preamble has gone quiet
+    if (pending.kept && k >= pending.start + n - ModelDeadlineMargin && since >= quiet) {
+      decided = true;
+      packet.window_start = pending.start;
+      packet.decided = k;
+      packet.ended = k;
+      continue;
+    }
+    if (!pending.valid && (since >= config.search_timeout || position - n_last >= lag + n - 8)) {
+      packet.ended = k;
+      return ModelNoLts;
+    }
+  }
+  packet.ended = length - 1;
+  return decided ? ModelWindow : ModelStreamEnd;
 }
 
 // Find and receive the next packet at or after sample from
@@ -106,95 +288,23 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     }
     return -1;
   };
-  auto derotate = [&](double freq, int origin) {
-    std::vector<cplx> out(length, 0.0);
-    for (int i = origin; i < length; ++i) out[i] = r[i] * rotation(-freq * double(i - origin));
-    return out;
-  };
 
-  // Lag-L repetition of the period ending at a sample, means removed so that a DC tail does not repeat
-  auto periodic = [&](int end) {
-    cplx mean = 0.0, delayed_mean = 0.0;
-    for (int i = end - lag + 1; i <= end; ++i) {
-      mean += r[i] / double(lag);
-      delayed_mean += r[i - lag] / double(lag);
-    }
-    cplx sum = 0.0;
-    double energy = 0.0, delayed = 0.0;
-    for (int i = end - lag + 1; i <= end; ++i) {
-      sum += (r[i] - mean) * std::conj(r[i - lag] - delayed_mean);
-      energy += std::norm(r[i] - mean);
-      delayed += std::norm(r[i - lag] - delayed_mean);
-    }
-    return std::abs(sum) / std::max(std::sqrt(energy * delayed), 1e-30);
-  };
-
-  // Confirm by the first short-preamble peak, skipping triggers that find none
+  // Take triggers until one ends in a placed window
   std::vector<cplx> d;
-  int last_peak = -1;
   int search = from;
-  while (last_peak < 0) {
-    double first_coarse = 0.0;
-    packet.trigger = detect(search, &first_coarse);
-    if (packet.trigger < 0) return packet;
-    d = derotate(first_coarse, packet.trigger);
-    const int confirm_end = packet.trigger + config.confirm_periods * lag;
-    for (int i = packet.trigger + 1; i <= confirm_end && i < length && last_peak < 0; ++i) {
-      const double value = tap_correlation(d, i, air.sp_taps);
-      if (value < config.sp_threshold || periodic(i) < 0.5) continue;
-      bool is_peak = true;
-      for (int j = i - lag / 2; j <= i + lag / 2 && is_peak; ++j)
-        if (j != i && tap_correlation(d, j, air.sp_taps) > value) is_peak = false;
-      if (is_peak) last_peak = i;
-    }
-    if (last_peak < 0) {
-      ++packet.unconfirmed;
-      search = confirm_end;
-    }
-  }
-  auto sp_metric = [&](int i) { return tap_correlation(d, i, air.sp_taps); };
-
-  // Follow the peaks one period apart while the last period still repeats the one before
   for (;;) {
-    int best = last_peak + lag;
-    for (int j = last_peak + lag - 2; j <= last_peak + lag + 2 && j < length; ++j)
-      if (sp_metric(j) > sp_metric(best)) best = j;
-    if (best >= length || periodic(best) < 0.5) break;
-    last_peak = best;
+    double detector_coarse = 0.0;
+    packet.trigger = detect(search, &detector_coarse);
+    if (packet.trigger < 0) return packet;
+    const ModelOutcome outcome = model_acquire(r, packet.trigger + 1, detector_coarse, air, config, packet, d);
+    if (outcome == ModelWindow) break;
+    if (outcome == ModelStreamEnd) return packet;
+    if (outcome == ModelNotConfirmed) ++packet.unconfirmed;
+    else ++packet.no_lts;
+    search = packet.ended + 1;
   }
-  packet.last_sp_peak = last_peak;
-
-  // Coarse frequency from the correlation accumulated since the trigger
-  cplx accumulated = 0.0;
-  for (int i = packet.trigger + 1; i <= last_peak; ++i) accumulated += r[i] * std::conj(r[i - lag]);
-  packet.coarse = turns(accumulated) / double(lag);
-  d = derotate(packet.coarse, packet.trigger);
-
-  // Long-training peak and leading edge
-  const int taps = int(air.lts_taps.size());
-  int peak = -1;
-  double peak_value = 0.0;
-  const int search_end = last_peak + std::min(config.search_timeout, air.guard + taps + air.cp);
-  for (int i = last_peak + 1; i <= search_end && i < length; ++i) {
-    double magnitude = 0.0;
-    if (tap_correlation(d, i, air.lts_taps, &magnitude) >= config.lts_threshold && magnitude > peak_value) {
-      peak = i;
-      peak_value = magnitude;
-    }
-  }
-  if (peak < 0) return packet;
-  packet.lts_peak = peak;
-  packet.edge = peak;
-  for (int i = peak - config.history_depth; i < peak; ++i) {
-    double magnitude = 0.0;
-    tap_correlation(d, i, air.lts_taps, &magnitude);
-    if (magnitude >= config.edge_fraction * peak_value) {
-      packet.edge = i;
-      break;
-    }
-  }
-  const int s = packet.edge - (taps - 1) - config.timing_advance;
-  packet.window_start = s;
+  const int s = packet.window_start;
+  packet.data_start = s + 2 * n + air.cp;
   if (s + 2 * n + symbols * air.symbol_length() >= length) return packet;
 
   // Range of window powers between the trigger and the window decision
