@@ -59,9 +59,18 @@ def run(point, seed, index, total):
     name, args = point
     subprocess.run([RUNNER, "--run", "top", name, *args.split(), f"+seed={seed}"], check=False,
                    env=dict(os.environ, MGO_TEST_BUILD=BUILD))
-    with open(os.path.join(BUILD, "top", name + ".result")) as f:
-        result = f.read().strip()
+    name, result, summary = collect(name)
     print(f"[{index + 1}/{total}] {name}: {result}", flush=True)
+    return name, result, summary
+
+
+# Result and summary line of a finished point
+def collect(name):
+    result = "NOT RUN"
+    path = os.path.join(BUILD, "top", name + ".result")
+    if os.path.exists(path):
+        with open(path) as f:
+            result = f.read().strip()
     log = os.path.join(BUILD, "top", name, "sim.log")
     summary = None
     if os.path.exists(log):
@@ -70,6 +79,10 @@ def run(point, seed, index, total):
                 if line.startswith("perf "):
                     summary = line
     return name, result, summary
+
+
+def new_row():
+    return {"points": 0, "passed": 0, "aborted": 0, "not run": 0, "worst": None, "min_scored": 10**9, "missed": 0}
 
 
 def fields(summary):
@@ -101,6 +114,8 @@ def main():
         for name, args in runs:
             print(name, args)
         return 0
+    if "--table" in sys.argv:
+        return report([collect(name) for name, _ in runs])
     if "--no-build" not in sys.argv:
         print(f"building the top-level harness into {BUILD}/top", flush=True)
         subprocess.run([RUNNER, "--build", "top"], check=True, env=dict(os.environ, MGO_TEST_BUILD=BUILD))
@@ -114,22 +129,34 @@ def main():
     with ThreadPoolExecutor(JOBS) as pool:
         futures = [pool.submit(run, runs[i], 1000 + i, k, len(runs)) for k, i in enumerate(order)]
         results = [f.result() for f in futures]
+    return report(results)
 
+
+def report(results):
     # Collect
     failures = []
-    loss_rows, dc_rows, detect, alarms = {}, {}, {}, [0, 0]
+    loss_rows, dc_rows, detect, alarms, detect_aborted = {}, {}, {}, [0, 0], []
     for name, result, summary in results:
         if result != "PASS":
             failures.append(f"{name}: {result}")
         if summary is None:
             if result == "PASS":
                 failures.append(f"{name}: no summary line")
+            parts = name.split("_")
+            if parts[0] in ("loss", "dc"):
+                channel = "DC" if parts[0] == "dc" else ["AWGN", "CP/8", "CP/4"][int(parts[3][1])]
+                rows = dc_rows if channel == "DC" else loss_rows
+                row = rows.setdefault((int(parts[1]), channel), new_row())
+                row["points"] += 1
+                row["not run" if result == "NOT RUN" else "aborted"] += 1
+            elif parts[0] == "detect":
+                detect_aborted.append((name, result))
             continue
         f = fields(summary)
         if summary.startswith("perf loss"):
             key = (int(f["n"]), "DC" if float(f["dc"]) else ["AWGN", "CP/8", "CP/4"][int(f["profile"])])
             rows = dc_rows if key[1] == "DC" else loss_rows
-            row = rows.setdefault(key, {"points": 0, "passed": 0, "worst": None, "min_scored": 10**9, "missed": 0})
+            row = rows.setdefault(key, new_row())
             row["points"] += 1
             row["passed"] += result == "PASS"
             row["min_scored"] = min(row["min_scored"], int(f["scored"]))
@@ -147,23 +174,29 @@ def main():
     # Print the table
     print()
     print("Implementation loss against the double-precision model (target: at most 0.5 dB on the mean per point)")
-    print(f"{'N':>5} {'channel':<7} {'points':>6} {'pass':>5} {'worst loss':>10} {'CP':>4} {'SNR':>4} "
-          f"{'carrier':>8} {'ppm':>6} {'scored':>6} {'missed':>6}")
+    print("(pass: points that passed; aborted: points ended by a check before scoring; not run: points without a")
+    print(" result; worst loss at the point named, with its packets scored; fewest: fewest packets scored at a")
+    print(" point; missed: packets without an end record over all points)")
+    print(f"{'N':>5} {'channel':<7} {'points':>6} {'pass':>5} {'aborted':>7} {'not run':>7} {'worst loss':>10} "
+          f"{'CP':>4} {'SNR':>4} {'carrier':>8} {'ppm':>6} {'scored':>6} {'fewest':>6} {'missed':>6}")
     for key in sorted(loss_rows) + sorted(dc_rows):
         row = (loss_rows | dc_rows)[key]
         w = row["worst"]
+        head = (f"{key[0]:>5} {key[1]:<7} {row['points']:>6} {row['passed']:>5} {row['aborted']:>7} "
+                f"{row['not run']:>7}")
         if w is None:
-            print(f"{key[0]:>5} {key[1]:<7} {row['points']:>6} {row['passed']:>5} {'none':>10}")
+            print(f"{head} {'none':>10}")
             continue
-        print(f"{key[0]:>5} {key[1]:<7} {row['points']:>6} {row['passed']:>5} {float(w['loss']):>+9.2f}  "
-              f"{w['cp']:>4} {float(w['snr']):>4.0f} {float(w['carrier']):>+8.0f} {float(w['ppm']):>+6.1f} "
-              f"{row['min_scored']:>6} {row['missed']:>6}")
+        print(f"{head} {float(w['loss']):>+9.2f}  {w['cp']:>4} {float(w['snr']):>4.0f} {float(w['carrier']):>+8.0f} "
+              f"{float(w['ppm']):>+6.1f} {w['scored']:>6} {row['min_scored']:>6} {row['missed']:>6}")
     print()
     print("Detection at 3 dB, AWGN, window placed in the ISI-free part of the CP (target: at least 99 %)")
     for n, cp in sorted(detect):
         placed, total = detect[(n, cp)]
         print(f"  N = {n:>4}, CP = {cp:>3}: {placed} of {total} ({100.0 * placed / max(total, 1):.2f} %), one-sided 95 % lower "
               f"bound {100.0 * lower_bound(placed, total):.2f} %")
+    for name, result in detect_aborted:
+        print(f"  {name}: {'not run' if result == 'NOT RUN' else 'ended by a check before counting'}")
     print()
     print("False alarms on noise, QUANT_SHIFT {}..{} with levels across each octave (target: at most 1 per 10^6)"
           .format(ALARM_SHIFTS[0], ALARM_SHIFTS[-1]))
