@@ -3,10 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and worked only from the
 requirements and the plan. They worked concrete cases through it and reported faults they could show. A second
-review of the plan added findings 15 to 20, and the review of the rebuilt equalizer and channel estimator added
-findings 34 to 38. Each row gives the failing case, its severity, the fix and the test or
-run that covers it. A row whose test does not exist yet says so. Unit runs are started with ``make test-<unit>``,
-top-level runs with ``make test-top``, and proofs with ``make formal``.
+review of the plan added findings 15 to 20, the review of the rebuilt equalizer and channel estimator added
+findings 34 to 38, and the review of the smaller detector and derotator added findings 39 to 45. Each row gives
+the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
+says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
+``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -284,3 +285,58 @@ top-level runs with ``make test-top``, and proofs with ``make formal``.
      - The estimator document states 2\ :sup:`−11` + 2\ :sup:`−14`. The test bound, 0.5 % or 2 LSB, is
        unchanged.
      - ``chanest`` (0.33 of the reliability bound)
+   * - 39
+     - The planned detector finds the coarse angle with one micro-rotation per cycle in one register set, while
+       the requirements ask for multiplies and CORDIC stages pipelined to fit the process. Read as one register
+       stage per micro-rotation, the detector would stay near 33,000 cells.
+     - high
+     - The requirement is read as every stage registered and fitting the clock. The detector, which computes
+       one angle per take, shares one registered micro-rotation over 16 cycles. The derotator, which rotates
+       every sample, keeps an unrolled CORDIC with two micro-rotations per register stage.
+     - Unit synthesis and timing of ``mgo_detect`` and ``mgo_derot`` (setup slack), ``detect_preamble``,
+       ``derot``
+   * - 40
+     - The size estimates came from synthesis that kept the CORDIC as its own module, so pruning after
+       flattening was missed. Flattened as ``make synth`` builds the units, the detector after the plan is
+       about 20,000 cells and 2,736 flops, not 12,000 and 2,550, and the derotator about 15,000 cells.
+     - high
+     - The figures are taken from synthesis of each unit flattened with the flow of ``make synth`` and are
+       stated with the unit.
+     - Unit synthesis of ``mgo_detect`` and ``mgo_derot``
+   * - 41
+     - W = 16, QUANT_SHIFT = 10 and a noise floor of 1 LSB at 3 dB SNR give \|P\| ≈ 64 at the take. Fed to the
+       CORDIC without normalization, the angle is off by up to 8 angle LSB, against a tolerance of 4.
+     - medium
+     - The 16-bit window sum is shifted left by its smaller leading-sign count before the CORDIC, which keeps
+       the coarse word within 0.8 angle LSB.
+     - ``detect_short_window`` (\|P\| of 62 to 118 at the takes, within 0.33 angle LSB)
+   * - 42
+     - Strobes at cycles 0, 8, 16 and 24 put four samples in the derotator in cycle 24, so a sample index held
+       once is overwritten at cycle 8 while sample 0 is still in the CORDIC.
+     - medium
+     - The index is not carried. It is counted at the output from 0 after every start, because samples leave
+       in order and only samples from before a start are dropped. The CORDIC result is held in its output
+       register until the sample leaves, and the checker asserts that no newer result arrives first.
+     - ``derot`` (index of every output against the model, restarts in and next to a strobe),
+       ``mgo_derot_chk``
+   * - 43
+     - The best 6-digit form of 1/K is 159,184 instead of 159,188, a relative error of 2.3·10\ :sup:`−5` or
+       0.76 LSB at full scale, on top of a largest derotator error that already equals the 3 LSB tolerance.
+     - medium
+     - The gain is removed with the 7-digit form 2\ :sup:`17` + 2\ :sup:`15` − 2\ :sup:`12` − 2\ :sup:`9` −
+       2\ :sup:`6` + 2\ :sup:`4` + 2\ :sup:`2` = 159,188 at full width with one rounding, which is the exact
+       product of the former multiplier.
+     - ``derot`` (full-scale inputs, largest error 3 LSB, tolerance 3 LSB unchanged)
+   * - 44
+     - QUANT_SHIFT = 0 and y = (−8, 3). The planned closed form took the one's complement 7 of −8 as fitting at
+       shift 0 and clipped to (−7, 3) instead of shifting to (−4, 2).
+     - low
+     - Shift 0 is tested on the parts themselves (−7 ≤ y ≤ 7). The closed form is used for shifts of 1 and
+       more, where it is exact.
+     - ``detect_quant0`` (noise of 4 LSB rms at QUANT_SHIFT = 0, triggers exact against the model)
+   * - 45
+     - The optional reduced-precision metric needs 11 products in the 8-cycle slot against 7, and its error
+       reaches 2\ :sup:`−5.5` of \|P\|² at T = 0.01 instead of the stated 2\ :sup:`−10`.
+     - low
+     - Not taken. The metric keeps its exact comparison with one 17 × 17 multiplier.
+     - ``detect_preamble`` (2,000 metric boundary vectors)

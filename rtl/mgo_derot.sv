@@ -24,15 +24,8 @@ module mgo_derot
     output freq_t         derot_x_freq
 );
 
-  localparam int CordicIterations = 16;
   localparam int FlightWidth = 3;
-
-  typedef struct packed {
-    logic          first;
-    sample_index_t index;
-    cplx16_t       value;
-    phase_t        phase_add;
-  } stage_t;
+  localparam int ReleaseDelay = 8;
 
   // Frequency terms
   freq_t                           coarse_q;
@@ -54,23 +47,21 @@ module mgo_derot
   logic                            first_d0;
   sample_index_t                   index_d0;
   logic          [            5:1] valid_q;
-  stage_t                          stage_q1;
-  stage_t                          stage_q2;
-  stage_t                          stage_q3;
+  logic                            hold_first_q;
+  cplx16_t                         hold_value_q;
+  phase_t                          hold_phase_add_q;
   logic                            first_q4;
-  cplx16_t                         value_q4;
-  sample_index_t                   index_q4;
-  cplx16_t                         value_q5;
-  sample_index_t                   index_q5;
   freq_t                           sum_q2;
   freq_t                           track_q2;
   freq_t                           freq_q3;
   phase_t                          step_q4;
   phase_t                          acc_q;
   angle_t                          rotate_angle_d5;
+  logic                            rotate_done;
+  cplx16_t                         rotate_value;
+  logic          [ ReleaseDelay:1] release_q;
   logic                            rotate_out_valid;
-  cplx16_t                         rotate_out_value;
-  sample_index_t                   rotate_out_index;
+  sample_index_t                   out_count_q;
   logic                            out_valid_q;
   dsample_t                        out_sample_q;
 
@@ -151,20 +142,19 @@ module mgo_derot
     end
   end
 
-  // Stage 1: capture sample
+  // Hold the sample once. The next strobe comes no sooner than 8 cycles later, after the CORDIC has
+  // taken the value in cycle 5.
   always_ff @(posedge clk) begin
     if (ing_derot_sample_valid) begin
-      stage_q1.first     <= first_d0;
-      stage_q1.index     <= index_d0;
-      stage_q1.value     <= ing_derot_sample;
-      stage_q1.phase_add <= apply_d0 ? pending_phase_q : '0;
+      hold_first_q     <= first_d0;
+      hold_value_q     <= ing_derot_sample;
+      hold_phase_add_q <= apply_d0 ? pending_phase_q : '0;
     end
   end
 
   // Stage 2: coarse plus fine
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      stage_q2 <= stage_q1;
       sum_q2   <= coarse_q + fine_q;
       track_q2 <= track_q;
     end
@@ -179,21 +169,13 @@ module mgo_derot
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      stage_q3 <= stage_q2;
-    end
-  end
-
   assign derot_x_freq = freq_q3;
 
   // Stage 4: phase step, none for the first sample
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      first_q4 <= stage_q3.first;
-      value_q4 <= stage_q3.value;
-      index_q4 <= stage_q3.index;
-      step_q4  <= (stage_q3.first ? '0 : phase_t'(freq_q3)) + stage_q3.phase_add;
+      first_q4 <= hold_first_q;
+      step_q4  <= (hold_first_q ? '0 : phase_t'(freq_q3)) + hold_phase_add_q;
     end
   end
 
@@ -203,13 +185,6 @@ module mgo_derot
       acc_q <= '0;
     end else if (valid_q[4]) begin
       acc_q <= (first_q4 ? '0 : acc_q) + step_q4;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[4]) begin
-      value_q5 <= value_q4;
-      index_q5 <= index_q4;
     end
   end
 
@@ -233,51 +208,57 @@ module mgo_derot
     end
   end
 
+  // Rotate by minus the phase
+  mgo_derot_cordic u_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_q[5]),
+      .in_value (hold_value_q),
+      .in_angle (rotate_angle_d5),
+      .out_valid(rotate_done),
+      .out_value(rotate_value)
+  );
+
+  // Delay the result to its fixed output time. The CORDIC result holds until the next sample's result
+  // overwrites it 8 or more cycles later, in the same edge as it is read here at the latest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= '0;
+    end else if (rotate_done || release_q != '0) begin
+      release_q <= {release_q[ReleaseDelay-1:1], rotate_done};
+    end
+  end
+
+  assign rotate_out_valid = release_q[ReleaseDelay];
+
   // Register the output.
   // The output valid drives the enables of every consumer, so it leaves a flop through one gate, which
-  // drops the sample held in the cycle of a start.
+  // drops the sample held in the cycle of a start. Samples leave in order and every dropped one comes
+  // before the start, so the index is the count of samples passed since the start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
+      out_count_q <= '0;
     end else begin
       out_valid_q <= rotate_out_valid && stale_q == '0 && !seq_derot_start;
+      if (seq_derot_start) begin
+        out_count_q <= '0;
+      end else if (rotate_out_valid && stale_q == '0) begin
+        out_count_q <= out_count_q + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rotate_out_valid) begin
-      out_sample_q.value <= rotate_out_value;
-      out_sample_q.index <= rotate_out_index;
+    if (release_q[ReleaseDelay-1]) begin
+      out_sample_q.value <= rotate_value;
+    end
+    if (rotate_out_valid && stale_q == '0 && !seq_derot_start) begin
+      out_sample_q.index <= out_count_q;
     end
   end
 
   assign derot_x_sample_valid = out_valid_q && !seq_derot_start;
   assign derot_x_sample       = out_sample_q;
-
-  // Rotate by minus the phase
-  mgo_cordic #(
-      .DataWidth   (SampleWidth),
-      .AngleWidth  (AngleWidth),
-      .Iterations  (CordicIterations),
-      .StagesPerReg(1),
-      .Vectoring   (1'b0),
-      .TagWidth    (SampleIndexWidth)
-  ) u_cordic (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (valid_q[5]),
-      .in_x     (value_q5.re),
-      .in_y     (value_q5.im),
-      .in_angle (rotate_angle_d5),
-      .in_tag   (index_q5),
-      .out_valid(rotate_out_valid),
-      .out_x    (rotate_out_value.re),
-      .out_y    (rotate_out_value.im),
-      // The residual angle of a rotation is not used.
-      /* verilator lint_off PINCONNECTEMPTY */
-      .out_angle(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .out_tag  (rotate_out_index)
-  );
 
 endmodule

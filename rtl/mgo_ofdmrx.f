@@ -10,6 +10,7 @@ rtl/mgo_clock_gate.sv
 rtl/mgo_cmul.sv
 rtl/mgo_cordic.sv
 rtl/mgo_derot.sv
+rtl/mgo_derot_cordic.sv
 rtl/mgo_detect.sv
 rtl/mgo_detect_coarse.sv
 rtl/mgo_detect_delay.sv

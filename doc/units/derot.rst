@@ -3,10 +3,10 @@ Derotator
 
 The derotator (``mgo_derot``) removes the carrier offset from the DC-free sample stream and numbers the samples
 of the packet. It keeps a 32-bit phase accumulator that advances by the total frequency word at every sample and
-rotates each sample by minus the accumulated phase in a pipelined CORDIC (``mgo_cordic``, 16 iterations, one
-iteration per register stage). Every input sample gives exactly one output sample, in order, a fixed 25 cycles
-after its input strobe. Samples still in the pipeline when ``seq_derot_start`` arrives belong to the previous
-packet and are dropped, so the first output after a start carries index 0.
+rotates each sample by minus the accumulated phase in a pipelined CORDIC (``mgo_derot_cordic``, 16 iterations,
+two iterations per register stage). Every input sample gives exactly one output sample, in order, a fixed 25
+cycles after its input strobe. Samples still in the pipeline when ``seq_derot_start`` arrives belong to the
+previous packet and are dropped, so the first output after a start carries index 0.
 
 Frequency terms
 ---------------
@@ -62,6 +62,24 @@ The output is
 
 computed with the phase rounded to 16 bits, rounded to the nearest integer and saturated to 16 bits per part. The
 index counter is 20 bits wide and wraps.
+
+The rotation angle is θ = −⌊φ/2\ :sup:`16` + 1/2⌋, kept to 16 bits, in turns times 2\ :sup:`16`. The CORDIC works on 24-bit x and y (the 16-bit part times 2\ :sup:`6`) and a 22-bit angle
+z = θ·2\ :sup:`6`. When the two top bits of θ are 01 it starts from x = −y, y = x and z − 2\ :sup:`20`, when they
+are 10 from x = y, y = −x and z + 2\ :sup:`20`, and otherwise from the sample unchanged. Each of the 16 steps
+k = 0 to 15 turns by ±atan 2\ :sup:`−k`, with the shifts rounding towards minus infinity: for z ≥ 0,
+x ← x − (y >> k), y ← y + (x >> k) and z ← z − a\ :sub:`k`, and otherwise the opposite signs. a\ :sub:`k` is
+atan 2\ :sup:`−k`/(2π)·2\ :sup:`22` rounded to the nearest integer. Each final part v is multiplied by
+159,188 = 2\ :sup:`17` + 2\ :sup:`15` − 2\ :sup:`12` − 2\ :sup:`9` − 2\ :sup:`6` + 2\ :sup:`4` + 2\ :sup:`2`, which is
+2\ :sup:`18`/K rounded to the nearest integer for the gain K of 16 steps. The output part is
+⌊(159,188·v + 2\ :sup:`23`)/2\ :sup:`24`⌋, saturated to −32,768 to 32,767.
+
+Each input sample is held once, from its strobe until the CORDIC takes it 5 cycles later, while its phase passes
+through four stages (sum of coarse and fine, tracking, step, accumulation) and is rounded on the way into the
+CORDIC. The CORDIC takes 11 cycles (the quarter-turn pre-rotation, eight stages of two steps, the gain and the
+rounding), and its result waits in the CORDIC output register until the sample leaves, which at one strobe every 8 cycles
+happens no later than the edge in which the next result is written. The index is not carried along. Samples
+leave in order and only samples from before a start are dropped, so the index is counted at the output from 0
+after every start.
 
 Ports
 -----
@@ -124,4 +142,5 @@ the CORDIC output saturates on some samples.
      - 4 of 4 expected
 
 The checker (``mgo_derot_chk``) asserts the input rate, one output per input in order, consecutive indices,
-and that a tracking update is applied only inside a scheduled window and only once.
+that the CORDIC result of a sample of the current packet leaves before the next one arrives, and that a tracking
+update is applied only inside a scheduled window and only once.

@@ -13,6 +13,9 @@ module mgo_derot_chk
     input logic           pending_q,
     input logic           first_pending_q,
     input logic     [5:1] valid_q,
+    input logic           rotate_done,
+    input logic     [8:1] release_q,
+    input logic     [2:0] stale_q,
     input logic           fft_derot_window_valid,
     input logic           pilot_derot_track_valid
 );
@@ -107,6 +110,18 @@ module mgo_derot_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     derot_x_sample_valid && started_q |-> derot_x_sample.index == '0)
   else $error("mgo_derot_chk: first output after a start has index %0d", derot_x_sample.index);
+
+  // The CORDIC result of a sample is read in the cycle after release_q[7] at the latest, so no newer result
+  // may arrive while an older one still waits. A sample from before a start may be overwritten, because
+  // the closed gate does not count towards its spacing and the sample is dropped anyway.
+  a_result_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stale_q == '0 |-> !(rotate_done && release_q[7:1] != '0))
+  else $error("mgo_derot_chk: CORDIC result overwritten before it left");
+
+  a_release_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_q == '0 |-> $onehot0(release_q))
+  else $error("mgo_derot_chk: two results waiting for release");
 
   // Tracking updates apply once, inside a scheduled window
   a_apply_window :
