@@ -166,6 +166,19 @@ module mgo_detect_coarse
   assign rounding = count_q == count_t'(RoundCount);
   assign x_shifted = x_q >>> step;
   assign y_shifted = y_q >>> step;
+
+  // Turn up while y is negative. Each update is one adder whose second operand is inverted with a carry
+  // in to subtract, because synthesis without resource sharing would build an adder and a subtractor.
+  logic  up;
+  work_t x_mask;
+  work_t y_mask;
+  z_t    z_mask;
+
+  assign up = y_q[WorkWidth-1];
+  assign x_mask = up ? '1 : '0;
+  assign y_mask = up ? '0 : '1;
+  assign z_mask = up ? '1 : '0;
+
   assign angle_rounded = z_t'(angle_t'((z_q + (z_t'(1) <<< (AngleGuard - 1))) >>> AngleGuard));
 
   always_ff @(posedge coarse_clk) begin
@@ -174,15 +187,9 @@ module mgo_detect_coarse
       y_q <= pre_y;
       z_q <= pre_z;
     end else if (rotating) begin
-      if (y_q < 0) begin
-        x_q <= x_q - y_shifted;
-        y_q <= y_q + x_shifted;
-        z_q <= z_q - atan_table[step];
-      end else begin
-        x_q <= x_q + y_shifted;
-        y_q <= y_q - x_shifted;
-        z_q <= z_q + atan_table[step];
-      end
+      x_q <= x_q + (y_shifted ^ x_mask) + work_t'(up);
+      y_q <= y_q + (x_shifted ^ y_mask) + work_t'(!up);
+      z_q <= z_q + (atan_table[step] ^ z_mask) + z_t'(up);
     end else if (rounding) begin
       y_q <= work_t'({1'b0, recip_table[recip_index]});
       z_q <= angle_rounded;
