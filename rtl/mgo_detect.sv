@@ -140,8 +140,8 @@ module mgo_detect
   dc_t dc_im_q;
   dcfree_t dcfree_re_q1;
   dcfree_t dcfree_im_q1;
-  diff_t dc_step_re_q1;
-  diff_t dc_step_im_q1;
+  dc_t dc_step_re_q1;
+  dc_t dc_step_im_q1;
 
   function automatic logic signed [SampleWidth:0] round_dc(dc_t dc);
     logic signed [DcWidth:0] rounded;
@@ -166,10 +166,10 @@ module mgo_detect
     if (stage[0]) begin
       dcfree_re_q1 <= remove_dc(ing_det_sample.re, dc_re_q);
       dcfree_im_q1 <= remove_dc(ing_det_sample.im, dc_im_q);
-      dc_step_re_q1 <= ((diff_t'(ing_det_sample.re) <<< DcFracWidth) - diff_t'(dc_re_q)) >>>
-          cfg_det.dc_shift;
-      dc_step_im_q1 <= ((diff_t'(ing_det_sample.im) <<< DcFracWidth) - diff_t'(dc_im_q)) >>>
-          cfg_det.dc_shift;
+      dc_step_re_q1 <= DcWidth'(((diff_t'(ing_det_sample.re) <<< DcFracWidth) -
+          diff_t'(dc_re_q)) >>> cfg_det.dc_shift);
+      dc_step_im_q1 <= DcWidth'(((diff_t'(ing_det_sample.im) <<< DcFracWidth) -
+          diff_t'(dc_im_q)) >>> cfg_det.dc_shift);
     end
   end
 
@@ -196,8 +196,8 @@ module mgo_detect
       dc_re_q <= '0;
       dc_im_q <= '0;
     end else if (stage[1]) begin
-      dc_re_q <= dc_re_q + DcWidth'(dc_step_re_q1);
-      dc_im_q <= dc_im_q + DcWidth'(dc_step_im_q1);
+      dc_re_q <= dc_re_q + dc_step_re_q1;
+      dc_im_q <= dc_im_q + dc_step_im_q1;
     end
   end
 

@@ -175,7 +175,7 @@ Ports
 Flops and listen power
 ----------------------
 
-The detector holds 2,696 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
+The detector holds 2,694 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
 
 .. list-table::
    :header-rows: 1
@@ -190,9 +190,9 @@ The detector holds 2,696 flop bits. A flop bit counts as enabled in every cycle 
      - 8
      - 7.0
    * - DC subtraction
-     - 102
+     - 100
      - 1
-     - 12.8
+     - 12.5
    * - DC estimate and quantizer
      - 72
      - 1
@@ -226,7 +226,7 @@ The detector holds 2,696 flop bits. A flop bit counts as enabled in every cycle 
      - 0 in listen
      - 0
    * - Total
-     - 2,696
+     - 2,694
      -
      - 144
 

@@ -162,7 +162,7 @@ module tb_detect;
   // Flop bits behind each gate, from the register widths of the RTL
   function automatic real enabled_bits();
     longint total;
-    total = 7 * listen_cycles + 102 * edges_dc + 72 * edges_quant + 60 * edges_read +
+    total = 7 * listen_cycles + 100 * edges_dc + 72 * edges_quant + 60 * edges_read +
         64 * edges_write + 31 * edges_product + 81 * edges_sum + 10 * edges_decide +
         9 * edges_step + 32 * edges_prod + 32 * edges_corr + 32 * edges_energy +
         34 * edges_thresh + 34 * edges_rearm + 5 * edges_result + 108 * edges_coarse;
