@@ -17,7 +17,7 @@ SNRS = [0, 5, 10, 15, 20, 25, 30]
 OFFSETS = [(0.0, 0.0), (CARRIER, 40.0), (-CARRIER, -40.0)]
 DETECT_RUNS = 4
 DETECT_PACKETS = 256
-ALARM_SHIFTS = [4, 5, 6, 7, 8, 9, 10, 11, 12, 13]
+ALARM_SHIFTS = list(range(14))
 ALARM_SAMPLES = 256000
 
 
@@ -31,7 +31,8 @@ def points():
                 for snr in SNRS:
                     for carrier, ppm in OFFSETS:
                         name = f"loss_{n}_cp{cp}_p{profile}_{snr}db_{carrier:+.0f}"
-                        args = f"+test=perf_loss +n={n} +cp={cp} +profile={profile} +snr={snr} +carrier={carrier:.0f} +ppm={ppm}"
+                        args = (f"+test=perf_loss +n={n} +cp={cp} +profile={profile} +snr={snr} "
+                                f"+carrier={carrier:.0f} +ppm={ppm}")
                         runs.append((name, args))
 
         # DC offset over the carrier range, tone spacings included
@@ -193,8 +194,8 @@ def report(results):
     print("Detection at 3 dB, AWGN, window placed in the ISI-free part of the CP (target: at least 99 %)")
     for n, cp in sorted(detect):
         placed, total = detect[(n, cp)]
-        print(f"  N = {n:>4}, CP = {cp:>3}: {placed} of {total} ({100.0 * placed / max(total, 1):.2f} %), one-sided 95 % lower "
-              f"bound {100.0 * lower_bound(placed, total):.2f} %")
+        print(f"  N = {n:>4}, CP = {cp:>3}: {placed} of {total} ({100.0 * placed / max(total, 1):.2f} %), "
+              f"one-sided 95 % lower bound {100.0 * lower_bound(placed, total):.2f} %")
     for name, result in detect_aborted:
         print(f"  {name}: {'not run' if result == 'NOT RUN' else 'ended by a check before counting'}")
     print()

@@ -388,9 +388,11 @@ int test_perf_detect(uint64_t seed) {
       } else {
         const ModelPacket model =
             model_receive(a.fed, std::max(0, int(a.starts[j]) - 200), 1, a.air, perf_model_config(a));
+        const double model_window =
+            model.found ? double(model.window_start + 2 * a.air.n + a.air.cp) - perf_symbol_start(a, j, ppm) : 0.0;
         std::printf("rx%d packet %zu: first data window %+.2f samples from the symbol start, outside [-%d, 0] (model "
                     "%+.2f)\n",
-                    r, j, window, a.air.cp, model.found ? (model.window_start + 2 * a.air.n + a.air.cp) - perf_symbol_start(a, j, ppm) : 0.0);
+                    r, j, window, a.air.cp, model_window);
       }
     }
     std::printf("rx%d: %zu packets sent, %d closed, %d with a correctly placed window, %d detections without a "
@@ -438,7 +440,7 @@ int test_perf_false_alarm(uint64_t seed) {
   uint64_t alarms = 0, fed = 0;
   for (int r = 0; r < NumRx; ++r) {
     const uint32_t count = std::max(triggers[r], uint32_t(bench.rx[r].scoreboard.extra_records));
-    std::printf("rx%d: %.0f LSB rms per part, QUANT_SHIFT %d, %u triggers and %d closing records in %zu samples\n", r,
+    std::printf("rx%d: %.1f LSB rms per part, QUANT_SHIFT %d, %u triggers and %d closing records in %zu samples\n", r,
                 level[r], shift, triggers[r], bench.rx[r].scoreboard.extra_records, bench.rx[r].fed.size());
     alarms += count;
     fed += bench.rx[r].fed.size();
