@@ -340,3 +340,45 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - low
      - Not taken. The metric keeps its exact comparison with one 17 × 17 multiplier.
      - ``detect_preamble`` (2,000 metric boundary vectors)
+   * - 46
+     - HDR_TIMEOUT = 0 and a trigger taken in TRACK while packet k waits for its header result. The result is
+       lost or carries another packet number, so nothing closes packet k. Packet k + 1's tones wait behind
+       packet k's record in the egress, its buffers fill and it overruns, and after three more detections the
+       next id is k, whose slot never frees. No record leaves the output again and COMMIT_PENDING never clears.
+     - critical
+     - The waiting packet has its own buffer rule. It is closed with HEADER_TIMEOUT when a newer packet's LTS2
+       window has been captured without its result, and with HDR_TIMEOUT = 0 also when the newer packet is
+       aborted in ACQUIRE or TRAIN without a candidate to promote. The rule is stated in Header result and in
+       the cause table of the interface specification.
+     - ``seq`` (lost and foreign result with HDR_TIMEOUT = 0 and a trigger in TRACK, closed at the newer
+       packet's LTS2 and when the newer packet is not confirmed, random takes closed at the newer LTS2)
+   * - 47
+     - A decoder slower than the next preamble, with windows H and H + 1 of packet k captured before a take in
+       TRACK. The equalizer holds symbol H in readout because packet k's limit is not final, and window H + 1
+       holds the other buffer, so packet k + 1 overruns at its LTS1 or LTS2 and is lost.
+     - high
+     - At the take the waiting packet's equalizer limit becomes final at H, so the equalizer drops symbol H and
+       later ones and frees their buffers, each after its transform (at most 5,201 cycles, less than N
+       samples). END is decided from a separate result-accepted flag. The FFT cannot free only the windows at or
+       beyond a limit (``seq_fft_abort`` drops the whole packet and is tied to its record), so that would need a
+       change of the FFT and was not made.
+     - ``seq`` (slow decoder after windows H and H + 1, limit final from the take, no END at symbol H − 1),
+       ``mgo_seq_chk``; no top-level run with a slow decoder yet
+   * - 48
+     - A result with L = H accepted for the waiting packet before its symbol H − 1 is equalized. The packet stays
+       open, but the next take in TRACK is allowed in the following cycle, while the interface specification
+       said that triggers are ignored until the waiting packet is closed. A model built from it counts
+       detections differently from the RTL.
+     - medium
+     - The interface specification now states that a take in TRACK is allowed from the cycle after the waiting
+       packet's result is accepted or its close is decided, and that such a packet finishes like any older
+       packet in the back end. The RTL is unchanged.
+     - ``seq`` (take allowed while an accepted packet finishes its header symbols)
+   * - 49
+     - The interface specification called the first symbol after the header symbol H+1 while numbering the
+       header from 0 to H − 1, so a verifier would accept tones of symbol H before the result. The sequencer
+       document said that a result is accepted only for the front packet, against its own waiting-packet rule.
+     - low
+     - Symbol H is used throughout, symbol numbering from 0 is stated, and the acceptance rule names both the
+       front packet and the waiting packet.
+     - Document change only

@@ -258,7 +258,8 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
    * - 5
      - HEADER_TIMEOUT
      - No header result within HDR_TIMEOUT cycles after the last header symbol has been equalized, or
-       before the buffer holding symbol H+1 was needed for capture
+       before the FFT buffer holding symbol H was needed for capture. For a packet that waits behind the front,
+       no result before a newer packet's LTS2 window was captured (see Header result)
    * - 6
      - BAD_LENGTH
      - Length below H or above HDR_CFG.MAX_LENGTH
@@ -295,16 +296,19 @@ Header result
 The first H = HDR_CFG.HEADER_SYMBOLS data symbols of a packet carry the HEADER flag. The downstream decoder answers
 with a one-cycle ``hdr_valid`` pulse, ``hdr_ok``, ``hdr_length`` (L_pkt, header symbols included) and
 ``hdr_packet``, the PACKET value of the header's tones. The receiver accepts a result only while the packet with
-that number is open and waiting for its header result. Any other result is discarded without effect. The data pass of
-symbol H+1 (the first symbol after the header) does not start before the result is accepted, so no tone beyond the
-header is issued before the length is known. An accepted result with ``hdr_ok`` low aborts the packet with
+that number is open and waiting for its header result. Any other result is discarded without effect. Symbols are
+numbered from 0, so the header is symbols 0 to H − 1. The data pass of symbol H (the first symbol after the
+header) does not start before the result is accepted, so no tone beyond the header is issued before the length
+is known. An accepted result with ``hdr_ok`` low aborts the packet with
 HEADER_ERROR, and a length below H or above MAX_LENGTH aborts it with BAD_LENGTH. With L_pkt = H, the end record
 follows the header symbols directly.
 
 The receiver captures a packet's windows in TRACK. Once the H header windows of the packet are captured and only
 its header result is missing, a trigger is taken at once, under the same rules as in LISTEN (a free record slot,
 no gain step settling). The packet then leaves the front to wait for its result, the new packet starts in
-ACQUIRE, and no further window of the older packet is captured. Its result ends it as follows.
+ACQUIRE, and no further window of the older packet is captured. Windows of it from symbol H on that were
+captured before the take are dropped without output, so that their FFT buffers are free for the newer packet.
+Its result ends it as follows.
 
 .. list-table:: Result of a packet that waits behind the front
    :header-rows: 1
@@ -322,11 +326,28 @@ ACQUIRE, and no further window of the older packet is captured. Its result ends 
      - BAD_LENGTH
    * - No result within HDR_TIMEOUT cycles after symbol H − 1 has been equalized
      - HEADER_TIMEOUT. The time the packet waited at the front counts
+   * - No result when a newer packet's LTS2 window has been captured
+     - HEADER_TIMEOUT, whatever HDR_TIMEOUT is (buffer rule)
+   * - No result when the newer packet is aborted in ACQUIRE or TRAIN by a cause of its own, with HDR_TIMEOUT = 0
+     - HEADER_TIMEOUT, in the same cycle as the newer packet's abort, and its record first
 
-At most one packet waits behind the front. While it waits, a front packet that reaches the same point stays in
-TRACK and ignores triggers until the waiting packet is closed. A trigger in TRACK before the header windows are
-captured, or after the result has been accepted, is ignored. Records leave in packet order whatever the order of
-their causes, so the waiting packet's record always precedes the newer packet's.
+The LTS2 window of the newer packet is the N samples that end CP samples before its data window 0, so its last
+sample has input count S − CP − 1, with S the window start in beat 5 of the newer packet's record. The close is
+decided after that sample has passed the ingress, derotator and FFT capture pipelines, so a result that arrives
+within a few samples of it may find either outcome. From the LTS2 window on, the newer packet needs the
+FFT buffers and the output, which the waiting packet would otherwise block. With HDR_TIMEOUT = 0 and the newer
+packet aborted first, no later packet would close the waiting one. A preemption of the newer packet does not
+close the waiting packet, because the candidate that takes over reaches its own LTS2 or is aborted in turn. A
+lost or foreign result therefore never leaves a packet open.
+
+At most one packet waits behind the front. A trigger in TRACK is taken only while no packet waits, and a packet
+stops waiting in the cycle after its result is accepted or its close is decided. The waiting packet is closed at
+the latest when the newer packet's LTS2 window has been captured, so a newer packet that reaches its own header
+wait always finds no packet waiting. A packet whose result with L_pkt = H has been accepted before symbol H − 1
+was equalized no longer waits. It finishes like any older packet in the back end, and a trigger can be taken
+over the front packet in the meantime. A trigger in TRACK before the header windows are captured, or after the
+front packet's result has been accepted, is ignored. Records leave in packet order whatever the order of their
+causes, so the waiting packet's record always precedes the newer packet's.
 
 When the result of a packet still at the front arrives after its L_pkt windows have been captured, the packet
 leaves TRACK at once. A window of it that is still in capture is completed and discarded, or dropped when the
@@ -431,7 +452,7 @@ Where requests meet
        LISTEN or DISABLED with an idle back end. Active values never change while a packet is in flight
    * - Table access while the receiver is not DISABLED with an idle back end
      - The access completes with PSLVERR and has no effect (reads return zero)
-   * - Header result in the same cycle as the equalizer wants to start symbol H+1
+   * - Header result in the same cycle as the equalizer wants to start symbol H
      - The symbol waits one cycle. The result is applied first
    * - Header result after the packet was aborted or ended, or with another packet number
      - Discarded
@@ -449,6 +470,8 @@ Where requests meet
      - The result is applied first, and the trigger is handled in the state that follows
    * - Header result of the waiting packet in the cycle of its header timeout
      - The lower cause code is reported, and L_pkt = H gives the end record
+   * - Header result of the waiting packet in the cycle the newer packet's LTS2 window completes
+     - The result is applied, and the buffer rule does not close the packet
    * - Abort of a new detection while an older packet finishes in the back end
      - Only the new detection's work is cancelled. The older packet delivers its symbols and its end record,
        then the abort record follows

@@ -144,6 +144,7 @@ module mgo_seq
   cause_e [NumPktSlots-1:0] cause_q;
   logic [NumPktSlots-1:0][SymCountWidth-1:0] limit_q;
   logic [NumPktSlots-1:0] final_q;
+  logic [NumPktSlots-1:0] accepted_q;
   meas_t [NumPktSlots-1:0] meas_q;
   logic [NumPktSlots-1:0][SampleCountWidth-1:0] window_q;
   logic slot_clk;
@@ -201,6 +202,7 @@ module mgo_seq
   logic back_final;
   logic back_end;
   logic back_expired;
+  logic back_overtaken;
   logic back_cause_valid;
   cause_e back_cause;
   logic promote;
@@ -314,6 +316,13 @@ module mgo_seq
   assign back_expired = back_valid_q && back_done_q && (cfg_seq.header_timeout != '0) &&
       (back_timer_q == cfg_seq.header_timeout);
   assign back_final = back_hdr_accept && hdr_ok && (hdr_length == header_symbols);
+
+  // Buffer rule of the waiting packet. A newer packet that has captured its LTS2 needs the back end next,
+  // and with the timer disabled a newer packet that fails in the front leaves nothing else to close it.
+  assign back_overtaken = back_valid_q && alive_q[back_pkt_q] && !pending_q[back_pkt_q] &&
+      !back_hdr_accept && !host_abort &&
+      ((fft_seq_lts_done && (state_q == StTrain) && front_live) ||
+       ((cfg_seq.header_timeout == '0) && front_cause_valid && !promote));
   assign back_end = back_final && (back_done_q || back_last_done);
 
   // A longer packet than its header symbols lost its data windows to the newer packet
@@ -326,7 +335,7 @@ module mgo_seq
     end else if (back_hdr_accept && !hdr_ok) begin
       back_cause_valid = 1'b1;
       back_cause = CauseHeaderError;
-    end else if (back_expired) begin
+    end else if (back_expired || back_overtaken) begin
       back_cause_valid = 1'b1;
       back_cause = CauseHeaderTimeout;
     end else if (back_hdr_accept && length_bad) begin
@@ -450,7 +459,7 @@ module mgo_seq
   always_comb begin
     for (int slot = 0; slot < NumPktSlots; slot++) begin
       end_req[slot] = eq_seq_symbol_done && (eq_seq_symbol_pkt == pkt_id_t'(slot)) &&
-          final_q[slot] && (eq_seq_symbol_number == limit_q[slot] - 1'b1);
+          accepted_q[slot] && (eq_seq_symbol_number == limit_q[slot] - 1'b1);
       if (hdr_good && header_limit_reached && (front_pkt_q == pkt_id_t'(slot))) begin
         end_req[slot] = 1'b1;
       end
@@ -716,20 +725,29 @@ module mgo_seq
 
   always_ff @(posedge slot_clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_q  <= '0;
-      final_q  <= '0;
-      meas_q   <= '0;
-      window_q <= '0;
+      limit_q    <= '0;
+      final_q    <= '0;
+      accepted_q <= '0;
+      meas_q     <= '0;
+      window_q   <= '0;
     end else begin
       for (int slot = 0; slot < NumPktSlots; slot++) begin
         if (new_front && (next_pkt_q == pkt_id_t'(slot))) begin
-          limit_q[slot]  <= header_symbols;
-          final_q[slot]  <= 1'b0;
-          meas_q[slot]   <= '0;
-          window_q[slot] <= '0;
+          limit_q[slot]    <= header_symbols;
+          final_q[slot]    <= 1'b0;
+          accepted_q[slot] <= 1'b0;
+          meas_q[slot]     <= '0;
+          window_q[slot]   <= '0;
         end else if (front_pkt_q == pkt_id_t'(slot)) begin
           if (hdr_good) begin
-            limit_q[slot] <= hdr_length;
+            limit_q[slot]    <= hdr_length;
+            final_q[slot]    <= 1'b1;
+            accepted_q[slot] <= 1'b1;
+          end
+
+          // Make the limit of a packet that starts to wait final, so that the equalizer drops its
+          // windows from symbol H on and frees their buffers for the newer packet.
+          if (take_track) begin
             final_q[slot] <= 1'b1;
           end
           if (coarse_load_d) begin
@@ -746,7 +764,7 @@ module mgo_seq
             window_q[slot] <= window_start_q;
           end
         end else if (back_final && (back_pkt_q == pkt_id_t'(slot))) begin
-          final_q[slot] <= 1'b1;
+          accepted_q[slot] <= 1'b1;
         end
       end
     end

@@ -71,18 +71,39 @@ packet comes from the capture of an older packet and is ignored.
 **Take in TRACK.** While the front packet is in TRACK with at least H windows captured and no accepted header
 result, a trigger is taken under the LISTEN rules. The start sequence is the one above, without
 ``seq_ing_restore`` or ``seq_ft_stop``, so the AGC step sum carries into the new packet. The older packet becomes
-the waiting packet, and ``seq_fft_window_limit`` is set to H with ``seq_fft_limit_valid`` one cycle after the take
-so that its capture ends after the window in progress. Only one packet waits at a time. The waiting packet's
-header timer continues from the value it had at the front.
+the waiting packet. One cycle after the take, ``seq_fft_window_limit`` is set to H with ``seq_fft_limit_valid``,
+so that its capture ends after the window in progress, and ``seq_eq_limit_final`` of the waiting packet is raised
+with its limit left at H. The equalizer then drops symbols H and later of that packet (windows captured before
+the take) and frees their buffers for the newer packet. Whether the packet ends is decided by its own
+result-accepted flag, not by the final flag, so symbol H − 1 alone does not end it. The waiting packet's header
+timer continues from the value it had at the front.
+
+The FFT cannot drop a packet's windows from a given number on. ``seq_fft_abort`` frees every buffer of the
+packet except the one in readout, including header windows not yet read, and the checker ties it to a closing
+record, so it is not used at the take. The windows beyond the header are released by the equalizer drop instead,
+each after its transform. A window is transformed before the next one is captured, so at the take at most one
+window beyond the header is still to be transformed, which takes at most 5,201 cycles at N = 1,024 (650 samples
+at 10 MS/s, ``make test-fft``). That is less than the N samples from the start of the newer packet's LTS1 window
+to its LTS2 window, the first point at which the newer packet needs the second buffer. A window of the waiting
+packet still in capture is released by the newer packet's ``seq_fft_circ_start``.
+
+Only one packet waits at a time. A take in TRACK is refused while a packet waits and is allowed again from the
+cycle after the waiting packet's result is accepted or its close is decided. A waiting packet is closed at the
+latest at the newer packet's ``fft_seq_lts_done`` (see Symbol counting), before that packet can reach its own
+header wait, so the refusal cannot apply in TRACK. A packet whose result with L = H has been accepted while its
+symbol H − 1 is still being equalized no longer waits. It finishes like any older packet in the back end, and a
+trigger can be taken over the front packet meanwhile.
 
 Symbol counting
 ---------------
 
-At the start, ``seq_eq_limit[p]`` is H (HDR_CFG.HEADER_SYMBOLS) with ``seq_eq_limit_final[p]`` low, so the
-equalizer holds symbol H until the header result is accepted. A result is accepted only in TRACK, for the front
-packet, before a result has been accepted, and only when ``hdr_packet`` equals the front id. Anything else is
-discarded. An accepted result with ``hdr_ok`` low aborts with HEADER_ERROR, a length below H or above
-HDR_CFG.MAX_LENGTH with BAD_LENGTH. A valid length L sets ``seq_eq_limit[p]`` to L with the final flag and
+At the start, ``seq_eq_limit[p]`` is H (HDR_CFG.HEADER_SYMBOLS) with ``seq_eq_limit_final[p]`` low, so the equalizer
+holds symbol H until the header result is accepted. Symbols are numbered from 0, so symbols 0 to H − 1 carry the
+header and symbol H is the first symbol after it. A result is accepted in two cases: in TRACK for the front packet,
+before a result has been accepted for it, when ``hdr_packet`` equals the front id, and in any state for the waiting
+packet, while it is open and before a result has been accepted for it, when ``hdr_packet`` equals the waiting id.
+Anything else is discarded. An accepted result with ``hdr_ok`` low aborts with HEADER_ERROR, a length below H or
+above HDR_CFG.MAX_LENGTH with BAD_LENGTH. A valid length L sets ``seq_eq_limit[p]`` to L with the final flag and
 ``seq_fft_window_limit`` to L with ``seq_fft_limit_valid``, both one cycle after the result.
 
 The front packet leaves TRACK for LISTEN at the ``fft_seq_window_done`` whose count reaches L, or at once when
@@ -97,8 +118,15 @@ A packet ends with an END record at ``eq_seq_symbol_done`` for symbol L − 1. I
 done when a result with L = H is accepted (also in the same cycle), the END record is sent at once.
 
 The header timeout counts cycles from the ``eq_seq_symbol_done`` of symbol H − 1 and fires after HDR_TIMEOUT
-cycles (zero disables it). An ``fft_seq_overrun`` that arrives while the result is pending after symbol H − 1 is
-done is reported as HEADER_TIMEOUT, because the held symbol H is what blocks the buffer.
+cycles (zero disables it). An ``fft_seq_overrun`` that arrives while the result of the front packet is pending
+after symbol H − 1 is done is reported as HEADER_TIMEOUT, because the held symbol H is what blocks the buffer.
+
+The waiting packet has its own buffer rule. It is closed with HEADER_TIMEOUT at the ``fft_seq_lts_done`` of a
+newer front packet in TRAIN if its result has not been accepted by then (a result in the same cycle is applied
+instead). From that point the newer packet needs the back end, and its tones would wait behind the waiting
+packet's record in the egress. With HDR_TIMEOUT = 0 it is also closed with HEADER_TIMEOUT when the front packet is
+aborted by a cause of its own without a candidate to promote, because no later packet would then close it. So
+a lost or foreign result never leaves a packet open, whatever HDR_TIMEOUT is.
 
 Aborts and closing records
 --------------------------
@@ -133,8 +161,8 @@ Aborts and closing records
      - ``cfg_seq_host_abort``, ``cfg_seq_enable`` low, or ``cfg_seq_soft_req``, for every open packet
    * - PREEMPTED, HEADER_ERROR, HEADER_TIMEOUT, BAD_LENGTH
      - any, waiting packet
-     - Result with a valid length above H, result with ``hdr_ok`` low, timer, or a bad length. A result with
-       L = H gives the END record once symbol H − 1 is done
+     - Result with a valid length above H, result with ``hdr_ok`` low, timer or buffer rule (see Symbol
+       counting), or a bad length. A result with L = H gives the END record once symbol H − 1 is done
 
 When several causes hit the front packet in one cycle, the lowest cause code is used. An END in the same cycle as
 an abort cause wins. A packet that already has its record pending takes no further cause.
@@ -239,7 +267,7 @@ counters behind a gate opened by their events and by APB writes. Flop bits after
      - Gated
    * - ``mgo_seq``
      - 259
-     - 725
+     - 729
    * - ``mgo_cfg``
      - 21
      - 3,584
@@ -251,8 +279,10 @@ Checkers
 
 ``mgo_seq_chk`` asserts legal states, a reserve only on a free slot, one close per reserve, that no close stays
 pending and no ABORT state lasts 64 cycles, that every equalizer abort comes with its abort record and every
-record one cycle after the FFT drop of its packet, takes only after a trigger, open gates for every command, start pulses together, commits only in
-LISTEN or DISABLED without open packets, and no input acceptance while disabled or in soft reset.
+record one cycle after the FFT drop of its packet, that a waiting packet has its final equalizer limit at H and
+no END without an accepted result, takes only after a trigger, open gates for every command, start pulses
+together, commits only in LISTEN or DISABLED without open packets, and no input acceptance while disabled or in
+soft reset.
 ``mgo_cfg_chk`` asserts the APB request rules, PSLVERR only in the completing cycle, at most one wait state and
 exactly the address-determined timing, no meeting of the host and the back end on the tone table, commits only in
 allowed cycles, no change of the active configuration without a commit, a 16-cycle soft reset and
@@ -261,24 +291,31 @@ allowed cycles, no change of the active configuration without a commit, a 16-cyc
 Unit tests
 ----------
 
-``make test-seq`` drives the sequencer directly with an egress slot model and a scoreboard that pairs every
-reserve with one close. Its directed cases cover every state transition, every abort cause in each state where it
-can arrive, stale and foreign header results, header-only packets (result after extra windows, with and without a
-window in capture, the window drain by count and a trigger taken during it, before the last header symbol and in
-the same cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the
-last symbol, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed candidate,
-promotion of a candidate after a failed front packet, gain restore, trigger refusal (TRACK before the header
-windows and after the result, no free slot, gain busy), the coarse sources (the detector's estimate of the take,
-fine-timing refreshes in ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and soft
-reset from TRACK and from DISABLED. The take in TRACK is covered with every result of the waiting packet (END
-before and after its last header symbol, PREEMPTED, HEADER_ERROR, BAD_LENGTH, HEADER_TIMEOUT), a newer packet
-aborted first, the limit of one waiting packet, host abort and soft reset with a packet waiting. A random phase on
-the runner's fixed seed then sends 400 packets down random paths (abort in any front state by any cause that can
-arrive there, a header result in TRACK that ends the packet, aborts it or is stale, or a take in TRACK followed by
-a random result for the waiting packet), and checks each record's cause against the injected event. Every record
-is also checked for its coarse word (the last value loaded), its window start (from the bench's own sample count)
-and its FFT and equalizer abort pulses. The run passes with 486 packets, each closed once, 24 of them taken in
-TRACK, and every cause produced at least 4 times.
+``make test-seq`` drives the sequencer directly with an egress slot model and a scoreboard that pairs every reserve
+with one close. Its directed cases cover every state transition, every abort cause in each state where it can
+arrive, stale and foreign header results, header-only packets (result after extra windows, with and without a window
+in capture, the window drain by count and a trigger taken during it, before the last header symbol and in the same
+cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the last symbol,
+host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed candidate, promotion of a
+candidate after a failed front packet, gain restore, trigger refusal (TRACK before the header windows and after the
+result, no free slot, gain busy), the coarse sources (the detector's estimate of the take, fine-timing refreshes in
+ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and soft reset from TRACK and from
+DISABLED. The take in TRACK is covered with every result of the waiting packet (END before and after its last header
+symbol, PREEMPTED, HEADER_ERROR, BAD_LENGTH, HEADER_TIMEOUT), a newer packet aborted first, the close of the waiting
+packet at the newer packet's LTS2 followed by a take over that packet, a take allowed while an older packet with an
+accepted result finishes its header symbols, host abort and soft reset with a packet waiting. Two cases cover the
+buffers of a waiting packet. In the first, windows H and H + 1 are captured before the take and the decoder answers
+after the newer packet's circular capture start. The bench checks that the equalizer limit of the waiting packet is
+final at H from the cycle after the take, that no FFT drop is sent for it and that symbol H − 1 alone does not end
+it. In the second, HDR_TIMEOUT is 0 and the waiting packet's result is lost or sent with another packet number. It
+stays open while the newer packet trains and is closed with HEADER_TIMEOUT at that packet's LTS2, or at once when
+the newer packet is not confirmed. A random phase on the runner's fixed seed then sends 400 packets down random
+paths (abort in any front state by any cause that can arrive there, a header result in TRACK that ends the packet,
+aborts it or is stale, or a take in TRACK followed by a random result for the waiting packet or the newer packet's
+LTS2), and checks each record's cause against the injected event. Every record is also checked for its coarse word
+(the last value loaded), its window start (from the bench's own sample count) and its FFT and equalizer abort
+pulses. The run passes with 493 packets, each closed once, 20 of them taken in TRACK, and every cause produced at
+least 3 times.
 
 ``make test-cfg`` is a C++ testbench that takes every offset, field mask and reset value from
 ``sw/mgo_ofdmrx_regs.h``. It checks reset values, an access started in reset and one in the first cycle after

@@ -3,37 +3,44 @@
 module mgo_seq_chk
   import mgo_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input rx_state_e                   state_q,
-    input logic                        cfg_seq_enable,
-    input logic                        det_seq_trigger,
-    input logic                        seq_det_take,
-    input logic                        seq_cfg_commit_ok,
-    input logic                        seq_ing_accept,
-    input logic                        seq_x_front_en,
-    input logic                        seq_x_capture_en,
-    input logic                        seq_ing_start,
-    input logic                        seq_ing_restore,
-    input logic                        seq_derot_start,
-    input logic                        seq_derot_coarse_load,
-    input logic                        seq_ft_start,
-    input logic                        seq_ft_stop,
-    input logic                        seq_ft_candidate,
-    input logic                        seq_fft_circ_start,
-    input logic                        seq_fft_abort,
-    input pkt_id_t                     seq_fft_abort_pkt,
-    input logic                        seq_eq_abort,
-    input logic                        seq_egr_reserve,
-    input pkt_id_t                     seq_egr_reserve_pkt,
-    input logic      [NumPktSlots-1:0] egr_seq_slot_free,
-    input logic                        seq_egr_close_valid,
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input rx_state_e                                        state_q,
+    input logic                                             cfg_seq_enable,
+    input logic                                             det_seq_trigger,
+    input logic                                             seq_det_take,
+    input logic                                             seq_cfg_commit_ok,
+    input logic                                             seq_ing_accept,
+    input logic                                             seq_x_front_en,
+    input logic                                             seq_x_capture_en,
+    input logic                                             seq_ing_start,
+    input logic                                             seq_ing_restore,
+    input logic                                             seq_derot_start,
+    input logic                                             seq_derot_coarse_load,
+    input logic                                             seq_ft_start,
+    input logic                                             seq_ft_stop,
+    input logic                                             seq_ft_candidate,
+    input logic                                             seq_fft_circ_start,
+    input logic                                             seq_fft_abort,
+    input pkt_id_t                                          seq_fft_abort_pkt,
+    input logic                                             seq_eq_abort,
+    input logic                                             seq_egr_reserve,
+    input pkt_id_t                                          seq_egr_reserve_pkt,
+    input logic      [  NumPktSlots-1:0]                    egr_seq_slot_free,
+    input logic                                             seq_egr_close_valid,
     // Only the packet and cause of a close are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input close_t                      seq_egr_close,
+    input close_t                                           seq_egr_close,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      [NumPktSlots-1:0] pending_q,
-    input logic      [NumPktSlots-1:0] alive_q
+    input logic      [  NumPktSlots-1:0]                    pending_q,
+    input logic      [  NumPktSlots-1:0]                    alive_q,
+    input logic      [SymCountWidth-1:0]                    header_symbols,
+    input logic      [  NumPktSlots-1:0][SymCountWidth-1:0] seq_eq_limit,
+    input logic      [  NumPktSlots-1:0]                    seq_eq_limit_final,
+    input logic                                             back_valid_q,
+    input pkt_id_t                                          back_pkt_q,
+    input logic                                             back_end,
+    input logic      [  NumPktSlots-1:0]                    end_req
 );
 
   localparam int BoundWidth = $clog2(AbortBound + 2);
@@ -128,6 +135,17 @@ module mgo_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (seq_egr_close_valid == drop_q) && (!drop_q || (seq_egr_close.pkt == drop_pkt_q)))
   else $error("mgo_seq_chk: closing record without the FFT drop of its packet a cycle before");
+
+  // Waiting packet
+  a_back_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    back_valid_q |-> seq_eq_limit_final[back_pkt_q] &&
+      (seq_eq_limit[back_pkt_q] == header_symbols))
+  else $error("mgo_seq_chk: waiting packet %0d without its final header limit", back_pkt_q);
+
+  a_back_no_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (back_valid_q && !back_end) |-> !end_req[back_pkt_q])
+  else $error("mgo_seq_chk: waiting packet %0d ended without a result", back_pkt_q);
 
   // Triggers
   a_take_trigger :

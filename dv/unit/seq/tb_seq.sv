@@ -348,6 +348,18 @@ module tb_seq;
     expect_state(StTrack, "after LTS done");
   endtask
 
+  task automatic train_packet_without_lts(input freq_t fine, input logic [NoiseWidth-1:0] noise,
+                                          input logic [PowerWidth-1:0] power);
+    ing_seq_power = power;
+    `PULSE(ing_seq_power_valid)
+    ft_seq_window_start = sample_index_t'($urandom_range(200, 3000));
+    `PULSE(ft_seq_window_valid)
+    expect_state(StTrain, "after window");
+    ft_seq_fine_freq = fine;
+    ft_seq_noise = noise;
+    `PULSE(ft_seq_fine_valid)
+  endtask
+
   task automatic window_done(input int count);
     fft_seq_window_count = SymCountWidth'(count);
     `PULSE(fft_seq_window_done)
@@ -1070,10 +1082,144 @@ module tb_seq;
     if (!u_seq.back_valid_q || u_seq.back_pkt_q != old_pkt) fail("older packet not kept behind");
   endtask
 
+  // A result with L = H accepted before symbol H - 1 is done: the newer packet may be taken over in TRACK
+  // while the older one still finishes its header symbols
+  task automatic track_take_accepted();
+    pkt_id_t first;
+    pkt_id_t second;
+    pkt_id_t third;
+    $display("take in track: a result accepted for the waiting packet allows the next take");
+    first = next_pkt;
+    take_packet(7);
+    confirm_packet();
+    train_packet(1, 2, 3);
+    window_done(1);
+    window_done(2);
+    symbol_done(first, 0);
+    second = next_pkt;
+    take_in_track(first);
+    header(1'b1, HeaderSymbols, first);
+    if (u_seq.back_valid_q) fail("packet still waits after its result");
+    confirm_packet();
+    train_packet(4, 5, 6);
+    expect_no_close("accepted packet at the newer packet's LTS2");
+    window_done(1);
+    window_done(2);
+    third = next_pkt;
+    take_in_track(second);
+    expect_no_close("older packets before their last header symbols");
+    symbol_done(first, 1);
+    expect_close(first, CauseEnd, "accepted packet at its last header symbol");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(second, CauseHostAbort, "second packet, oldest first");
+    expect_close(third, CauseHostAbort, "third packet");
+    settle_restore();
+  endtask
+
+  // A decoder slower than the newer packet's preamble, with windows H and H + 1 captured before the take
+  task automatic track_take_slow_decoder();
+    pkt_id_t first;
+    pkt_id_t second;
+    int fft_aborts_before;
+    $display("take in track: slow decoder after windows H and H+1 were captured");
+    first = next_pkt;
+    take_packet(11);
+    confirm_packet();
+    train_packet(1, 2, 3);
+    for (int window = 1; window <= HeaderSymbols + 2; window++) begin
+      window_done(window);
+      if (window <= HeaderSymbols) symbol_done(first, window - 1);
+    end
+    if (seq_eq_limit_final[first]) fail("header limit final before the take");
+    second = next_pkt;
+    fft_aborts_before = aborts;
+    take_in_track(first);
+    if (!seq_eq_limit_final[first] || seq_eq_limit[first] != SymCountWidth'(HeaderSymbols))
+      fail("waiting packet's windows from symbol H on not released to the equalizer");
+    if (aborts != fft_aborts_before) fail("FFT drop of the waiting packet at the take");
+    confirm_packet();
+    ing_seq_power = 32'h30;
+    `PULSE(ing_seq_power_valid)
+    wait_cycles(300);
+    if (!seq_eq_limit_final[first] || seq_eq_limit[first] != SymCountWidth'(HeaderSymbols))
+      fail("waiting packet's header limit changed while it waits");
+    expect_no_close("waiting packet before its slow result");
+    header(1'b1, HeaderSymbols, first);
+    expect_close(first, CauseEnd, "slow result with L = H after the header symbols");
+    `PULSE(ft_seq_window_valid)
+    `PULSE(fft_seq_lts_done)
+    expect_state(StTrack, "newer packet after the slow result");
+    expect_no_close("newer packet in track");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(second, CauseHostAbort, "cleanup");
+    settle_restore();
+
+    $display("take in track: slow decoder, symbol H - 1 equalized only after the take");
+    first = next_pkt;
+    take_packet(12);
+    confirm_packet();
+    train_packet(1, 2, 3);
+    for (int window = 1; window <= HeaderSymbols + 1; window++) window_done(window);
+    symbol_done(first, 0);
+    second = next_pkt;
+    take_in_track(first);
+    symbol_done(first, HeaderSymbols - 1);
+    wait_cycles(3);
+    expect_no_close("last header symbol of the waiting packet without its result");
+    header(1'b1, HeaderSymbols, first);
+    expect_close(first, CauseEnd, "slow result after the last header symbol");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(second, CauseHostAbort, "cleanup");
+    settle_restore();
+  endtask
+
+  // HDR_TIMEOUT = 0 and the waiting packet's result lost or sent with another packet number
+  task automatic track_take_lost_result();
+    pkt_id_t first;
+    pkt_id_t second;
+    $display("take in track: lost result with HDR_TIMEOUT = 0, closed at the newer packet's LTS2");
+    cfg_seq.header_timeout = '0;
+    packet_to_header(first);
+    second = next_pkt;
+    take_in_track(first);
+    header(1'b1, HeaderSymbols, first + 2'd2);
+    header(1'b1, HeaderSymbols, second);
+    confirm_packet();
+    train_packet_without_lts(4, 5, 6);
+    wait_cycles(4 * HeaderTimeout);
+    expect_no_close("waiting packet with the timer disabled before the newer packet's LTS2");
+    `PULSE(fft_seq_lts_done)
+    expect_close(first, CauseHeaderTimeout, "lost result at the newer packet's LTS2");
+    expect_state(StTrack, "newer packet after its LTS2");
+    window_done(1);
+    window_done(2);
+    symbol_done(second, 0);
+    symbol_done(second, 1);
+    header(1'b1, HeaderSymbols, second);
+    expect_close(second, CauseEnd, "newer packet after the lost result");
+    expect_return("newer packet ended");
+    settle_restore();
+
+    $display("take in track: lost result with HDR_TIMEOUT = 0, newer packet not confirmed");
+    packet_to_header(first);
+    second = next_pkt;
+    take_in_track(first);
+    header(1'b0, HeaderSymbols, first - 2'd1);
+    wait_cycles(4 * HeaderTimeout);
+    expect_no_close("waiting packet with the timer disabled");
+    ft_seq_abort_cause = CauseNotConfirmed;
+    `PULSE(ft_seq_abort)
+    expect_close(first, CauseHeaderTimeout, "waiting packet when the newer one fails");
+    expect_close(second, CauseNotConfirmed, "newer packet not confirmed");
+    expect_return("both closed");
+    if (u_seq.alive_q != '0) fail("packet left open with the timer disabled");
+    settle_restore();
+    cfg_seq.header_timeout = 24'(HeaderTimeout);
+  endtask
+
   task automatic track_take();
     pkt_id_t first;
     pkt_id_t second;
-    int takes_before;
     $display("take in track: header-only result ends the older packet");
     packet_to_header(first);
     second = next_pkt;
@@ -1162,21 +1308,24 @@ module tb_seq;
     if (seq_x_front_en) fail("front gate open after the drained window");
     settle_restore();
 
-    $display("take in track: one packet waits behind the front at most");
+    $display("take in track: the newer packet's LTS2 closes the waiting packet, which may then wait itself");
     packet_to_header(first);
     second = next_pkt;
     take_in_track(first);
     confirm_packet();
-    train_packet(4, 5, 6);
+    ing_seq_power = 32'h30;
+    `PULSE(ing_seq_power_valid)
+    `PULSE(ft_seq_window_valid)
+    wait_cycles(20);
+    expect_no_close("waiting packet before the newer packet's LTS2");
+    `PULSE(fft_seq_lts_done)
+    expect_close(first, CauseHeaderTimeout, "waiting packet at the newer packet's LTS2");
+    expect_state(StTrack, "newer packet after its LTS2");
+    header(1'b1, HeaderSymbols, first);
+    wait_cycles(3);
+    expect_no_close("late result of the closed waiting packet");
     window_done(1);
     window_done(2);
-    takes_before = takes;
-    det_seq_trigger = 1'b1;
-    wait_cycles(10);
-    if (takes != takes_before) fail("second take in track while a packet waits behind");
-    det_seq_trigger = 1'b0;
-    header(1'b1, HeaderSymbols, first);
-    expect_close(first, CauseEnd, "first waiting packet");
     take_in_track(second);
     expect_state(StAcquire, "third packet");
 
@@ -1185,6 +1334,10 @@ module tb_seq;
     expect_close(second, CauseHostAbort, "waiting packet first");
     expect_close(next_pkt - 2'd1, CauseHostAbort, "then the front packet");
     settle_restore();
+
+    track_take_accepted();
+    track_take_slow_decoder();
+    track_take_lost_result();
 
     $display("take in track: soft reset with a packet waiting behind");
     packet_to_header(first);
@@ -1292,12 +1445,19 @@ module tb_seq;
       end
       4, 5: begin
         pkt_id_t newer = next_pkt;
-        int outcome = $urandom_range(0, 4);
+        int outcome = $urandom_range(0, 5);
         cause_e want;
         take_in_track(pkt);
         random_track_takes++;
         wait_cycles($urandom_range(0, 30));
         unique case (outcome)
+          5: begin
+            confirm_packet();
+            `PULSE(ft_seq_window_valid)
+            wait_cycles($urandom_range(0, 30));
+            `PULSE(fft_seq_lts_done)
+            want = CauseHeaderTimeout;
+          end
           0: begin
             header(1'b1, HeaderSymbols, pkt);
             want = CauseEnd;
