@@ -12,6 +12,7 @@ module mgo_finetime_angle #(
     input  logic signed [              InWidth-1:0] in_re,
     input  logic signed [              InWidth-1:0] in_im,
     output logic                                    done,
+    output logic                                    done_copy,
     output logic signed [           AngleWidth-1:0] angle,
     output logic        [        VectorLimit+1:0] magnitude,
     output logic        [  $clog2(InWidth)-1:0] shift
@@ -63,18 +64,26 @@ module mgo_finetime_angle #(
   work_t                         y_shift;
   work_t                         y_next;
   logic                          down_q;
+  logic         [1:0]            pick_re_q;
+  logic                          load_x_q;
+  logic         [1:0]            load_im_q;
+  logic signed  [ InWidth-1:0]   norm_in;
   logic signed  [VectorLimit:0]  norm_part;
 
   // Iterate once per cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= AnIdle;
-      step_q  <= '0;
-      done    <= 1'b0;
+      state_q   <= AnIdle;
+      step_q    <= '0;
+      done      <= 1'b0;
+      done_copy <= 1'b0;
     end else begin
       if (done) begin
         done <= 1'b0;
       end
+      // A second done pulse for half of the loads. It reads its own state, so that synthesis
+      // keeps it apart from the first.
+      done_copy <= state_q == AnRotate && step_q == StepWidth'(Iterations - 1) && !done_copy;
       unique case (state_q)
         AnIdle: begin
           if (start) begin
@@ -118,8 +127,27 @@ module mgo_finetime_angle #(
     end
   end
 
+  // Copies of the load states, so that the state register drives few loads: two copies of the
+  // real-part state select one half each of the shifter input, one loads x, and two copies of the
+  // imaginary-part state load y and z. Each copy reads its own state, so synthesis keeps them apart.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_re_q <= '0;
+      load_x_q  <= 1'b0;
+      load_im_q <= '0;
+    end else begin
+      for (int copy = 0; copy < 2; copy++) begin
+        pick_re_q[copy] <= start && state_q == AnIdle && !pick_re_q[copy];
+        load_im_q[copy] <= pick_re_q[copy] && !load_im_q[copy];
+      end
+      load_x_q <= start && state_q == AnIdle && !load_x_q;
+    end
+  end
+
   // One shifter normalizes the real part, then the imaginary part
-  assign norm_part = (VectorLimit + 1)'((state_q == AnLoadRe ? hold_re_q : hold_im_q) >>> shift);
+  assign norm_in = {pick_re_q[1] ? hold_re_q[InWidth-1:InWidth/2] : hold_im_q[InWidth-1:InWidth/2],
+                    pick_re_q[0] ? hold_re_q[InWidth/2-1:0] : hold_im_q[InWidth/2-1:0]};
+  assign norm_part = (VectorLimit + 1)'(norm_in >>> shift);
 
   // x and y each have their own copy of the step and of the rotate flag, counting from their own
   // state, so that the state register drives few loads
@@ -129,7 +157,7 @@ module mgo_finetime_angle #(
       step_y_q <= '0;
       run_x_q  <= 1'b0;
       run_y_q  <= 1'b0;
-    end else if (state_q == AnLoadIm) begin
+    end else if (load_im_q[1]) begin
       step_x_q <= '0;
       step_y_q <= '0;
       run_x_q  <= 1'b1;
@@ -152,16 +180,16 @@ module mgo_finetime_angle #(
 
   // The sign of y steers the three registers, so x and z read a copy of it taken with y
   always_ff @(posedge clk) begin
-    if (state_q == AnLoadRe) begin
+    if (load_x_q) begin
       x_q <= hold_re_q[InWidth-1] ? -(work_t'(norm_part) <<< FracBits) :
           work_t'(norm_part) <<< FracBits;
     end else if (run_x_q) begin
       x_q <= down_q ? x_q - y_shift : x_q + y_shift;
     end
-    if (state_q == AnLoadIm || run_y_q) begin
+    if (load_im_q[0] || run_y_q) begin
       y_q <= y_next;
     end
-    if (state_q == AnLoadIm) begin
+    if (load_im_q[1]) begin
       z_q <= hold_re_q[InWidth-1] ? z_t'(1) <<< (ZWidth - 1) : '0;
     end else if (state_q == AnRotate) begin
       z_q <= down_q ? z_q - atan_table[step_q] : z_q + atan_table[step_q];
@@ -169,7 +197,7 @@ module mgo_finetime_angle #(
   end
 
   always_comb begin
-    if (state_q == AnLoadIm) begin
+    if (load_im_q[0]) begin
       y_next = hold_re_q[InWidth-1] ? -(work_t'(norm_part) <<< FracBits) : work_t'(norm_part) <<< FracBits;
     end else begin
       y_next = y_q[WorkWidth-1] ? y_q + x_shift : y_q - x_shift;
@@ -177,7 +205,7 @@ module mgo_finetime_angle #(
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == AnLoadIm || run_y_q) begin
+    if (load_im_q[0] || run_y_q) begin
       down_q <= y_next[WorkWidth-1];
     end
   end

@@ -15,7 +15,7 @@ module mgo_finetime_array
     input  logic        [                      2:0] energy_row,
     input  logic        [            NumLanes-1:0][1:0][QWidth-1:0] lane_sample,
     input  logic                                       use_cand,
-    input  logic        [                      3:0] groups,
+    input  logic        [            NumLanes-1:0][3:0] groups,
     input  tap_t        [             NumTaps-1:0] main_taps,
     input  tap_t        [             NumTaps-1:0] cand_taps,
     output tap_t        [            NumLanes-1:0] lane_tap,
@@ -130,7 +130,7 @@ module mgo_finetime_array
   always_comb begin
     for (int lane = 0; lane < NumLanes; lane++) begin
       logic [3:0] row;
-      row = {1'b0, fetch_slot_q[lane]} + groups - 4'(NumSlots);
+      row = {1'b0, fetch_slot_q[lane]} + groups[lane] - 4'(NumSlots);
       tap_d[lane] = '0;
       if (!row[3]) begin
         tap_d[lane] = use_cand ? cand_taps[NumLanes*row[2:0]+lane] : main_taps[NumLanes*row[2:0]+lane];

@@ -204,7 +204,9 @@ module mgo_finetime_corr
   logic     [NumLanes-1:0][SlotWidth-1:0] fetch_slot_q;
   logic                             mode_a_q;
   logic                             mode_b_q;
-  logic     [                  3:0] groups_b_q;
+  logic     [NumLanes-1:0][3:0] groups_a_q;
+  logic     [NumLanes-1:0][3:0] groups_b_q;
+  logic     [                  3:0] groups_b_next;
   result_tag_t                      tag_slot_q;
   logic     [NumLanes-1:0][1:0][QWidth-1:0] lane_sample;
   logic                             energy_tap_q;
@@ -286,6 +288,20 @@ module mgo_finetime_corr
       lts_groups <= group_count(lts_count[6:3]);
     end
   end
+  // Every lane of array A has its own copy of the short-preamble group count, so that the count
+  // drives few loads. A copy loads only when it differs, which keeps synthesis from merging them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      groups_a_q <= {NumLanes{4'd1}};
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (start && groups_a_q[lane] != group_count(sp_count[6:3])) begin
+          groups_a_q[lane] <= group_count(sp_count[6:3]);
+        end
+      end
+    end
+  end
+
   assign sp_length  = FillWidth'({sp_groups, 3'b000});
   assign lts_length = FillWidth'({lts_groups, 3'b000});
 
@@ -449,6 +465,7 @@ module mgo_finetime_corr
   end
 
   assign energy_next = energy_step_q + 1'b1;
+  assign groups_b_next = b_cand ? sp_groups : lts_groups;
   assign fetch_start = strobe && line_now;
 
   // Take the array assignment with the strobe, and run a tap-energy pass after a start
@@ -456,20 +473,25 @@ module mgo_finetime_corr
     if (!rst_n) begin
       mode_a_q      <= 1'b0;
       mode_b_q      <= 1'b0;
-      groups_b_q    <= 4'd1;
+      groups_b_q    <= {NumLanes{4'd1}};
       energy_run_q  <= 1'b0;
       energy_step_q <= '0;
     end else if (clear_q[ClearEnergyRun]) begin
       mode_a_q      <= 1'b0;
       mode_b_q      <= 1'b0;
-      groups_b_q    <= lts_groups;
+      groups_b_q    <= {NumLanes{lts_groups}};
       energy_run_q  <= 1'b1;
       energy_step_q <= '0;
     end else begin
       if (fetch_start) begin
         mode_a_q   <= a_cand;
         mode_b_q   <= b_cand;
-        groups_b_q <= b_cand ? sp_groups : lts_groups;
+        // One copy per lane, each loaded only when it differs (see groups_a_q)
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          if (groups_b_q[lane] != groups_b_next) begin
+            groups_b_q[lane] <= groups_b_next;
+          end
+        end
       end
       if (energy_run_q) begin
         energy_run_q  <= energy_step_q != '1;
@@ -552,7 +574,7 @@ module mgo_finetime_corr
       .energy_row (energy_step_q[SlotWidth+LaneWidth-1:LaneWidth]),
       .lane_sample(lane_sample),
       .use_cand   (mode_a_q),
-      .groups     (sp_groups),
+      .groups     (groups_a_q),
       .main_taps  (sp_taps),
       .cand_taps  (cand_taps),
       .lane_tap   (lane_tap_a),

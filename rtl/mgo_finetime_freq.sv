@@ -195,6 +195,8 @@ module mgo_finetime_freq
   logic                                 angle_start;
   logic                                 angle_fine_q;
   logic                                 angle_done;
+  logic                                 angle_done_copy;
+  logic                                 noise_high_q;
   logic signed   [       VectorAngleWidth-1:0] angle;
   logic          [         MagWidth-1:0] magnitude;
   logic          [       ShiftWidth-1:0] norm_shift;
@@ -207,6 +209,7 @@ module mgo_finetime_freq
   logic          [         MagWidth:0] cross_mag;
   logic          [   NoiseFullWidth-1:0] cross_scaled_q;
   logic signed   [   NoiseFullWidth-1:0] noise_full_q;
+  logic          [   NoiseFullWidth-1:0] noise_full_d;
   logic          [   NoiseFullWidth-1:0] noise_scaled;
 
   assign size_n = (Log2NMax + 1)'(MinPoints) << size_q;
@@ -232,16 +235,21 @@ module mgo_finetime_freq
     end
   end
 
-  // The fine word and the noise each take their own copy of the size
+  // The fine word and the noise each take their own copy of the size. A copy loads only when it
+  // differs, which keeps synthesis from merging the two.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recip_q      <= lag_recip(LagMin);
       size_fine_q  <= Fft128;
       size_noise_q <= Fft128;
     end else if (start_late_q[1]) begin
-      recip_q      <= recip_table[lag_q];
-      size_fine_q  <= size_q;
-      size_noise_q <= size_q;
+      recip_q <= recip_table[lag_q];
+      if (size_fine_q != size_q) begin
+        size_fine_q <= size_q;
+      end
+      if (size_noise_q != size_q) begin
+        size_noise_q <= size_q;
+      end
     end
   end
 
@@ -629,6 +637,7 @@ module mgo_finetime_freq
       .in_re    (angle_start && !coarse_age_q[11] ? sum_q[SumCrossRe] : sum_q[SumTotalRe]),
       .in_im    (angle_start && !coarse_age_q[11] ? sum_q[SumCrossIm] : sum_q[SumTotalIm]),
       .done     (angle_done),
+      .done_copy(angle_done_copy),
       .angle    (angle),
       .magnitude(magnitude),
       .shift    (norm_shift)
@@ -649,7 +658,9 @@ module mgo_finetime_freq
 
   always_ff @(posedge clk) begin
     if (angle_done) begin
-      angle18_q     <= operand_t'((angle + VectorAngleWidth'(2)) >>> 2);
+      angle18_q <= operand_t'((angle + VectorAngleWidth'(2)) >>> 2);
+    end
+    if (angle_done_copy) begin
       mag_q         <= magnitude;
       noise_shift_q <= norm_shift;
     end
@@ -672,7 +683,7 @@ module mgo_finetime_freq
 
   // Fine word, then the magnitude scaled by the inverse gain and the noise
   always_ff @(posedge clk) begin
-    if (angle_done && angle_fine_q) begin
+    if (angle_done_copy && angle_fine_q) begin
       fine_freq <= freq_t'(angle) <<< (FreqWidth - VectorAngleWidth - 7 - int'(size_fine_q));
     end
     if (prod_tag_q.misc == MiscGainHigh) begin
@@ -683,6 +694,18 @@ module mgo_finetime_freq
   end
 
   // Noise in three stages: the scaled magnitude of C, the difference, then the division by 2N
+  // The upper half of the difference loads on a copy of the second stage, which reads its own
+  // state so that synthesis keeps it apart
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_high_q <= 1'b0;
+    end else if (start || stop) begin
+      noise_high_q <= 1'b0;
+    end else if (noise_stage_q[0] || noise_high_q) begin
+      noise_high_q <= noise_stage_q[0] && !noise_high_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       noise_stage_q <= '0;
@@ -696,6 +719,9 @@ module mgo_finetime_freq
     end
   end
 
+  assign noise_full_d = NoiseFullWidth'(sum_q[SumPower1]) + NoiseFullWidth'(sum_q[SumPower2]) -
+      cross_scaled_q;
+
   assign cross_mag = (MagWidth + 1)'((gain_sum_q + GainSumWidth'(1 << (GainShift - 1))) >> GainShift);
 
   always_ff @(posedge clk) begin
@@ -703,8 +729,10 @@ module mgo_finetime_freq
       cross_scaled_q <= (NoiseFullWidth'(cross_mag) << noise_shift_q) << 1;
     end
     if (noise_stage_q[1]) begin
-      noise_full_q <= NoiseFullWidth'(sum_q[SumPower1]) + NoiseFullWidth'(sum_q[SumPower2]) -
-          cross_scaled_q;
+      noise_full_q[NoiseFullWidth/2-1:0] <= noise_full_d[NoiseFullWidth/2-1:0];
+    end
+    if (noise_high_q) begin
+      noise_full_q[NoiseFullWidth-1:NoiseFullWidth/2] <= noise_full_d[NoiseFullWidth-1:NoiseFullWidth/2];
     end
     if (noise_stage_q[2]) begin
       if (noise_full_q < 0) begin
