@@ -1108,7 +1108,7 @@ int test_false_alarm_then_packet(uint64_t seed) {
     std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
     for (int r = 0; r < NumRx; ++r) {
       model_skips_burst(bench.rx[r], 0);
-      check_extra_causes(bench, r, 1, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_PREEMPTED});
+      check_extra_causes(bench, r, 1, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS, MGO_CAUSE_PREEMPTED});
       check_numerics(bench, r, 0.5);
     }
     check_counters(bench);
@@ -1221,6 +1221,10 @@ int main(int argc, char** argv) {
   if (test == "multipath_cp4_0db") return test_multipath_spread(seed, 0.0);
   if (test == "multipath_cp4_20db") return test_multipath_spread(seed, 20.0);
   if (test == "lag_32_128") return test_lag_range(seed);
+  if (test == "late_header_lost") return test_late_header_lost(seed);
+  if (test == "late_header_end") return test_late_header_end(seed);
+  if (test == "late_header_preempted") return test_late_header_preempted(seed);
+  if (test == "late_header_overrun") return test_late_header_overrun(seed);
   if (test == "perf_loss") return test_perf_loss(seed);
   if (test == "perf_detect") return test_perf_detect(seed);
   if (test == "perf_false_alarm") return test_perf_false_alarm(seed);

@@ -1871,3 +1871,179 @@ int test_rst_n_mid_packet(uint64_t seed) {
   check_record_counters(bench, log_from);
   return finish(bench, "rst_n_mid_packet");
 }
+
+// Header decoder that is slow or loses a result while a newer packet is taken in TRACK
+// Receiver 0 (N = 128, CP = 32, H = 2) carries the case, the other three ordinary traffic.
+enum class LateHeader { Lost, End, Preempted, Overrun };
+
+int run_late_header(uint64_t seed, LateHeader kind, const char* name) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const RxPlan others[3] = {
+      {.n = 256, .cp = 64, .smooth = 1, .carrier_hz = 14000.0, .ready_probability = 0.8, .stall_max = 6,
+       .lengths = {8, 6}, .lead_in = 655.9},
+      {.n = 512, .cp = 64, .smooth = 2, .carrier_hz = -27000.0, .ready_probability = 0.7, .stall_max = 6,
+       .lengths = {6, 5}, .lead_in = 690.4, .loop_gain = 64},
+      {.n = 1024, .cp = 128, .smooth = 1, .carrier_hz = 23000.0, .ready_probability = 0.75, .stall_max = 12,
+       .lengths = {5}, .lead_in = 744.8},
+  };
+  std::vector<Event> events[NumRx];
+  for (int r = 1; r < NumRx; ++r) prepare_packets(bench, r, others[r - 1], events[r], seed);
+  const RxPlan plan{.n = 128, .cp = 32, .carrier_hz = -18000.0, .ready_probability = 0.8, .stall_max = 6,
+                    .lead_in = 610.2};
+  const int h = HeaderSymbols, n = plan.n, symbol = plan.n + plan.cp;
+  const int announced = kind == LateHeader::Preempted ? 5 : h;
+  RxAgent& a = bench.rx[0];
+  std::vector<Event>& e = events[0];
+  if (kind == LateHeader::Lost) {
+    e = {{.length = h, .cause = MGO_CAUSE_HEADER_TIMEOUT, .answer = {Answer::None}},
+         {.length = 4, .gap = 100.0},
+         {.length = 6, .gap = 400.0}};
+    prepare_events(bench, 0, plan, e, seed);
+  } else if (kind == LateHeader::Overrun) {
+    e = {{.length = h, .cause = MGO_CAUSE_HEADER_TIMEOUT, .answer = {Answer::None}}, {.length = 4, .gap = 400.0}};
+    prepare_events(bench, 0, plan, e, seed);
+  } else {
+    // Move B so that its trigger falls in the capture of A's window 3, after the header windows
+    e = {{.length = h, .cause = kind == LateHeader::End ? MGO_CAUSE_END : MGO_CAUSE_PREEMPTED,
+          .answer = {Answer::None}},
+         {.length = 4, .gap = 200.0}};
+    prepare_events(bench, 0, plan, e, seed);
+    const ModelPacket first =
+        model_receive(front_end_samples(a.received.samples), std::max(0, int(e[0].start) - 150), h, a.air,
+                      model_config(a));
+    const int aim = first.data_start + 3 * symbol + n / 2;
+    e[1].gap += aim - e[1].trigger;
+    std::printf("rx0: data window 0 of A at %d, window 3 from %d to %d, B moved to a gap of %.0f samples to trigger "
+                "near %d\n",
+                first.data_start, first.data_start + 3 * symbol, first.data_start + 3 * symbol + n - 1, e[1].gap, aim);
+    prepare_events(bench, 0, plan, e, seed);
+  }
+  if (!bench.error.empty()) return finish(bench, name);
+
+  // A foreign result ahead of the lost one, two ids away so that it never names B
+  int first_id = -1;
+  uint64_t header_done = 0;
+  const auto decoder = a.scoreboard.on_header_done;
+  a.scoreboard.on_header_done = [&, decoder](int pkt) {
+    decoder(pkt);
+    if (a.scoreboard.results.size() != 0 || first_id >= 0) return;
+    first_id = pkt;
+    header_done = bench.cycle;
+    if (kind == LateHeader::Lost) a.replies.push_back({bench.cycle + uint64_t(a.decoder_delay), (pkt + 2) & 3, 4});
+  };
+
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  Corner corner(bench);
+  const bool zero_timeout = kind == LateHeader::Lost;
+  if (!bring_up_with(bench, {0, 1, 2, 3}, [&](int r) {
+        if (r == 0 && zero_timeout) bench.write(0, MGO_HDR_TIMEOUT, 0);
+      }))
+    return finish(bench, name);
+  std::printf("[%10llu] rx0 HDR_TIMEOUT %s\n", (unsigned long long)bench.cycle, zero_timeout ? "0" : "at reset");
+
+  // Commit while A waits, so that COMMIT_PENDING must clear once the receiver is idle again
+  corner.at("rx0 header of A out, CTRL.COMMIT written", [&] { return header_done != 0; },
+            [&] {
+              bench.write(0, MGO_CTRL, MGO_CTRL_ENABLE_MASK | MGO_CTRL_COMMIT_MASK);
+              bench.check(0, MGO_STATUS, MGO_STATUS_COMMIT_PENDING_MASK, MGO_STATUS_COMMIT_PENDING_MASK);
+            });
+
+  // Follow the state from A's header on, and answer A once B has been taken
+  uint32_t last_state = MGO_STATE_LISTEN;
+  size_t last_track = 0, taken = 0, answered = 0;
+  bool listen_seen = false;
+  corner.watch(0, [&](uint32_t value) {
+    if (!header_done) return false;
+    const uint32_t state = value & MGO_STATUS_STATE_MASK;
+    const size_t samples = a.accept_cycle.size();
+    if (state != last_state)
+      std::printf("[%10llu] rx0 STATUS.STATE %u after %zu samples\n", (unsigned long long)bench.cycle, state, samples);
+    last_state = state;
+    if (state == MGO_STATE_TRACK && !taken) last_track = samples;
+    if (state == MGO_STATE_LISTEN && !taken) listen_seen = true;
+    if (state == MGO_STATE_ACQUIRE && !taken) {
+      taken = samples;
+      if (kind != LateHeader::Lost) {
+        answered = samples;
+        a.replies.push_back({bench.cycle + 16, first_id, announced, true});
+        std::printf("[%10llu] rx0 A answered with length %d after %zu samples\n", (unsigned long long)bench.cycle,
+                    announced, samples);
+      }
+    }
+    return taken != 0;
+  });
+  if (!corner.traffic()) return finish(bench, name);
+  std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+
+  // Order and timing of A's record against B's LTS2 window
+  const std::vector<SeenRecord> records = seen_records(a);
+  const std::vector<PacketResult>& results = a.scoreboard.results;
+  if (results.size() < 2 || records.size() < 2) {
+    bench.fail("rx0 fewer than two closing records");
+    return finish(bench, name);
+  }
+  const int64_t window_b = int64_t(results[1].record.window_start);
+  const int64_t lts2_last = window_b - plan.cp - 1;
+  const int64_t window3 = int64_t(results[0].record.window_start) + 3 * symbol;
+  std::printf("rx0: A id %d, STATE TRACK last read after %zu samples, ACQUIRE first read after %zu, A's window 3 "
+              "from %lld, B's window 0 at %lld, its LTS2 window ends at %lld, A's record at cycle %llu with %u "
+              "symbols\n",
+              first_id, last_track, taken, (long long)window3, (long long)window_b, (long long)lts2_last,
+              (unsigned long long)records[0].cycle, records[0].symbols);
+  if (!taken) bench.fail("rx0 no take seen after A's header, case not reached");
+  if (lts2_last < 0 || lts2_last >= int64_t(a.accept_cycle.size())) {
+    bench.fail("rx0 B's LTS2 window outside the stream");
+  } else if (kind == LateHeader::Lost) {
+    const uint64_t captured = a.accept_cycle[size_t(lts2_last)];
+    std::printf("rx0: A's record %lld cycles after the last sample of B's LTS2 window was accepted\n",
+                (long long)(int64_t(records[0].cycle) - int64_t(captured)));
+    if (records[0].cycle <= captured) bench.fail("rx0 A closed before B's LTS2 window was captured");
+    if (results[1].symbol_end_cycle.empty() || records[0].cycle >= results[1].symbol_end_cycle[0])
+      bench.fail("rx0 A's record not ahead of B's tones");
+  } else if (kind == LateHeader::Overrun) {
+    // Window 4 needs the buffer that holds symbol H, long before B triggers
+    const uint64_t needed = a.accept_cycle.at(size_t(window3 + symbol));
+    std::printf("rx0: A's record %lld cycles after the first sample of its window 4 was accepted\n",
+                (long long)(int64_t(records[0].cycle) - int64_t(needed)));
+    if (records[0].cycle <= needed) bench.fail("rx0 A closed before its window 4 had to start");
+    if (taken && records[0].cycle >= a.accept_cycle.at(taken - 1))
+      bench.fail("rx0 A's record after B was taken");
+    if (!listen_seen) bench.fail("rx0 never in LISTEN between A's header and B's trigger");
+  } else {
+    if (int64_t(last_track) < window3)
+      bench.fail("rx0 take seen before A's window 3 started (last TRACK read after " + std::to_string(last_track) +
+                 " samples), case not reached");
+    if (int64_t(answered) >= lts2_last) bench.fail("rx0 A answered after B's LTS2 window, case not reached");
+  }
+
+  // A's header symbols and record against the model
+  const ModelPacket model =
+      check_packet_numerics(bench, 0, 0, e[0].packet, std::max(0, int(e[0].start) - 150), plan.carrier_hz, 0.5,
+                            false)
+          .model;
+  RecordExpect want{.cause = e[0].cause, .n = n, .carrier_hz = plan.carrier_hz, .fine = true};
+  want.model_noise = model.noise;
+  want.power_low = model.power_low;
+  want.power_high = model.power_high;
+  want.window = model.window_start + 2 * n + plan.cp;
+  check_record(bench, 0, records[0], want, "A");
+  for (int r = 0; r < NumRx; ++r) check_events(bench, r, events[r]);
+
+  // The commit made while A waited is applied
+  if (bench.error.empty() && wait_status(bench, 0, MGO_STATUS_COMMIT_PENDING_MASK, 0, "COMMIT_PENDING clear"))
+    std::printf("[%10llu] rx0 COMMIT_PENDING clear\n", (unsigned long long)bench.cycle);
+  check_extra(bench);
+  check_record_counters(bench);
+  return finish(bench, name);
+}
+
+int test_late_header_lost(uint64_t seed) { return run_late_header(seed, LateHeader::Lost, "late_header_lost"); }
+int test_late_header_end(uint64_t seed) { return run_late_header(seed, LateHeader::End, "late_header_end"); }
+int test_late_header_overrun(uint64_t seed) {
+  return run_late_header(seed, LateHeader::Overrun, "late_header_overrun");
+}
+int test_late_header_preempted(uint64_t seed) {
+  return run_late_header(seed, LateHeader::Preempted, "late_header_preempted");
+}
