@@ -28,8 +28,9 @@ Testbench
    * - Header decoder
      - Answers every packet after its last header tone has left the block, after a programmable delay, with
        ``hdr_ok`` set, the packet's length and the PACKET value of the header tones. A test can instead answer
-       with ``hdr_ok`` low or another length, or first send a result with another packet number, followed by
-       the real result 150 cycles later or by nothing
+       with ``hdr_ok`` low or another length, send a result with another packet number first, followed by
+       the real result 150 cycles later or by nothing, drop the result, or answer at a point of its own choosing
+       (for example once STATUS shows that a newer packet was taken)
    * - Output sink
      - Drives ``m_axis_tready`` with random stalls of programmable probability and length, and checks that
        ``tvalid`` is never withdrawn and the beat never changes while stalled
@@ -128,37 +129,38 @@ delay spread of CP/8 and profile 2 of CP/4.
 Reference model
 ---------------
 
-The model follows the algorithms of the architecture document in double precision on the exact samples that the
-source fed to the block:
+The model (``dv/top/model.h``) works in double precision on the exact samples that the source fed to the block.
+Its fine timing follows the rules of the fine-timing unit document, with the two exceptions given after the list:
 
 #. DC removal with the detector's time constant, delayed autocorrelation over W samples at lag L with R the mean
    of the energies of the current and the delayed samples, and a trigger when \|P\|² ≥ T·R² has held for K
-   samples. The model does not quantize the samples as the detector does.
-#. Coarse frequency from the window sum at the trigger for the short-preamble search, then from the correlation
-   accumulated from the trigger to the last short-preamble peak.
-#. Short-preamble and long-training correlation with the quantized taps, leading-edge search over the D
-   magnitudes before the long-training peak, and the LTS1 window start the timing advance before the edge.
-#. Fine frequency and noise variance from the training pair, least-squares estimate on the LTS2 transform,
-   smoothing with the programmed weights and the 5, 3, 1 fallback at the edges of the training tones.
+   samples. The detector's coarse estimate is the angle of P at the trigger over L. The model does not quantize
+   the samples as the detector does.
+#. From the sample after the trigger, 16 scale samples, then short-preamble and long-training correlation of the
+   derotated stream with the quantized taps (tap counts in whole groups of 8). A result is above its threshold
+   when \|c\|² ≥ ρ²·E·P, with E the tap energy and P the energy of the samples correlated.
+#. Confirmation by the first short-preamble result above SP_THRESHOLD within CONFIRM_PERIODS·L results, and
+   later peaks under the unit's blanking, period, level and quiet rules. The largest eligible long-training
+   result is kept once 16 results have passed without a larger one, and only a result 2.25 times larger replaces
+   it. The leading edge is the earliest of the D positions before the peak whose magnitude code reaches the
+   EDGE_FRACTION limit, and the LTS1 window starts the timing advance before it. The window is released with the
+   result of sample s + N − 6 once the preamble has gone quiet. NOT_CONFIRMED and NO_LTS end a detection at the
+   results the unit document gives.
+#. Coarse frequency from the lag-L products of the DC-removed stream before the derotator, summed between the
+   packet's own short-preamble peaks. Every peak from the second on refreshes it, and the refresh applies from
+   11 samples after the peak, as in the block. Without a second peak the detector's estimate stays.
+#. Fine frequency and noise variance (P1 + P2 − 2\|C\|)/(2N) from the training pair, least-squares estimate on
+   the LTS2 transform, smoothing with the programmed weights and the fallback from five to three to one tap at
+   the edges of the training tones.
 #. Per data symbol, the pilot slope from the lower and upper pilot halves after the timing loop's predicted
-   drift, the common phase from the slope-corrected sum, and MMSE equalization.
+   drift, the common phase from the slope-corrected sum, and MMSE equalization with reliability \|H\|²/σ².
 #. The carrier and timing loops of pilot tracking with the programmed gains. Their tracking frequency, phase step
    and window adjustments take effect at the start of window m+2, as in the block.
 
-The specification leaves the peak rules of fine timing to the unit, so the model uses its own. They decide only
-where the model's window lands:
-
-* A short-preamble peak confirms the trigger when its correlation magnitude, normalized by the tap and sample
-  energies, reaches the square root of SP_THRESHOLD (0.35 at the value used), is the largest within half a
-  period on either side, and the last L samples repeat the L before them (normalized lag-L correlation of at
-  least 0.5 with the means removed). The mean removal keeps the decaying DC-filter tail after a strong packet
-  from passing as a preamble.
-* Later peaks are followed one period apart (within 2 samples) while the last period still repeats the one
-  before. The last of them ends the coarse accumulation and starts the long-training search.
-* The long-training peak is the largest correlation magnitude within guard + M + CP samples after the last
-  short-preamble peak whose normalized value reaches the square root of LTS_THRESHOLD.
-
-A trigger that no short-preamble peak confirms is skipped, and the search goes on after its confirmation window.
+The model leaves out two parts of the unit. It correlates the derotated samples at full precision instead of
+reducing them to 12 bits per part with the packet's shift, and it has no preemption candidates, so a trigger
+during a detection is never considered. A detection that ends with NOT_CONFIRMED or NO_LTS is skipped, and the
+detector search starts again after the sample that ended it.
 
 Checks
 ------
@@ -167,9 +169,13 @@ Framing is checked exactly. For every packet the scoreboard expects the programm
 with every data tone of the tone map in ascending frequency order, the FIRST_TONE and LAST_TONE flags on the first
 and last tone, HEADER on the first H symbols, FIRST_SYMBOL on symbol 0, and PACKET incremented modulo 4 from one
 packet to the next. The packet number of the first packet after reset is not fixed by the specification, so it is
-taken as seen. The closing record must have five beats with END_RECORD (or ABORT_RECORD) on every beat, the beat
-number in BIN, ``tlast`` on beat 4 only, zero in the unused bits, the expected cause, and tone and symbol counts
-equal to what was output.
+taken as seen. The closing record must have six beats with END_RECORD (or ABORT_RECORD) on every beat, the beat
+number in BIN, ``tlast`` on beat 5 only, zero in the unused bits, the expected cause, and tone and symbol counts
+equal to what was output. The corner and fine-timing runs also check beat 5, the start of data window 0, against
+the model's window (within one sample) or against the ISI-free part of the cyclic prefix, and the runs built on
+the corner helpers read MEAS_COARSE, MEAS_FINE, MEAS_POWER, MEAS_NOISE, MEAS_CLOSE, MEAS_TONES and IRQ_STATUS
+after every closing record that is not followed by a newer one before the reads end, and compare them with the
+record.
 
 A packet that a test aborts on purpose is expected with its cause. After a header failure (HEADER_ERROR,
 BAD_LENGTH or HEADER_TIMEOUT) no tone beyond the H header symbols may leave, because the length is not known.
@@ -212,7 +218,10 @@ Numerics are checked per packet against the model and the channel:
 Tests
 -----
 
-The runs are listed in ``dv/top/runs.txt`` and use fixed seeds.
+The runs are listed in ``dv/top/runs.txt`` and use fixed seeds. The first group below exercises the receiver as
+a whole, the corner group the abort causes, resets, mode changes and the header wait, and the fine-timing group
+the detection, the window and the frequency estimates. The nine ``perf_`` points of the performance sweep
+complete the list.
 
 .. list-table::
    :header-rows: 1
@@ -287,8 +296,9 @@ The runs are listed in ``dv/top/runs.txt`` and use fixed seeds.
    * - ``false_alarm_then_packet``
      - A periodic burst of period L = 64 with a random period, 6,000 LSB rms, 160 samples (L + W + 2K) long and at
        −70 kHz, ends 20, 60, 120 and 200 samples before a real packet at +36.6 kHz on receivers 0 to 3 (N = 128
-       to 1,024). The burst's detection must close with exactly one abort record, NOT_CONFIRMED or PREEMPTED,
-       and both packets of every receiver must end normally and pass the numeric checks
+       to 1,024). The burst's detection has no packet of its own, so it must close with exactly one abort record
+       whose cause is one that the cause table allows for it (NOT_CONFIRMED, NO_LTS or PREEMPTED), and both
+       packets of every receiver must end normally and pass the numeric checks, loss within 0.5 dB included
    * - ``weak_after_strong``
      - AGC enabled on two receivers (N = 128 and 256). A packet at 16,000 LSB rms without noise of its own is
        followed 3,000 samples later by one at 200 LSB rms and 3 dB in the noise floor of 141 LSB rms per part.
@@ -303,9 +313,168 @@ The runs are listed in ``dv/top/runs.txt`` and use fixed seeds.
        deliver every symbol and its end record first, and the detection must then close with one NOT_CONFIRMED
        record. The run fails if the older packet's last tone leaves before the detection has closed, because
        the case was then not reached
+   * - ``coarse_edge``
+     - A short preamble of 8 periods of L = 128 and carrier offsets of ±36.6 kHz and ±0.97 of the coarse range
+       fs/(2L), three packets per receiver at N = 1,024, 512, 256 and 1,024. The coarse word must be within
+       fs/(2N) of the true offset, and every packet must pass the numeric checks
+   * - ``drift_slip_1024``
+     - Two packets of 200 symbols at N = 1,024, CP = 128, ±36.6 kHz with ±40 ppm and loop gains of 64, each
+       symbol within 0.5 dB of the model. The model's windows must move with the sampling drift (within 2
+       samples of it), or the case is not reached. Receivers 2 and 3 carry 28 packets of 40 symbols (N = 128)
+       and 20 of 30 symbols (N = 256)
+   * - ``mode_change_isolation``
+     - Receiver 3 is disabled, loaded with another FFT size, CP, tone map, header length and thresholds,
+       committed and enabled, and gets a commit while the first packet of the new mode is open, while receivers
+       0 to 2 receive. The run is repeated without the change, and the output beats and input transfers of
+       receivers 0 to 2 must be identical in both, cycle for cycle, with the same number of gain steps
+   * - ``abort_records``
+     - Every abort cause on four receivers: NOT_CONFIRMED on a burst, NO_LTS on a preamble without training,
+       HOST_ABORT in ACQUIRE and TRACK and by clearing CTRL.ENABLE, HEADER_ERROR, BAD_LENGTH (0, H − 1 and
+       MAX_LENGTH + 1), HEADER_TIMEOUT by the timer and by the buffer rule, INPUT_STALL in ACQUIRE and TRACK,
+       PREEMPTED, OVERRUN, and packets taken while the previous one waits for its header result (ending it by a
+       length of H or preempting it by a longer one). Every record is checked beat by beat against the model and
+       the channel. After a host abort or a cleared CTRL.ENABLE the state must reach LISTEN or DISABLED within
+       the abort bound, and an input stall must abort STALL_TIMEOUT cycles after the last sample
+   * - ``abort_records_stalled``
+     - The same with the output held, so that the abort records wait behind stalled tones
+   * - ``saturation``
+     - Long stretches beyond full scale in the preamble, in data and in listen, with the AGC on receivers 0 to 2.
+       COUNT_SAT must equal the saturated samples fed, the gain steps must follow the AGC rules and the gain must
+       return to 0 dB. Symbols that hold saturated samples are left out of the numerics and checked for
+       wrap-around instead of saturation
+   * - ``soft_reset_isolation``
+     - A soft reset of receiver 1 in mid-packet while the others receive, compared with the same traffic without
+       it. Receivers 0, 2 and 3 must be identical in both runs, cycle for cycle
+   * - ``rst_n_mid_packet``
+     - ``rst_n`` while receiver 2 is in the middle of a packet after AGC steps. In the first cycle after the
+       release an APB write and read wait for the synchronizer, the registers and counters checked read their
+       reset values, no receiver accepts the offered sample and no gain step is requested. Fresh traffic on all
+       four receivers must then pass every check, with the gain steps of receiver 2 netting to zero
+   * - ``late_header_lost``
+     - Receiver 0 at N = 128, CP = 32, H = 2 and HDR_TIMEOUT = 0, with the other three receiving. Packet A
+       (2 symbols) gets only a result with another packet number, packet B (4 symbols) follows 100 samples after
+       A and is taken in TRACK, then packet C. A must close with HEADER_TIMEOUT after its 2 header symbols,
+       after the last sample of B's LTS2 window was accepted and before B's first tone. B and C must end
+       normally, and a commit written while A waits must be applied (COMMIT_PENDING clear) after the traffic
+   * - ``late_header_end``
+     - The same receiver with HDR_TIMEOUT at its reset value. Packet B is placed so that its trigger falls in
+       A's data window 3, and the decoder answers A with L = 2 once STATUS shows B in ACQUIRE. STATUS must have
+       read TRACK after the start of A's window 3, and the answer must come before B's LTS2 window. A must end
+       with 2 symbols and no tone of symbols 2 or 3, and B must end within 0.5 dB of the model
+   * - ``late_header_preempted``
+     - As ``late_header_end`` with A answered L = 5. A must close with PREEMPTED after its 2 header symbols and
+       B must end normally
+   * - ``late_header_overrun``
+     - As ``late_header_end`` with 400 noise samples between A and B. A's data window 4 needs the buffer that
+       holds symbol 2 before B triggers, so A must close with HEADER_TIMEOUT (2 symbols) after the first sample of
+       that window and before B is taken, with the receiver in LISTEN in between. The later answer is discarded
+       and B must end normally
+   * - ``false_alarm_128`` to ``false_alarm_1024``
+     - The burst of ``false_alarm_then_packet`` ahead of a packet of 4 and one of 3 symbols, all four receivers
+       at one FFT size, with carrier offsets of +36.6, −36.6, +25 and −12 kHz. At most one detection without a
+       packet per receiver, closed with NOT_CONFIRMED, NO_LTS or PREEMPTED. Every packet must be within 0.5 dB of
+       the model, with coarse plus fine frequency within 0.02·fs/N of the true offset and data window 0 in the
+       ISI-free part of the cyclic prefix
+   * - ``window_position``
+     - Six 2-symbol packets per receiver at N = 128 to 1,024 with CP of 8, 16, 24 and 40 samples and fractional
+       timing offsets, in AWGN. The checks of the ``false_alarm_`` runs, and the spread of the block's window
+       starts against the model's is printed
+   * - ``leading_edge_128``, ``leading_edge_1024``
+     - Sixteen channels of two and three paths with a later path up to 10 dB stronger than the first, four per
+       receiver, EDGE_FRACTION 0.2. The same checks, with the ISI-free part taken from the last path
+   * - ``fine_freq_128`` to ``fine_freq_1024``
+     - 50 one-symbol packets per receiver (200 per run) at 10 dB in AWGN with H = 1. Every packet must be
+       received, and the mean square error of the fine estimate and of coarse plus fine must not exceed twice
+       the lower bound 1/(4π²N³ρ)
+   * - ``multipath_cp4_0db``, ``multipath_cp4_20db``
+     - Profile 2 with an RMS delay spread of CP/4 (8 samples at CP = 32), three 4-symbol packets per receiver at
+       N = 128 to 1,024, at 0 dB (detector threshold 0.125) and 20 dB. Every packet that the model receives must
+       be received within 0.5 dB of the model, with the frequency within 0.02·fs/N of the model's
+   * - ``lag_32_128``
+     - Short-preamble periods of 32 (N = 256 and 1,024) and 128 samples (N = 512 and 1,024) with SP_THRESHOLD
+       0.25, three packets per receiver, with the checks of the ``false_alarm_`` runs
+   * - ``perf_loss_128_cp8_0db``
+     - Sweep point (see Performance sweep): N = 128, CP = 8, AWGN, 0 dB, +36.6 kHz and +40 ppm
+   * - ``perf_loss_512_cp32_cp4_30db``
+     - Sweep point: N = 512, CP = 32, profile 2, 30 dB, −36.6 kHz and −40 ppm
+   * - ``perf_loss_1024_cp256_30db``
+     - Sweep point: N = 1,024, CP = 256, AWGN, 30 dB, −36.6 kHz and −40 ppm
+   * - ``perf_loss_128_cp32_cp8_0db``
+     - Sweep point: N = 128, CP = 32, profile 1, 0 dB, −36.6 kHz and −40 ppm
+   * - ``perf_loss_256_cp64_cp4_30db``
+     - Sweep point: N = 256, CP = 64, profile 2, 30 dB, +36.6 kHz and +40 ppm
+   * - ``perf_dc_1024``
+     - Sweep point with a DC offset of 400 − 240j LSB: N = 1,024, CP = 128, AWGN, 20 dB, 19,531 Hz and 21.345 ppm
+   * - ``perf_detect_128``, ``perf_detect_1024``
+     - Detection points: 200 packets at N = 128, CP = 16 and 100 packets at N = 1,024, CP = 128
+   * - ``perf_false_alarm``
+     - False-alarm point: QUANT_SHIFT 9, 250,000 noise samples per receiver
 
-Every run except ``reset_first_cycle`` waits 16 cycles after ``rst_n`` before its first APB access, so that only
-that run tests the first cycle.
+Every run except ``reset_first_cycle`` and ``rst_n_mid_packet`` waits 16 cycles after ``rst_n`` before its first
+APB access, so that only those runs test the first cycle.
+
+The runs in ``dv/top_macros/runs.txt`` build the same harness with ``MGO_IHP_MACROS`` defined, so that the SRAM
+wrapper instantiates the SG13G2 macro models of ``dv/sram`` instead of its behavioural array. They repeat
+``e2e_quad``, ``multipath_quad``, ``detect_3db``, ``latency_1024`` and ``mode_change`` with the same seeds and
+checks. A checker bound to every macro asserts that the macro is never enabled while its receiver listens.
+
+Unit tests
+----------
+
+Each folder of ``dv/unit`` holds one testbench, run by ``make test-<name>``. A folder with a ``runs.txt`` is run
+once per line, and a ``check.py`` checks the run's output files after the simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Content
+   * - ``cfg``
+     - Configuration unit: reset values, access types, byte strobes, table access while open and refused while
+       not, commit timing and the write in the copy cycle, every field to the active configuration, interrupts,
+       measurements, counters and the soft-reset handshake, and the register gate's edges
+   * - ``detect``
+     - Detector in seven runs (preambles at lags of 16, 48 and 64, noise only, the reset configuration, a weak
+       input and QUANT_SHIFT 0), with the triggers against the detector equations and 2,000 metric vectors at
+       and next to the trigger and re-arm boundaries
+   * - ``ingress``
+     - DC removal, power windows, AGC steps with slow front ends, the gain restore, a soft reset while a step
+       settles, clipping and a reset in traffic, against a model of the equations
+   * - ``derot``
+     - Coarse, fine and tracking terms loaded around the sample strobe, a restart, and the output against a
+       double-precision model
+   * - ``finetime``
+     - Fine timing over ten cases: window timing at N = 128 and 1,024, fine frequency, scale, taps, L = 128, the
+       guard, NOT_CONFIRMED, NO_LTS and a preemption candidate, against double-precision models of the coarse
+       and fine estimates and the channel geometry
+   * - ``finetime_corr``
+     - The fine-timing correlator in C++ against a bit-exact model of the unit document's arithmetic (reduction,
+       correlations, energies, threshold products and level codes) for eleven packets of changing level, tap
+       count, threshold and period, candidate taps and results exactly on the thresholds
+   * - ``fft``
+     - Transforms at every size against NumPy (``check.py``), cycles per transform, overruns and resets
+   * - ``chanest``
+     - Channel estimator against a model: least-squares estimate, smoothing, noise, MMSE gain and reliability,
+       with directed and random packets and resets in mid-pass
+   * - ``pilot``
+     - Pilot estimator and both loops against a double-precision model, the slope accuracy at N = 1,024, slips,
+       inserts and a long packet
+   * - ``eq``
+     - Equalizer at N = 128 and 1,024 against a double-precision model with pilot, credit and abort models
+   * - ``egress``
+     - Records in reservation order, credits, abort records behind older end records and random backpressure
+   * - ``seq``
+     - Sequencer scenarios: start sequence, abort causes and the abort bound, coarse loads, header results and
+       the takes in TRACK while a packet waits for its result, and random packet paths
+   * - ``listen_power``
+     - The whole block in listen over 10\ :sup:`6` noise samples per receiver: share of flop bits enabled and
+       SRAM enables, at two noise levels
+   * - ``cmul``, ``cordic``, ``recip``
+     - Shared arithmetic against double precision
+   * - ``fifo``, ``sram``, ``clock_gate``, ``reset_sync``
+     - FIFO against a reference queue, the SRAM wrapper against an array model, the clock gate and the reset
+       synchronizer
 
 Running the tests
 -----------------
@@ -363,10 +532,8 @@ Results
      - Fail. Every cause and count is as expected, but the 6-symbol packet after a header-only packet at
        N = 1,024 is 2.17 dB below the model on every symbol
    * - ``false_alarm_then_packet``
-     - One NOT_CONFIRMED or PREEMPTED record, both packets received
-     - Fail. PREEMPTED at N = 256, 512 and 1,024. At N = 128 (burst ending 20 samples before the packet) no abort
-       record is sent. The burst's detection takes the real packet as its own with a coarse word of −71 kHz,
-       where the model skips the burst's trigger and finds the packet
+     - One NOT_CONFIRMED, NO_LTS or PREEMPTED record, both packets received within 0.5 dB of the model
+     - Pass. NOT_CONFIRMED at N = 128, 512 and 1,024 and NO_LTS at N = 256, largest loss 0.02 dB (8 packets)
    * - ``weak_after_strong``
      - Weak packet received, gain restored
      - Pass, weak packets 0.0 and 0.1 dB below the model
@@ -418,9 +585,12 @@ with probability 0.8, stalls of up to 6 cycles).
 
 The multipath profiles of the sweep have an RMS delay spread of exactly CP/8 (profile 1) and CP/4 (profile 2).
 Their taps reach CP samples, and the decay constant is chosen so that the profile cut at CP has the stated spread.
-The other runs cut the taps 8 samples short of the CP, which lowers the spread. With a DC offset, the model
-receives the input with the known DC subtracted and removes DC with the ingress time constant, so the block's DC
-removal is compared with a DC-free ideal.
+The other runs cut the taps 8 samples short of the CP, which lowers the spread.
+
+The model receives the input with the block's DC handling. The detector's filter (DET_CFG.DC_SHIFT) runs up to the
+model's trigger, and its estimate there seeds the ingress filter (AGC_CFG.DC_SHIFT), as in the ingress. Every point
+also prints its loss against the same model with an ideal DC removal (the known DC subtracted and the ingress
+filter running from the start of the stream), which shows what the seeding itself costs.
 
 .. list-table:: Full sweep
    :header-rows: 1
@@ -438,4 +608,80 @@ removal is compared with a DC-free ideal.
    * - Detection
      - N = 128 and 1,024, each with CP = N/8 and N/4, 1,024 packets per size and CP
    * - False alarms
-     - QUANT_SHIFT of 4 to 13, 256,000 samples per receiver and setting, 10,240,000 samples in all
+     - QUANT_SHIFT of 0 to 13, 256,000 samples per receiver and setting, 14,336,000 samples in all. Settings of 14
+       and 15 are left out, because their input levels of 16,384 LSB rms and more clip the 16-bit input
+
+Mutants
+-------
+
+The mutants measure whether the unit tests notice a wrong line of RTL. Each row of ``dv/mutants/table.tsv`` is a
+deliberate one-line bug, given as the file, the line, its old text and its new text, and the unit test that must
+catch it. ``make mutants`` copies the repository (without ``build/`` and ``.git``) once per row into
+``build/mutants/<row>/repo``, applies the row to the copy's ``rtl/``, and runs the named test with the copy's own
+``dv/run_tests.sh``. No switch or define in the design selects a mutant. A row is found by its old text, with the
+line number as a hint, so that the table survives edits elsewhere in the file.
+
+A run kills its mutant when a run log holds a ``FAIL`` line (a failed check, the NumPy check or the testbench's
+cycle watchdog) or a failed assertion. A build error, a wall-clock time-out (300 s per run) or a crash is not a
+kill. ``make mutants`` runs the rows 8 at a time, prints one line per row and a summary, and fails when a row
+survives without a waiver, when more than two rows are waived, or when a row does not build or its old text is
+gone. Such a row leaves the table, and any other row stays.
+
+The lines were drawn once by ``dv/mutants/draw.sh`` from the committed RTL, with ``shuf`` fed by a fixed random
+source (seed 20261220). The script lists every line that one of the operators below changes, outside comments,
+declarations, reset branches, generated constant tables and vendor macro code, and sorts it as control (state,
+handshakes, counters, enables, by the names it uses) or data. It draws 15 lines of each class, picks each line's
+operator in a fixed random order, and keeps the first fault that passes a Verilator lint of the unit test. The
+first draw covers the configuration unit, sequencer, ingress, detector, derotator, FFT, egress, shared
+arithmetic, FIFO and wrappers. Fine timing, pilot tracking, the equalizer and the channel estimator were being
+rebuilt at that time and join in a later draw with a new seed. A later draw only adds rows.
+
+.. list-table:: Operators
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operator
+     - Fault
+   * - ``invert``
+     - The condition of an ``if`` is inverted
+   * - ``drop_enable``
+     - The condition of an ``if`` is replaced by ``1'b1``
+   * - ``eq_swap``
+     - The first ``==`` becomes ``!=``, or the reverse
+   * - ``compare_off``
+     - The first ``<``, ``<=``, ``>`` or ``>=`` moves by one (``<`` to ``<=`` and so on)
+   * - ``const_off``
+     - The first decimal constant outside a bit select grows by one
+   * - ``and_or``
+     - The first ``&&`` and ``||``, or else ``&`` and ``|``, are swapped
+   * - ``plus_minus``
+     - The first binary ``+`` and ``-`` are swapped
+   * - ``stuck``
+     - The right-hand side of an assignment becomes ``'0`` (``1'b1`` for a ``1'b0``)
+
+.. list-table:: Mutant results, ``make mutants``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Draw
+     - Result
+   * - Seed 20261220, 30 rows
+     - 30 killed, none survived or waived, about 3.5 minutes on 8 cores
+
+In the first run two rows survived. M09 widened the enable of the configuration register gate to every APB
+write and every access to a configuration register. Because each flop behind the gate has its own enable, this
+only costs power, so the configuration test now counts the gate's edges and requires that reads of every
+register leave it closed. M20 subtracted the low part of the re-arm product instead of adding it, which moves the
+re-arm boundary by less than one part in 2\ :sup:`16`. The detector test now drives 2,000 vectors through a
+second metric instance, with \|P\|² at and next to the trigger and re-arm boundaries and at exact equality, and
+checks each against the comparisons of the detector specification. Both rows are killed by these tests.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of the formal proofs document outside CI: FFT buffer ownership, the
+sequencer's abort bound and close rules, and the egress order and count properties, each for every depth at the
+sizes that document states. Every assertion of those proofs is also a concurrent assertion in a checker that
+``rtl/mgo_chk.f`` binds into the design, so each one runs in every top-level test and in the listen-power test.
+The assumptions of the egress proof, which model the sequencer and the equalizer, are concurrent assertions
+there as well, so the real neighbours are checked against them.

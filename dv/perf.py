@@ -19,6 +19,7 @@ DETECT_RUNS = 4
 DETECT_PACKETS = 256
 ALARM_SHIFTS = list(range(14))
 ALARM_SAMPLES = 256000
+ONLY = sys.argv[sys.argv.index("--only") + 1].split(",") if "--only" in sys.argv else []
 
 
 # List every point as (run name, plusargs)
@@ -124,13 +125,15 @@ def main():
         print("FAIL perf: the harness did not build")
         return 1
 
-    # Run the longest points first
-    order = sorted(range(len(runs)), key=lambda i: -int(re.search(r"\+n=(\d+)", runs[i][1] + " +n=128").group(1)))
-    print(f"running {len(runs)} points, {JOBS} at a time", flush=True)
+    # Run the longest points first, or only the points named by --only prefixes
+    chosen = [i for i in range(len(runs)) if not ONLY or runs[i][0].startswith(tuple(ONLY))]
+    order = sorted(chosen, key=lambda i: -int(re.search(r"\+n=(\d+)", runs[i][1] + " +n=128").group(1)))
+    print(f"running {len(order)} points, {JOBS} at a time", flush=True)
     with ThreadPoolExecutor(JOBS) as pool:
-        futures = [pool.submit(run, runs[i], 1000 + i, k, len(runs)) for k, i in enumerate(order)]
-        results = [f.result() for f in futures]
-    return report(results)
+        futures = [pool.submit(run, runs[i], 1000 + i, k, len(order)) for k, i in enumerate(order)]
+        for f in futures:
+            f.result()
+    return report([collect(name) for name, _ in runs])
 
 
 def report(results):
@@ -177,9 +180,10 @@ def report(results):
     print("Implementation loss against the double-precision model (target: at most 0.5 dB on the mean per point)")
     print("(pass: points that passed; aborted: points ended by a check before scoring; not run: points without a")
     print(" result; worst loss at the point named, with its packets scored; fewest: fewest packets scored at a")
-    print(" point; missed: packets without an end record over all points)")
+    print(" point; missed: packets without an end record over all points; ideal DC: loss of the worst point against")
+    print(" the model with an ideal DC removal)")
     print(f"{'N':>5} {'channel':<7} {'points':>6} {'pass':>5} {'aborted':>7} {'not run':>7} {'worst loss':>10} "
-          f"{'CP':>4} {'SNR':>4} {'carrier':>8} {'ppm':>6} {'scored':>6} {'fewest':>6} {'missed':>6}")
+          f"{'CP':>4} {'SNR':>4} {'carrier':>8} {'ppm':>6} {'scored':>6} {'fewest':>6} {'missed':>6} {'ideal DC':>8}")
     for key in sorted(loss_rows) + sorted(dc_rows):
         row = (loss_rows | dc_rows)[key]
         w = row["worst"]
@@ -189,7 +193,8 @@ def report(results):
             print(f"{head} {'none':>10}")
             continue
         print(f"{head} {float(w['loss']):>+9.2f}  {w['cp']:>4} {float(w['snr']):>4.0f} {float(w['carrier']):>+8.0f} "
-              f"{float(w['ppm']):>+6.1f} {w['scored']:>6} {row['min_scored']:>6} {row['missed']:>6}")
+              f"{float(w['ppm']):>+6.1f} {w['scored']:>6} {row['min_scored']:>6} {row['missed']:>6} "
+              f"{float(w.get('ideal_loss', 'nan')):>+8.2f}")
     print()
     print("Detection at 3 dB, AWGN, window placed in the ISI-free part of the CP (target: at least 99 %)")
     for n, cp in sorted(detect):

@@ -141,6 +141,24 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
               a.received.samples.size());
 }
 
+// Input as the block's DC removal leaves it for a detection triggered at sample trigger
+// Up to the trigger the detector's filter runs, and its estimate seeds the ingress filter, which runs on from there.
+std::vector<cplx> perf_seeded_input(const std::vector<cplx>& input, int trigger) {
+  std::vector<cplx> out(input.size());
+  cplx detector = 0.0, ingress = 0.0;
+  for (size_t i = 0; i < input.size(); ++i) {
+    if (int(i) <= trigger) {
+      out[i] = input[i] - detector;
+      detector += out[i] / double(1 << DetDcShift);
+      ingress = detector;
+    } else {
+      out[i] = input[i] - ingress;
+      ingress += out[i] / double(1 << PerfIngressDcShift);
+    }
+  }
+  return out;
+}
+
 // Leading-edge search depth, the common setting unless +depth is given
 int perf_history_depth() { return int(perf_arg("depth", HistoryDepth)); }
 
@@ -254,19 +272,27 @@ int test_perf_loss(uint64_t seed) {
   if (!perf_bring_up(bench, {0, 1, 2, 3}) || !perf_run_to_end(bench)) return finish(bench, "perf_loss");
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
 
-  // Score every sent packet against the model on the DC-free input
-  PerfEnergy rtl_sum, model_sum;
+  // Score every sent packet against the model with the block's DC handling, and against an ideal DC removal
+  PerfEnergy rtl_sum, model_sum, ideal_sum;
   int scored = 0, rtl_missed = 0, model_missed = 0, extra = 0;
   double worst_packet = -1e9;
   for (int r = 0; r < NumRx && bench.error.empty(); ++r) {
     RxAgent& a = bench.rx[r];
-    const ModelConfig config = perf_model_config(a);
+    const ModelConfig detector_config = model_config(a);
+    const ModelConfig ideal_config = perf_model_config(a);
+    ModelConfig seeded_config = perf_model_config(a);
+    seeded_config.dc_shift = 30;
     std::vector<cplx> clean(a.fed);
     for (cplx& v : clean) v -= plan.dc;
     const std::vector<int> owner = perf_match(bench, r);
     extra += a.scoreboard.extra_records;
     for (size_t j = 0; j < a.starts.size(); ++j) {
-      const ModelPacket model = model_receive(clean, std::max(0, int(a.starts[j]) - 200), plan.length, a.air, config);
+      const int from = std::max(0, int(a.starts[j]) - 200);
+      const ModelPacket ideal = model_receive(clean, from, plan.length, a.air, ideal_config);
+      const ModelPacket first = model_receive(a.fed, from, plan.length, a.air, detector_config);
+      ModelPacket model;
+      if (first.trigger >= 0)
+        model = model_receive(perf_seeded_input(a.fed, first.trigger), from, plan.length, a.air, seeded_config);
       const bool model_ok = model.found && model.window_start < int(a.starts[j] + a.packets[j].data_start);
       if (!model_ok) ++model_missed;
       if (owner[j] < 0) {
@@ -282,34 +308,39 @@ int test_perf_loss(uint64_t seed) {
       dump_tones(a, j, got, model);
       const PerfEnergy rtl = perf_energy(got.tones, a.packets[j].data);
       const PerfEnergy ref = perf_energy(model.tones, a.packets[j].data);
+      const PerfEnergy best = ideal.found ? perf_energy(ideal.tones, a.packets[j].data) : ref;
       const double loss = 10.0 * std::log10(rtl.error / std::max(ref.error, 1e-30));
       const double window = double(got.record.window_start) - perf_symbol_start(a, j, a.channel.sample_ppm);
       const double model_window =
           double(model.window_start + 2 * a.air.n + a.air.cp) - perf_symbol_start(a, j, a.channel.sample_ppm);
       const double frequency = (double(got.record.coarse) + double(got.record.fine)) / TurnScale * SampleRate;
-      std::printf("rx%d packet %zu: SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB), first data window RTL %+.2f, "
-                  "model %+.2f samples from the first path, frequency RTL %+.1f Hz, model %+.1f Hz, noise RTL %u, "
-                  "model %.0f LSB^2\n",
+      std::printf("rx%d packet %zu: SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB), with ideal DC removal %.2f dB, "
+                  "first data window RTL %+.2f, model %+.2f samples from the first path, frequency RTL %+.1f Hz, "
+                  "model %+.1f Hz, noise RTL %u, model %.0f LSB^2\n",
                   r, j, 10.0 * std::log10(rtl.signal / rtl.error), 10.0 * std::log10(ref.signal / ref.error), loss,
-                  window, model_window, frequency, (model.coarse + model.fine) * SampleRate, got.record.noise,
-                  model.noise);
+                  10.0 * std::log10(best.signal / best.error), window, model_window, frequency,
+                  (model.coarse + model.fine) * SampleRate, got.record.noise, model.noise);
       worst_packet = std::max(worst_packet, loss);
       rtl_sum.signal += rtl.signal;
       rtl_sum.error += rtl.error;
       model_sum.signal += ref.signal;
       model_sum.error += ref.error;
+      ideal_sum.signal += best.signal;
+      ideal_sum.error += best.error;
       ++scored;
     }
   }
   if (!bench.error.empty()) return finish(bench, "perf_loss");
   const double rtl_snr = scored ? 10.0 * std::log10(rtl_sum.signal / rtl_sum.error) : -99.0;
   const double model_snr = scored ? 10.0 * std::log10(model_sum.signal / model_sum.error) : -99.0;
+  const double ideal_snr = scored ? 10.0 * std::log10(ideal_sum.signal / ideal_sum.error) : -99.0;
   const double loss = model_snr - rtl_snr;
   std::printf("perf loss: n %d cp %d profile %d snr %.1f carrier %.0f ppm %.1f dc %.0f packets %d scored %d "
-              "rtl_missed %d model_missed %d extra %d rtl_snr %.3f model_snr %.3f loss %.3f worst_packet %.3f\n",
+              "rtl_missed %d model_missed %d extra %d rtl_snr %.3f model_snr %.3f loss %.3f worst_packet %.3f "
+              "ideal_loss %.3f\n",
               plan.n, plan.cp, plan.profile, plan.snr_db, plan.carriers[0], plan.ppm, std::abs(plan.dc),
               plan.packets * NumRx, scored, rtl_missed, model_missed, extra, rtl_snr, model_snr, loss,
-              scored ? worst_packet : 0.0);
+              scored ? worst_packet : 0.0, ideal_snr - rtl_snr);
   if (scored < PerfMinPackets)
     bench.fail(std::to_string(scored) + " packets scored, at least " + std::to_string(PerfMinPackets) + " needed (" +
                std::to_string(rtl_missed) + " without an end record, " + std::to_string(model_missed) +
