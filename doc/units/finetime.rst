@@ -446,6 +446,18 @@ Limitations
   peak if its level is within two octaves of the previous peak.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047.
+* A detection on an interferer can confirm on a real preamble that follows it while the derotator still holds
+  the interferer's frequency. With about 0.7 turns of error per period (107 kHz at L = 64 and 10 MS/s) only one
+  short-preamble result crosses the threshold, so there is no second peak and no refresh. That preamble's
+  candidate then lies on the current period, where it is not seen (first item), and the detection ends in NO_LTS
+  after L + N − 8 results. The packet is received only through a new trigger on the rest of its preamble. The
+  top-level run ``false_alarm_then_packet`` (receiver 1, N = 256, an interferer 60 samples before the packet)
+  shows this case.
+* In the synthesis of ``make synth`` the unit maps to about 129,000 cells, of which about 69,000 are buffers,
+  against a budget of 40,000. Its logic area puts it in the largest wire-load class that abc selects, which
+  buffers almost every net with more than three loads. With each submodule mapped on its own it is about
+  79,500 cells, and without buffers about 60,000. The two correlator arrays are about 9,100 cells each, and
+  the correlator's own line, tap selection, multiplier and squares about 29,000.
 
 Verification
 ------------
