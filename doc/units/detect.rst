@@ -284,5 +284,6 @@ estimate at the take only has to bring fine timing within its range.
        packets are detected and the coarse words are within 0.33 angle LSB of the model
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
-level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger
-needs the armed flag and L + W samples, the effect of take and clear, and the coarse latency.
+level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed
+flag and L + W samples, the effect of take and clear, that no take comes within 21 cycles of the previous one,
+and the coarse latency.

@@ -79,6 +79,12 @@ module mgo_detect_chk
       !launch_q[CoarseLatency-1] || det_x_coarse_valid)
   else $error("mgo_detect_chk: no coarse result %0d cycles after a launch", CoarseLatency);
 
+  // The coarse CORDIC computes one estimate at a time, and a take disarms the detector for at least
+  // L + W samples, so no take comes while an estimate is in flight
+  a_take_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_det_take |-> launch_q == '0)
+  else $error("mgo_detect_chk: take within %0d cycles of the previous one", CoarseLatency);
+
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {det_seq_trigger, det_x_coarse_valid}
