@@ -190,8 +190,9 @@ one such detection per run, because the false-alarm target allows about one in 1
 shorter than that.
 
 After the traffic, COUNT_PKT and COUNT_ABORT must equal the end and abort records seen, IRQ_STATUS.PACKET_END
-must be set, and after ones are written to IRQ_STATUS it must read zero with ``irq`` low. Every run except
-``detect_3db``, ``mode_change``, ``noise_only`` and ``reset_first_cycle`` makes this check.
+must be set, and after ones are written to IRQ_STATUS it must read zero with ``irq`` low. Every run makes this
+check except ``detect_3db``, ``mode_change``, ``noise_only``, ``reset_first_cycle``, the ``fine_freq_`` and
+``multipath_cp4_`` runs and the ``perf_`` points.
 
 Numerics are checked per packet against the model and the channel:
 
@@ -496,51 +497,78 @@ Results
 
    * - Run
      - Target
-     - Measured with ``make test-top``
+     - Measured with the runs of ``make test-top`` (runner seed 20261220)
    * - ``e2e_quad``
      - Loss within 0.5 dB of the model
-     - Pass, largest loss 0.01 dB (11 packets)
+     - Pass, largest loss 0.00 dB (11 packets)
    * - ``multipath_quad``
      - Loss within 0.5 dB of the model
      - Pass, largest loss 0.00 dB (9 packets)
    * - ``drift_slip``
      - Loss within 0.5 dB of the model
-     - Pass, largest loss 0.01 dB (2 packets)
+     - Pass, largest loss 0.00 dB (2 packets)
    * - ``agc_levels``
      - Loss within 0.5 dB of the model
-     - Pass, largest loss 0.03 dB (8 packets)
+     - Pass, largest loss 0.00 dB (8 packets)
    * - ``detect_3db``
      - At least 99 % detected with a correctly placed window
      - Pass, 200 of 200 (100 %)
    * - ``mode_change``
      - Loss within 0.5 dB of the model
-     - Pass, largest loss 0.01 dB (9 packets)
+     - Pass, largest loss 0.00 dB (9 packets)
    * - ``noise_only``
      - At most one false alarm in 10^6 samples
      - Pass, no false alarm in 10^6 samples
    * - ``latency_1024``
      - At most 8,000 cycles
-     - Pass, 6,568 cycles
+     - Pass, 6,542 cycles
    * - ``reset_first_cycle``
      - Checks as listed
-     - Pass, largest loss 0.02 dB (4 packets)
+     - Pass, largest loss 0.00 dB (4 packets)
    * - ``soft_reset_traffic``
      - Checks as listed
-     - Pass, SOFT_RESET last read as set 26 cycles after the write, largest loss 0.06 dB (7 packets)
+     - Pass, SOFT_RESET last read as set 26 cycles after the write, largest loss 0.00 dB (7 packets)
    * - ``host_abort_and_header``
      - Causes as listed, loss within 0.5 dB of the model
-     - Fail. Every cause and count is as expected, but the 6-symbol packet after a header-only packet at
-       N = 1,024 is 2.17 dB below the model on every symbol
+     - Pass, largest loss 0.00 dB
    * - ``false_alarm_then_packet``
      - One NOT_CONFIRMED, NO_LTS or PREEMPTED record, both packets received within 0.5 dB of the model
      - Pass. NOT_CONFIRMED at N = 128, 512 and 1,024 and NO_LTS at N = 256, largest loss 0.02 dB (8 packets)
    * - ``weak_after_strong``
      - Weak packet received, gain restored
-     - Pass, weak packets 0.0 and 0.1 dB below the model
+     - Pass, both weak packets at the model's SNR (4.48 and 4.41 dB)
    * - ``abort_while_older_finishes``
      - Older packet first, then one NOT_CONFIRMED record
-     - Fail. The burst's detection stays in ACQUIRE for about 1,540 samples and closes with NO_LTS, after the
-       older packet has finished, so the case is not reached
+     - Pass, the detection closed 280 samples after the trigger estimate (16 scale samples and four periods
+       make 272), 3,643 cycles before the older packet's last tone
+   * - ``coarse_edge``, ``drift_slip_1024``, ``mode_change_isolation``, ``saturation``, ``soft_reset_isolation``,
+       ``rst_n_mid_packet``
+     - Checks as listed, loss within 0.5 dB of the model
+     - Pass, largest loss 0.01 dB
+   * - ``abort_records``, ``abort_records_stalled``
+     - Causes and records as listed
+     - Pass, largest loss 0.05 dB
+   * - ``late_header_lost``
+     - HEADER_TIMEOUT after B's LTS2 window, B and C received
+     - Pass, A's record 34 cycles after the last sample of B's LTS2 window was accepted
+   * - ``late_header_end``, ``late_header_preempted``
+     - END or PREEMPTED with 2 symbols, B received
+     - Pass, B taken during the capture of A's window 3 in both
+   * - ``late_header_overrun``
+     - HEADER_TIMEOUT at window 4, B received
+     - Pass, A's record 34 cycles after the first sample of its window 4 was accepted
+   * - ``false_alarm_128`` to ``false_alarm_1024``, ``window_position``, ``leading_edge_128``,
+       ``leading_edge_1024``, ``lag_32_128``
+     - Loss within 0.5 dB, frequency within 0.02·fs/N, window in the ISI-free part of the CP
+     - Pass, every window start equal to the model's, largest loss 0.00 dB
+   * - ``fine_freq_128`` to ``fine_freq_1024``
+     - Mean square error at most twice the lower bound, every packet received
+     - Pass, 200 of 200 packets per run, 1.08, 1.19, 0.93 and 1.11 times the bound at N = 128, 256, 512 and
+       1,024
+   * - ``multipath_cp4_0db``, ``multipath_cp4_20db``
+     - Every packet the model receives received within 0.5 dB
+     - Pass, largest loss 0.01 dB. At 0 dB the model misses 2 of the 12 planned packets (both at N = 1,024),
+       and the block receives every packet the model receives
 
 Performance sweep
 -----------------
