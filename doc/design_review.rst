@@ -3,8 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and worked only from the
 requirements and the plan. They worked concrete cases through it and reported faults they could show. A second
-review of the plan added findings 15 to 20, the review of the rebuilt equalizer and channel estimator added
-findings 34 to 38, and the review of the smaller detector and derotator added findings 39 to 45. Each row gives
+review of the plan added findings 15 to 20. Later changes of a unit's structure were reviewed the same way
+before their RTL was written: the rebuilt fine timing added findings 21 to 31, pilot tracking 32 and 33, the
+equalizer and channel estimator 34 to 38, and the smaller detector and derotator 39 to 45. The take of a
+trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -148,7 +150,8 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - high
      - While a new trigger awaits confirmation, the short-preamble taps are rotated by the difference between
        its coarse frequency and the derotator's.
-     - ``finetime_candidate`` (unit level), ``false_alarm_then_packet`` (fails at N = 128 and 1,024, see the README)
+     - ``finetime_candidate`` (unit level), ``false_alarm_then_packet``, ``false_alarm_128`` to
+       ``false_alarm_1024``
    * - 21
      - Fine timing as first planned keeps a 20-stage fine CORDIC, a 12-stage rotation CORDIC, four
        multipliers and a 128 × 32 raw line in flops, 70,909 cells before its correlators, against a budget of
@@ -206,7 +209,8 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - A later peak must lie on the period and reach half the level of the previous one, and eligibility counts
        from the start of the last accepted period, so the LTS2 head is never eligible and a missed LTS1 peak
        ends in NO_LTS. The interface states when a packet stays receivable after one missed last peak.
-     - ``finetime_guard`` (late false crossing), ``finetime_no_lts`` (missed LTS1)
+     - ``finetime_guard`` (late false crossing), ``finetime_no_lts`` (missed LTS1). ``perf_detect_128`` still
+       shows one window one symbol late in 200 packets at 3 dB, in the model as in the RTL (see the README)
    * - 28
      - L = 64 and a trigger 192 samples before the end of the short preamble. Only the products between the
        packet's own peaks are kept, 64 against the 115 that the interface rule asks for.
@@ -351,7 +355,8 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        aborted in ACQUIRE or TRAIN without a candidate to promote. The rule is stated in Header result and in
        the cause table of the interface specification.
      - ``seq`` (lost and foreign result with HDR_TIMEOUT = 0 and a trigger in TRACK, closed at the newer
-       packet's LTS2 and when the newer packet is not confirmed, random takes closed at the newer LTS2)
+       packet's LTS2 and when the newer packet is not confirmed, random takes closed at the newer LTS2),
+       ``late_header_lost``
    * - 47
      - A decoder slower than the next preamble, with windows H and H + 1 of packet k captured before a take in
        TRACK. The equalizer holds symbol H in readout because packet k's limit is not final, and window H + 1
@@ -363,7 +368,7 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        beyond a limit (``seq_fft_abort`` drops the whole packet and is tied to its record), so that would need a
        change of the FFT and was not made.
      - ``seq`` (slow decoder after windows H and H + 1, limit final from the take, no END at symbol H − 1),
-       ``mgo_seq_chk``; no top-level run with a slow decoder yet
+       ``mgo_seq_chk``, ``late_header_end``, ``late_header_preempted``, ``late_header_overrun``
    * - 48
      - A result with L = H accepted for the waiting packet before its symbol H − 1 is equalized. The packet stays
        open, but the next take in TRACK is allowed in the following cycle, while the interface specification

@@ -265,7 +265,8 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
      - Length below H or above HDR_CFG.MAX_LENGTH
    * - 7
      - OVERRUN
-     - A window had to start and no FFT buffer was free
+     - A window had to start and no FFT buffer was free, or the LTS1 window starts before the packet's
+       circular capture began (the confirming short-preamble peak came after the window start)
    * - 8
      - INPUT_STALL
      - No input sample for STALL_TIMEOUT cycles inside a packet
