@@ -25,7 +25,9 @@ rtl/chk/mgo_pilot_bind.sv
 rtl/chk/mgo_seq_bind.sv
 syn/formal/mgo_fft_own_chk.sv
 syn/formal/mgo_seq_flow_chk.sv
+syn/formal/mgo_egress_env_chk.sv
 syn/formal/mgo_egress_order_chk.sv
 syn/formal/mgo_fft_own_bind.sv
 syn/formal/mgo_seq_flow_bind.sv
+syn/formal/mgo_egress_env_bind.sv
 syn/formal/mgo_egress_order_bind.sv

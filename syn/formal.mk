@@ -1,20 +1,19 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_RUNS := fft:prove seq:prove egress:bmc egress:bmc_small
+FORMAL_RUNS := fft:prove seq:prove egress:prove
 FORMAL_TIMEOUT ?= 1800
 FORMAL_PKG := $(FORMAL_BUILD)/pkg/mgo_pkg.sv
 
 .PHONY: formal formal-pkg
 
-# Shrink the egress FIFO and tone counters for the reduced egress check
+# Shrink the egress tone FIFO to 8 entries for the unbounded egress proof
 formal-pkg:
 	@mkdir -p $(dir $(FORMAL_PKG))
-	@sed -e 's/localparam int EgressToneDepth = 32;/localparam int EgressToneDepth = 4;/' \
-	  -e 's/localparam int ToneCountWidth = 32;/localparam int ToneCountWidth = 4;/' \
+	@sed -e 's/localparam int EgressToneDepth = 32;/localparam int EgressToneDepth = 8;/' \
 	  rtl/mgo_pkg.sv >$(FORMAL_PKG)
-	@if [[ $$(diff rtl/mgo_pkg.sv $(FORMAL_PKG) | grep -c '^>') -ne 2 ]]; then \
-	  echo "ERROR: reduced package for the egress proof does not differ in exactly two lines"; exit 1; fi
+	@if [[ $$(diff rtl/mgo_pkg.sv $(FORMAL_PKG) | grep -c '^>') -ne 1 ]]; then \
+	  echo "ERROR: reduced package for the egress proof does not differ in exactly one line"; exit 1; fi
 
 # Run every proof in parallel, then report each one
 formal: formal-pkg

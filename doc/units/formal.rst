@@ -15,8 +15,8 @@ Running the proofs
 ``make formal`` runs every proof in parallel in ``build/formal/<unit>_<task>/`` and writes each log to
 ``build/formal/<unit>_<task>.log``. It prints one ``PASS formal <unit> <task>`` or ``FAIL formal <unit> <task>``
 line per proof and exits nonzero if any proof fails, is undecided, times out (900 s in SymbiYosys, 1800 s around
-it) or cannot run. Every script counts the assertions in the model before the proof starts, so a checker that
-drops out of the model fails the run instead of proving nothing.
+it) or cannot run. Every script counts the assertions in the model before the proof starts, and the egress script
+its assumptions as well, so a checker that drops out of the model fails the run instead of proving nothing.
 
 .. list-table:: Proofs run by ``make formal``
    :header-rows: 1
@@ -33,20 +33,15 @@ drops out of the model fails the run instead of proving nothing.
    * - Sequencer
      - ``mgo_seq.sby prove``
      - abc pdr
-     - Proved for all depths, 6 assertions, 0.5 to 2 minutes
+     - Proved for all depths, 7 assertions, 0.5 to 2 minutes
    * - Egress
-     - ``mgo_egress.sby bmc``
-     - smtbmc boolector
-     - Bounded to 12 cycles from reset, 5 assertions, full configuration, 0.5 to 2 minutes
-   * - Egress
-     - ``mgo_egress.sby bmc_small``
-     - smtbmc boolector
-     - Bounded to 12 cycles from reset, 5 assertions, 4-entry tone FIFO and 4-bit tone counters, 0.5 to 2
-       minutes
+     - ``mgo_egress.sby prove``
+     - smtbmc bitwuzla, induction
+     - Proved for all depths with an 8-entry tone FIFO, 20 assertions under 8 assumptions, about 1 minute
 
-The ``bmc`` task of the FFT and sequencer scripts runs a short bounded check (24 cycles) that gives a readable
-trace when an assertion fails. ``make formal`` does not run it. The times are wall-clock times of ``make formal``
-with all four proofs in parallel, and they depend on the load of the machine.
+The ``bmc`` task of each script runs a short bounded check (24 cycles for the FFT and the sequencer, 12 for the
+egress) that gives a readable trace when an assertion fails. ``make formal`` does not run it. The times are wall-clock times of ``make formal``
+with all three proofs in parallel, and they depend on the load of the machine.
 
 Common setup
 ------------
@@ -98,8 +93,9 @@ bounded check reaches in reasonable time, so their reachability has not been sho
 Sequencer
 ---------
 
-The formal top ``mgo_seq_formal`` leaves every input of ``mgo_seq`` free, with two exceptions. ``cfg_seq`` is held
-at the value it has in the first cycle, because the configuration changes only at a commit with no packet open.
+The formal top ``mgo_seq_formal`` leaves every input of ``mgo_seq`` free, with two exceptions. ``cfg_seq`` and
+``cfg_fft`` are held at the values they have in the first cycle, because the configuration changes only at a
+commit with no packet open.
 ``egr_seq_slot_free`` is never high for a packet between its reserve and its close, as the egress guarantees.
 The detector, fine timing, FFT, equalizer, header decoder and host can therefore raise any event in any cycle.
 
@@ -118,8 +114,9 @@ The detector, fine timing, FFT, equalizer, header decoder and host can therefore
    * - One close
      - A close is issued only for a reserved packet, so no packet is closed twice
    * - Abort record
-     - ``seq_fft_abort`` and ``seq_eq_abort`` come only with the closing record of the same packet, and its cause
-       is not End
+     - ``seq_eq_abort`` comes only with the closing record of the same packet, and its cause is not End
+   * - Drop before record
+     - A closing record is issued exactly one cycle after ``seq_fft_abort``, for the packet that it named
    * - Pending close
      - A close is pending only for a packet that is alive
    * - Slot gate
@@ -133,7 +130,8 @@ these assumptions.
 Egress
 ------
 
-The formal top ``mgo_egress_formal`` models the sequencer and the equalizer with these assumptions:
+The formal top ``mgo_egress_formal`` connects ``mgo_egress`` to two checkers. ``mgo_egress_env_chk`` models the
+sequencer and the equalizer as the egress sees them, and its rules are the assumptions of the proof:
 
 * a reserve takes a free slot, and a close ends an open reserve, never both for one packet in one cycle
 * the equalizer pushes a tone only against a credit (it starts with ``EgressToneDepth`` and gets one back with
@@ -163,20 +161,65 @@ chosen freely at reset, and keeps its own list of reserved packets in reserve or
      - Every record beat belongs to the oldest reserved packet whose record has not left
    * - Slot after record
      - The slot is free again only after the record's last beat has been taken
+   * - Tones behind older records
+     - A tone beat is shown only for the oldest reserved packet whose record has not left, so a newer packet's
+       tones wait behind the record of every older packet
+
+These six properties are not inductive on their own, so the proof is an induction of depth one over them and
+the invariants below, which tie the state of both checkers to the state of the egress. The base case checks every
+assertion in the reset state, and the induction step shows that a state meeting all of them, with any inputs that
+the assumptions allow, leads to a state that meets them again. The properties therefore hold at every depth. The
+assertions are immediate assertions in ``always_comb``, so each one constrains the state of its own cycle.
+
+.. list-table:: Egress invariants
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Asserted in every cycle
+   * - Reserve order (``env``)
+     - At most four packets lie between the send and reserve pointers, with the queue pointer between them.
+       Packets before the queue pointer are queued, the others open or closed, none is listed twice, and a slot
+       is in use exactly when its packet is listed
+   * - Model (``env``)
+     - The model's open flag matches an open slot, a closed or queued slot is closed in the model, a queued or
+       freed packet has drained, and the model's age relation between two packets in use matches the reserve
+       order
+   * - Credits (``env``)
+     - The credits left, the tones in the FIFO and a credit on its way back add up to ``EgressToneDepth``, and
+       the FIFO count matches its pointers
+   * - Tone blocks (``env``)
+     - The model follows, for every packet, where its tones start in the FIFO and how many there are. Every held
+       entry lies in the block of its own packet, the blocks lie inside the filled part of the FIFO, and an entry
+       lies behind a block exactly when its packet is younger. A packet older than one with tones held has pushed
+       its last tone, and a tone in the output register belongs to the oldest packet
+   * - Record (``env``)
+     - A record beat is in the output register exactly while the record machine runs. It belongs to the oldest
+       packet, which is queued and has no tone left in the FIFO, its bin is the beat number, ``tlast`` marks the
+       last beat, and the first beat holds the packet's tone and symbol counts
+   * - Counts (``order``)
+     - The scoreboard's tone and symbol counts equal those of the packet's slot, and the tones pushed equal the
+       tones taken plus those in the FIFO and the output register
+   * - Owed and sent (``order``)
+     - A record is owed exactly while the slot is closed or queued. Once a record beat has been shown, the slot
+       is free or the packet's record is being sent
+   * - Order (``order``)
+     - The scoreboard's list of reserved packets equals the egress reserve order
+
+The proof runs with an 8-entry tone FIFO. The package is generated into ``build/formal/pkg/`` from
+``rtl/mgo_pkg.sv`` by changing ``EgressToneDepth`` only, so the tone and symbol counters keep their 32 and 16
+bits. No property depends on the FIFO depth, but the solver time grows steeply with it: with 4-bit tone counters
+the induction took seconds at 4 entries and about 5 minutes at 16, and at the shipped 32 entries with 32-bit
+counters it did not finish within 25 minutes (bitwuzla). The full depth is therefore covered by the same
+assertions in simulation only.
+
+Two faults were planted in a copy of ``mgo_egress`` to show that the proof is not vacuous. With the hold of a
+newer packet's tones at the FIFO head removed (``head_other_pkt`` tied low), the induction fails and the
+``bmc`` task finds a trace in 5 cycles in which a newer packet's tone leaves before the older record. With the
+slot's tone count frozen, the induction fails and the ``bmc`` task finds a trace in 3 cycles.
 
 Limits and omissions
 --------------------
-
-The egress properties are proved only to a bounded depth of 12 cycles. The unbounded engine (abc pdr) did not
-converge on the egress: it reached no decision in 5 minutes with the full configuration, in 7 minutes with the
-4-entry FIFO and 4-bit counters, and in 15 minutes on the reduced configuration with the record-count property
-and the other four properties run apart. The bounded engines tried (smtbmc with yices, boolector and bitwuzla,
-and abc bmc3) slow down sharply past about 12 cycles in both configurations, and none reached 18 cycles within 10
-minutes. Twelve cycles cover a reserve, a few tones,
-a close and the first record beats of one or two packets, with the output stalled or not. A fault that needs a
-full tone FIFO is reached only in the reduced configuration, where the credits run out after four tones. The
-reduced package is generated into ``build/formal/pkg/`` from ``rtl/mgo_pkg.sv`` by changing ``EgressToneDepth``
-and ``ToneCountWidth`` only.
 
 These parts are not proved formally and are left to simulation:
 
@@ -184,15 +227,18 @@ These parts are not proved formally and are left to simulation:
 * the window schedule, the delay-read timing and every other data-dependent decision in the capture
 * that every reserved packet is eventually closed and every close is eventually followed by its record, which
   are liveness properties (a packet has no bound on its length when the stall timeout is 0)
-* the equalizer's own credit and pending logic, which the egress proof assumes
+* the egress with its shipped 32-entry tone FIFO, which only simulation covers
+* the equalizer's own credit and pending logic, and the sequencer's reserve and close rules, which the egress
+  proof assumes and simulation checks
 * resets in mid-operation, and the soft reset of the core while the egress keeps running
 
 Concurrent versions
 -------------------
 
-Each formal property has a concurrent SVA twin on the same expression. The ``mgo_fft_chk`` ones run in every
-simulation through the checker binds of ``rtl/mgo_chk.f``. ``mgo_fft_own_chk``, ``mgo_seq_flow_chk`` and
-``mgo_egress_order_chk`` hold theirs in the ``else`` branch of ``ifdef FORMAL``. They are attached for simulation
-by ``syn/formal/mgo_fft_own_bind.sv``, ``syn/formal/mgo_seq_flow_bind.sv`` and
-``syn/formal/mgo_egress_order_bind.sv`` (one scoreboard per packet number), and run only in a build that lists
-these files.
+Each formal assertion has a concurrent SVA twin on the same expression, in the ``else`` branch of ``ifdef
+FORMAL``. The ``mgo_fft_chk`` twins run through the checker binds of ``rtl/mgo_chk.f`` and in the FFT unit test.
+``mgo_fft_own_chk``, ``mgo_seq_flow_chk``, ``mgo_egress_env_chk`` and ``mgo_egress_order_chk`` are attached by
+``syn/formal/mgo_fft_own_bind.sv``, ``syn/formal/mgo_seq_flow_bind.sv``, ``syn/formal/mgo_egress_env_bind.sv``
+and ``syn/formal/mgo_egress_order_bind.sv`` (one scoreboard per packet number), which ``rtl/mgo_chk.f`` also
+lists, so they run in every top-level test and in the listen-power test. The egress assumptions are concurrent
+assertions in simulation, where they check the real sequencer and equalizer.
