@@ -410,7 +410,8 @@ module mgo_finetime_corr
 
   always_ff @(posedge clk) begin
     if (small_issue) begin
-      unique case (1'b1)
+      // The stages are one-hot only after reset, and the first clock edge can come before it
+      priority case (1'b1)
         age_q[1]: small_op_q <= magnitude(q_d1.re);
         age_q[2]: small_op_q <= magnitude(line_q[NumTaps-1].im);
         age_q[3]: small_op_q <= magnitude(leave_sp_q.re);

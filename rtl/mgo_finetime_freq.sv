@@ -435,7 +435,9 @@ module mgo_finetime_freq
     if (coarse_age_q[2] || coarse_age_q[3] || coarse_age_q[4] || coarse_age_q[5]) begin
       op_d.valid  = lap_use_q;
       op_d.scaled = 1'b1;
-      unique case (1'b1)
+
+      // The stages are one-hot only after reset, so the earliest one wins before it
+      priority case (1'b1)
         coarse_age_q[2]: begin
           op_a_d = operand_t'(new_q.re);
           op_b_d = operand_t'(old_q.re);
@@ -458,7 +460,7 @@ module mgo_finetime_freq
       endcase
     end else if (fine_age_q != '0) begin
       op_d.valid = 1'b1;
-      unique case (1'b1)
+      priority case (1'b1)
         fine_age_q[1]: begin
           op_d.target = SumCrossRe;
           op_a_d      = operand_t'(lts2_hold_q.re);
