@@ -694,7 +694,7 @@ rebuilt at that time and join in a later draw with a new seed. A later draw only
    * - Draw
      - Result
    * - Seed 20261220, 30 rows
-     - 30 killed, none survived or waived, about 3.5 minutes on 8 cores
+     - 30 killed, none survived or waived, 3.5 to 4 minutes on 8 cores
 
 In the first run two rows survived. M09 widened the enable of the configuration register gate to every APB
 write and every access to a configuration register. Because each flop behind the gate has its own enable, this
