@@ -105,7 +105,7 @@ for class in control data; do
         id=$(printf 'M%02d' "$next_id")
         next_id=$((next_id + 1))
         echo "drew $id $class $file:$line $op"
-        rows+=("$id"$'\t'"$unit"$'\t'"$class"$'\t'"$file"$'\t'"$line"$'\t'"$op"$'\t'"$unit"$'\t'"$old"$'\t'"$new"$'\t-\tnot run')
+        rows+=("$(printf '%s\t' "$id" "$unit" "$class" "$file" "$line" "$op" "$unit" "$old" "$new" -)not run")
         taken=$((taken + 1))
         break
       fi

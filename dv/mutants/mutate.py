@@ -8,11 +8,16 @@ import sys
 OPERATORS = ("invert", "eq_swap", "compare_off", "const_off", "and_or", "plus_minus",
              "drop_enable", "stuck")
 
+# Names that mark control logic: state, handshakes, counters and enables
 CONTROL = re.compile(
-    r"valid|ready|state|St[A-Z]|count|_cnt|enable|_en\b|_en_|\ben\b|\bce\b|\bwe\b|start|done|busy|"
-    r"grant|owner|credit|abort|push|pop|full|empty|fill|armed|pending|ptr|slot|flush|take|clear|"
-    r"trigger|first|last|(?<!thres)hold|req|ack|commit|soft|gate|limit|timer|timeout|phase_q|stage_q|open|"
-    r"closed|(?<![a-z])free|issue|_idx|index|strobe|since|active|record|beat|bin\b|owner|mode|wait|frozen|hit_|1'b[01];|cand|cause|pkt|length|symbol|serve|addr|older|word|gap|load|restore|pslverr|bank|tag|buffer|write|read|access|psel|penable|stage\b|stage\[|step_q|drain|hdr_|group|strb|irq|front|_we\b|promote|handshake|stall|stop|release")
+    r"valid|ready|state|St[A-Z]|count|_cnt|enable|_en\b|_en_|\ben\b|\bce\b|\bwe\b|start|"
+    r"done|busy|grant|owner|credit|abort|push|pop|full|empty|fill|armed|pending|ptr|slot|"
+    r"flush|take|clear|trigger|first|last|hold|req|ack|commit|soft|gate|limit|"
+    r"timer|timeout|phase_q|stage_q|open|closed|(?<![a-z])free|issue|_idx|index|strobe|"
+    r"since|active|record|beat|bin\b|mode|wait|frozen|hit_|1'b[01];|cand|cause|pkt|length|"
+    r"symbol|serve|addr|older|word|gap|load|restore|pslverr|bank|tag|buffer|write|read|"
+    r"access|psel|penable|stage\b|stage\[|step_q|drain|hdr_|group|strb|irq|front|_we\b|"
+    r"promote|handshake|stall|stop")
 
 SKIP_START = re.compile(
     r"^\s*(//|\.|`|input\b|output\b|inout\b|logic\b|localparam\b|parameter\b|typedef\b|module\b|"
