@@ -21,13 +21,14 @@ their gated clock pulses only when both are open. The enabled fraction is
 where C is the number of measured cycles, B\ :sub:`g` the flop bits behind gate g, P\ :sub:`g` the pulses of
 that gate's clock in the C cycles, and B the flop bits of the whole quad.
 
-**Flop bits per gate.** The bit counts come from the gate-level netlist that ``make synth`` writes for the quad,
-with every RAM of more than 4,096 bits mapped to an SG13G2 macro and every smaller one to flops.
-``syn/flop_domains.py`` reads the receiver and quad netlists, follows the clock pin of every flop up the
-hierarchy to the top-level ``clk`` or to the ``sg13g2_lgcp_1`` of a clock gate, and writes
-``dv/unit/listen_power/domains.txt``. The file is generated and committed, and it records the SHA-256 digest of
-the RTL that was synthesized. A flop clocked by any other net, a latch outside the clock gates, or a macro outside
-the SRAM wrapper stops the script with an error. To regenerate the file after a design change, run:
+**Flop bits per gate.** The bit counts come from the gate-level netlist that ``make synth`` writes for the quad.
+The SRAM wrapper maps every RAM of more than 4,096 bits and the 64 × 64 raw-sample line of fine timing to SG13G2
+macros, and every other RAM to flops. ``syn/flop_domains.py`` reads the receiver and quad netlists, follows the
+clock pin of every flop up the hierarchy to the top-level ``clk`` or to the ``sg13g2_lgcp_1`` of a clock gate,
+and writes ``dv/unit/listen_power/domains.txt``. The file is generated and committed. It records the SHA-256
+digest of the RTL that was synthesized and, as comments, the free-running flop bits of each unit. A flop clocked
+by any other net, a latch outside the clock gates, or a macro outside the SRAM wrapper stops the script with an
+error. To regenerate the file after a design change, run:
 
 .. code-block:: console
 
@@ -36,13 +37,14 @@ the SRAM wrapper stops the script with an error. To regenerate the file after a 
 
 **Pulses per gate.** The testbench ``dv/unit/listen_power`` is built with ``MGO_IHP_MACROS``, so the SRAM wrappers
 hold the project's models of the SG13G2 macros (see the Synthesis and timing document, section SRAM macro models).
-It binds a counter into every ``mgo_clock_gate`` and every ``mgo_sram_sp`` of ``mgo_ofdmrx``, and the listen
-checker into every macro. It resets the quad with the gates held open by ``test_en``, sets CTRL.ENABLE in every
-receiver and waits until all four are in LISTEN. It then feeds each receiver its own complex Gaussian noise at one
-sample every 8 cycles (10 MS/s at 80 MHz) for exactly 8 cycles per sample and counts the gated clock pulses in that
-window. SRAM enables are sampled on the free-running clock from the end of reset on, because the FFT banks sit on
-a gated clock. ``check.py`` reads the committed table, matches the gate and SRAM instances of the simulation
-against those of the netlist, and computes f.
+It binds a counter into every ``mgo_clock_gate``, every ``mgo_sram_sp`` and every macro model of ``mgo_ofdmrx``,
+and the listen checker into every macro. A wrapper counts as an SRAM when it holds a macro model, which is the
+rule the netlist follows, so the 64 × 64 line is counted although it holds exactly 4,096 bits. The testbench
+resets the quad with the gates held open by ``test_en``, sets CTRL.ENABLE in every receiver and waits until all
+four are in LISTEN. It then feeds each receiver its own complex Gaussian noise at one sample every 8 cycles
+(10 MS/s at 80 MHz) for exactly 8 cycles per sample and counts the gated clock pulses in that window. SRAM enables are sampled on the free-running clock from the end of reset on, because the FFT banks sit on
+a gated clock. ``check.py`` reads the committed table, matches the gate and SRAM macro instances and sizes of the
+simulation against those of the netlist, and computes f.
 
 A run fails if f exceeds 5 %, if any SRAM is enabled after reset, if a trigger is taken or a receiver leaves
 LISTEN (the figure would then not describe listening), if a gate or SRAM appears in only one of the netlist and
@@ -76,32 +78,58 @@ runs give the same figure because no trigger was taken and the gates in listen f
      - Flop bits
      - Enabled bits per cycle
      - Share of all flop bits
-   * - Free-running clock (sequencers, APB, input handshakes, quad reset synchronizer)
-     - 610
-     - 610.0
-     - 0.47 %
-   * - Detector gates and their pipeline stage gates
-     - 6,760
-     - 584.4
-     - 0.45 %
+   * - Free-running clock (sequencers, APB, input handshakes, reset synchronizers)
+     - 1,114
+     - 1,114.0
+     - 1.13 %
+   * - Detector gates and their pipeline stage gates (the coarse-frequency gate among them stays closed)
+     - 2,576
+     - 530.5
+     - 0.54 %
    * - Detector delay lines, 32 banks each
      - 8,192
      - 32.0
-     - 0.02 %
+     - 0.03 %
    * - Ingress sample registers
      - 128
      - 16.0
-     - 0.01 %
+     - 0.02 %
    * - Gates closed in listen (ingress datapath, derotator and fine timing, FFT, channel estimator, pilot
-       tracking, equalizer, egress, configuration registers and status, sequencer slots, coarse frequency)
-     - 113,052
+       tracking, equalizer, egress, configuration registers and status, sequencer slots)
+     - 86,596
      - 0
      - 0
    * - Total
-     - 128,742
-     - 1,242.5
-     - 0.97 %
+     - 98,606
+     - 1,692.5
+     - 1.72 %
 
-No SRAM was enabled, and the listen checker saw no macro enable in 8 × 10\ :sup:`6` listening cycles per
-receiver. Among the detector stages the metric product stage (32 bits, open 7 cycles in 8) and the delay-line read
-stage (60 bits, open 3 cycles in 8) enable the most bits.
+No SRAM macro was enabled, the 64 × 64 raw-sample lines of fine timing included, and the listen checker saw no
+macro enable in 8 × 10\ :sup:`6` listening cycles per receiver. Among the detector stages the metric product stage
+(32 bits, open 7 cycles in 8) and the delay-line read stage (60 bits, open 3 cycles in 8) enable the most bits.
+
+The free-running clock is the largest share in listen. Its flops are listed below as ``make listen-domains``
+reports them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Unit
+     - Flop bits, four receivers
+     - Contents
+   * - Sequencer
+     - 1,036
+     - State, packet bookkeeping and timers, the sample count, the window start and the derotator's coarse term
+   * - Configuration unit
+     - 52
+     - Enable, host abort, commit and ready flags, soft reset counter, tone table wait
+   * - Ingress
+     - 16
+     - Input gap counter and the detector sample valid
+   * - Receiver reset synchronizers
+     - 8
+     - Two stages each
+   * - Quad reset synchronizer
+     - 2
+     - Two stages

@@ -9,10 +9,10 @@ sys.path.insert(0, str(ROOT / "syn"))
 import flop_domains  # noqa: E402
 
 LIMIT = 0.05
-SRAM_MIN_BITS = 4097
 PROBE_PREFIX = "tb_listen_power.u_dut."
 PROBE_SUFFIX = ".u_power_probe"
 RECEIVER_PREFIX = re.compile(r"^(g_rx\[\d+\])\.u_rx_core\.")
+MODEL_SUFFIX = re.compile(r"\.g_large\.g_\w+\.u_macro\.u_model$")
 SUMMARY_KEYS = ("CYCLES", "RECEIVERS", "TAKES", "NOT_LISTEN")
 DOMAINS = Path(__file__).resolve().parent / "domains.txt"
 
@@ -52,13 +52,18 @@ def read_table(path):
 
 
 def read_counts(path):
-    pulses, srams, summary = {}, {}, {}
+    pulses, srams, macros, summary = {}, {}, {}, {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         fields = line.split()
         if fields and fields[0] == "GATE" and len(fields) == 3:
             pulses[instance(fields[1])] = int(fields[2])
         elif fields and fields[0] == "SRAM" and len(fields) == 5:
             srams[instance(fields[1])] = tuple(int(v) for v in fields[2:])
+        elif fields and fields[0] == "MACRO" and len(fields) == 5:
+            model = instance(fields[1])
+            if not MODEL_SUFFIX.search(model):
+                fail(f"macro model {model} is not behind an SRAM wrapper")
+            macros[MODEL_SUFFIX.sub("", model)] = tuple(int(v) for v in fields[2:])
         elif fields and fields[0] in SUMMARY_KEYS and len(fields) == 2:
             summary[fields[0]] = int(fields[1])
         elif fields and fields[0] == "SAMPLES" and len(fields) == 3:
@@ -68,7 +73,10 @@ def read_counts(path):
     missing = [key for key in SUMMARY_KEYS if key not in summary]
     if missing:
         fail(f"{path.name} lacks {', '.join(missing)}")
-    return pulses, srams, summary
+    unwrapped = sorted(set(macros) - set(srams))
+    if unwrapped:
+        fail(f"macro models without a counted SRAM wrapper: {', '.join(unwrapped)}")
+    return pulses, srams, macros, summary
 
 
 def receiver_of(name):
@@ -81,7 +89,7 @@ def main():
     counts = run_dir / "listen_counts.txt"
     if not counts.exists():
         fail(f"no counts at {counts}")
-    pulses, sram_counts, summary = read_counts(counts)
+    pulses, sram_counts, macro_counts, summary = read_counts(counts)
     bits, srams, digest = read_table(DOMAINS)
     cycles = summary["CYCLES"]
     if cycles == 0:
@@ -101,9 +109,13 @@ def main():
         only_sim = sorted(set(pulses) - gates)
         only_netlist = sorted(gates - set(pulses))
         fail(f"gates differ, simulation only {only_sim}, netlist only {only_netlist}")
-    sram_probes = {name for name, (size, _, _) in sram_counts.items() if size >= SRAM_MIN_BITS}
-    if sram_probes != set(srams):
-        fail(f"SRAMs differ, simulation {sorted(sram_probes)}, netlist {sorted(srams)}")
+    if set(macro_counts) != set(srams):
+        only_sim = sorted(set(macro_counts) - set(srams))
+        only_netlist = sorted(set(srams) - set(macro_counts))
+        fail(f"SRAM macros differ, simulation only {only_sim}, netlist only {only_netlist}")
+    for name, (size, _, _) in macro_counts.items():
+        if size != srams[name] or size != sram_counts[name][0]:
+            fail(f"SRAM {name} holds {size} bits in simulation, {srams[name]} in the netlist")
     for name, count in pulses.items():
         if count > cycles:
             fail(f"{name} pulsed {count} times in {cycles} cycles")
@@ -131,8 +143,8 @@ def main():
         print(f"{receiver}: {sum(w for w, _ in mine)} flop bits behind gates, "
               f"{sum(w * c for w, c in mine) / cycles:.2f} of them enabled per cycle")
     for name in sorted(sram_counts):
-        size, ce_cycles, ce_measured = sram_counts[name]
-        kind = "SRAM" if size >= SRAM_MIN_BITS else "flop array"
+        size, ce_cycles, ce_measured = macro_counts.get(name, sram_counts[name])
+        kind = "SRAM macro" if name in macro_counts else "flop array"
         print(f"{kind} {name}: {size} bits, enabled in {ce_measured} measured cycles, {ce_cycles} in all")
     samples = [summary[key] for key in sorted(summary) if key.startswith("SAMPLES ")]
     if len(samples) != summary["RECEIVERS"]:
@@ -145,7 +157,7 @@ def main():
     # Judge
     if summary["TAKES"] or summary["NOT_LISTEN"]:
         fail(f"{summary['TAKES']} triggers taken, so the figure is no listen figure")
-    ce_sram = [name for name in sram_probes if sram_counts[name][1]]
+    ce_sram = [name for name, (_, ce_cycles, _) in macro_counts.items() if ce_cycles]
     if ce_sram:
         fail(f"SRAM enabled: {', '.join(sorted(ce_sram))}")
     if fraction > LIMIT:

@@ -4,8 +4,27 @@ bind mgo_clock_gate tb_gate_probe u_power_probe (.gclk(gclk));
 
 // Sample SRAM enables on the free-running clock, because the FFT banks sit on a gated clock
 bind mgo_sram_sp tb_sram_probe #(
-    .Bits(Depth * Width)
+    .Bits (Depth * Width),
+    .Macro(1'b0)
 ) u_power_probe (
     .clk(mgo_rx_core.clk),
     .ce (ce)
+);
+
+// Count macro enables in the macro model itself, so that a wrapper counts as an SRAM exactly when it
+// holds a macro
+bind tb_sram_macro tb_sram_probe #(
+    .Bits (Depth * Width),
+    .Macro(1'b1)
+) u_power_probe (
+    .clk(mgo_rx_core.clk),
+    .ce (A_MEN)
+);
+
+// Check the 64 x 64 macro in listen too, which the shared macro bindings leave out
+bind RM_IHPSG13_1P_64x64_c2_bm_bist tb_sram_listen_chk u_listen_chk (
+    .clk      (mgo_rx_core.clk),
+    .rst_n    (mgo_rx_core.core_rst_n),
+    .listening(mgo_rx_core.seq_cfg_state == mgo_pkg::StListen && !(|mgo_rx_core.u_seq.alive_q)),
+    .men      (A_MEN)
 );

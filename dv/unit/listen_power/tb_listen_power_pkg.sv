@@ -2,13 +2,12 @@
 
 package tb_listen_power_pkg;
 
-  localparam int SramMinBits = 4097;
   localparam string CountsFile = "listen_counts.txt";
 
   // Measurement window, opened and closed on the falling clock edge
   bit measure = 1'b0;
 
-  // SRAM enables seen anywhere after reset
+  // Macro enables seen anywhere after reset
   bit out_of_reset = 1'b0;
   longint unsigned sram_ce_cycles = 0;
 

@@ -1,7 +1,8 @@
 // SRAM enable counter
 
 module tb_sram_probe #(
-    parameter int Bits = 0
+    parameter int Bits  = 0,
+    parameter bit Macro = 1'b0
 ) (
     input logic clk,
     input logic ce
@@ -15,7 +16,7 @@ module tb_sram_probe #(
   always @(posedge clk) begin
     if (ce && out_of_reset) begin
       ce_cycles <= ce_cycles + 1;
-      if (Bits >= SramMinBits) begin
+      if (Macro) begin
         sram_ce_cycles++;
       end
       if (measure) begin
@@ -27,7 +28,7 @@ module tb_sram_probe #(
   // Append the count once the run has ended
   final begin
     fd = $fopen(CountsFile, "a");
-    $fdisplay(fd, "SRAM %m %0d %0d %0d", Bits, ce_cycles, ce_measured);
+    $fdisplay(fd, "%s %m %0d %0d %0d", Macro ? "MACRO" : "SRAM", Bits, ce_cycles, ce_measured);
     $fclose(fd);
   end
 
