@@ -7,7 +7,7 @@ TOP := mgo_ofdmrx
 DESIGN_LIST := rtl/mgo_ofdmrx.f
 CHECK_LIST := rtl/mgo_chk.f
 COMMON_LIST := rtl/mgo_common.f
-COMMON_TOPS := mgo_sram_sp mgo_clock_gate mgo_reset_sync mgo_cordic mgo_cmul mgo_recip mgo_fifo
+COMMON_TOPS := mgo_sram_sp mgo_clock_gate mgo_reset_sync mgo_fifo
 CHECKERS := rtl/chk/mgo_handshake_chk.sv rtl/chk/mgo_fifo_chk.sv
 BUILD := build
 

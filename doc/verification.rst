@@ -471,8 +471,6 @@ once per line, and a ``check.py`` checks the run's output files after the simula
    * - ``listen_power``
      - The whole block in listen over 10\ :sup:`6` noise samples per receiver: share of flop bits enabled and
        SRAM enables, at two noise levels
-   * - ``cmul``, ``cordic``, ``recip``
-     - Shared arithmetic against double precision
    * - ``fifo``, ``sram``, ``clock_gate``, ``reset_sync``
      - FIFO against a reference queue, the SRAM wrapper against an array model, the clock gate and the reset
        synchronizer

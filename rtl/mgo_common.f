@@ -2,8 +2,5 @@ rtl/mgo_pkg.sv
 rtl/mgo_sram_sp.sv
 rtl/mgo_clock_gate.sv
 rtl/mgo_reset_sync.sv
-rtl/mgo_cordic.sv
-rtl/mgo_cmul.sv
 rtl/mgo_recip_seed.sv
-rtl/mgo_recip.sv
 rtl/mgo_fifo.sv

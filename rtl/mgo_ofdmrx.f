@@ -7,8 +7,6 @@ rtl/mgo_chanest_recip.sv
 rtl/mgo_chanest_smooth.sv
 rtl/mgo_chanest.sv
 rtl/mgo_clock_gate.sv
-rtl/mgo_cmul.sv
-rtl/mgo_cordic.sv
 rtl/mgo_derot.sv
 rtl/mgo_derot_cordic.sv
 rtl/mgo_detect.sv
@@ -45,7 +43,6 @@ rtl/mgo_pilot.sv
 rtl/mgo_pilot_cordic.sv
 rtl/mgo_pilot_div.sv
 rtl/mgo_pilot_loop.sv
-rtl/mgo_recip.sv
 rtl/mgo_recip_seed.sv
 rtl/mgo_reset_sync.sv
 rtl/mgo_rx_core.sv

@@ -1,3 +1,0 @@
---top-module tb_cmul
-rtl/mgo_cmul.sv
-dv/unit/cmul/tb_cmul.sv
