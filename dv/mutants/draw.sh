@@ -26,18 +26,22 @@ declare -A unit_files=(
   [fft]="mgo_fft.sv mgo_fft_bfly.sv mgo_fft_bufmgr.sv mgo_fft_capture.sv mgo_fft_engine.sv
          mgo_fft_readout.sv mgo_fft_twiddle.sv"
   [egress]="mgo_egress.sv"
-  [cmul]="mgo_cmul.sv"
-  [cordic]="mgo_cordic.sv"
-  [recip]="mgo_recip.sv mgo_recip_seed.sv"
   [fifo]="mgo_fifo.sv"
   [sram]="mgo_sram_sp.sv"
   [clock_gate]="mgo_clock_gate.sv"
   [reset_sync]="mgo_reset_sync.sv"
-  [finetime]="mgo_finetime.sv mgo_finetime_corr.sv mgo_finetime_edge.sv mgo_finetime_fine.sv
+  [finetime]="mgo_finetime.sv mgo_finetime_angle.sv mgo_finetime_edge.sv mgo_finetime_freq.sv
               mgo_finetime_taprot.sv"
-  [pilot]="mgo_pilot.sv"
+  [finetime_corr]="mgo_finetime_corr.sv mgo_finetime_array.sv mgo_finetime_code.sv"
+  [pilot]="mgo_pilot.sv mgo_pilot_cordic.sv mgo_pilot_div.sv mgo_pilot_loop.sv mgo_pilot_pkg.sv"
   [eq]="mgo_eq.sv mgo_eq_cmul.sv mgo_eq_rotate.sv mgo_eq_scale.sv mgo_eq_stage.sv"
   [chanest]="mgo_chanest.sv mgo_chanest_recip.sv mgo_chanest_smooth.sv"
+  [derot_cordic]="mgo_derot_cordic.sv"
+)
+
+# Unit test of a unit whose name is not that of its test
+declare -A unit_test=(
+  [derot_cordic]=derot
 )
 
 # Refuse a seed that has been drawn
@@ -67,20 +71,21 @@ echo "candidate lines: $(grep -c '^control' "$pool" || true) control, $(grep -c 
 
 # Check that a fault builds, on a scratch copy of rtl/
 builds() {
-  local unit=$1 file=$2 line=$3 old=$4 new=$5
+  local test=$1 file=$2 line=$3 old=$4 new=$5
   rm -rf "$scratch/copy"
   mkdir -p "$scratch/copy/dv/unit"
   cp -r "$scratch/head/rtl" "$scratch/copy/"
-  cp -r "$scratch/head/dv/unit/$unit" "$scratch/copy/dv/unit/"
+  cp -r "$scratch/head/dv/unit/$test" "$scratch/copy/dv/unit/"
   python3 "$mutate" patch "$scratch/copy/$file" "$line" "$old" "$new" >/dev/null
-  (cd "$scratch/copy" && verilator --lint-only --timing --quiet -f "dv/unit/$unit/files.f") \
+  (cd "$scratch/copy" && verilator --lint-only --timing --quiet -f "dv/unit/$test/files.f") \
     >"$scratch/lint.log" 2>&1
 }
 
-# Number rows on from the last one in the table
+# Number rows on from the highest number ever drawn, counting rows that have left the table
 next_id=1
 if [[ -f $table ]]; then
-  next_id=$(($(grep -c '^M[0-9]' "$table" || true) + 1))
+  last_id=$(grep -o -E '\bM[0-9]+\b' "$table" | tr -d M | sort -n | tail -n 1 || true)
+  next_id=$((10#${last_id:-0} + 1))
 fi
 
 # Draw lines per class in a fixed order, and pick each line's fault
@@ -101,11 +106,12 @@ for class in control data; do
     ops=$(printf '%s\n' "$old" | python3 "$mutate" ops)
     for op in $(printf '%s\n' $ops | shuf --random-source=<(yes "$seed:$file:$line")); do
       new=$(printf '%s\n' "$old" | python3 "$mutate" apply "$op")
-      if builds "$unit" "$file" "$line" "$old" "$new" </dev/null; then
+      test=${unit_test[$unit]:-$unit}
+      if builds "$test" "$file" "$line" "$old" "$new" </dev/null; then
         id=$(printf 'M%02d' "$next_id")
         next_id=$((next_id + 1))
         echo "drew $id $class $file:$line $op"
-        rows+=("$(printf '%s\t' "$id" "$unit" "$class" "$file" "$line" "$op" "$unit" "$old" "$new" -)not run")
+        rows+=("$(printf '%s\t' "$id" "$unit" "$class" "$file" "$line" "$op" "$test" "$old" "$new" -)not run")
         taken=$((taken + 1))
         break
       fi
