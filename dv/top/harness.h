@@ -215,18 +215,14 @@ class Bench {
     apb_queue.push_back(op);
   }
 
-  // Drive reset for a number of cycles
-  // Clock gates are held open during reset, because Verilator does not cancel a property attempt
-  // started from the random initial state when the reset asserts between two edges of a gated clock.
+  // Drive reset for a number of cycles, in functional mode with test_en low
   void reset(int cycles) {
     top->rst_n = 0;
-    top->test_en = 1;
+    top->test_en = 0;
     in_reset = true;
     top->eval();
     context->timeInc(1);
-    for (int i = 0; i < cycles; ++i) tick();
-    top->test_en = 0;
-    for (int i = 0; i < 2; ++i) tick();
+    for (int i = 0; i < cycles + 2; ++i) tick();
     context->assertOn(true);
     in_reset = false;
     top->rst_n = 1;
