@@ -711,3 +711,186 @@ sizes that document states. Every assertion of those proofs is also a concurrent
 ``rtl/mgo_chk.f`` binds into the design, so each one runs in every top-level test and in the listen-power test.
 The assumptions of the egress proof, which model the sequencer and the equalizer, are concurrent assertions
 there as well, so the real neighbours are checked against them.
+
+Sweep results
+~~~~~~~~~~~~~
+
+The table below is the output of ``make perf`` in two passes on the same RTL. The first pass scored every point
+against the model with an ideal DC removal. The 347 loss points that failed in it, the DC points and the
+false-alarm points were then run again against the model with the block's DC handling, and their results replace
+those of the first pass. The loss points that passed in the first pass were not run again, so their figures are
+against the ideal DC removal.
+
+.. list-table:: Implementation loss, worst point per FFT size and channel (``make perf``)
+   :header-rows: 1
+   :widths: 8 10 8 8 8 12 8 8 12 10
+
+   * - N
+     - Channel
+     - Points
+     - Pass
+     - Ended by a check
+     - Worst loss (dB)
+     - CP
+     - SNR (dB)
+     - Carrier (Hz)
+     - Packets scored
+   * - 128
+     - AWGN
+     - 63
+     - 59
+     - 0
+     - 1.51
+     - 8
+     - 30
+     - −36,600
+     - 24
+   * - 128
+     - CP/8
+     - 63
+     - 52
+     - 7
+     - 2.48
+     - 8
+     - 15
+     - −36,600
+     - 24
+   * - 128
+     - CP/4
+     - 63
+     - 34
+     - 19
+     - 4.84
+     - 16
+     - 30
+     - 0
+     - 24
+   * - 256
+     - AWGN
+     - 84
+     - 77
+     - 0
+     - 4.12
+     - 32
+     - 30
+     - +36,600
+     - 24
+   * - 256
+     - CP/8
+     - 84
+     - 74
+     - 0
+     - 1.35
+     - 64
+     - 15
+     - +36,600
+     - 24
+   * - 256
+     - CP/4
+     - 84
+     - 49
+     - 3
+     - 14.30
+     - 16
+     - 25
+     - −36,600
+     - 24
+   * - 512
+     - AWGN
+     - 105
+     - 97
+     - 0
+     - 2.15
+     - 64
+     - 30
+     - −36,600
+     - 24
+   * - 512
+     - CP/8
+     - 105
+     - 79
+     - 0
+     - 2.65
+     - 8
+     - 25
+     - −36,600
+     - 24
+   * - 512
+     - CP/4
+     - 105
+     - 53
+     - 3
+     - 15.77
+     - 128
+     - 25
+     - +36,600
+     - 1
+   * - 1,024
+     - AWGN
+     - 126
+     - 126
+     - 0
+     - 0.47
+     - 32
+     - 30
+     - −36,600
+     - 24
+   * - 1,024
+     - CP/8
+     - 126
+     - 86
+     - 2
+     - 2.08
+     - 256
+     - 20
+     - 0
+     - 10
+   * - 1,024
+     - CP/4
+     - 126
+     - 58
+     - 7
+     - 5.63
+     - 32
+     - 30
+     - 0
+     - 22
+   * - 128 to 1,024
+     - DC
+     - 132
+     - 125
+     - 0
+     - 2.42 (N = 512)
+     - 64
+     - 30
+     - −36,600
+     - 24
+
+Of the 301 points that fail, 199 score fewer than 20 packets because the block, and in most of them the model as
+well, misses packets in multipath (64 with CP/8, 135 with CP/4). 40 multipath points end with a closing record of
+cause OVERRUN in acquisition and one with INPUT_STALL. 50 loss points and 7 DC points exceed 0.5 dB. In the one AWGN
+point examined tone by tone (N = 256, CP = 32, 30 dB, +36.6 kHz), 96 % of the block's error sits on tone −1, the
+data tone nearest to minus the carrier offset, where the ingress filter leaves its residual DC.
+
+.. list-table:: Detection and false alarms (``make perf``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Measured (one-sided 95 % lower bound)
+     - Target
+   * - Detection, N = 128, CP = 16
+     - 995 of 1,024 (97.17 %), 96.16 %
+     - At least 99 %
+   * - Detection, N = 128, CP = 32
+     - 1,023 of 1,024 (99.90 %), 99.54 %
+     - At least 99 %
+   * - Detection, N = 1,024, CP = 128
+     - 1,022 of 1,024 (99.80 %), 99.39 %
+     - At least 99 %
+   * - Detection, N = 1,024, CP = 256
+     - 1,023 of 1,024 (99.90 %), 99.54 %
+     - At least 99 %
+   * - False alarms, QUANT_SHIFT 0 to 13
+     - 0 in 14,336,000 samples
+     - At most 1 per 10^6 samples
