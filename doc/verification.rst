@@ -637,81 +637,6 @@ filter running from the start of the stream), which shows what the seeding itsel
      - QUANT_SHIFT of 0 to 13, 256,000 samples per receiver and setting, 14,336,000 samples in all. Settings of 14
        and 15 are left out, because their input levels of 16,384 LSB rms and more clip the 16-bit input
 
-Mutants
--------
-
-The mutants measure whether the unit tests notice a wrong line of RTL. Each row of ``dv/mutants/table.tsv`` is a
-deliberate one-line bug, given as the file, the line, its old text and its new text, and the unit test that must
-catch it. ``make mutants`` copies the repository (without ``build/`` and ``.git``) once per row into
-``build/mutants/<row>/repo``, applies the row to the copy's ``rtl/``, and runs the named test with the copy's own
-``dv/run_tests.sh``. No switch or define in the design selects a mutant. A row is found by its old text, with the
-line number as a hint, so that the table survives edits elsewhere in the file.
-
-A run kills its mutant when a run log holds a ``FAIL`` line (a failed check, the NumPy check or the testbench's
-cycle watchdog) or a failed assertion. A build error, a wall-clock time-out (300 s per run) or a crash is not a
-kill. ``make mutants`` runs the rows 8 at a time, prints one line per row and a summary, and fails when a row
-survives without a waiver, when more than two rows are waived, or when a row does not build or its old text is
-gone. Such a row leaves the table, and any other row stays.
-
-The lines were drawn once by ``dv/mutants/draw.sh`` from the committed RTL, with ``shuf`` fed by a fixed random
-source (seed 20261220). The script lists every line that one of the operators below changes, outside comments,
-declarations, reset branches, generated constant tables and vendor macro code, and sorts it as control (state,
-handshakes, counters, enables, by the names it uses) or data. It draws 15 lines of each class, picks each line's
-operator in a fixed random order, and keeps the first fault that passes a Verilator lint of the unit test. The
-first draw covers the configuration unit, sequencer, ingress, detector, derotator, FFT, egress, shared
-arithmetic, FIFO and wrappers. Fine timing, pilot tracking, the equalizer and the channel estimator were being
-rebuilt at that time and join in a later draw with a new seed. A later draw only adds rows.
-
-.. list-table:: Operators
-   :header-rows: 1
-   :widths: 20 80
-
-   * - Operator
-     - Fault
-   * - ``invert``
-     - The condition of an ``if`` is inverted
-   * - ``drop_enable``
-     - The condition of an ``if`` is replaced by ``1'b1``
-   * - ``eq_swap``
-     - The first ``==`` becomes ``!=``, or the reverse
-   * - ``compare_off``
-     - The first ``<``, ``<=``, ``>`` or ``>=`` moves by one (``<`` to ``<=`` and so on)
-   * - ``const_off``
-     - The first decimal constant outside a bit select grows by one
-   * - ``and_or``
-     - The first ``&&`` and ``||``, or else ``&`` and ``|``, are swapped
-   * - ``plus_minus``
-     - The first binary ``+`` and ``-`` are swapped
-   * - ``stuck``
-     - The right-hand side of an assignment becomes ``'0`` (``1'b1`` for a ``1'b0``)
-
-.. list-table:: Mutant results, ``make mutants``
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Draw
-     - Result
-   * - Seed 20261220, 30 rows
-     - 30 killed, none survived or waived, 3.5 to 4 minutes on 8 cores
-
-In the first run two rows survived. M09 widened the enable of the configuration register gate to every APB
-write and every access to a configuration register. Because each flop behind the gate has its own enable, this
-only costs power, so the configuration test now counts the gate's edges and requires that reads of every
-register leave it closed. M20 subtracted the low part of the re-arm product instead of adding it, which moves the
-re-arm boundary by less than one part in 2\ :sup:`16`. The detector test now drives 2,000 vectors through a
-second metric instance, with \|P\|² at and next to the trigger and re-arm boundaries and at exact equality, and
-checks each against the comparisons of the detector specification. Both rows are killed by these tests.
-
-Formal proofs
--------------
-
-``make formal`` runs the SymbiYosys proofs of the formal proofs document outside CI: FFT buffer ownership, the
-sequencer's abort bound and close rules, and the egress order and count properties, each for every depth at the
-sizes that document states. Every assertion of those proofs is also a concurrent assertion in a checker that
-``rtl/mgo_chk.f`` binds into the design, so each one runs in every top-level test and in the listen-power test.
-The assumptions of the egress proof, which model the sequencer and the equalizer, are concurrent assertions
-there as well, so the real neighbours are checked against them.
-
 Sweep results
 ~~~~~~~~~~~~~
 
@@ -894,3 +819,78 @@ data tone nearest to minus the carrier offset, where the ingress filter leaves i
    * - False alarms, QUANT_SHIFT 0 to 13
      - 0 in 14,336,000 samples
      - At most 1 per 10^6 samples
+
+Mutants
+-------
+
+The mutants measure whether the unit tests notice a wrong line of RTL. Each row of ``dv/mutants/table.tsv`` is a
+deliberate one-line bug, given as the file, the line, its old text and its new text, and the unit test that must
+catch it. ``make mutants`` copies the repository (without ``build/`` and ``.git``) once per row into
+``build/mutants/<row>/repo``, applies the row to the copy's ``rtl/``, and runs the named test with the copy's own
+``dv/run_tests.sh``. No switch or define in the design selects a mutant. A row is found by its old text, with the
+line number as a hint, so that the table survives edits elsewhere in the file.
+
+A run kills its mutant when a run log holds a ``FAIL`` line (a failed check, the NumPy check or the testbench's
+cycle watchdog) or a failed assertion. A build error, a wall-clock time-out (300 s per run) or a crash is not a
+kill. ``make mutants`` runs the rows 8 at a time, prints one line per row and a summary, and fails when a row
+survives without a waiver, when more than two rows are waived, or when a row does not build or its old text is
+gone. Such a row leaves the table, and any other row stays.
+
+The lines were drawn once by ``dv/mutants/draw.sh`` from the committed RTL, with ``shuf`` fed by a fixed random
+source (seed 20261220). The script lists every line that one of the operators below changes, outside comments,
+declarations, reset branches, generated constant tables and vendor macro code, and sorts it as control (state,
+handshakes, counters, enables, by the names it uses) or data. It draws 15 lines of each class, picks each line's
+operator in a fixed random order, and keeps the first fault that passes a Verilator lint of the unit test. The
+first draw covers the configuration unit, sequencer, ingress, detector, derotator, FFT, egress, shared
+arithmetic, FIFO and wrappers. Fine timing, pilot tracking, the equalizer and the channel estimator were being
+rebuilt at that time and join in a later draw with a new seed. A later draw only adds rows.
+
+.. list-table:: Operators
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operator
+     - Fault
+   * - ``invert``
+     - The condition of an ``if`` is inverted
+   * - ``drop_enable``
+     - The condition of an ``if`` is replaced by ``1'b1``
+   * - ``eq_swap``
+     - The first ``==`` becomes ``!=``, or the reverse
+   * - ``compare_off``
+     - The first ``<``, ``<=``, ``>`` or ``>=`` moves by one (``<`` to ``<=`` and so on)
+   * - ``const_off``
+     - The first decimal constant outside a bit select grows by one
+   * - ``and_or``
+     - The first ``&&`` and ``||``, or else ``&`` and ``|``, are swapped
+   * - ``plus_minus``
+     - The first binary ``+`` and ``-`` are swapped
+   * - ``stuck``
+     - The right-hand side of an assignment becomes ``'0`` (``1'b1`` for a ``1'b0``)
+
+.. list-table:: Mutant results, ``make mutants``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Draw
+     - Result
+   * - Seed 20261220, 30 rows
+     - 30 killed, none survived or waived, 3.5 to 4 minutes on 8 cores
+
+In the first run two rows survived. M09 widened the enable of the configuration register gate to every APB
+write and every access to a configuration register. Because each flop behind the gate has its own enable, this
+only costs power, so the configuration test now counts the gate's edges and requires that reads of every
+register leave it closed. M20 subtracted the low part of the re-arm product instead of adding it, which moves the
+re-arm boundary by less than one part in 2\ :sup:`16`. The detector test now drives 2,000 vectors through a
+second metric instance, with \|P\|² at and next to the trigger and re-arm boundaries and at exact equality, and
+checks each against the comparisons of the detector specification. Both rows are killed by these tests.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of the formal proofs document outside CI: FFT buffer ownership, the
+sequencer's abort bound and close rules, and the egress order and count properties, each for every depth at the
+sizes that document states. Every assertion of those proofs is also a concurrent assertion in a checker that
+``rtl/mgo_chk.f`` binds into the design, so each one runs in every top-level test and in the listen-power test.
+The assumptions of the egress proof, which model the sequencer and the equalizer, are concurrent assertions
+there as well, so the real neighbours are checked against them.
