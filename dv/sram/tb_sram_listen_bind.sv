@@ -85,3 +85,10 @@ bind RM_IHPSG13_1P_512x64_c2_bm_bist tb_sram_listen_chk u_listen_chk (
     .listening(mgo_rx_core.seq_cfg_state == mgo_pkg::StListen && !(|mgo_rx_core.u_seq.alive_q)),
     .men      (A_MEN)
 );
+
+bind RM_IHPSG13_1P_64x64_c2_bm_bist tb_sram_listen_chk u_listen_chk (
+    .clk      (mgo_rx_core.clk),
+    .rst_n    (mgo_rx_core.core_rst_n),
+    .listening(mgo_rx_core.seq_cfg_state == mgo_pkg::StListen && !(|mgo_rx_core.u_seq.alive_q)),
+    .men      (A_MEN)
+);

@@ -15,7 +15,7 @@ module tb_listen_power;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  logic test_en = 1'b1;
+  logic test_en = 1'b0;
   logic psel = 1'b0;
   logic penable = 1'b0;
   logic pwrite = 1'b0;
@@ -211,10 +211,9 @@ module tb_listen_power;
     $display("listen_power: %0d samples, noise %.0f LSB rms per part, one sample per %0d cycles",
              num_samples, noise_rms, CyclesPerSample);
 
-    // Reset twice with assertions off and every clock gate held open by test_en. Registers behind closed
-    // gates reset in simulation only on a falling edge of their reset, and the core reset synchronizer gives
-    // one only once it has been released. In Verilator a property attempt started from the random initial
-    // state survives a reset on a clock that does not run, so the gates stay open until the reset is over.
+    // Reset twice with assertions off, in functional mode. Registers behind closed gates reset in
+    // simulation only on a falling edge of their reset, and the core reset synchronizer gives one only once
+    // it has been released.
     $assertoff;
     #1 rst_n <= 1'b0;
     repeat (ResetCycles) @(posedge clk);
@@ -226,7 +225,6 @@ module tb_listen_power;
     rst_n <= 1'b1;
     out_of_reset = 1'b1;
     repeat (ResetCycles) @(posedge clk);
-    test_en <= 1'b0;
 
     // Enable every receiver, with only QUANT_SHIFT changed when asked
     for (int rx = 0; rx < NumRx; rx++) begin
