@@ -836,14 +836,36 @@ kill. ``make mutants`` runs the rows 8 at a time, prints one line per row and a 
 survives without a waiver, when more than two rows are waived, or when a row does not build or its old text is
 gone. Such a row leaves the table, and any other row stays.
 
-The lines were drawn once by ``dv/mutants/draw.sh`` from the committed RTL, with ``shuf`` fed by a fixed random
-source (seed 20261220). The script lists every line that one of the operators below changes, outside comments,
-declarations, reset branches, generated constant tables and vendor macro code, and sorts it as control (state,
-handshakes, counters, enables, by the names it uses) or data. It draws 15 lines of each class, picks each line's
-operator in a fixed random order, and keeps the first fault that passes a Verilator lint of the unit test. The
-first draw covers the configuration unit, sequencer, ingress, detector, derotator, FFT, egress, shared
-arithmetic, FIFO and wrappers. Fine timing, pilot tracking, the equalizer and the channel estimator were being
-rebuilt at that time and join in a later draw with a new seed. A later draw only adds rows.
+The lines are drawn by ``dv/mutants/draw.sh`` from the committed RTL, with ``shuf`` fed by a fixed random source,
+and every seed is drawn once. The script lists every line that one of the operators below changes, outside
+comments, declarations, the reset condition itself, generated constant tables and vendor macro code, and sorts it
+as control (state, handshakes, counters, enables, by the names it uses) or data. Note that a reset value inside a
+reset branch is a candidate (M33 is one). The script draws the requested number of lines of each class, picks
+each line's operator in a fixed random order, and keeps the first fault that passes a Verilator lint of the unit
+test. New rows are numbered on from the highest row number drawn before, so a number is never reused, and a later
+draw only adds rows.
+
+.. list-table:: Mutant draws
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Seed
+     - Units
+     - Rows
+   * - 20261220
+     - Configuration unit, sequencer, ingress, detector, derotator, FFT, egress, the shared CORDIC, complex
+       multiplier and reciprocal, FIFO and wrappers
+     - M01 to M30, 15 control and 15 data lines
+   * - 20261221
+     - Fine timing, its correlator, pilot tracking, the equalizer, the channel estimator and the derotator CORDIC
+     - M31 to M42, 6 control and 6 data lines
+
+The class comes from a word match, so a few rows are misnamed. By function M04 and M26 of the first draw are data
+lines, and M35 and M36 of the second draw are data lines too, which gives 4 control and 8 data lines. Fine
+timing, pilot tracking, the equalizer and the channel estimator were being rebuilt at the first draw and joined in
+the second. That draw fell on no line of pilot tracking or the derotator CORDIC. M24, M27 and M28 left the table
+when the shared CORDIC, complex multiplier and reciprocal were removed from the design, because their lines are
+gone. A comment in the table takes the place of each.
 
 .. list-table:: Operators
    :header-rows: 1
@@ -874,16 +896,29 @@ rebuilt at that time and join in a later draw with a new seed. A later draw only
 
    * - Draw
      - Result
-   * - Seed 20261220, 30 rows
-     - 30 killed, none survived or waived, 3.5 to 4 minutes on 8 cores
+   * - Seed 20261220, 27 rows (30 drawn, 3 left)
+     - 27 killed
+   * - Seed 20261221, 12 rows
+     - 11 killed, M33 waived
+   * - Whole table, 39 rows
+     - 38 killed, 1 waived, none survived, 2.5 to 4 minutes on 8 cores
 
-In the first run two rows survived. M09 widened the enable of the configuration register gate to every APB
+In the first run of the first draw two rows survived. M09 widened the enable of the configuration register gate to every APB
 write and every access to a configuration register. Because each flop behind the gate has its own enable, this
 only costs power, so the configuration test now counts the gate's edges and requires that reads of every
 register leave it closed. M20 subtracted the low part of the re-arm product instead of adding it, which moves the
 re-arm boundary by less than one part in 2\ :sup:`16`. The detector test now drives 2,000 vectors through a
 second metric instance, with \|P\|² at and next to the trigger and re-arm boundaries and at exact equality, and
 checks each against the comparisons of the detector specification. Both rows are killed by these tests.
+
+M33 survives the correlator test, and it is waived. It resets the product flag of a fine-timing correlator array
+to 1 instead of 0, so one sum of the unreset product stage enters the accumulator in the second cycle after
+reset. Every correlation clears the accumulator at its first slot, and the correlator captures the accumulator 11
+cycles after each sample but uses the capture only when that sample started a correlation, so no output of the
+correlator can show the fault. This
+equivalence rests on reading the RTL. An eqy run on the correlator reports the two designs equivalent, but it
+also passes the partition of the flag itself, whose value differs while the reset is asserted, so that run is
+not counted as a proof.
 
 Formal proofs
 -------------
