@@ -29,5 +29,8 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .a_cand                  (a_cand),
     .b_cand                  (b_cand),
     .angle_start             (u_freq.angle_start),
-    .angle_busy              (u_freq.u_angle.state_q != 2'd0)
+    .angle_busy              (u_freq.u_angle.state_q != 2'd0),
+    .coarse_stages           (u_freq.coarse_age_q[5:2]),
+    .fine_stages             (u_freq.fine_age_q),
+    .corr_stages             (u_corr.age_q[6:1])
 );

@@ -34,7 +34,10 @@ module mgo_finetime_chk
     input logic            a_cand,
     input logic            b_cand,
     input logic            angle_start,
-    input logic            angle_busy
+    input logic            angle_busy,
+    input logic      [3:0] coarse_stages,
+    input logic      [7:0] fine_stages,
+    input logic      [5:0] corr_stages
 );
 
   localparam int SampleSlot = 8;
@@ -43,20 +46,20 @@ module mgo_finetime_chk
 
   // Every property reads only this cycle and the flops below, which the reset clears. A property
   // that spans cycles would keep an attempt from before a reset alive on the gated clock.
-  logic [           3:0] gap_q;
-  logic [           3:0] raw_gap_q;
-  logic                  confirmed_q;
-  logic                  window_seen_q;
-  logic                  fine_seen_q;
-  logic                  cand_active_q;
-  logic [    Log2NMax:0] requests_q;
-  logic [           3:0] in_flight_q;
-  logic [           1:0] peaks_q;
-  logic                  pulse_q;
-  logic                  coarse_valid_q;
-  logic                  sp_peak_q;
-  logic                  cand_answer_q;
-  logic [    Log2NMax:0] size_n;
+  logic [       3:0] gap_q;
+  logic [       3:0] raw_gap_q;
+  logic              confirmed_q;
+  logic              window_seen_q;
+  logic              fine_seen_q;
+  logic              cand_active_q;
+  logic [Log2NMax:0] requests_q;
+  logic [       3:0] in_flight_q;
+  logic [       1:0] peaks_q;
+  logic              pulse_q;
+  logic              coarse_valid_q;
+  logic              sp_peak_q;
+  logic              cand_answer_q;
+  logic [Log2NMax:0] size_n;
 
   assign size_n = (Log2NMax + 1)'(128) << cfg_ft_size;
 
@@ -115,6 +118,19 @@ module mgo_finetime_chk
       end
     end
   end
+
+  // Stage selects of the shared multipliers
+  a_coarse_stages_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(coarse_stages))
+  else $error("mgo_finetime_chk: coarse product stages %b not one-hot", coarse_stages);
+
+  a_fine_stages_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fine_stages))
+  else $error("mgo_finetime_chk: fine product stages %b not one-hot", fine_stages);
+
+  a_corr_stages_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(corr_stages))
+  else $error("mgo_finetime_chk: correlator operand stages %b not one-hot", corr_stages);
 
   // Input rates and correlator slots
   a_input_rate :
