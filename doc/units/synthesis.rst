@@ -83,165 +83,132 @@ placement. They are listed in ``recovery.txt``.
 Results
 -------
 
-Measured with ``make synth`` on the committed RTL (digest ``51cce6e2`` in ``rtl.sha256``). Area is left out,
-``stat_mgo_rx_core.txt`` and ``stat_mgo_ofdmrx.txt`` give it per module. Slack is the worst setup slack of the
-paths that end in the unit, per receiver, and failing endpoints are counted over the four receivers.
+Measured with ``make synth`` on the RTL of commit ``4e13d57`` (``rtl.sha256`` digest ``cb47973c``). Area is left
+out, ``stat_mgo_rx_core.txt`` and ``stat_mgo_ofdmrx.txt`` give it per module. Slack is the worst setup slack of
+the paths that end in the unit. The four receivers time identically because they share one netlist and see the
+same constraints, so one column is given. No endpoint fails.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 11 9 8 26 16
+   :widths: 40 14 12 10 24
 
    * - Unit
      - Cells
      - Flops
      - Macros
-     - Slack rx0 / rx1 / rx2 / rx3 (ns)
-     - Failing endpoints
+     - Worst setup slack (ns)
    * - ``u_cfg``
-     - 13,572
+     - 13,650
      - 3,351
      - 1
-     - −3.52 / −3.52 / −3.52 / −3.52
-     - 40
-   * - ``u_chanest``
-     - 36,123
-     - 2,444
+     - 4.82
+   * - ``u_seq``
+     - 6,491
+     - 988
      - 0
-     - 4.42 / 4.42 / 4.42 / 4.42
-     - 0
-   * - ``u_core_reset``
-     - 3
-     - 2
-     - 0
-     - 12.07 / 12.07 / 12.07 / 12.07
-     - 0
-   * - ``u_derot``
-     - 18,846
-     - 2,333
-     - 0
-     - 7.46 / 7.46 / 7.46 / 7.46
-     - 0
-   * - ``u_detect``
-     - 36,132
-     - 3,738
-     - 0
-     - 2.19 / 2.19 / 2.19 / 2.19
-     - 0
-   * - ``u_egress``
-     - 12,103
-     - 3,073
-     - 0
-     - 5.42 / 5.42 / 5.42 / 5.42
-     - 0
-   * - ``u_eq``
-     - 70,167
-     - 3,362
-     - 0
-     - −4.19 / −4.19 / −4.19 / −4.19
-     - 80
-   * - ``u_fft``
-     - 17,863
-     - 1,257
-     - 4
-     - −3.12 / −3.12 / −3.12 / −3.12
-     - 280
-   * - ``u_finetime``
-     - 248,395
-     - 8,994
-     - 0
-     - −48.25 / −48.25 / −48.25 / −48.25
-     - 16,360
+     - 3.54
    * - ``u_ingress``
-     - 7,338
+     - 7,331
      - 520
      - 0
-     - 5.43 / 5.43 / 5.43 / 5.43
+     - 5.95
+   * - ``u_detect``
+     - 19,674
+     - 2,692
      - 0
-   * - ``u_pilot``
-     - 86,738
-     - 2,381
+     - 4.11
+   * - ``u_derot``
+     - 15,177
+     - 1,105
      - 0
-     - 0.14 / 0.14 / 0.14 / 0.14
+     - 6.04
+   * - ``u_finetime``
+     - 129,680
+     - 7,338
+     - 1
+     - 2.10
+   * - ``u_fft``
+     - 17,857
+     - 1,257
+     - 4
+     - 2.94
+   * - ``u_chanest``
+     - 11,801
+     - 1,203
      - 0
-   * - ``u_seq``
-     - 4,111
-     - 730
-     - 0
-     - 3.69 / 3.69 / 3.69 / 3.69
-     - 0
+     - 4.84
    * - ``u_store``
      - 3
      - 0
      - 1
-     - 11.05 / 11.05 / 11.05 / 11.05
+     - 10.13
+   * - ``u_pilot``
+     - 16,395
+     - 1,036
      - 0
+     - 4.37
+   * - ``u_eq``
+     - 36,574
+     - 1,958
+     - 0
+     - 3.20
+   * - ``u_egress``
+     - 12,534
+     - 3,201
+     - 0
+     - 5.31
+   * - ``u_core_reset``
+     - 3
+     - 2
+     - 0
+     - 12.07
    * - Receiver's own cells (clock gates, selects)
      - 62
      - 0
      - 0
-     - 8.13 / 8.13 / 8.13 / 8.13
-     - 0
+     - 8.13
    * - One receiver
-     - 551,456
-     - 32,185
-     - 6
-     - −48.25 / −48.25 / −48.25 / −48.25
-     - 16,760
+     - 287,232
+     - 24,651
+     - 7
+     - 2.10
    * - Quad's own logic (reset synchronizer, APB select)
      - 51
      - 2
      - 0
      - 12.07
-     - 0
    * - Quad
-     - 2,205,875
-     - 128,742
-     - 24
-     - −48.25
-     - 16,760
+     - 1,148,979
+     - 98,606
+     - 28
+     - 1.10
    * - Paths from input ports
      -
      -
      -
-     - 1.01
-     -
+     - 1.14
    * - Paths to output ports
      -
      -
      -
-     - 1.01
-     -
+     - 1.10
 
-The macros of a receiver are ``RM_IHPSG13_1P_1024x8`` (tone map), four ``RM_IHPSG13_1P_256x64`` (FFT banks) and
-``RM_IHPSG13_1P_1024x64`` (estimate store). The worst port path runs from ``paddr`` through a receiver's register
-read and the quad's APB select to ``prdata``. The worst hold slack is −0.54 ns with ideal clocks and was not
-analysed further, because hold is repaired after clock tree synthesis. The four receivers time identically because
-they share one netlist and see the same constraints.
+The macros of a receiver are ``RM_IHPSG13_1P_1024x8`` (tone map), four ``RM_IHPSG13_1P_256x64`` (FFT banks),
+``RM_IHPSG13_1P_1024x64`` (estimate store) and ``RM_IHPSG13_1P_64x64`` (fine timing's raw line). The worst hold
+slack is −0.73 ns with ideal clocks and was not analysed further, because hold is repaired after clock tree
+synthesis.
 
-Paths to pipeline
------------------
-
-Every failing path starts at a net that the mapping left without buffers. Such a net will be buffered in layout,
-but a buffer tree for several hundred loads still takes a sizeable part of the cycle, so the fix is to register a
-copy of the signal for each group of about 64 loads.
-
-- ``u_finetime``, −48.25 ns. ``corr_valid`` drives 1,908 loads (44.8 ns) into the candidate, state and history
-  registers. This unit is being rebuilt.
-- ``u_eq``, −4.19 ns, and ``u_cfg``, −3.52 ns. ``u_eq/pilot_index_q[0]`` drives 527 loads (11.6 ns). Its paths end
-  in the pilot index and the FFT read bin of the equalizer and, through the back end's tone read address, at the
-  ``A_ADDR`` pins of the tone-map macro in ``u_cfg``.
-- ``u_fft``, −3.12 ns. A decode of ``u_seq/seq_derot_start`` inside ``u_derot`` drives 220 loads (10.9 ns) and
-  reaches the capture data register ``cap_wr_data``.
-- ``u_pilot``, +0.14 ns. From ``u_eq/eq_pilot_pass`` (51 loads) to ``rot_angle_q1``.
-- ``u_detect``, +2.19 ns. From the lag in ``cfg_x_active`` through the reciprocal table to
-  ``det_x_coarse_freq``.
+Every unit keeps at least 1.9 ns of setup slack, the margin reserved for layout. Fine timing is the closest at
+2.10 ns, on its correlator multiplier. Its cell count is far above its budget of 40,000: 69,000 of its cells are
+buffers that the mapping adds because the unit's area puts it in the Liberty's largest wire-load class. The
+receiver as a whole is above the aim of 150,000 cells, mostly because of fine timing.
 
 Limits
 ------
 
 The numbers come from a netlist without placement, so wire capacitance and resistance are missing and the clock
 is ideal. The mapping inserts a buffer after most cells, which makes most paths longer than sizing after placement
-will, but it leaves flop outputs and some decodes with hundreds of loads unbuffered. Only the slow corner was
+will. Only the slow corner was
 timed. Layout was not run.
 
 SRAM macro models
