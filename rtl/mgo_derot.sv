@@ -10,7 +10,7 @@ module mgo_derot
     input  logic          seq_derot_start,
     input  pkt_id_t       seq_derot_pkt,
     input  logic          seq_derot_coarse_load,
-    input  freq_t         det_derot_coarse_freq,
+    input  freq_t         seq_derot_coarse_freq,
     input  logic          ft_derot_fine_valid,
     input  freq_t         ft_derot_fine_freq,
     input  logic          pilot_derot_track_valid,
@@ -99,7 +99,7 @@ module mgo_derot
       fine_q   <= '0;
     end else begin
       if (seq_derot_coarse_load) begin
-        coarse_q <= det_derot_coarse_freq;
+        coarse_q <= seq_derot_coarse_freq;
       end
       if (seq_derot_start || ft_derot_fine_valid) begin
         fine_q <= ft_derot_fine_valid ? ft_derot_fine_freq : '0;

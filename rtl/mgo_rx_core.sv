@@ -431,7 +431,7 @@ module mgo_rx_core
     .seq_derot_start        (seq_derot_start),
     .seq_derot_pkt          (seq_x_front_pkt),
     .seq_derot_coarse_load  (seq_derot_coarse_load),
-    .det_derot_coarse_freq  (seq_derot_coarse_freq),
+    .seq_derot_coarse_freq  (seq_derot_coarse_freq),
     .ft_derot_fine_valid    (ft_x_fine_valid),
     .ft_derot_fine_freq     (ft_x_fine_freq),
     .pilot_derot_track_valid(pilot_derot_track_valid),

@@ -21,7 +21,7 @@ The frequency word is the sum of three terms, each a ``freq_t`` (turns per sampl
      - Loaded by
      - Cleared by
    * - Coarse
-     - ``seq_derot_coarse_load`` with ``det_derot_coarse_freq``
+     - ``seq_derot_coarse_load`` with ``seq_derot_coarse_freq``
      - Reset only
    * - Fine
      - ``ft_derot_fine_valid`` with ``ft_derot_fine_freq``
@@ -97,7 +97,7 @@ Ports
    * - ``seq_derot_start``, ``seq_derot_pkt``
      - in
      - Restart the index, phase, fine and tracking terms for a packet
-   * - ``seq_derot_coarse_load``, ``det_derot_coarse_freq``
+   * - ``seq_derot_coarse_load``, ``seq_derot_coarse_freq``
      - in
      - Coarse term
    * - ``ft_derot_fine_valid``, ``ft_derot_fine_freq``

@@ -25,7 +25,7 @@ module tb_derot;
   logic          seq_derot_start = 1'b0;
   pkt_id_t       seq_derot_pkt = '0;
   logic          seq_derot_coarse_load = 1'b0;
-  freq_t         det_derot_coarse_freq = '0;
+  freq_t         seq_derot_coarse_freq = '0;
   logic          ft_derot_fine_valid = 1'b0;
   freq_t         ft_derot_fine_freq = '0;
   logic          pilot_derot_track_valid = 1'b0;
@@ -83,7 +83,7 @@ module tb_derot;
       .seq_derot_start        (seq_derot_start),
       .seq_derot_pkt          (seq_derot_pkt),
       .seq_derot_coarse_load  (seq_derot_coarse_load),
-      .det_derot_coarse_freq  (det_derot_coarse_freq),
+      .seq_derot_coarse_freq  (seq_derot_coarse_freq),
       .ft_derot_fine_valid    (ft_derot_fine_valid),
       .ft_derot_fine_freq     (ft_derot_fine_freq),
       .pilot_derot_track_valid(pilot_derot_track_valid),
@@ -200,7 +200,7 @@ module tb_derot;
     seq_derot_start <= sched_start.exists(cycle);
     seq_derot_pkt <= sched_start.exists(cycle) ? sched_start[cycle] : pkt_id_t'(0);
     seq_derot_coarse_load <= sched_coarse.exists(cycle);
-    det_derot_coarse_freq <= sched_coarse.exists(cycle) ? sched_coarse[cycle] : freq_t'('x);
+    seq_derot_coarse_freq <= sched_coarse.exists(cycle) ? sched_coarse[cycle] : freq_t'('x);
     ft_derot_fine_valid <= sched_fine.exists(cycle);
     ft_derot_fine_freq <= sched_fine.exists(cycle) ? sched_fine[cycle] : freq_t'('x);
     pilot_derot_track_valid <= sched_track_pkt.exists(cycle);
@@ -237,7 +237,7 @@ module tb_derot;
         model_count = 0;
         model_pkt   = seq_derot_pkt;
       end
-      if (seq_derot_coarse_load) model_coarse = longint'(det_derot_coarse_freq);
+      if (seq_derot_coarse_load) model_coarse = longint'(seq_derot_coarse_freq);
       if (ft_derot_fine_valid) model_fine = longint'(ft_derot_fine_freq);
       if (ing_derot_sample_valid) begin
         expect_t entry;
