@@ -97,11 +97,8 @@ ModelConfig model_config(const RxAgent& agent) {
   return config;
 }
 
-// Build the air interface, packets and received stream of one receiver
-void prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed) {
-  RxAgent& a = bench.rx[r];
-  a.active = true;
-  a.air = make_air_interface(plan.n, plan.cp, plan.n / 4, seed * 7 + r);
+// Copy a plan's receiver and channel settings into an agent
+void apply_plan(RxAgent& a, const RxPlan& plan) {
   a.header_symbols = plan.header_symbols;
   a.smooth = plan.smooth;
   a.loop_gain = plan.loop_gain;
@@ -109,7 +106,6 @@ void prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed) {
   a.decoder_delay = plan.decoder_delay;
   a.ready_probability = plan.ready_probability;
   a.stall_max = plan.stall_max;
-  a.lengths = plan.lengths;
   a.channel = ChannelConfig();
   a.channel.snr_db = plan.snr_db;
   a.channel.carrier_hz = plan.carrier_hz;
@@ -119,6 +115,15 @@ void prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed) {
   a.channel.max_delay = plan.cp - 8;
   a.channel.dc = plan.dc;
   a.channel.amplitude = plan.amplitude;
+}
+
+// Build the air interface, packets and received stream of one receiver
+void prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed) {
+  RxAgent& a = bench.rx[r];
+  a.active = true;
+  a.air = make_air_interface(plan.n, plan.cp, plan.n / 4, seed * 7 + r);
+  apply_plan(a, plan);
+  a.lengths = plan.lengths;
   a.packets.clear();
   a.starts.clear();
   double at = plan.lead_in;

@@ -84,22 +84,8 @@ int ft_prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed, const FtR
   RxAgent& a = bench.rx[r];
   a.active = true;
   a.air = make_air_interface(plan.n, plan.cp, plan.n / 4, seed * 7 + r, stream.lag);
-  a.header_symbols = plan.header_symbols;
-  a.smooth = plan.smooth;
-  a.loop_gain = plan.loop_gain;
-  a.agc = plan.agc;
-  a.decoder_delay = plan.decoder_delay;
-  a.ready_probability = plan.ready_probability;
-  a.stall_max = plan.stall_max;
+  apply_plan(a, plan);
   a.lengths = plan.lengths;
-  a.channel = ChannelConfig();
-  a.channel.snr_db = plan.snr_db;
-  a.channel.carrier_hz = plan.carrier_hz;
-  a.channel.sample_ppm = plan.drift ? plan.carrier_hz / 915.0e6 * 1.0e6 : 0.0;
-  a.channel.profile = plan.profile;
-  a.channel.delay_spread = plan.delay_spread;
-  a.channel.max_delay = plan.cp - 8;
-  a.channel.amplitude = plan.amplitude;
 
   // Packets at their own offsets and through their own paths
   a.packets.clear();
