@@ -145,8 +145,8 @@ Cells, flops and worst setup slack per unit from `make synth` on the quad (RTL o
 Each line is a failing test, an unmet or unmeasured target, or a weakness found by a probe or by reasoning.
 
 - Top-level runs in `dv/known_fail.txt` fail, each with its reason there: `perf_detect_128` (197 of 200 windows
-  placed at N = 128, CP = 16, 3 dB), `perf_loss_256_cp64_cp4_30db` (10 of 24 packets received with an RMS spread
-  of 16 samples, the model misses the same 14) and `perf_loss_128_cp32_cp8_0db` (a detection closed with OVERRUN,
+  placed at N = 128, CP = 16, 3 dB), `perf_loss_256_cp64_cp4_30db` (9 of 24 packets scored with an RMS spread
+  of 16 samples, 15 missed by the model itself) and `perf_loss_128_cp32_cp8_0db` (a detection closed with OVERRUN,
   see below).
 - Fine timing is 129,680 cells in `make synth` against its budget of 40,000, after two designs (247,000 cells
   before this one). 69,000 of them are buffers that the mapping adds in the Liberty's largest wire-load class;
