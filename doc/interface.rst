@@ -408,6 +408,10 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        the LTS1 window. A packet stays receivable after one missed last short-preamble peak only when G + L plus
        the delay spread is below N − 8. At N = 128 this excludes L = 128, and L = 64 with a guard plus spread
        of 56 or more
+   * - Fine-timing window placement
+     - The window can start up to D + TIMING_ADVANCE samples before the first path, so D + TIMING_ADVANCE plus
+       the channel's delay spread must not exceed the CP for the data windows to stay free of intersymbol
+       interference
    * - Level after the trigger
      - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
        by more than about 21 dB clips the correlator input

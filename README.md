@@ -168,7 +168,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   the loss target over the carrier range (4.7 dB at N = 256, ±36.6 kHz in a private sweep). The target needs a DC
   estimate taken before the trigger.
 - Detection at N = 128, CP = 16, 3 dB is 97.17% in the sweep. The misplaced windows land where the model puts
-  them: 19.5 samples early (edge search beyond the CP), or one symbol late on LTS2 when a false short-preamble
+  them: 19.5 samples early, because the sweep's HISTORY_DEPTH + TIMING_ADVANCE of 20 exceeds that CP (against the
+  window-placement rule of the interface specification), or one symbol late on LTS2 when a false short-preamble
   crossing on the period after the preamble moves the LTS eligibility window.
 - At 0 dB on the exponential profile at N = 128, fine timing (RTL and model alike) often keeps a long-training
   result inside the short preamble, because the later short-preamble peaks fall outside the ±2-sample period
