@@ -40,10 +40,11 @@ hold the project's models of the SG13G2 macros (see the Synthesis and timing doc
 It binds a counter into every ``mgo_clock_gate``, every ``mgo_sram_sp`` and every macro model of ``mgo_ofdmrx``,
 and the listen checker into every macro. A wrapper counts as an SRAM when it holds a macro model, which is the
 rule the netlist follows, so the 64 × 64 line is counted although it holds exactly 4,096 bits. The testbench
-resets the quad with the gates held open by ``test_en``, sets CTRL.ENABLE in every receiver and waits until all
+resets the quad in functional mode with ``test_en`` low, sets CTRL.ENABLE in every receiver and waits until all
 four are in LISTEN. It then feeds each receiver its own complex Gaussian noise at one sample every 8 cycles
-(10 MS/s at 80 MHz) for exactly 8 cycles per sample and counts the gated clock pulses in that window. SRAM enables are sampled on the free-running clock from the end of reset on, because the FFT banks sit on
-a gated clock. ``check.py`` reads the committed table, matches the gate and SRAM macro instances and sizes of the
+(10 MS/s at 80 MHz) for exactly 8 cycles per sample and counts the gated clock pulses in that window. SRAM
+enables are sampled on the free-running clock from the end of reset on, because the FFT banks sit on a gated
+clock. ``check.py`` reads the committed table, matches the gate and SRAM macro instances and sizes of the
 simulation against those of the netlist, and computes f.
 
 A run fails if f exceeds 5 %, if any SRAM is enabled after reset, if a trigger is taken or a receiver leaves
