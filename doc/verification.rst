@@ -640,11 +640,8 @@ filter running from the start of the stream), which shows what the seeding itsel
 Sweep results
 ~~~~~~~~~~~~~
 
-The table below is the output of ``make perf`` in two passes on the same RTL. The first pass scored every point
-against the model with an ideal DC removal. The 347 loss points that failed in it, the DC points and the
-false-alarm points were then run again against the model with the block's DC handling, and their results replace
-those of the first pass. The loss points that passed in the first pass were not run again, so their figures are
-against the ideal DC removal.
+The table below is the output of one ``make perf`` run on the committed RTL, every point scored against the model
+with the block's own DC handling.
 
 .. list-table:: Implementation loss, worst point per FFT size and channel (``make perf``)
    :header-rows: 1
@@ -683,7 +680,7 @@ against the ideal DC removal.
    * - 128
      - CP/4
      - 63
-     - 34
+     - 30
      - 19
      - 4.84
      - 16
@@ -743,7 +740,7 @@ against the ideal DC removal.
    * - 512
      - CP/4
      - 105
-     - 53
+     - 52
      - 3
      - 15.77
      - 128
@@ -791,9 +788,10 @@ against the ideal DC removal.
      - −36,600
      - 24
 
-Of the 301 points that fail, 199 score fewer than 20 packets because the block, and in most of them the model as
-well, misses packets in multipath (64 with CP/8, 135 with CP/4). 40 multipath points end with a closing record of
-cause OVERRUN in acquisition and one with INPUT_STALL. 50 loss points and 7 DC points exceed 0.5 dB. In the one AWGN
+Of the 310 points that fail, 202 score fewer than 20 packets because the block, and in most of them the model as
+well, misses packets in multipath. 40 multipath points end with a closing record of cause OVERRUN in acquisition
+and one with INPUT_STALL. 63 loss and DC points exceed 0.5 dB, and the four detection points at N = 128, CP = 16
+miss 99 %. In the one AWGN
 point examined tone by tone (N = 256, CP = 32, 30 dB, +36.6 kHz), 96 % of the block's error sits on tone −1, the
 data tone nearest to minus the carrier offset, where the ingress filter leaves its residual DC.
 

@@ -101,9 +101,9 @@ customer's.
 | Post-equalization SNR against the double-precision model, AWGN 20 dB, N = 128 to 1,024, four receivers at once | within 0.5 dB | 0.00 dB worst | `make test-top`, `e2e_quad` |
 | Same, two exponential multipath profiles (CP = 32) | within 0.5 dB | 0.00 dB worst | `make test-top`, `multipath_quad` |
 | Same, 200 symbols at ±40 ppm with a slip or insert in mid-packet, N = 1,024, per symbol | within 0.5 dB | 0.01 dB worst symbol | `make test-top`, `drift_slip_1024` |
-| Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point | within 0.5 dB | 995 of 1,296 points pass; worst 4.12 dB (AWGN), 14.3 and 15.8 dB (CP/4 spread); run on the RTL of `b9581d3` | `make perf` |
-| Detection at 3 dB SNR, AWGN, window judged by the record's window start | at least 99% | 200 of 200 (`detect_3db`); sweep on the RTL of `b9581d3`, 1,000 packets per point: 97.17% (lower bound 96.16%) at N = 128, CP = 16, 99.80 to 99.90% at the other three points | `make test-top`, `make perf` |
-| False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 (RTL of `b9581d3`) | `make perf` |
+| Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point | within 0.5 dB | 960 of 1,266 loss points pass; worst 4.12 dB (AWGN), 14.3 and 15.8 dB (CP/4 spread) | `make perf` |
+| Detection at 3 dB SNR, AWGN, window judged by the record's window start | at least 99% | 200 of 200 (`detect_3db`); sweep, 1,024 packets per point: 97.17% (lower bound 96.16%) at N = 128, CP = 16, 99.80 to 99.90% at the other three points | `make test-top`, `make perf` |
+| False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 | `make perf` |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
 | Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.72%, no SRAM enabled | `make test-listen_power` |
 | RMS fine-frequency error at 10 dB, AWGN, 200 packets per N, as a multiple of the variance bound 1/(4π²N³ρ) | at most 2 | 1.08, 1.19, 0.93, 1.11 at N = 128 to 1,024 | `make test-top`, `fine_freq_128` to `fine_freq_1024` |
@@ -157,11 +157,11 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - Timing is met before layout with ideal clocks and no wires: 2.10 ns worst unit slack and 1.10 ns on the port
   paths, which carry a 30% outside budget each way. Hold (−0.73 ns with ideal clocks) was not analysed, and no
   layout was run.
-- `make perf` was run once, on the RTL of `b9581d3` with the model of that time, and not on the final RTL. 301 of
-  1,296 points fail: 199 multipath points score fewer than 20 packets because the model and the block both miss
-  packets with an RMS delay spread of 16 samples or more, 40 points close a packet with OVERRUN in acquisition,
-  one with INPUT_STALL, and 57 exceed the 0.5 dB loss limit (worst 4.12 dB in AWGN at N = 256, 30 dB, where the
-  error sits on the tone nearest the negative of the carrier offset).
+- `make perf` on the committed RTL: 310 of 1,296 points fail. 202 multipath points score fewer than 20 packets,
+  because the model and the block both miss packets with an RMS delay spread of 16 samples or more, 40 points
+  close a packet with OVERRUN in acquisition, one with INPUT_STALL, 63 exceed the 0.5 dB loss limit (worst
+  4.12 dB in AWGN at N = 256, 30 dB, where the error sits on the tone nearest the negative of the carrier offset),
+  and the four detection points at N = 128, CP = 16 miss 99%.
 - The ingress DC filter starts each packet from the detector's DC estimate at the trigger, which already holds part
   of the preamble, and with the new reset value AGC_CFG.DC_SHIFT = 12 that error lasts the whole packet. It costs
   the double-precision model itself up to 3.19 dB against ideal DC removal, and the reset value alone does not meet
