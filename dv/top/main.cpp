@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 #include <string>
 
 #include "harness.h"
@@ -281,9 +282,14 @@ void configure(Bench& bench, int r) {
   bench.write(r, MGO_CTRL, MGO_CTRL_COMMIT_MASK);
 }
 
-// Configure, commit and enable every listed receiver, then start its stream
-bool bring_up(Bench& bench, const std::vector<int>& receivers) {
-  for (int r : receivers) configure(bench, r);
+// Configure every listed receiver, apply its register overrides, then enable it and start its stream.
+// An override either queues writes of its own followed by a commit, or edits the configuration writes queued.
+bool bring_up(Bench& bench, const std::vector<int>& receivers, const std::function<void(int)>& overrides = {},
+              const std::string& note = "") {
+  for (int r : receivers) {
+    configure(bench, r);
+    if (overrides) overrides(r);
+  }
   if (!bench.run_until([&] { return bench.apb_idle(); }, "configuration writes")) return false;
   for (int r : receivers)
     if (!wait_status(bench, r, MGO_STATUS_COMMIT_PENDING_MASK, 0, "commit applied")) return false;
@@ -294,7 +300,7 @@ bool bring_up(Bench& bench, const std::vector<int>& receivers) {
   if (!bench.run_until([&] { return bench.apb_idle(); }, "enable")) return false;
   std::printf("[%10llu] configured and enabled receivers", (unsigned long long)bench.cycle);
   for (int r : receivers) std::printf(" %d", r);
-  std::printf("\n");
+  std::printf("%s\n", note.c_str());
   for (int r : receivers) bench.start_stream(r);
   return true;
 }

@@ -1076,24 +1076,10 @@ int test_mode_change_isolation(uint64_t seed) {
 
 // Configure, apply register overrides, commit and enable the listed receivers, then start their streams
 bool bring_up_with(Bench& bench, const std::vector<int>& receivers, const std::function<void(int)>& overrides) {
-  for (int r : receivers) {
-    configure(bench, r);
+  return bring_up(bench, receivers, [&](int r) {
     overrides(r);
     bench.write(r, MGO_CTRL, MGO_CTRL_COMMIT_MASK);
-  }
-  if (!bench.run_until([&] { return bench.apb_idle(); }, "configuration writes")) return false;
-  for (int r : receivers)
-    if (!wait_status(bench, r, MGO_STATUS_COMMIT_PENDING_MASK, 0, "commit applied")) return false;
-  for (int r : receivers) {
-    bench.write(r, MGO_CTRL, MGO_CTRL_ENABLE_MASK);
-    bench.check(r, MGO_STATUS, MGO_STATE_LISTEN, MGO_STATUS_STATE_MASK);
-  }
-  if (!bench.run_until([&] { return bench.apb_idle(); }, "enable")) return false;
-  std::printf("[%10llu] configured and enabled receivers", (unsigned long long)bench.cycle);
-  for (int r : receivers) std::printf(" %d", r);
-  std::printf("\n");
-  for (int r : receivers) bench.start_stream(r);
-  return true;
+  });
 }
 
 // Input samples accepted before a cycle

@@ -19,36 +19,28 @@ ModelConfig ft_model_config(const RxAgent& a, const FtRegisters& regs) {
 
 // Configure the listed receivers with the run's registers, then enable them and start their streams
 bool ft_bring_up(Bench& bench, const std::vector<int>& receivers, const FtRegisters& regs) {
-  for (int r : receivers) {
-    configure(bench, r);
-    const AirInterface& air = bench.rx[r].air;
-    bench.write(r, MGO_DET_THRESH,
-                MGO_FIELD_SET(MGO_DET_THRESH_THRESHOLD, regs.det_threshold) |
-                    MGO_FIELD_SET(MGO_DET_THRESH_REARM_THRESHOLD, DetRearm));
-    bench.write(r, MGO_FT_CFG,
-                MGO_FIELD_SET(MGO_FT_CFG_SP_TAPS, air.sp_tap_count) |
-                    MGO_FIELD_SET(MGO_FT_CFG_LTS_TAPS, air.lts_tap_count) |
-                    MGO_FIELD_SET(MGO_FT_CFG_CONFIRM_PERIODS, ConfirmPeriods) |
-                    MGO_FIELD_SET(MGO_FT_CFG_EDGE_FRACTION, regs.edge_fraction));
-    bench.write(r, MGO_FT_THRESH,
-                MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, regs.sp_threshold) |
-                    MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, regs.lts_threshold));
-    bench.write(r, MGO_CTRL, MGO_CTRL_COMMIT_MASK);
-  }
-  if (!bench.run_until([&] { return bench.apb_idle(); }, "configuration writes")) return false;
-  for (int r : receivers)
-    if (!wait_status(bench, r, MGO_STATUS_COMMIT_PENDING_MASK, 0, "commit applied")) return false;
-  for (int r : receivers) {
-    bench.write(r, MGO_CTRL, MGO_CTRL_ENABLE_MASK);
-    bench.check(r, MGO_STATUS, MGO_STATE_LISTEN, MGO_STATUS_STATE_MASK);
-  }
-  if (!bench.run_until([&] { return bench.apb_idle(); }, "enable")) return false;
-  std::printf("[%10llu] configured and enabled receivers", (unsigned long long)bench.cycle);
-  for (int r : receivers) std::printf(" %d", r);
-  std::printf(" with DET_THRESH.THRESHOLD 0x%04x, SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, EDGE_FRACTION %d\n",
-              regs.det_threshold, regs.sp_threshold, regs.lts_threshold, regs.edge_fraction);
-  for (int r : receivers) bench.start_stream(r);
-  return true;
+  char note[160];
+  std::snprintf(note, sizeof note,
+                " with DET_THRESH.THRESHOLD 0x%04x, SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, EDGE_FRACTION %d",
+                regs.det_threshold, regs.sp_threshold, regs.lts_threshold, regs.edge_fraction);
+  return bring_up(
+      bench, receivers,
+      [&](int r) {
+        const AirInterface& air = bench.rx[r].air;
+        bench.write(r, MGO_DET_THRESH,
+                    MGO_FIELD_SET(MGO_DET_THRESH_THRESHOLD, regs.det_threshold) |
+                        MGO_FIELD_SET(MGO_DET_THRESH_REARM_THRESHOLD, DetRearm));
+        bench.write(r, MGO_FT_CFG,
+                    MGO_FIELD_SET(MGO_FT_CFG_SP_TAPS, air.sp_tap_count) |
+                        MGO_FIELD_SET(MGO_FT_CFG_LTS_TAPS, air.lts_tap_count) |
+                        MGO_FIELD_SET(MGO_FT_CFG_CONFIRM_PERIODS, ConfirmPeriods) |
+                        MGO_FIELD_SET(MGO_FT_CFG_EDGE_FRACTION, regs.edge_fraction));
+        bench.write(r, MGO_FT_THRESH,
+                    MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, regs.sp_threshold) |
+                        MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, regs.lts_threshold));
+        bench.write(r, MGO_CTRL, MGO_CTRL_COMMIT_MASK);
+      },
+      note);
 }
 
 // Input sample at which transmitted sample i of packet j arrives through the first path

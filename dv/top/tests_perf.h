@@ -170,31 +170,25 @@ ModelConfig perf_model_config(const RxAgent& a) {
   return config;
 }
 
-// Configure like bring_up() with the ingress DC filter at its reset value 
+// Configure like bring_up() with the ingress DC filter at its reset value
 bool perf_bring_up(Bench& bench, const std::vector<int>& receivers) {
   for (int r : receivers) bench.check(r, MGO_AGC_CFG, MGO_AGC_CFG_RESET);
-  for (int r : receivers) {
-    configure(bench, r);
-    for (ApbOp& op : bench.apb_queue) {
-      if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_AGC_CFG)
-        op.data = (op.data & ~MGO_AGC_CFG_DC_SHIFT_MASK) | MGO_FIELD_SET(MGO_AGC_CFG_DC_SHIFT, PerfIngressDcShift);
-      if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_FT_TIMING)
-        op.data = (op.data & ~MGO_FT_TIMING_HISTORY_DEPTH_MASK) |
-                  MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, perf_history_depth());
-    }
-  }
-  if (!bench.run_until([&] { return bench.apb_idle(); }, "configuration writes")) return false;
-  for (int r : receivers)
-    if (!wait_status(bench, r, MGO_STATUS_COMMIT_PENDING_MASK, 0, "commit applied")) return false;
-  for (int r : receivers) {
-    bench.write(r, MGO_CTRL, MGO_CTRL_ENABLE_MASK);
-    bench.check(r, MGO_STATUS, MGO_STATE_LISTEN, MGO_STATUS_STATE_MASK);
-  }
-  if (!bench.run_until([&] { return bench.apb_idle(); }, "enable")) return false;
-  std::printf("[%10llu] configured and enabled receivers with AGC_CFG.DC_SHIFT %d, FT_TIMING.HISTORY_DEPTH %d\n",
-              (unsigned long long)bench.cycle, PerfIngressDcShift, perf_history_depth());
-  for (int r : receivers) bench.start_stream(r);
-  return true;
+  char note[96];
+  std::snprintf(note, sizeof note, " with AGC_CFG.DC_SHIFT %d, FT_TIMING.HISTORY_DEPTH %d", PerfIngressDcShift,
+                perf_history_depth());
+  return bring_up(
+      bench, receivers,
+      [&](int r) {
+        for (ApbOp& op : bench.apb_queue) {
+          if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_AGC_CFG)
+            op.data =
+                (op.data & ~MGO_AGC_CFG_DC_SHIFT_MASK) | MGO_FIELD_SET(MGO_AGC_CFG_DC_SHIFT, PerfIngressDcShift);
+          if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_FT_TIMING)
+            op.data = (op.data & ~MGO_FT_TIMING_HISTORY_DEPTH_MASK) |
+                      MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, perf_history_depth());
+        }
+      },
+      note);
 }
 
 // Run until every stream has ended and the output has been quiet for 20,000 cycles
