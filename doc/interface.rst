@@ -183,7 +183,9 @@ withdrawn without a transfer.
 
 A tone's ``tdata`` holds the equalized value as signed Q3.12 (1.0 is 4096) in bits 15:0 (I) and 31:16 (Q), and the
 reliability :math:`|H|^2/\sigma^2` as unsigned UQ10.6 (1.0 is 64, saturated at 65535) in bits 47:32. A data symbol X of the test
-air interface with unit magnitude therefore comes out near magnitude 4096.
+air interface with unit magnitude therefore comes out near magnitude 4096. Each part of the value is rounded and
+saturated after the phase correction, so a part within ±8 keeps its value when the other part saturates. This
+holds for equalized magnitudes below 32 (see the Equalizer document, section Algorithm).
 
 Closing records
 ~~~~~~~~~~~~~~~

@@ -54,7 +54,7 @@ module mgo_eq
   localparam int ProductWidth = 2 * SampleWidth + 1;
   localparam int ShiftWidth = 6;
   localparam int ScaledWidth = 23;
-  localparam int GainedWidth = 19;
+  localparam int GainedWidth = 22;
   localparam int PhasorWidth = 17;
   localparam int OutShift = 17;
   localparam int RotAngleWidth = 18;

@@ -7,7 +7,7 @@ module mgo_eq_scale
     parameter int GainWidth   = 11,
     parameter int ShiftWidth  = 6,
     parameter int ScaledWidth = 23,
-    parameter int OutWidth    = 19,
+    parameter int OutWidth    = 22,
     parameter int TagWidth    = 1,
     parameter int Copies      = 4
 ) (
@@ -47,6 +47,10 @@ module mgo_eq_scale
 
   if (LeftShift <= 0 || WideWidth <= KeepWidth) begin : g_bad_width
     $fatal(1, "mgo_eq_scale: shift range does not fit the widths");
+  end
+
+  if (OutWidth < ScaledWidth + GainWidth - GainFrac) begin : g_bad_out_width
+    $fatal(1, "mgo_eq_scale: output too narrow for the gain product");
   end
 
   typedef logic signed [RotWidth-1:0] rot_t;
@@ -232,16 +236,10 @@ module mgo_eq_scale
       .out_data (product_q5)
   );
 
-  // Stage 6: drop the gain fraction, rounding half up, and saturate
+  // Stage 6: drop the gain fraction, rounding half up. The output holds every product, so the
+  // saturation is left to the rotated value.
   function automatic out_t gain_round(product_t value);
-    product_t rounded;
-    rounded = (value + (product_t'(1) <<< (GainFrac - 1))) >>> GainFrac;
-    if (rounded > product_t'(out_t'({1'b0, {(OutWidth - 1) {1'b1}}}))) begin
-      return {1'b0, {(OutWidth - 1) {1'b1}}};
-    end else if (rounded < product_t'(out_t'({1'b1, {(OutWidth - 1) {1'b0}}}))) begin
-      return {1'b1, {(OutWidth - 1) {1'b0}}};
-    end
-    return OutWidth'(rounded);
+    return OutWidth'((value + (product_t'(1) <<< (GainFrac - 1))) >>> GainFrac);
   endfunction
 
   assign out_d6.re  = gain_round(product_q5.re);

@@ -91,7 +91,7 @@ module mgo_eq_chk
   assert property (@(posedge clk) disable iff (!rst_n) eq_fft_sym_ready |-> inflight_q == '0)
   else $error("mgo_eq_chk: descriptor popped with tones in flight");
 
-  // A gain mantissa below 512 other than zero could overflow the gained value before it saturates.
+  // A gain mantissa of 512 or more keeps a saturated P' at |Z| of 32 or more, far beyond the output range.
   a_gain_mant_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     store_read_q |-> store_eq_rdata.gain_mant == '0 || store_eq_rdata.gain_mant >= 11'd512)

@@ -31,6 +31,7 @@ module tb_eq;
     int  bin;
     real re;
     real im;
+    real magnitude;
     int  reliability;
   } tone_exp_t;
 
@@ -224,6 +225,7 @@ module tb_eq;
     result.bin = bin;
     result.re = sat16(z_re);
     result.im = sat16(z_im);
+    result.magnitude = $sqrt(z_re * z_re + z_im * z_im);
     result.reliability = int'(store[bin].reliability);
     return result;
   endfunction
@@ -546,7 +548,8 @@ module tb_eq;
           error("more tones than data bins");
         end else begin
           automatic tone_exp_t want = expected[pushed];
-          automatic real magnitude = $sqrt(want.re * want.re + want.im * want.im);
+          // The phasor error scales with Z before it saturates, so the bound takes that magnitude
+          automatic real magnitude = want.magnitude;
           automatic real tolerance = 1.0 + magnitude * 1.0e-4;
           automatic real error_re = real'(eq_egr_tone.value.re) - want.re;
           automatic real error_im = real'(eq_egr_tone.value.im) - want.im;
@@ -566,12 +569,12 @@ module tb_eq;
                   head.pkt,
                   head.number,
                   want.bin,
-                  $signed(
+                  int'($signed(
                       eq_egr_tone.value.re
-                  ),
-                  $signed(
+                  )),
+                  int'($signed(
                       eq_egr_tone.value.im
-                  ),
+                  )),
                   want.re,
                   want.im
                   ));
@@ -683,7 +686,7 @@ module tb_eq;
   endtask
 
   // Edge bins: the most negative products, the shift extremes and a zero gain
-  int edge_data[8];
+  int edge_data  [8];
   int edge_pilots[2];
 
   function automatic void set_edge_bins();
@@ -701,7 +704,7 @@ module tb_eq;
     tone_table[edge_pilots[1]].pilot_value = ValMinusJ;
     for (int index = 0; index < 8; index++) begin
       store[edge_data[index]].gain_mant = 11'd2047;
-      store[edge_data[index]].gain_exp = (index < 2) ? 5'd31 : 5'd0;
+      store[edge_data[index]].gain_exp  = (index < 2) ? 5'd31 : 5'd0;
     end
     store[edge_data[4]].gain_mant = 11'd0;
     store[edge_data[5]].gain_mant = 11'd1024;
@@ -718,8 +721,8 @@ module tb_eq;
 
   function automatic void set_edge_samples(int slot);
     for (int index = 0; index < 2; index++) begin
-      sample_mem[slot][edge_data[index]].re = -16'sd32768;
-      sample_mem[slot][edge_data[index]].im = 16'sd32767;
+      sample_mem[slot][edge_data[index]].re   = -16'sd32768;
+      sample_mem[slot][edge_data[index]].im   = 16'sd32767;
       sample_mem[slot][edge_data[index+2]].re = 16'sd3;
       sample_mem[slot][edge_data[index+2]].im = -16'sd2;
     end
@@ -731,6 +734,30 @@ module tb_eq;
       int bin = (index < 8) ? edge_data[index] : edge_pilots[index-8];
       sample_mem[slot][bin].re = -16'sd32768;
       sample_mem[slot][bin].im = -16'sd32768;
+    end
+  endfunction
+
+  // Loud bins: h = 1024, gain 1024·2^-11, so with e_data - e_LTS = -8 the tone is Z = 2Y and
+  // |Z| < 64 keeps P' = Y·2^17 inside 23 bits
+  function automatic void set_loud_bins();
+    for (int bin = 0; bin < num_bins; bin++) begin
+      if (tone_table[bin].kind == ToneData) begin
+        store[bin].h_conj.re = 16'sd1024;
+        store[bin].h_conj.im = 16'sd0;
+        store[bin].gain_mant = 11'd1024;
+        store[bin].gain_exp  = 5'd0;
+      end
+    end
+  endfunction
+
+  function automatic void set_loud_samples(int slot);
+    for (int bin = 0; bin < num_bins; bin++) begin
+      if (tone_table[bin].kind == ToneData) begin
+        int magnitude;
+        magnitude = $urandom_range(8, 22);
+        sample_mem[slot][bin].re = 16'($signed($urandom_range(0, 2 * magnitude)) - magnitude);
+        sample_mem[slot][bin].im = 16'($signed($urandom_range(0, 2 * magnitude)) - magnitude);
+      end
     end
   endfunction
 
@@ -899,6 +926,17 @@ module tb_eq;
     set_edge_samples(symbols[symbols.size()-1].slot);
     queue_phase(0, 1, 0, 0, 0);
     set_edge_samples(symbols[symbols.size()-1].slot);
+    wait_idle();
+
+    // Large Z under a rotation: |Z| from 16 to 62 at every angle, where the output must be the
+    // rotated value saturated per part, with P' still inside 23 bits
+    $display("phase 10: saturation after the rotation, |Z| up to 62");
+    set_loud_bins();
+    start_packet(1, 12);
+    for (int number = 0; number < 4; number++) begin
+      queue_phase(1, number, 4, longint'($urandom), longint'($signed($urandom)) >>> 3);
+      set_loud_samples(symbols[symbols.size()-1].slot);
+    end
     wait_idle();
 
     // Every credit returns once the egress model drains
