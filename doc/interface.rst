@@ -293,6 +293,24 @@ packet waits for its header result, starts without a restore. Its steps add to t
 end of the newer packet returns the gain of both. A soft reset restores the gain before the datapath enters
 reset, and ``rst_n`` does not (see Reset).
 
+DC offset
+---------
+
+Each packet has one DC estimate, removed from all of its samples. The detector takes it from the input while no
+packet is received, as the mean of 512 samples that ended at least L + W + K + 1 samples before the trigger (see
+the Detector document, section Packet DC estimate). Its error is the mean of that noise, σ²/512 for a complex
+noise variance σ², and it is not moved by the packet's own signal. A DC residual e lands on the tone nearest to
+minus the carrier offset. When that tone is a data tone, the mean error of the data tones grows by
+N\|e\|²/(N\ :sub:`data`\ σ²), which for this estimate is 0.28 % (0.012 dB) on the test air interface, whose
+data tones are 70 % of N. With AGC_CFG.DC_GAIN set, the estimate is scaled by
+10\ :sup:`S/20` for the sum S of the packet's accepted gain steps, so a front end whose real step differs from the
+requested one leaves a residual (see the Ingress document, section DC removal).
+
+A new estimate needs 1,024 + L + W + K + 1 quiet input samples after a packet's front end closes (512 + L + W + K
++ 1 after reset or enable). A packet that comes sooner uses the last trusted estimate from before. A packet that
+triggers before the first estimate after reset or enable uses a block that may hold a few of its preamble samples
+or, before any block is complete, the detector's DC filter, which holds part of the preamble.
+
 Header result
 -------------
 

@@ -90,7 +90,7 @@ Register map
    * - 0x01C
      - AGC_CFG
      - RW
-     - AGC enable, window, level, steps, DC filter
+     - AGC enable, window, level, steps, DC gain following
    * - 0x020
      - AGC_TIME
      - RW
@@ -381,6 +381,11 @@ with 1.0 = 256, and UQ1.7 one with 1.0 = 128.
      - ENABLE
      - 0
      - AGC gain-step requests enabled
+   * - 1
+     - DC_GAIN
+     - 1
+     - Scale the packet's DC estimate with the accepted gain steps. Set it when the DC offset enters ahead of the
+       stepped gain, clear it when the offset is added after it
    * - 7:4
      - WINDOW_LOG2
      - 5
@@ -397,10 +402,6 @@ with 1.0 = 256, and UQ1.7 one with 1.0 = 128.
      - STEP_LIMIT
      - 3
      - Maximum gain steps per packet
-   * - 31:28
-     - DC_SHIFT
-     - 12
-     - Ingress DC filter time constant 2^−DC_SHIFT, see below
 
 .. list-table:: AGC_TIME (0x020)
    :header-rows: 1
@@ -419,13 +420,10 @@ with 1.0 = 256, and UQ1.7 one with 1.0 = 128.
      - 256
      - Samples after the trigger beyond which no step is requested
 
-The ingress DC filter sits before the derotator, so its notch at 0 Hz falls on the tone at minus the carrier
-offset. The notch is 2\ :sup:`−DC_SHIFT`·fs/(2π) wide on each side at −3 dB. With the reset value of 12 and
-fs = 10 MS/s that is 389 Hz, 4% of the tone spacing at N = 1,024 (9.77 kHz) and 0.5% at N = 128 (78.1 kHz), and
-the filter remembers 4,096 samples, more than three symbols at N = 1,024, so it cannot follow a single tone within
-a symbol at any carrier offset. A value of 6 gives 24.9 kHz, more than half the tone spacing at N = 256. The
-filter starts each packet from the detector's DC estimate at the trigger (DET_CFG.DC_SHIFT), and a long time
-constant keeps any error of that estimate for the whole packet.
+The ingress removes one DC estimate from the whole packet, which the detector takes from noise before the packet
+(see the Detector document, section Packet DC estimate). DET_CFG.QUANT_SHIFT must put the listen noise at 1 to
+2 LSB after the shift, because the detector takes a block with 8 or more samples of 8·2^QUANT_SHIFT or more as
+holding a signal and does not trust it.
 
 .. list-table:: FT_CFG (0x024)
    :header-rows: 1

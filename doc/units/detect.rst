@@ -5,7 +5,8 @@ The detector (``mgo_detect``) is the only unit that runs while a receiver listen
 the raw input, quantizes every sample to four bits per part, and computes the delayed autocorrelation of the
 short preamble over a sliding window. When the normalized correlation has stayed above a threshold for K samples
 it raises ``det_seq_trigger``. Once the sequencer takes the trigger, the detector supplies the coarse frequency
-from the angle of the window sum. Later refinements of the coarse frequency come from fine timing.
+from the angle of the window sum, and the DC estimate that the ingress removes from the packet, taken from noise
+before the packet. Later refinements of the coarse frequency come from fine timing.
 
 Its clock is open whenever the receiver is enabled. Inside, every pipeline stage sits behind its own clock gate
 that opens only in the cycle in which a sample reaches that stage, and the delay line is split into gated banks
@@ -74,7 +75,7 @@ the counter and the trigger, so a trigger that is not taken leaves the detector 
 **Clear.** ``seq_det_clear`` (enable, soft reset, commit and the end of a gain restore) zeroes P, E, the sample
 count i and the counter, arms the detector and lowers the trigger. Every sample in flight is dropped, so the first
 sample strobed after the clear cycle is i = 0 and no trigger can occur before sample L + W − 1 + K − 1 of the new
-run. The DC estimate is kept.
+run. The blocker's DC estimate is kept.
 
 **Coarse frequency.** Every ``seq_det_take`` launches one coarse estimate from the window sum P as it stands in
 the take cycle. Both 16-bit parts of P are shifted left by the same amount, the smallest leading-sign count of the
@@ -99,7 +100,71 @@ The CORDIC does one step per cycle in a single set of registers, so a launch occ
 cycles. A second launch within that time restarts the estimate and the first one is lost. Takes are at least
 L + W samples apart because a take disarms the detector, so this cannot happen in use.
 
-The DC estimate at the take, rounded and saturated to 16 bits, is latched into ``det_ing_dc`` for the ingress.
+**Packet DC estimate.** The blocker's estimate is not handed to the ingress, because at the trigger it already
+holds part of the preamble. A second estimator forms the mean of the raw input over blocks of 512 samples taken
+while no packet is received, and the take hands over a block that ended before the preamble could have started.
+
+A raw sample is *busy* when ``seq_x_front_en``, ``det_seq_trigger`` or ``seq_det_take`` is high in the cycle of
+its strobe, and *quiet* otherwise. ``seq_x_front_en`` is the sequencer's front-end gate enable, which is high from
+the start pulses of a packet until its last window has been captured and while a gain step or restore settles. A
+sample is *loud* when either part of its blocker output y (above, with the estimate d before the sample) satisfies
+y ≥ 8·2\ :sup:`QUANT_SHIFT` or y < −8·2\ :sup:`QUANT_SHIFT`. With the listen noise at 1 to 2 LSB after the
+shift, as QUANT_SHIFT must be chosen, that is 4 to 8 noise standard deviations, so noise alone makes a block loud
+with a probability below 10\ :sup:`−12`. The data of a packet that is on the air but not received (a refused
+trigger, or a packet closed before its end) makes at least 3 % of the samples loud from 10 dB SNR up, about 16 in
+a block, and nearly all of them at 20 dB. Below 10 dB its block mean is small against the noise.
+
+The estimator keeps a count c (0 to 511), a sum A per part, a loud count, a guard flag, a newest snapshot with a
+state and an older snapshot with a valid flag.
+
+* A busy sample is dropped. It sets c = 0 and the guard flag.
+* ``seq_det_clear`` sets c = 0 and drops a sample strobed in its cycle. It leaves the guard flag as it is.
+* A quiet sample x sets A = x when c = 0 and A = A + x otherwise, counts itself if it is loud (the count restarts
+  with c = 0 and stops at 8), and then c = (c + 1) mod 512. The sample with c = 511 completes a block. With the
+  guard flag set, the block is discarded and the flag cleared. Otherwise the block is stored: its mean
+  m = ⌊(A + 2\ :sup:`8`)/2\ :sup:`9`⌋ per part (A including x) becomes the newest snapshot, *loud* if the block
+  holds 8 or more loud samples and *young* otherwise.
+
+The age of the newest snapshot is the number of quiet samples since the last sample of its block. A young newest
+snapshot becomes *trusted* at the quiet sample at which its age reaches
+
+.. math::
+
+   D = L + W + K + 1
+
+with L and W limited as below and K = 0 taken as 1, and it becomes *rejected* at any busy sample or clear before
+that. D is at most 512. The sample that completes the next block gives the newest an age of 512, so it is
+promoted first when D = 512 and then replaced. A newest snapshot that is trusted when the next block is stored
+(after its promotion in the same sample) is copied to older, which sets the older valid flag. Any other newest
+snapshot is dropped by the store, so older always holds the last trusted block.
+
+Every trusted block ended before the preamble of the packet that is taken: at high SNR the correlation window is
+full L + W − 1 samples after the preamble starts, the trigger follows K − 1 samples later, and the trigger
+decision comes 16 cycles after the strobe, by when at most two more samples have been strobed. At lower SNR a
+later trigger can leave a few preamble samples in a trusted block, whose sum over whole periods is close to zero
+and which stays small against the noise. The guard flag discards the first block after every busy sample, so the
+samples of a packet beyond its last window (the timing advance and the channel tail, at most CP samples) never
+enter a stored block. The first stored block after a packet ends 1,024 quiet samples after the front-end gate
+closed at the earliest.
+
+At ``seq_det_take``, ``det_ing_dc`` is loaded with the first of these that exists:
+
+#. the newest snapshot, if it is trusted,
+#. the older snapshot, if it is valid,
+#. the newest snapshot, if it is young or rejected,
+#. the blocker's estimate d, rounded and saturated to 16 bits.
+
+It holds until the next take. ``rst_n`` empties both snapshots and clears c, the loud count and the guard flag,
+so a packet needs 512 + D quiet samples after reset or enable to find a trusted block. A packet that triggers
+earlier gets a young or rejected block, which holds fewer than 8 loud samples of its preamble, or, before the
+first block is stored, the blocker's estimate, which holds part of the preamble (about 90 LSB rms at 2,000 LSB rms
+signal). ``seq_det_clear`` keeps the snapshots, because they were taken at the gain of listen, to which every
+packet's restore returns.
+
+The error of a trusted snapshot is the mean of 512 noise samples, with variance σ²/512 for a complex noise
+variance σ², plus at most half an LSB of rounding per part. After a packet, a fresh snapshot needs 1,024 + D quiet
+samples, so packets with shorter gaps reuse the last trusted block from before, which is accurate as long as the
+DC offset has not changed since.
 
 Configuration
 -------------
@@ -162,12 +227,15 @@ Ports
    * - ``seq_det_take``
      - in
      - Take pulse
+   * - ``seq_x_front_en``
+     - in
+     - Front-end gate enable of the sequencer, marks samples of a packet as busy
    * - ``det_seq_trigger``
      - out
      - Trigger level
    * - ``det_ing_dc``
      - out
-     - DC estimate latched at the take
+     - Packet DC estimate, loaded at the take
    * - ``det_x_coarse_valid``, ``det_x_coarse_freq``
      - out
      - Coarse frequency word and its strobe
@@ -175,7 +243,7 @@ Ports
 Flops and listen power
 ----------------------
 
-The detector holds 2,694 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
+The detector holds 2,826 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
 
 .. list-table::
    :header-rows: 1
@@ -225,22 +293,33 @@ The detector holds 2,694 flop bits. A flop bit counts as enabled in every cycle 
      - 108
      - 0 in listen
      - 0
+   * - Packet DC estimate: count, loud count, guard, states and block sums
+     - 68
+     - 1
+     - 8.5
+   * - Packet DC estimate: snapshots
+     - 64
+     - 1 in 512 samples
+     - 0
    * - Total
-     - 2,694
+     - 2,826
      -
-     - 144
+     - 153
 
 The widths come from the RTL. The testbench counts the edges of every gated clock and weighs them with these
-widths. On noise at one sample every 8 cycles it measures 141 enabled bits per cycle (``detect_noise``).
+widths. On noise at one sample every 8 cycles it measures 149 enabled bits per cycle (``detect_noise``).
 
 Verification
 ------------
 
-``make test-detect`` runs the seven cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
+``make test-detect`` runs the ten cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
-five samples, and clears after every other packet at a random phase of the sample slot), and dumps every input
-sample, trigger and event. ``check.py`` replays the input through a model written from the equations above. It
-compares the trigger after every sample and the DC estimate at every take exactly, and every coarse word from a
+five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
+other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. ``check.py``
+replays the input through a model written from the equations above. It compares the trigger after every sample
+exactly, and the DC estimate at every take exactly against the model's block means, snapshot states and choice.
+It reports which source each take used and the largest error of a block estimate against the true offset, and
+compares every coarse word from a
 window sum of magnitude 16 or more within four angle LSBs of the exact angle of the model's P. Each packet has a
 16-period preamble of twelve random QPSK tones and 1,500 samples of Gaussian data at 3 dB SNR (signal 1,448 LSB
 rms per part, noise 1,024), with a DC offset of (310, −170) and a carrier offset of up to ±0.0036 turns per
@@ -261,13 +340,13 @@ estimate at the take only has to bring fine timing within its range.
        preamble metric peak is 0.50 and the largest metric outside the packets 0.21
    * - ``detect_noise``
      - 200,000 samples of noise with the same DC offset and a commit that changes W to 32. No trigger. The
-       largest single-sample metric is 0.29 (reached with W = 32). 141 flop bits are enabled per cycle
+       largest single-sample metric is 0.29 (reached with W = 32). 149 flop bits are enabled per cycle
    * - ``detect_reset_cfg``
      - 300,000 samples with the reset values of DET_CFG and DET_THRESH (T = 0.25, T\ :sub:`r` = 0.0625,
        K = 16, W = 64, DC_SHIFT = 6) and a commit that keeps W. All 46 packets are detected inside their
        preamble with no other take. The smallest preamble metric peak is 0.41 and the largest metric outside
        the packets 0.17. The coarse error at the take is 3.2·10\ :sup:`−4` rms (worst 8.2·10\ :sup:`−4`)
-       turns per sample
+       turns per sample. 29 takes use the newest block and 17 the older one, because the newest was still young
    * - ``detect_lag48``
      - 40,000 samples with L = W = 48, a lag that is not a power of two, and a commit to W = 40. All 6 packets
        are detected. The coarse error at the take is 3.8·10\ :sup:`−4` rms (worst 6.6·10\ :sup:`−4`) turns per
@@ -277,13 +356,29 @@ estimate at the take only has to bring fine timing within its range.
    * - ``detect_quant0``
      - 40,000 samples at a 256 times lower input level (noise 4 LSB rms) with QUANT_SHIFT = 0, so that parts of
        −8 to 8 reach the quantizer unshifted and the rule for a shift of 0 decides. All 5 packets are detected
-       and the triggers match the model exactly
+       and the triggers match the model exactly. The noise is 4 LSB after the shift, above the range that
+       QUANT_SHIFT must give, so all 44 blocks are loud and every take uses the blocker's estimate
    * - ``detect_short_window``
      - 40,000 samples with L = W = 16 and QUANT_SHIFT = 10, a noise floor of 1 LSB after the shift. The window
        sums at the takes are small (\|P\| of 62 to 118), which tests the normalization ahead of the CORDIC. All 6
        packets are detected and the coarse words are within 0.33 angle LSB of the model
+   * - ``detect_dc_quiet``
+     - 60,000 samples at 30 dB (noise 45 LSB rms per part), DC_SHIFT = 6, QUANT_SHIFT = 5, the first packet 400
+       samples after reset. The first take comes before any block is stored and uses the blocker's estimate. The
+       other 8 use a trusted block (5 newest, 3 older), whose error against the true offset is at most 4.2 LSB
+       against a limit of 12
+   * - ``detect_dc_step``
+     - 80,000 samples with the first packet 520 samples after reset, gaps of 600 to 3,600 samples and a DC step
+       from (310, −170) to (−520, 260) at sample 40,000. All 18 packets are detected. The first take finds only
+       a young block and uses it, 5 takes use a block stored before the previous take
+   * - ``detect_dc_refused``
+     - 60,000 samples at 20 dB without a DC offset (noise 141 LSB rms, QUANT_SHIFT = 7, DC_SHIFT = 10), gaps of
+       200 to 600 samples, and every second packet refused, so that its data runs with the front-end gate closed.
+       21 blocks are loud, all 10 takes use the older snapshot, and its error against the true offset is at most
+       15.3 LSB against a limit of 30. With the loud count taken out of the design and the model
+       (a probe, not committed), a block of refused data is used and the error is 112 LSB
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed
 flag and L + W samples, the effect of take and clear, that no take comes within 21 cycles of the previous one,
-and the coarse latency.
+the coarse latency, and that ``det_ing_dc`` changes only after a take.

@@ -21,18 +21,32 @@ by the transfer.
 DC removal
 ----------
 
-The DC estimate d is kept per part with 16 fraction bits. ``seq_ing_start`` loads d = 2\ :sup:`16`·``det_ing_dc``.
-Every later raw sample x gives
+The ingress subtracts one DC estimate from every sample of a packet and does not update it from the packet, so the
+packet's own signal cannot move it. ``seq_ing_start`` takes the estimate c = ``det_ing_dc``, which the detector
+forms from noise before the packet (see the Detector document, section Packet DC estimate) and holds until the
+next take. With S the sum of the gain steps accepted since the gain of listen (the sum that the restore returns to
+zero, −31 to 31), the DC that is removed is
 
 .. math::
 
-   y = \operatorname{sat}_{16}\left(x - \lfloor (d + 2^{15}) / 2^{16} \rfloor\right), \qquad
-   d \leftarrow d + \lfloor (2^{16} x - d) / 2^{s} \rfloor
+   D = \operatorname{sat}_{16}\left(\lfloor (c \cdot G(S) + 2^{15}) / 2^{16} \rfloor\right), \qquad
+   G(S) = \operatorname{round}\left(2^{16} \cdot 10^{S/20}\right)
 
-with s = AGC_CFG.DC_SHIFT and rounding towards minus infinity. y leaves on ``ing_derot_sample`` with a pulse of
-``ing_derot_sample_valid`` one cycle after the raw strobe. A sample strobed in the cycle of ``seq_ing_start`` is
-not passed on, and the start cycle masks both output strobes, so that a strobe left in the pipeline when the gate
-closed cannot reappear.
+when AGC_CFG.DC_GAIN is set, and D = c when it is clear. Every later raw sample x gives
+y = sat\ :sub:`16`\ (x − D) per part, which leaves on ``ing_derot_sample`` with a pulse of
+``ing_derot_sample_valid`` one cycle after the raw strobe. D is computed in the cycle of ``seq_ing_start`` and in
+the cycle after every gain handshake, so a step changes D for the samples strobed from the second cycle after its
+handshake. The front end applies the step later than that, and AGC_TIME.SETTLE covers the samples in between.
+``rst_n`` sets D to zero. A sample strobed in the cycle of ``seq_ing_start`` is not passed on, and the start cycle
+masks both output strobes, so that a strobe left in the pipeline when the gate closed cannot reappear.
+
+Set DC_GAIN when the DC offset enters ahead of the stepped gain (LO leakage into the mixer, for example), so that it
+scales with every step, and clear it when the offset is added after that gain (an ADC offset). The rounding of c
+to whole LSBs at the gain of listen is scaled like the noise, so it stays negligible. With DC_GAIN set, a step
+whose real gain differs from the requested one by δ dB leaves a DC error of \|c\|·\|10\ :sup:`δ/20` − 1\|
+for the rest of the packet. To stay within 0.1 dB of loss when that error lands on a data tone, the error must
+stay below 0.13σ, with σ the rms noise per complex sample (for a DC of 466 LSB at 30 dB, δ within 0.15 dB).
+An offset that enters partly before and partly after the gain cannot be followed by either setting.
 
 Power
 -----
@@ -111,7 +125,7 @@ Ports
      - Raw sample to the detector
    * - ``det_ing_dc``, ``seq_ing_start``
      - in
-     - DC seed and packet start
+     - Packet DC estimate and packet start
    * - ``seq_ing_restore``
      - in
      - End of packet, restores the gain
@@ -131,7 +145,7 @@ Ports
      - out, in, out
      - Gain-step request, signed dB
 
-The ingress holds 517 flop bits (generic Yosys synthesis). In listen only the rate counter and the raw strobe
+The ingress holds 420 flop bits (generic Yosys synthesis). In listen only the rate counter and the raw strobe
 (4 bits) are clocked every cycle, and the 32-bit sample register once per sample, which is 8 enabled bits per
 cycle on average at 10 MS/s.
 
@@ -141,8 +155,9 @@ Verification
 ``make test-ingress`` runs ``dv/unit/ingress``. A source offers samples with random gaps, and an RF front end
 model applies accepted gain steps four samples later, scaled by a gain accuracy that the test sets per packet.
 The testbench checks the rate limit and that no sample is accepted in reset or while ``seq_ing_accept`` is low,
-compares every DC-free sample and every power window exactly with a model of the equations above, and checks
-each step against 20·log10 of the model power within 1 dB.
+compares every DC-free sample and every power window exactly with a model of the equations above (the model
+computes G(S) from its own sum of the accepted steps), and checks each step against 20·log10 of the model power
+within 1 dB. AGC_CFG.DC_GAIN is set except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -153,13 +168,14 @@ each step against 20·log10 of the model power within 1 dB.
    * - Listen
      - 250 samples with a burst of clipped samples. The saturation pulses equal the count of saturated samples
    * - Loud packet
-     - 12 dB above target. One step of −11 dB brings the level to 134 (target 132, hysteresis 6), then the
-       restore step of +11 dB
+     - 12 dB above target. One step of −12 dB brings the level to 128.6 (target 132, hysteresis 6), then the
+       restore step of +12 dB. The held DC follows both steps
    * - Quiet packet
-     - The front end applies half of each step. The AGC stops at the step limit of 3 after +24 dB in total
+     - The front end applies half of each step. The AGC stops at the step limit of 3 after +14 dB in total
    * - Short span
-     - Span of 100 samples, limit 15, a quarter of each step applied. Three steps are taken inside the span and
-       84 windows after it stay off target without a request
+     - DC_GAIN clear, so the held DC stays at the seed through the steps. Span of 100 samples, limit 15, a
+       quarter of each step applied. Three steps are taken inside the span and 84 windows after it stay off
+       target without a request
    * - Late restore
      - ``seq_ing_restore`` arrives while a level step waits for ``gain_ready``. ``ing_seq_gain_busy`` stays
        high, the level step is accepted and settles, and then one restore step returns the total to zero
@@ -169,9 +185,13 @@ each step against 20·log10 of the model power within 1 dB.
        another input sample
    * - AGC off
      - Power windows only, no request
+   * - DC near full scale
+     - A DC offset and seed of (32,000, −32,000) with a quiet signal. Three steps up, +20 dB in total, saturate
+       the held DC at ±32,767
    * - Reset in traffic
      - ``rst_n`` in the middle of a packet, ``tready`` low during it, then transfers resume
 
-In total 4,727 DC-free samples and 183 power windows match the model, and 15 gain requests are checked, five of
+In total 5,360 DC-free samples and 198 power windows match the model, and 19 gain requests are checked, six of
 them restores. The bound checker ``mgo_ingress_chk`` asserts the rate limit, the raw strobe one cycle after each
-transfer with its data, the saturation pulse, and the gain handshake.
+transfer with its data, the saturation pulse, the gain handshake, that the held DC changes only after a start or
+a gain handshake, and that the step sum stays within ±31.
