@@ -55,7 +55,7 @@ module mgo_cfg
     32'hFFFF_FFFF,  // FT_THRESH
     32'hFF1F_7F7F,  // FT_CFG
     32'h0FFF_0FFF,  // AGC_TIME
-    32'hFFFF_FFF1,  // AGC_CFG
+    32'h0FFF_FFF3,  // AGC_CFG
     32'hFFFF_FFFF,  // DET_THRESH
     32'hFFFF_FFFF,  // DET_CFG
     32'h01FF_0003  // FFT_CFG
@@ -72,7 +72,7 @@ module mgo_cfg
     32'h2000_2000,  // FT_THRESH
     32'h8004_4040,  // FT_CFG
     32'h0100_0020,  // AGC_TIME
-    32'hC306_8450,  // AGC_CFG
+    32'h0306_8452,  // AGC_CFG
     32'h1000_4000,  // DET_THRESH
     32'h9610_4040,  // DET_CFG
     32'h0010_0000  // FFT_CFG
@@ -341,7 +341,7 @@ module mgo_cfg
     cfg_x_active.agc.target_level = active_q[IdxAgc][15:8];
     cfg_x_active.agc.hysteresis = active_q[IdxAgc][23:16];
     cfg_x_active.agc.step_limit = active_q[IdxAgc][27:24];
-    cfg_x_active.agc.dc_shift = active_q[IdxAgc][31:28];
+    cfg_x_active.agc.dc_gain = active_q[IdxAgc][1];
     cfg_x_active.agc.settle = active_q[IdxAgcTime][11:0];
     cfg_x_active.agc.span = active_q[IdxAgcTime][27:16];
 

@@ -11,6 +11,7 @@ module mgo_detect
     input  cplx16_t  ing_det_sample,
     input  logic     seq_det_clear,
     input  logic     seq_det_take,
+    input  logic     seq_x_front_en,
     output logic     det_seq_trigger,
     output cplx16_t  det_ing_dc,
     output logic     det_x_coarse_valid,
@@ -57,14 +58,16 @@ module mgo_detect
     term_t re;
   } term_pair_t;
 
-  // Legal ranges of lag and window
+  // Legal ranges of lag, window and hold count
   fill_t lag;
   fill_t window;
+  logic [RunWidth-1:0] hold_count;
 
   assign lag = cfg_det.lag < 8'(LagMin) ? fill_t'(LagMin) :
       cfg_det.lag > 8'(LagMax) ? fill_t'(LagMax) : fill_t'(cfg_det.lag);
   assign window = cfg_det.window == '0 ? fill_t'(1) :
       cfg_det.window > 8'(WindowMax) ? fill_t'(WindowMax) : fill_t'(cfg_det.window);
+  assign hold_count = cfg_det.hold_count == '0 ? RunWidth'(1) : cfg_det.hold_count;
 
   // Stage strobes on the detector clock
   logic [NumStages:1] stage_q;
@@ -172,6 +175,47 @@ module mgo_detect
           diff_t'(dc_im_q)) >>> cfg_det.dc_shift);
     end
   end
+
+  // Estimate the DC before the packet from block means of quiet samples
+  localparam int DcBlockLog2 = 9;
+
+  logic block_busy;
+  logic block_loud;
+  logic loud_re;
+  logic loud_im;
+  logic [DcBlockLog2:0] block_age_limit;
+  logic block_dc_valid;
+  cplx16_t block_dc;
+
+  // A part of 8 * 2^QUANT_SHIFT or more is far above a noise floor of 1 to 2 LSB after the shift
+  function automatic logic part_loud(dcfree_t value, logic [3:0] shift);
+    logic [DcFreeWidth-2:0] magnitude;
+    magnitude = value[DcFreeWidth-1] ? ~value[DcFreeWidth-2:0] : value[DcFreeWidth-2:0];
+    return (magnitude >> (5'(shift) + 5'd3)) != '0;
+  endfunction
+
+  assign block_busy = seq_x_front_en || det_seq_trigger || seq_det_take;
+  assign loud_re = part_loud(remove_dc(ing_det_sample.re, dc_re_q), cfg_det.quant_shift);
+  assign loud_im = part_loud(remove_dc(ing_det_sample.im, dc_im_q), cfg_det.quant_shift);
+  assign block_loud = loud_re || loud_im;
+  assign block_age_limit = (DcBlockLog2 + 1)'(lag) + (DcBlockLog2 + 1)'(window) +
+      (DcBlockLog2 + 1)'(hold_count) + 1'b1;
+
+  mgo_detect_dc #(
+      .BlockLog2(DcBlockLog2)
+  ) u_dc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .test_en       (test_en),
+      .sample_valid  (stage[0]),
+      .sample        (ing_det_sample),
+      .sample_loud   (block_loud),
+      .clear         (seq_det_clear),
+      .busy          (block_busy),
+      .age_limit     (block_age_limit),
+      .estimate_valid(block_dc_valid),
+      .estimate      (block_dc)
+  );
 
   // Update the DC estimate and quantize
   qsample_t quant_q2;
@@ -384,7 +428,9 @@ module mgo_detect
         energy_q <= energy_q + EnergyWidth'(energy_delta_q6);
         ready_q7 <= ready_q6;
       end
-      if (seq_det_take) begin
+      if (seq_det_take && block_dc_valid) begin
+        det_ing_dc <= block_dc;
+      end else if (seq_det_take) begin
         det_ing_dc.re <= dc_estimate(dc_re_q);
         det_ing_dc.im <= dc_estimate(dc_im_q);
       end
@@ -418,10 +464,8 @@ module mgo_detect
   logic armed_q;
   logic [RunWidth-1:0] run_q;
   logic [RunWidth-1:0] run_next;
-  logic [RunWidth-1:0] hold_count;
 
-  assign hold_count = cfg_det.hold_count == '0 ? RunWidth'(1) : cfg_det.hold_count;
-  assign run_next   = run_q == '1 ? run_q : run_q + 1'b1;
+  assign run_next = run_q == '1 ? run_q : run_q + 1'b1;
 
   always_ff @(posedge decide_clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -31,9 +31,11 @@ module mgo_ingress
 
   localparam int GapWidth = 3;
   localparam logic [GapWidth-1:0] GapCycles = 3'd7;
-  localparam int DcFracWidth = 16;
-  localparam int DcWidth = SampleWidth + DcFracWidth;
-  localparam int DiffWidth = DcWidth + 1;
+  localparam int GainFracWidth = 16;
+  localparam int GainWidth = GainFracWidth + 6;
+  localparam int StepSumMax = (1 << (GainStepWidth - 1)) - 1;
+  localparam int GainIndexWidth = $clog2(2 * StepSumMax + 1);
+  localparam int ScaledWidth = SampleWidth + GainWidth + 1;
   localparam int SquareWidth = 2 * SampleWidth - 1;
   localparam int MagWidth = 2 * SampleWidth;
   localparam int WindowLog2Max = 15;
@@ -42,18 +44,8 @@ module mgo_ingress
   localparam logic signed [SampleWidth-1:0] SampleMax = 16'sh7fff;
   localparam logic signed [SampleWidth-1:0] SampleMin = -16'sh8000;
 
-  typedef logic signed [DcWidth-1:0] dc_t;
-  typedef logic signed [DiffWidth-1:0] diff_t;
-
-  typedef struct packed {
-    dc_t im;
-    dc_t re;
-  } cplx_dc_t;
-
-  typedef struct packed {
-    diff_t im;
-    diff_t re;
-  } cplx_diff_t;
+  typedef logic [GainWidth-1:0] gain_t;
+  typedef logic signed [ScaledWidth-1:0] scaled_t;
 
   // Input handshake, on the free-running clock
   logic [GapWidth-1:0] gap_q;
@@ -102,8 +94,9 @@ module mgo_ingress
        ing_det_sample.im == SampleMax || ing_det_sample.im == SampleMin);
 
   // DC removal, power and AGC run on the gated clock from here on
-  cplx_dc_t dc_q;
-  cplx_diff_t diff_q;
+  cplx16_t dc_q;
+  logic dc_refresh_q;
+  logic signed [StepSumWidth-1:0] step_sum;
   logic restart_pending_q;
   logic hold_q1;
   logic restart_q1;
@@ -124,12 +117,6 @@ module mgo_ingress
   logic [CountWidth-1:0] count_next;
   logic window_end;
 
-  function automatic logic signed [SampleWidth:0] round_dc(dc_t value);
-    logic signed [DcWidth:0] rounded;
-    rounded = (DcWidth + 1)'(value) + (DcWidth + 1)'(1 <<< (DcFracWidth - 1));
-    return (SampleWidth + 1)'(rounded >>> DcFracWidth);
-  endfunction
-
   function automatic logic signed [SampleWidth-1:0] saturate(logic signed [SampleWidth+1:0] value);
     if (value > (SampleWidth + 2)'(SampleMax)) begin
       return SampleMax;
@@ -137,10 +124,6 @@ module mgo_ingress
       return SampleMin;
     end
     return SampleWidth'(value);
-  endfunction
-
-  function automatic diff_t dc_diff(logic signed [SampleWidth-1:0] sample, dc_t dc);
-    return (diff_t'(sample) <<< DcFracWidth) - diff_t'(dc);
   endfunction
 
   // Pipeline strobes
@@ -169,18 +152,16 @@ module mgo_ingress
     end
   end
 
-  // Remove the DC estimate
+  // Remove the held DC estimate
 
   always_ff @(posedge gclk) begin
     if (ing_det_sample_valid) begin
       ing_derot_sample.re <= saturate(
-          (SampleWidth + 2)'(ing_det_sample.re) - (SampleWidth + 2)'(round_dc(dc_q.re))
+          (SampleWidth + 2)'(ing_det_sample.re) - (SampleWidth + 2)'(dc_q.re)
       );
       ing_derot_sample.im <= saturate(
-          (SampleWidth + 2)'(ing_det_sample.im) - (SampleWidth + 2)'(round_dc(dc_q.im))
+          (SampleWidth + 2)'(ing_det_sample.im) - (SampleWidth + 2)'(dc_q.im)
       );
-      diff_q.re <= dc_diff(ing_det_sample.re, dc_q.re);
-      diff_q.im <= dc_diff(ing_det_sample.im, dc_q.im);
       hold_q1 <= ing_seq_gain_busy;
       restart_q1 <= restart_pending_q;
     end
@@ -195,16 +176,51 @@ module mgo_ingress
     end
   end
 
-  // Track the DC estimate, seeded from the detector at start
+  // Gain of every step sum, 2^16 * 10^(S/20) rounded
+  function automatic gain_t step_gain(int step);
+    return gain_t'($rtoi(real'(1 << GainFracWidth) * 10.0 ** (real'(step) / 20.0) + 0.5));
+  endfunction
+
+  gain_t gain_table[2*StepSumMax+1];
+
+  for (genvar index = 0; index <= 2 * StepSumMax; index++) begin : g_gain
+    assign gain_table[index] = step_gain(index - StepSumMax);
+  end
+
+  // Scale the detector's estimate by the gain steps taken since listen
+  gain_t dc_gain;
+  logic [GainIndexWidth-1:0] step_index;
+
+  assign step_index = GainIndexWidth'(step_sum + StepSumWidth'(StepSumMax));
+  assign dc_gain = cfg_ing_agc.dc_gain ? gain_table[step_index] : gain_t'(1 << GainFracWidth);
+
+  function automatic logic signed [SampleWidth-1:0] scale_dc(logic signed [SampleWidth-1:0] dc,
+                                                             gain_t gain);
+    scaled_t scaled;
+    scaled = (scaled_t'(dc) * $signed({1'b0, gain}) + scaled_t'(1 <<< (GainFracWidth - 1))) >>>
+        GainFracWidth;
+    if (scaled > scaled_t'(SampleMax)) begin
+      return SampleMax;
+    end else if (scaled < scaled_t'(SampleMin)) begin
+      return SampleMin;
+    end
+    return SampleWidth'(scaled);
+  endfunction
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_refresh_q <= 1'b0;
+    end else if (dc_refresh_q || (gain_valid && gain_ready)) begin
+      dc_refresh_q <= gain_valid && gain_ready;
+    end
+  end
+
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
       dc_q <= '0;
-    end else if (seq_ing_start) begin
-      dc_q.re <= dc_t'(det_ing_dc.re) <<< DcFracWidth;
-      dc_q.im <= dc_t'(det_ing_dc.im) <<< DcFracWidth;
-    end else if (derot_valid_q1) begin
-      dc_q.re <= dc_q.re + DcWidth'(diff_q.re >>> cfg_ing_agc.dc_shift);
-      dc_q.im <= dc_q.im + DcWidth'(diff_q.im >>> cfg_ing_agc.dc_shift);
+    end else if (seq_ing_start || dc_refresh_q) begin
+      dc_q.re <= scale_dc(det_ing_dc.re, dc_gain);
+      dc_q.im <= scale_dc(det_ing_dc.im, dc_gain);
     end
   end
 
@@ -275,7 +291,8 @@ module mgo_ingress
       .ing_seq_gain_busy(ing_seq_gain_busy),
       .gain_valid       (gain_valid),
       .gain_ready       (gain_ready),
-      .gain_step        (gain_step)
+      .gain_step        (gain_step),
+      .step_sum         (step_sum)
   );
 
 endmodule

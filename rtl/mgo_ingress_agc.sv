@@ -18,7 +18,8 @@ module mgo_ingress_agc
     output logic                            ing_seq_gain_busy,
     output logic                            gain_valid,
     input  logic                            gain_ready,
-    output logic signed [GainStepWidth-1:0] gain_step
+    output logic signed [GainStepWidth-1:0] gain_step,
+    output logic signed [ StepSumWidth-1:0] step_sum
 );
 
   // Level in 1/64 of the 0.5 dB unit of the target
@@ -27,7 +28,7 @@ module mgo_ingress_agc
   localparam int LeadWidth = $clog2(PowerWidth);
   localparam int LevelWidth = 15;
   localparam int ErrWidth = LevelWidth + 1;
-  localparam int StepWidth = 8;
+  localparam int StepWidth = StepSumWidth;
   localparam int SumMax = (1 << (GainStepWidth - 1)) - 1;
   localparam int TimeWidth = 12;
 
@@ -159,6 +160,7 @@ module mgo_ingress_agc
       (level_err > level_margin || level_err < -level_margin) && step_clamped != '0;
 
   assign gain_accept = gain_valid && gain_ready;
+  assign step_sum = sum_q;
   assign gain_valid = state_q == AgcRequest;
   assign ing_seq_gain_busy = state_q != AgcIdle || restore_pending_q;
 

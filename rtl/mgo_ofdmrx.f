@@ -11,6 +11,7 @@ rtl/mgo_derot.sv
 rtl/mgo_derot_cordic.sv
 rtl/mgo_detect.sv
 rtl/mgo_detect_coarse.sv
+rtl/mgo_detect_dc.sv
 rtl/mgo_detect_delay.sv
 rtl/mgo_detect_metric.sv
 rtl/mgo_egress.sv

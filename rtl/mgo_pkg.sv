@@ -28,6 +28,7 @@ package mgo_pkg;
   localparam int PowerWidth = 32;
   localparam int NoiseWidth = 32;
   localparam int GainStepWidth = 6;
+  localparam int StepSumWidth = 8;
 
   // Table sizes
   localparam int NumTaps = 64;
@@ -163,7 +164,7 @@ package mgo_pkg;
     logic [3:0]  step_limit;
     logic [11:0] settle;
     logic [11:0] span;
-    logic [3:0]  dc_shift;
+    logic        dc_gain;
   } agc_cfg_t;
 
   // Fine-timing result widths

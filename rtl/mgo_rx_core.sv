@@ -412,6 +412,7 @@ module mgo_rx_core
     .ing_det_sample      (ing_det_sample),
     .seq_det_clear       (seq_det_clear | cfg_x_commit),
     .seq_det_take        (seq_det_take),
+    .seq_x_front_en      (seq_x_front_en),
     .det_seq_trigger     (det_seq_trigger),
     .det_ing_dc          (det_ing_dc),
     .det_x_coarse_valid  (det_x_coarse_valid),

@@ -3,17 +3,19 @@
 module mgo_detect_chk
   import mgo_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       ing_det_sample_valid,
-    input logic       seq_det_clear,
-    input logic       seq_det_take,
-    input logic       det_seq_trigger,
-    input logic       det_x_coarse_valid,
-    input logic       armed_q,
-    input logic [8:0] fill_q,
-    input logic [8:0] lag,
-    input logic [8:0] window
+    input logic          clk,
+    input logic          rst_n,
+    input logic          ing_det_sample_valid,
+    input logic          seq_det_clear,
+    input logic          seq_det_take,
+    input logic          det_seq_trigger,
+    input logic          det_x_coarse_valid,
+    input logic          armed_q,
+    input logic    [8:0] fill_q,
+    input logic    [8:0] lag,
+    input logic    [8:0] window,
+    input cplx16_t       det_ing_dc,
+    input logic          block_dc_valid
 );
 
   localparam int CoarseLatency = 21;
@@ -56,6 +58,28 @@ module mgo_detect_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_det_sample_valid && !seq_det_clear |-> since_strobe_q >= 4'(MinSpacing - 1))
   else $error("mgo_detect_chk: sample strobes closer than %0d cycles", MinSpacing);
+
+  // Remember the DC estimate and the takes that may change it
+  logic    any_take_q;
+  cplx16_t dc_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_take_q <= 1'b0;
+      dc_seen_q  <= '0;
+    end else begin
+      any_take_q <= seq_det_take;
+      dc_seen_q  <= det_ing_dc;
+    end
+  end
+
+  a_dc_held_between_takes :
+  assert property (@(posedge clk) disable iff (!rst_n) det_ing_dc != dc_seen_q |-> any_take_q)
+  else $error("mgo_detect_chk: DC estimate changed without a take");
+
+  a_block_dc_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(block_dc_valid))
+  else $error("mgo_detect_chk: block DC validity unknown");
 
   a_trigger_armed :
   assert property (@(posedge clk) disable iff (!rst_n) det_seq_trigger |-> armed_q)

@@ -15,10 +15,15 @@ module mgo_ingress_chk
     input logic                            ing_seq_gain_busy,
     input logic                            gain_valid,
     input logic                            gain_ready,
-    input logic signed [GainStepWidth-1:0] gain_step
+    input logic signed [GainStepWidth-1:0] gain_step,
+    input logic                            seq_ing_start,
+    input logic                            dc_refresh_q,
+    input cplx16_t                         dc_q,
+    input logic signed [ StepSumWidth-1:0] step_sum
 );
 
   localparam int Gap = 7;
+  localparam int StepSumMax = (1 << (GainStepWidth - 1)) - 1;
 
   logic handshake;
 
@@ -46,6 +51,29 @@ module mgo_ingress_chk
       end
     end
   end
+
+  // Remember the held DC and whether it may change
+  logic    dc_load_q;
+  cplx16_t dc_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_load_q <= 1'b0;
+      dc_seen_q <= '0;
+    end else begin
+      dc_load_q <= seq_ing_start || dc_refresh_q;
+      dc_seen_q <= dc_q;
+    end
+  end
+
+  a_dc_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_q != dc_seen_q |-> dc_load_q)
+  else $error("mgo_ingress_chk: held DC changed without a start or a gain step");
+
+  a_step_sum_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_sum >= -StepSumWidth'(StepSumMax) && step_sum <= StepSumWidth'(StepSumMax))
+  else $error("mgo_ingress_chk: step sum %0d outside the gain table", step_sum);
 
   a_rate_limit :
   assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready || since_handshake_q == 3'(Gap))

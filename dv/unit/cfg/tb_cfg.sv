@@ -123,7 +123,7 @@ module tb_cfg
     active_word[3][15:8] = active.agc.target_level;
     active_word[3][23:16] = active.agc.hysteresis;
     active_word[3][27:24] = active.agc.step_limit;
-    active_word[3][31:28] = active.agc.dc_shift;
+    active_word[3][1] = active.agc.dc_gain;
     active_word[4][11:0] = active.agc.settle;
     active_word[4][27:16] = active.agc.span;
     active_word[5][6:0] = active.ft.sp_taps;

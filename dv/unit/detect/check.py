@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Detector model check: replays the dumped input through a model of the
 detector equations and compares triggers and coarse frequencies."""
+import bisect
 import math
 import sys
 from pathlib import Path
@@ -10,6 +11,8 @@ import numpy as np
 QUANT_MAX = 7
 DC_FRAC = 16
 LAG_MIN, LAG_MAX, WINDOW_MAX = 16, 128, 128
+BLOCK_LOG2 = 9
+LOUD_LIMIT = 8
 
 
 def fail(reason):
@@ -20,6 +23,7 @@ def fail(reason):
 def load(path):
     cfg = None
     packets, samples, trig, takes, clears, coarse, dcs = [], [], {}, [], [], [], []
+    front, true_dc, bound, refused = [], [], [None], set()
     for line in path.read_text().splitlines():
         f = line.split()
         if not f:
@@ -40,7 +44,15 @@ def load(path):
             coarse.append((int(f[1]), int(f[2])))
         elif f[0] == "D":
             dcs.append((int(f[2]), int(f[3])))
-    return cfg, packets, samples, trig, takes, clears, coarse, dcs
+        elif f[0] == "B":
+            front.append((int(f[1]), int(f[2])))
+        elif f[0] == "R":
+            refused.add(int(f[1]))
+        elif f[0] == "DCBOUND":
+            bound[0] = float(f[1])
+        elif f[0] == "Q":
+            true_dc.append((int(f[1]), complex(float(f[2]), float(f[3]))))
+    return cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, bound[0], refused
 
 
 def quantize(samples, dc_shift, quant_shift, clear_cycles):
@@ -71,7 +83,7 @@ def main():
     dump = out_dir / "detect_dump.txt"
     if not dump.exists():
         fail(f"no dump at {dump}")
-    cfg, packets, samples, trig, takes, clears, coarse, dcs = load(dump)
+    cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, dc_bound, refused = load(dump)
     if cfg is None or not samples:
         fail("dump has no configuration or samples")
     lag, window, thresh, rearm, hold, dc_shift, delay, quant_shift = cfg
@@ -194,20 +206,124 @@ def main():
             fail(f"trigger at sample {early[0]} inside the hold-off after the clear at cycle {c}")
     print(f"model: hold-off held after {len(clears)} clears")
 
-    # DC estimate latched at each take: it includes every sample strobed two or more cycles earlier
-    if len(dcs) != len(takes):
-        fail(f"{len(dcs)} DC results for {len(takes)} takes")
-    for (c, _), got in zip(takes, dcs):
-        last = max((n for n, t in enumerate(strobe) if t <= c - 2), default=None)
-        if last is None:
-            continue
+    # Trigger level in each cycle: the model state after every event of an earlier cycle
+    trig_changes = []
+    state = 0
+    for cycle_at, kind, m in timeline:
+        state = decided[m] if kind == 0 else 0
+        trig_changes.append((cycle_at + 1, state))
+
+    class Level:
+        """Value of a stepwise signal, read at cycles that never decrease."""
+
+        def __init__(self, changes):
+            self.changes, self.index, self.value = changes, 0, 0
+
+        def at(self, cycle_at):
+            while self.index < len(self.changes) and self.changes[self.index][0] <= cycle_at:
+                self.value = self.changes[self.index][1]
+                self.index += 1
+            return self.value
+
+    front_level, trig_level = Level(front), Level(trig_changes)
+
+    # IIR estimate at a take: it includes every sample strobed two or more cycles earlier
+    def iir_at_take(c):
+        last = max((n for n, t in enumerate(strobe) if t <= c - 2), default=-1)
         d = dc_at[last + 1] if last + 1 < n_samples else None
         if d is None:
+            return None
+        return tuple(min(32767, (v + (1 << (DC_FRAC - 1))) >> DC_FRAC) for v in d)
+
+    # Block means of quiet samples, from the equations of the specification
+    block = 1 << BLOCK_LOG2
+    clear_window = {c: min(max(w, 1), WINDOW_MAX) for c, w in clears}
+    cur_window = min(max(window, 1), WINDOW_MAX)
+    count, guard, acc, loud = 0, False, [0, 0], 0
+    newest_state, older_valid = "empty", False
+    newest, older = None, None
+    newest_cycle, older_cycle, last_take, reused, loud_blocks = -1, -1, -1, 0, 0
+    take_set = {c for c, _ in takes}
+    dc_events = sorted([(t, 1, n) for n, t in enumerate(strobe)] + [(c, 0, None) for c, _ in takes]
+                       + [(c, 1, None) for c, _ in clears if c not in set(strobe)])
+    expect_dcs, choices = [], {"newest": 0, "older": 0, "untrusted": 0, "detector filter": 0}
+
+    def is_loud(n):
+        for part, x in enumerate(samples[n][1:]):
+            y = x - ((dc_at[n][part] + (1 << (DC_FRAC - 1))) >> DC_FRAC)
+            if (y if y >= 0 else -y - 1) >> (quant_shift + 3):
+                return True
+        return False
+
+    for cycle_at, order, n in dc_events:
+        if order == 0:
+            if newest_state == "trusted":
+                expect_dcs.append((cycle_at, newest, "newest"))
+                reused += newest_cycle < last_take
+            elif older_valid:
+                expect_dcs.append((cycle_at, older, "older"))
+                reused += older_cycle < last_take
+            elif newest_state in ("young", "rejected"):
+                expect_dcs.append((cycle_at, newest, "untrusted"))
+            else:
+                expect_dcs.append((cycle_at, iir_at_take(cycle_at), "detector filter"))
+            last_take = cycle_at
             continue
-        expect = tuple(min(32767, (v + (1 << (DC_FRAC - 1))) >> DC_FRAC) for v in d)
+        if cycle_at in clear_window:
+            cur_window = clear_window[cycle_at]
+        limit = lag + cur_window + hold + 1
+        clear = cycle_at in clear_window
+        busy = n is not None and (front_level.at(cycle_at) == 1 or cycle_at in take_set or
+                                  trig_level.at(cycle_at) == 1)
+        if clear or busy:
+            count = 0
+            if busy:
+                guard = True
+            if newest_state == "young":
+                newest_state = "rejected"
+            continue
+        x = samples[n][1:]
+        acc = [(0 if count == 0 else acc[k]) + x[k] for k in range(2)]
+        loud = min((0 if count == 0 else loud) + is_loud(n), LOUD_LIMIT)
+        age = count + 1
+        trusted_next = newest_state == "trusted" or (newest_state == "young" and age >= limit)
+        if count == block - 1:
+            if not guard:
+                if trusted_next:
+                    older, older_valid, older_cycle = newest, True, newest_cycle
+                newest = tuple((v + block // 2) >> BLOCK_LOG2 for v in acc)
+                newest_cycle = cycle_at
+                newest_state = "loud" if loud >= LOUD_LIMIT else "young"
+                loud_blocks += loud >= LOUD_LIMIT
+            elif trusted_next:
+                newest_state = "trusted"
+            guard = False
+            count = 0
+        else:
+            if trusted_next:
+                newest_state = "trusted"
+            count += 1
+
+    if len(dcs) != len(takes):
+        fail(f"{len(dcs)} DC results for {len(takes)} takes")
+    worst_dc = 0.0
+    for (c, expect, source), got in zip(expect_dcs, dcs):
+        if expect is None:
+            continue
         if expect != got:
-            fail(f"DC estimate {got} at the take in cycle {c}, model {expect}")
-    print(f"model: DC estimate matches at {len(dcs)} takes")
+            fail(f"DC estimate {got} at the take in cycle {c}, model {expect} from the {source}")
+        choices[source] += 1
+        if source in ("newest", "older") and true_dc:
+            at = max(bisect.bisect_left(strobe, c) - 1, 0)
+            truth = [v for s0, v in true_dc if s0 <= at][-1]
+            worst_dc = max(worst_dc, abs(complex(*got) - truth))
+    print(f"model: DC estimate matches at {len(dcs)} takes ({choices['newest']} newest block, "
+          f"{choices['older']} older block, {choices['untrusted']} untrusted block, "
+          f"{choices['detector filter']} detector filter, {loud_blocks} loud blocks, "
+          f"{reused} of the blocks stored before the previous take); "
+          f"largest block error against the true offset {worst_dc:.1f} LSB")
+    if dc_bound is not None and worst_dc > dc_bound:
+        fail(f"block DC error {worst_dc:.1f} LSB exceeds {dc_bound:.1f}")
 
     # Coarse frequency against the model angle
     if len(coarse) != len(launches):
@@ -230,8 +346,12 @@ def main():
         take_samples = [n for _, n in takes]
         preamble = 16 * lag
         errors = []
-        for start, freq in packets:
+        for index, (start, freq) in enumerate(packets):
             hit = [k for k, n in enumerate(take_samples) if start <= n < start + preamble]
+            if index in refused:
+                if hit:
+                    fail(f"refused packet at sample {start} was taken")
+                continue
             if not hit:
                 fail(f"packet at sample {start} not detected within its preamble")
             errors.append(coarse[hit[0]][1] / 2 ** 32 - freq)
@@ -246,7 +366,8 @@ def main():
         rms = float(np.sqrt(np.mean(np.square(errors))))
         worst = float(np.max(np.abs(errors)))
         print(f"coarse error at take: rms {rms:.2e}, worst {worst:.2e} turns/sample")
-        print(f"detected {len(packets)} of {len(packets)} packets, {len(false_takes)} takes outside packets")
+        print(f"detected {len(packets) - len(refused)} of {len(packets) - len(refused)} packets "
+              f"({len(refused)} refused), {len(false_takes)} takes outside packets")
         if false_takes:
             fail(f"take at sample {false_takes[0]} outside every packet")
     else:

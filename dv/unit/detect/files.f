@@ -1,6 +1,7 @@
 --top-module tb_detect
 rtl/mgo_pkg.sv
 rtl/mgo_clock_gate.sv
+rtl/mgo_detect_dc.sv
 rtl/mgo_detect_delay.sv
 rtl/mgo_detect_metric.sv
 rtl/mgo_detect_coarse.sv

@@ -10,7 +10,7 @@ module tb_detect;
   localparam int DataSamples = 1500;
   localparam int NumTones = 12;
   localparam real SignalRms = 1448.0;
-  localparam real NoiseRms = 1024.0;
+  localparam real DefaultNoiseRms = 1024.0;
   localparam int TriggerDelay = 17;
   localparam int BusySamples = 2600;
 
@@ -21,6 +21,7 @@ module tb_detect;
   cplx16_t sample = '0;
   logic clear = 1'b0;
   logic take = 1'b0;
+  logic front_en = 1'b0;
   logic trigger;
   cplx16_t dc;
   logic coarse_valid;
@@ -37,6 +38,7 @@ module tb_detect;
       .ing_det_sample      (sample),
       .seq_det_clear       (clear),
       .seq_det_take        (take),
+      .seq_x_front_en      (front_en),
       .det_seq_trigger     (trigger),
       .det_ing_dc          (dc),
       .det_x_coarse_valid  (coarse_valid),
@@ -55,6 +57,9 @@ module tb_detect;
   real dc_re = 310.0;
   real level = 1.0;
   real dc_im = -170.0;
+  int dc_step_at;
+  real noise_rms;
+  real dc_bound;
 
   // Sample stream plan: noise gap, then preamble and data, per packet
   int packet_start[$];
@@ -135,6 +140,8 @@ module tb_detect;
   longint edges_rearm = 0;
   longint edges_result = 0;
   longint edges_coarse = 0;
+  longint edges_block = 0;
+  longint edges_snap = 0;
   longint listen_cycles = 0;
 
   always @(posedge u_dut.dc_clk) edges_dc++;
@@ -151,6 +158,8 @@ module tb_detect;
   always @(posedge u_dut.u_metric.rearm_clk) edges_rearm++;
   always @(posedge u_dut.u_metric.result_clk) edges_result++;
   always @(posedge u_dut.u_coarse.coarse_clk) edges_coarse++;
+  always @(posedge u_dut.u_dc.block_clk) edges_block++;
+  always @(posedge u_dut.u_dc.snap_clk) edges_snap++;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -165,7 +174,8 @@ module tb_detect;
     total = 7 * listen_cycles + 100 * edges_dc + 72 * edges_quant + 60 * edges_read +
         64 * edges_write + 31 * edges_product + 81 * edges_sum + 10 * edges_decide +
         9 * edges_step + 32 * edges_prod + 32 * edges_corr + 32 * edges_energy +
-        34 * edges_thresh + 34 * edges_rearm + 5 * edges_result + 108 * edges_coarse;
+        34 * edges_thresh + 34 * edges_rearm + 5 * edges_result + 108 * edges_coarse +
+        68 * edges_block + 64 * edges_snap;
     return real'(total) / real'(listen_cycles);
   endfunction
 
@@ -326,6 +336,12 @@ module tb_detect;
   int clear_at = -1;
   int gap_extra;
   int new_window;
+  int first_gap;
+  int refuse_every;
+  int refused = 0;
+  int refused_last = -1;
+  int gap_min;
+  int gap_range;
 
   initial begin
     string mode;
@@ -340,11 +356,22 @@ module tb_detect;
     if (!$value$plusargs("samples=%d", num_samples)) num_samples = noise_only ? 200000 : 40000;
 
     // Plan packets
+    if (!$value$plusargs("first_gap=%d", first_gap)) first_gap = -1;
+    if (!$value$plusargs("gap_min=%d", gap_min)) gap_min = 2500;
+    if (!$value$plusargs("gap_range=%d", gap_range)) gap_range = 2500;
+    if (!$value$plusargs("dc_step_at=%d", dc_step_at)) dc_step_at = -1;
+    if (!$value$plusargs("refuse_every=%d", refuse_every)) refuse_every = 0;
+    if (!$value$plusargs("noise=%f", noise_rms)) noise_rms = DefaultNoiseRms;
+    if ($value$plusargs("dc_re=%f", dc_re)) $display("detect: DC offset real part %.0f", dc_re);
+    if ($value$plusargs("dc_im=%f", dc_im))
+      $display("detect: DC offset imaginary part %.0f", dc_im);
+    if (!$value$plusargs("dc_bound=%f", dc_bound)) dc_bound = -1.0;
     position = 0;
     num_packets = 0;
     if (!noise_only) begin
       while (1) begin
-        gap = 2500 + int'($urandom_range(2500));
+        gap = gap_min + int'($urandom_range(gap_range));
+        if (num_packets == 0 && first_gap >= 0) gap = first_gap;
         if (position + gap + lag * PreambleRepeats + DataSamples > num_samples) break;
         position += gap;
         packet_start.push_back(position);
@@ -380,6 +407,10 @@ module tb_detect;
     for (int packet = 0; packet < num_packets; packet++) begin
       $fdisplay(fd, "P %0d %0d %.9f", packet, packet_start[packet], packet_freq[packet]);
     end
+    $fdisplay(fd, "Q 0 %.3f %.3f", dc_re * level, dc_im * level);
+    if (dc_bound > 0.0) $fdisplay(fd, "DCBOUND %.3f", dc_bound);
+    if (dc_step_at >= 0)
+      $fdisplay(fd, "Q %0d %.3f %.3f", dc_step_at, -520.0 * level, 260.0 * level);
     $display("detect: mode %s, %0d samples, %0d packets", mode, num_samples, num_packets);
     packet_index = 0;
     new_preamble();
@@ -407,8 +438,14 @@ module tb_detect;
           new_preamble();
         end
         make_sample(sample_count, sig_re, sig_im);
-        x_re = to_sample(level * (sig_re + NoiseRms * gauss() + dc_re));
-        x_im = to_sample(level * (sig_im + NoiseRms * gauss() + dc_im));
+        if (sample_count == dc_step_at) begin
+          dc_re = -520.0;
+          dc_im = 260.0;
+          $display("detect: DC offset steps to (%.0f, %.0f) at sample %0d", dc_re, dc_im,
+                   sample_count);
+        end
+        x_re = to_sample(level * (sig_re + noise_rms * gauss() + dc_re));
+        x_im = to_sample(level * (sig_im + noise_rms * gauss() + dc_im));
         sample.re <= x_re;
         sample.im <= x_im;
         $fdisplay(fd, "X %0d %0d %0d %0d", sample_count, cycle, x_re, x_im);
@@ -437,8 +474,17 @@ module tb_detect;
           number = sample_count - strobe_cycle.size() + index;
           $fdisplay(fd, "S %0d %0d", number, trigger);
           if (trigger) trigger_count++;
+          // Refuse every packet of a chosen stride, as with no free record slot
+          if (trigger && refuse_every > 0 && packet_index % refuse_every == refuse_every - 1 &&
+              packet_index != refused_last) begin
+            refused_last = packet_index;
+            refused++;
+            $fdisplay(fd, "R %0d", packet_index);
+            $display("detect: packet %0d refused", packet_index);
+          end
           // Take the trigger, but let the first one of a run wait a little
-          if (trigger && listening && !(takes == 0 && trigger_count < 6)) begin
+          if (trigger && listening && !(takes == 0 && trigger_count < 6) &&
+              packet_index != refused_last) begin
             take <= 1'b1;
             listening   = 1'b0;
             take_sample = number;
@@ -452,10 +498,12 @@ module tb_detect;
         void'(strobe_cycle.pop_front());
       end
 
-      // Back to listen once the packet has passed
+      // Back to listen once the packet has passed, closing the front-end gate
       if (!listening && cycle == next_strobe - 3) begin
         if (sample_count >= take_sample + BusySamples) begin
           listening = 1'b1;
+          front_en <= 1'b0;
+          $fdisplay(fd, "B %0d 0", cycle);
           clear_after_packet = !clear_after_packet;
           if (clear_after_packet) begin
             clear_at = cycle + int'($urandom_range(12));
@@ -467,6 +515,12 @@ module tb_detect;
       if (cycle == clear_at) begin
         clear <= 1'b1;
         $fdisplay(fd, "C %0d %0d", cycle, cfg_det.window);
+      end
+
+      // The front-end gate opens the cycle after the take, as the start pulses do
+      if (take) begin
+        front_en <= 1'b1;
+        $fdisplay(fd, "B %0d 1", cycle);
       end
 
       if (take) begin
@@ -484,7 +538,7 @@ module tb_detect;
 
       if (sample_count >= num_samples && strobe_cycle.size() == 0 && cycle > next_strobe + 40) begin
         $fclose(fd);
-        if (!noise_only && takes < num_packets) begin
+        if (!noise_only && takes < num_packets - refused) begin
           $display("FAIL detect: %0d takes for %0d packets", takes, num_packets);
           $fatal(1);
         end

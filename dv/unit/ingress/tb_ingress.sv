@@ -123,9 +123,9 @@ module tb_ingress;
   endfunction
 
   // Reference model of DC removal and power, from the equations
-  longint model_dc_re;
-  longint model_dc_im;
-  int dc_shift;
+  cplx16_t model_seed;
+  int model_sum;
+  bit model_sum_pending = 1'b0;
   cplx16_t expect_out[$];
   longint expect_power[$];
   longint window_sum;
@@ -146,17 +146,22 @@ module tb_ingress;
     return value >>> shift;
   endfunction
 
+  // Held DC: the seed times 2^16 * 10^(S/20) rounded, with S the sum of accepted steps
+  function automatic longint model_dc(logic signed [15:0] seed);
+    longint gain;
+    gain = cfg.dc_gain ? longint'($rtoi(65536.0 * 10.0 ** (real'(model_sum) / 20.0) + 0.5)) : 65536;
+    return longint'(clamp16(shift_down(longint'(seed) * gain + 32768, 16)));
+  endfunction
+
   task automatic model_sample(cplx16_t x, bit hold);
     longint  y_re;
     longint  y_im;
     cplx16_t y;
-    y_re = longint'(x.re) - shift_down(model_dc_re + 32768, 16);
-    y_im = longint'(x.im) - shift_down(model_dc_im + 32768, 16);
+    y_re = longint'(x.re) - model_dc(model_seed.re);
+    y_im = longint'(x.im) - model_dc(model_seed.im);
     y.re = clamp16(y_re);
     y.im = clamp16(y_im);
     expect_out.push_back(y);
-    model_dc_re += shift_down((longint'(x.re) <<< 16) - model_dc_re, dc_shift);
-    model_dc_im += shift_down((longint'(x.im) <<< 16) - model_dc_im, dc_shift);
     if (hold) begin
       window_sum   = 0;
       window_count = 0;
@@ -208,6 +213,7 @@ module tb_ingress;
 
   // Transfers as the ingress sees them at the clock edge
   logic handshake_q = 1'b0;
+  logic accept_q = 1'b0;
   cplx16_t taken_q;
 
   logic gain_handshake_q = 1'b0;
@@ -215,6 +221,7 @@ module tb_ingress;
 
   always @(posedge clk) begin
     handshake_q <= tvalid && tready;
+    accept_q <= accept;
     taken_q <= tdata;
     gain_handshake_q <= gain_valid && gain_ready;
     gain_taken_q <= gain_step;
@@ -223,6 +230,12 @@ module tb_ingress;
   // Drive and check on the falling edge
   always @(negedge clk) begin
     cycle++;
+
+    // A step scales the held DC for samples strobed from the second cycle after its handshake
+    if (model_sum_pending) begin
+      model_sum = total_sum;
+      model_sum_pending = 1'b0;
+    end
 
     // Gain requests: check the step against the model, then accept after a random wait
     if (gain_valid && !gain_ready && !gain_handshake_q && !hold_ready && $urandom_range(
@@ -253,6 +266,7 @@ module tb_ingress;
         level_step_pending = 1'b0;
       end
       total_sum += int'(gain_taken_q);
+      model_sum_pending = 1'b1;
       pending_gain_db = front_gain_db + gain_accuracy * real'(gain_taken_q);
       gain_apply_at = GainDelay;
       settling = 1'b1;
@@ -262,7 +276,7 @@ module tb_ingress;
     end
     // Count and check accepted samples
     if (handshake_q) begin
-      if (!accept) error("tready while not accepting");
+      if (!accept_q) error("tready while not accepting");
       if (cycle - last_accept_cycle < 8) error("two samples within 8 cycles");
       if (!raw_valid || raw_sample != taken_q) error("raw sample does not follow the transfer");
       last_accept_cycle = cycle;
@@ -364,9 +378,8 @@ module tb_ingress;
     front_en = 1'b1;
     expect_out.delete();
     expect_power.delete();
-    model_dc_re = longint'(seed.re) <<< 16;
-    model_dc_im = longint'(seed.im) <<< 16;
-    dc_shift = int'(cfg.dc_shift);
+    model_seed = seed;
+    model_sum = total_sum;
     window_sum = 0;
     window_count = 0;
     window_restart = 1'b1;
@@ -413,7 +426,7 @@ module tb_ingress;
     cfg.step_limit = 4'd3;
     cfg.settle = 12'd32;
     cfg.span = 12'd600;
-    cfg.dc_shift = 4'd6;
+    cfg.dc_gain = 1'b1;
 
     // Reset with samples offered
     #1 rst_n = 1'b0;
@@ -457,13 +470,15 @@ module tb_ingress;
     cfg.step_limit = 4'd15;
     cfg.span = 12'd100;
     cfg.window_log2 = 4'd3;
-    packet_start('{re: 16'sd0, im: 16'sd0});
+    cfg.dc_gain = 1'b0;
+    packet_start('{re: 16'sd700, im: -16'sd450});
     wait_samples(800);
     $display("ingress: packet 3, %0d steps within a span of %0d, %0d windows off target after it",
              packet_steps, cfg.span, span_blocked);
     if (span_blocked == 0) error("span case not reached");
     packet_end();
     gain_accuracy = 1.0;
+    cfg.dc_gain = 1'b1;
 
     // Packet 4: restore while a level step waits for gain_ready
     signal_rms = 8000.0;
@@ -523,7 +538,8 @@ module tb_ingress;
     disable fork;
     @(negedge clk);
     restoring = 1'b0;
-    if (total_sum != 0) error($sformatf("gain total %0d after a restore with the input closed", total_sum));
+    if (total_sum != 0)
+      error($sformatf("gain total %0d after a restore with the input closed", total_sum));
     $display("ingress: restore with the input closed done, %0d restores so far", restores);
     @(posedge clk);
     #1 accept = 1'b1;
@@ -539,9 +555,25 @@ module tb_ingress;
     if (packet_steps != 0) error("AGC step while disabled");
     packet_end();
 
-    // Reset in mid-traffic, then a transfer right after it
+    // Packet 7: DC near full scale and a quiet signal, so the step up saturates the held DC
     cfg.enable = 1'b1;
     cfg.window_log2 = 4'd5;
+    dc_re = 32000.0;
+    dc_im = -32000.0;
+    signal_rms = 30.0;
+    noise_rms = 20.0;
+    packet_start('{re: 16'sd32000, im: -16'sd32000});
+    wait_samples(600);
+    $display("ingress: packet 7, %0d steps, total %0d dB, held DC saturated", packet_steps,
+             total_sum);
+    if (total_sum <= 0) error("no step up with the DC near full scale");
+    packet_end();
+    dc_re = 700.0;
+    dc_im = -450.0;
+    signal_rms = 2000.0;
+    noise_rms = 300.0;
+
+    // Reset in mid-traffic, then a transfer right after it
     packet_start('{re: 16'sd690, im: -16'sd460});
     wait_samples(100);
     @(posedge clk);
