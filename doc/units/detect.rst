@@ -312,7 +312,7 @@ widths. On noise at one sample every 8 cycles it measures 149 enabled bits per c
 Verification
 ------------
 
-``make test-detect`` runs the ten cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
+``make test-detect`` runs the eleven cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
 five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
 other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. ``check.py``
@@ -377,6 +377,10 @@ estimate at the take only has to bring fine timing within its range.
        21 blocks are loud, all 10 takes use the older snapshot, and its error against the true offset is at most
        15.3 LSB against a limit of 30. With the loud count taken out of the design and the model
        (a probe, not committed), a block of refused data is used and the error is 112 LSB
+   * - ``detect_dc_long``
+     - 60,000 samples with L = W = 128 and K = 255, so D = 512, at 20 dB without a DC offset. A newest block is
+       trusted only in the sample that stores the next one, so all 8 takes use the older snapshot, with an error
+       of at most 14.3 LSB against a limit of 30
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed
