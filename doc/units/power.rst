@@ -83,10 +83,11 @@ runs give the same figure because no trigger was taken and the gates in listen f
      - 1,114
      - 1,114.0
      - 1.13 %
-   * - Detector gates and their pipeline stage gates (the coarse-frequency gate among them stays closed)
-     - 2,576
-     - 530.5
-     - 0.54 %
+   * - Detector gates and their pipeline stage gates (the coarse-frequency gate among them stays closed), the
+       packet DC estimate included
+     - 3,104
+     - 564.6
+     - 0.57 %
    * - Detector delay lines, 32 banks each
      - 8,192
      - 32.0
@@ -97,17 +98,19 @@ runs give the same figure because no trigger was taken and the gates in listen f
      - 0.02 %
    * - Gates closed in listen (ingress datapath, derotator and fine timing, FFT, channel estimator, pilot
        tracking, equalizer, egress, configuration registers and status, sequencer slots)
-     - 86,596
+     - 86,272
      - 0
      - 0
    * - Total
-     - 98,606
-     - 1,692.5
-     - 1.72 %
+     - 98,810
+     - 1,726.6
+     - 1.75 %
 
 No SRAM macro was enabled, the 64 × 64 raw-sample lines of fine timing included, and the listen checker saw no
 macro enable in 8 × 10\ :sup:`6` listening cycles per receiver. Among the detector stages the metric product stage
 (32 bits, open 7 cycles in 8) and the delay-line read stage (60 bits, open 3 cycles in 8) enable the most bits.
+The block sums of the packet DC estimate (68 bits per receiver, open once per sample) add 34.0 enabled bits per
+cycle, and its snapshots (64 bits, open once in 512 samples) less than 0.1.
 
 The free-running clock is the largest share in listen. Its flops are listed below as ``make listen-domains``
 reports them.
