@@ -155,10 +155,13 @@ At ``seq_det_take``, ``det_ing_dc`` is loaded with the first of these that exist
 #. the blocker's estimate d, rounded and saturated to 16 bits.
 
 It holds until the next take. ``rst_n`` empties both snapshots and clears c, the loud count and the guard flag,
-so a packet needs 512 + D quiet samples after reset or enable to find a trusted block. A packet that triggers
-earlier gets a young or rejected block, which holds fewer than 8 loud samples of its preamble, or, before the
-first block is stored, the blocker's estimate, which holds part of the preamble (about 90 LSB rms at 2,000 LSB rms
-signal). ``seq_det_clear`` keeps the snapshots, because they were taken at the gain of listen, to which every
+so a packet needs 512 + D quiet samples after reset or enable to find a trusted block. The blocker starts from
+d = 0, so with a DC offset of 8·2\ :sup:`QUANT_SHIFT` or more in a part the samples stay loud until d has settled
+(a few times 2\ :sup:`DC_SHIFT` samples, about 100 for 466 LSB at 30 dB with DC_SHIFT = 6). The first block is then loud and the first trusted block needs 1,024 + D
+quiet samples. A DC step of that size later on costs one or two loud blocks in the same way. A packet that
+triggers before the first trusted block gets a young or rejected block, which holds fewer than 8 loud samples of
+its preamble, or, when there is none, the blocker's estimate, which holds part of the preamble (about 90 LSB rms
+at 2,000 LSB rms signal). ``seq_det_clear`` keeps the snapshots, because they were taken at the gain of listen, to which every
 packet's restore returns.
 
 The error of a trusted snapshot is the mean of 512 noise samples, with variance σ²/512 for a complex noise
