@@ -47,7 +47,7 @@ def points():
                         f"+ppm={carrier / 915.0e6 * 1e6:.4f} +dc=400")
                 runs.append((name, args))
 
-    for n in (128, 1024):
+    for n in (128, 256, 512, 1024):
         for cp in (n // 8, n // 4):
             for k in range(DETECT_RUNS):
                 runs.append((f"detect_{n}_cp{cp}_{k}",
@@ -110,6 +110,21 @@ def lower_bound(successes, trials):
     return low
 
 
+# One-sided 95 % upper bound of a Poisson mean from a count
+def upper_bound(count):
+    def cdf(mean):
+        return sum(math.exp(k * math.log(mean) - mean - math.lgamma(k + 1)) for k in range(count + 1))
+
+    low, high = 0.0, 10.0 * count + 10.0
+    for _ in range(60):
+        mid = (low + high) / 2
+        if cdf(mid) > 0.05:
+            low = mid
+        else:
+            high = mid
+    return high
+
+
 def main():
     runs = points()
     if "--list" in sys.argv:
@@ -139,7 +154,7 @@ def main():
 def report(results):
     # Collect
     failures = []
-    loss_rows, dc_rows, detect, alarms, detect_aborted = {}, {}, {}, [0, 0], []
+    loss_rows, dc_rows, detect, alarms, detect_aborted, detect_timing = {}, {}, {}, [0, 0], [], {}
     for name, result, summary in results:
         if result != "PASS":
             failures.append(f"{name}: {result}")
@@ -171,6 +186,7 @@ def report(results):
             entry = detect.setdefault((int(f["n"]), int(f["cp"])), [0, 0])
             entry[0] += int(f["placed"])
             entry[1] += int(f["packets"])
+            detect_timing[(int(f["n"]), int(f["cp"]))] = int(f["depth"]) + int(f["advance"])
         elif summary.startswith("perf false_alarm"):
             alarms[0] += int(f["alarms"])
             alarms[1] += int(f["samples"])
@@ -196,21 +212,40 @@ def report(results):
               f"{float(w['ppm']):>+6.1f} {w['scored']:>6} {row['min_scored']:>6} {row['missed']:>6} "
               f"{float(w.get('ideal_loss', 'nan')):>+8.2f}")
     print()
-    print("Detection at 3 dB, AWGN, window placed in the ISI-free part of the CP (target: at least 99 %)")
+    print("Detection at 3 dB, AWGN, window placed in the ISI-free part of the CP (target: at least 99 % per FFT size")
+    print(" over at least 1,000 packets; D + TIMING_ADVANCE: edge search depth and advance programmed for the CP)")
+    sizes = {}
     for n, cp in sorted(detect):
         placed, total = detect[(n, cp)]
-        print(f"  N = {n:>4}, CP = {cp:>3}: {placed} of {total} ({100.0 * placed / max(total, 1):.2f} %), "
-              f"one-sided 95 % lower bound {100.0 * lower_bound(placed, total):.2f} %")
+        size = sizes.setdefault(n, [0, 0])
+        size[0] += placed
+        size[1] += total
+        print(f"  N = {n:>4}, CP = {cp:>3}, D + TIMING_ADVANCE = {detect_timing[(n, cp)]:>2}: {placed} of {total} "
+              f"({100.0 * placed / max(total, 1):.2f} %), one-sided 95 % lower bound "
+              f"{100.0 * lower_bound(placed, total):.2f} %")
+    for n in sorted(sizes):
+        placed, total = sizes[n]
+        print(f"  N = {n:>4}, every CP: {placed} of {total} ({100.0 * placed / max(total, 1):.2f} %), one-sided 95 % "
+              f"lower bound {100.0 * lower_bound(placed, total):.2f} %")
+        if total < 1000:
+            failures.append(f"detection at N = {n}: {total} packets counted, at least 1,000 needed")
+        elif placed < 0.99 * total:
+            failures.append(f"detection at N = {n}: {placed} of {total} below 99 %")
     for name, result in detect_aborted:
         print(f"  {name}: {'not run' if result == 'NOT RUN' else 'ended by a check before counting'}")
     print()
-    print("False alarms on noise, QUANT_SHIFT {}..{} with levels across each octave (target: at most 1 per 10^6)"
+    print("False alarms on noise, QUANT_SHIFT {}..{} with levels across each octave (target: at most 1 per 10^6,"
           .format(ALARM_SHIFTS[0], ALARM_SHIFTS[-1]))
-    print(f"  {alarms[0]} in {alarms[1]} samples ({1e6 * alarms[0] / max(alarms[1], 1):.3f} per 10^6)")
+    print(" over at least 10^7 samples)")
+    print(f"  {alarms[0]} in {alarms[1]} samples ({1e6 * alarms[0] / max(alarms[1], 1):.3f} per 10^6), one-sided 95 % "
+          f"upper bound {1e6 * upper_bound(alarms[0]) / max(alarms[1], 1):.3f} per 10^6")
+    if alarms[1] < 10**7:
+        failures.append(f"false alarms: {alarms[1]} noise samples counted, at least 10^7 needed")
     print()
     for line in failures:
         print("FAIL " + line)
-    print(f"{len(results) - len(failures)} of {len(results)} points passed")
+    passed = sum(result == "PASS" and summary is not None for _, result, summary in results)
+    print(f"{passed} of {len(results)} points passed")
     return 1 if failures else 0
 
 

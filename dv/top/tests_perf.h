@@ -159,33 +159,50 @@ std::vector<cplx> perf_seeded_input(const std::vector<cplx>& input, int trigger)
   return out;
 }
 
-// Leading-edge search depth, the common setting unless +depth is given
-int perf_history_depth() { return int(perf_arg("depth", HistoryDepth)); }
+// Edge search depth D and timing advance of a CP
+// The window can start up to D + TIMING_ADVANCE samples before the first path, so their sum is kept within the CP.
+struct PerfTiming {
+  int depth = HistoryDepth;
+  int advance = TimingAdvance;
+};
+
+PerfTiming perf_timing(int cp) {
+  PerfTiming timing;
+  timing.advance = int(perf_arg("advance", std::min(TimingAdvance, cp / 2)));
+  timing.depth = int(perf_arg("depth", std::clamp(cp - timing.advance, 1, HistoryDepth)));
+  return timing;
+}
 
 // Model settings of a sweep receiver
 ModelConfig perf_model_config(const RxAgent& a) {
   ModelConfig config = model_config(a);
   config.dc_shift = PerfIngressDcShift;
-  config.history_depth = perf_history_depth();
+  config.history_depth = perf_timing(a.air.cp).depth;
+  config.timing_advance = perf_timing(a.air.cp).advance;
   return config;
 }
 
-// Configure like bring_up() with the ingress DC filter at its reset value
+// Configure like bring_up() with the ingress DC filter at its reset value and the timing of each CP
 bool perf_bring_up(Bench& bench, const std::vector<int>& receivers) {
   for (int r : receivers) bench.check(r, MGO_AGC_CFG, MGO_AGC_CFG_RESET);
-  char note[96];
-  std::snprintf(note, sizeof note, " with AGC_CFG.DC_SHIFT %d, FT_TIMING.HISTORY_DEPTH %d", PerfIngressDcShift,
-                perf_history_depth());
+  std::string note = " with AGC_CFG.DC_SHIFT " + std::to_string(PerfIngressDcShift) + ", FT_TIMING";
+  for (int r : receivers) {
+    const PerfTiming timing = perf_timing(bench.rx[r].air.cp);
+    note += " rx" + std::to_string(r) + " D " + std::to_string(timing.depth) + " advance " +
+            std::to_string(timing.advance);
+  }
   return bring_up(
       bench, receivers,
       [&](int r) {
+        const PerfTiming timing = perf_timing(bench.rx[r].air.cp);
         for (ApbOp& op : bench.apb_queue) {
           if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_AGC_CFG)
             op.data =
                 (op.data & ~MGO_AGC_CFG_DC_SHIFT_MASK) | MGO_FIELD_SET(MGO_AGC_CFG_DC_SHIFT, PerfIngressDcShift);
           if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_FT_TIMING)
-            op.data = (op.data & ~MGO_FT_TIMING_HISTORY_DEPTH_MASK) |
-                      MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, perf_history_depth());
+            op.data = (op.data & ~(MGO_FT_TIMING_HISTORY_DEPTH_MASK | MGO_FT_TIMING_TIMING_ADVANCE_MASK)) |
+                      MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, timing.depth) |
+                      MGO_FIELD_SET(MGO_FT_TIMING_TIMING_ADVANCE, timing.advance);
         }
       },
       note);
@@ -240,6 +257,123 @@ PerfEnergy perf_energy(const std::vector<std::vector<cplx>>& got, const std::vec
   return out;
 }
 
+// Model reception of a sent packet with the block's DC handling
+ModelPacket perf_model_receive(const RxAgent& a, int from, int length) {
+  ModelConfig seeded_config = perf_model_config(a);
+  seeded_config.dc_shift = 30;
+  const ModelPacket first = model_receive(a.fed, from, length, a.air, model_config(a));
+  if (first.trigger < 0) return ModelPacket();
+  return model_receive(perf_seeded_input(a.fed, first.trigger), from, length, a.air, seeded_config);
+}
+
+// Error energy on one data tone of a packet
+PerfEnergy perf_tone_energy(const std::vector<std::vector<cplx>>& got, const std::vector<std::vector<cplx>>& sent,
+                            size_t index) {
+  PerfEnergy out;
+  for (size_t m = 0; m < got.size() && m < sent.size(); ++m) {
+    if (index >= got[m].size() || index >= sent[m].size()) continue;
+    out.signal += std::norm(sent[m][index]);
+    out.error += std::norm(got[m][index] - sent[m][index]);
+  }
+  return out;
+}
+
+// Scores of every sent packet that both the block and the model receive
+struct PerfScore {
+  int scored = 0;
+  int rtl_missed = 0;
+  int model_missed = 0;
+  int extra = 0;
+  double rtl_snr = -99.0;
+  double model_snr = -99.0;
+  double ideal_snr = -99.0;
+  double worst_packet = 0.0;
+  PerfEnergy tone_rtl, tone_model, tone_ideal;  // on the data tone named, if any
+};
+
+// Score every sent packet against the model with the block's DC handling, and against an ideal DC removal
+// A nonzero tone (signed index of a data tone) also sums the error energies on that tone.
+PerfScore perf_score(Bench& bench, const PerfStream& plan, int tone = 0) {
+  PerfScore score;
+  PerfEnergy rtl_sum, model_sum, ideal_sum;
+  double worst_packet = -1e9;
+  for (int r = 0; r < NumRx && bench.error.empty(); ++r) {
+    RxAgent& a = bench.rx[r];
+    ModelConfig ideal_config = perf_model_config(a);
+    ideal_config.dc_shift = 30;
+    std::vector<cplx> clean(a.fed);
+    for (cplx& v : clean) v -= plan.dc;
+    const std::vector<int> owner = perf_match(bench, r);
+    const auto data_bin = std::find(a.air.data_bins.begin(), a.air.data_bins.end(), tone_to_bin(tone, a.air.n));
+    const size_t tone_index = tone && data_bin != a.air.data_bins.end() ? size_t(data_bin - a.air.data_bins.begin())
+                                                                        : a.air.data_bins.size();
+    score.extra += a.scoreboard.extra_records;
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      const int from = std::max(0, int(a.starts[j]) - 200);
+      const ModelPacket ideal = model_receive(clean, from, plan.length, a.air, ideal_config);
+      const ModelPacket model = perf_model_receive(a, from, plan.length);
+      const bool model_ok = model.found && model.window_start < int(a.starts[j] + a.packets[j].data_start);
+      if (!model_ok) ++score.model_missed;
+      if (owner[j] < 0) {
+        ++score.rtl_missed;
+        std::printf("rx%d packet %zu: no end record%s\n", r, j, model_ok ? ", the model receives it" : "");
+        continue;
+      }
+      if (!model_ok) {
+        std::printf("rx%d packet %zu: the model finds no packet, not scored\n", r, j);
+        continue;
+      }
+      const PacketResult& got = a.scoreboard.results[owner[j]];
+      dump_tones(a, j, got, model);
+      const PerfEnergy rtl = perf_energy(got.tones, a.packets[j].data);
+      const PerfEnergy ref = perf_energy(model.tones, a.packets[j].data);
+      const PerfEnergy best = ideal.found ? perf_energy(ideal.tones, a.packets[j].data) : ref;
+      const double loss = 10.0 * std::log10(rtl.error / std::max(ref.error, 1e-30));
+      const double window = double(got.record.window_start) - perf_symbol_start(a, j, a.channel.sample_ppm);
+      const double model_window =
+          double(model.window_start + 2 * a.air.n + a.air.cp) - perf_symbol_start(a, j, a.channel.sample_ppm);
+      const double frequency = (double(got.record.coarse) + double(got.record.fine)) / TurnScale * SampleRate;
+      std::printf("rx%d packet %zu: SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB), with ideal DC removal %.2f dB, "
+                  "first data window RTL %+.2f, model %+.2f samples from the first path, frequency RTL %+.1f Hz, "
+                  "model %+.1f Hz, noise RTL %u, model %.0f LSB^2\n",
+                  r, j, 10.0 * std::log10(rtl.signal / rtl.error), 10.0 * std::log10(ref.signal / ref.error), loss,
+                  10.0 * std::log10(best.signal / best.error), window, model_window, frequency,
+                  (model.coarse + model.fine) * SampleRate, got.record.noise, model.noise);
+      if (tone_index < a.air.data_bins.size()) {
+        const PerfEnergy on_rtl = perf_tone_energy(got.tones, a.packets[j].data, tone_index);
+        const PerfEnergy on_model = perf_tone_energy(model.tones, a.packets[j].data, tone_index);
+        const PerfEnergy on_ideal =
+            perf_tone_energy(ideal.found ? ideal.tones : model.tones, a.packets[j].data, tone_index);
+        std::printf("rx%d packet %zu: tone %+d SNR RTL %.2f dB, model %.2f dB, with ideal DC removal %.2f dB\n", r, j,
+                    tone, 10.0 * std::log10(on_rtl.signal / on_rtl.error),
+                    10.0 * std::log10(on_model.signal / on_model.error),
+                    10.0 * std::log10(on_ideal.signal / on_ideal.error));
+        score.tone_rtl.signal += on_rtl.signal;
+        score.tone_rtl.error += on_rtl.error;
+        score.tone_model.signal += on_model.signal;
+        score.tone_model.error += on_model.error;
+        score.tone_ideal.signal += on_ideal.signal;
+        score.tone_ideal.error += on_ideal.error;
+      }
+      worst_packet = std::max(worst_packet, loss);
+      rtl_sum.signal += rtl.signal;
+      rtl_sum.error += rtl.error;
+      model_sum.signal += ref.signal;
+      model_sum.error += ref.error;
+      ideal_sum.signal += best.signal;
+      ideal_sum.error += best.error;
+      ++score.scored;
+    }
+  }
+  if (score.scored) {
+    score.rtl_snr = 10.0 * std::log10(rtl_sum.signal / rtl_sum.error);
+    score.model_snr = 10.0 * std::log10(model_sum.signal / model_sum.error);
+    score.ideal_snr = 10.0 * std::log10(ideal_sum.signal / ideal_sum.error);
+    score.worst_packet = worst_packet;
+  }
+  return score;
+}
+
 // Implementation loss at one point, four receivers with the same settings
 // Loss is taken on the mean error energy over every packet that both the block and the model receive.
 int test_perf_loss(uint64_t seed) {
@@ -266,75 +400,16 @@ int test_perf_loss(uint64_t seed) {
   if (!perf_bring_up(bench, {0, 1, 2, 3}) || !perf_run_to_end(bench)) return finish(bench, "perf_loss");
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
 
-  // Score every sent packet against the model with the block's DC handling, and against an ideal DC removal
-  PerfEnergy rtl_sum, model_sum, ideal_sum;
-  int scored = 0, rtl_missed = 0, model_missed = 0, extra = 0;
-  double worst_packet = -1e9;
-  for (int r = 0; r < NumRx && bench.error.empty(); ++r) {
-    RxAgent& a = bench.rx[r];
-    const ModelConfig detector_config = model_config(a);
-    const ModelConfig ideal_config = perf_model_config(a);
-    ModelConfig seeded_config = perf_model_config(a);
-    seeded_config.dc_shift = 30;
-    std::vector<cplx> clean(a.fed);
-    for (cplx& v : clean) v -= plan.dc;
-    const std::vector<int> owner = perf_match(bench, r);
-    extra += a.scoreboard.extra_records;
-    for (size_t j = 0; j < a.starts.size(); ++j) {
-      const int from = std::max(0, int(a.starts[j]) - 200);
-      const ModelPacket ideal = model_receive(clean, from, plan.length, a.air, ideal_config);
-      const ModelPacket first = model_receive(a.fed, from, plan.length, a.air, detector_config);
-      ModelPacket model;
-      if (first.trigger >= 0)
-        model = model_receive(perf_seeded_input(a.fed, first.trigger), from, plan.length, a.air, seeded_config);
-      const bool model_ok = model.found && model.window_start < int(a.starts[j] + a.packets[j].data_start);
-      if (!model_ok) ++model_missed;
-      if (owner[j] < 0) {
-        ++rtl_missed;
-        std::printf("rx%d packet %zu: no end record%s\n", r, j, model_ok ? ", the model receives it" : "");
-        continue;
-      }
-      if (!model_ok) {
-        std::printf("rx%d packet %zu: the model finds no packet, not scored\n", r, j);
-        continue;
-      }
-      const PacketResult& got = a.scoreboard.results[owner[j]];
-      dump_tones(a, j, got, model);
-      const PerfEnergy rtl = perf_energy(got.tones, a.packets[j].data);
-      const PerfEnergy ref = perf_energy(model.tones, a.packets[j].data);
-      const PerfEnergy best = ideal.found ? perf_energy(ideal.tones, a.packets[j].data) : ref;
-      const double loss = 10.0 * std::log10(rtl.error / std::max(ref.error, 1e-30));
-      const double window = double(got.record.window_start) - perf_symbol_start(a, j, a.channel.sample_ppm);
-      const double model_window =
-          double(model.window_start + 2 * a.air.n + a.air.cp) - perf_symbol_start(a, j, a.channel.sample_ppm);
-      const double frequency = (double(got.record.coarse) + double(got.record.fine)) / TurnScale * SampleRate;
-      std::printf("rx%d packet %zu: SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB), with ideal DC removal %.2f dB, "
-                  "first data window RTL %+.2f, model %+.2f samples from the first path, frequency RTL %+.1f Hz, "
-                  "model %+.1f Hz, noise RTL %u, model %.0f LSB^2\n",
-                  r, j, 10.0 * std::log10(rtl.signal / rtl.error), 10.0 * std::log10(ref.signal / ref.error), loss,
-                  10.0 * std::log10(best.signal / best.error), window, model_window, frequency,
-                  (model.coarse + model.fine) * SampleRate, got.record.noise, model.noise);
-      worst_packet = std::max(worst_packet, loss);
-      rtl_sum.signal += rtl.signal;
-      rtl_sum.error += rtl.error;
-      model_sum.signal += ref.signal;
-      model_sum.error += ref.error;
-      ideal_sum.signal += best.signal;
-      ideal_sum.error += best.error;
-      ++scored;
-    }
-  }
+  const PerfScore score = perf_score(bench, plan);
   if (!bench.error.empty()) return finish(bench, "perf_loss");
-  const double rtl_snr = scored ? 10.0 * std::log10(rtl_sum.signal / rtl_sum.error) : -99.0;
-  const double model_snr = scored ? 10.0 * std::log10(model_sum.signal / model_sum.error) : -99.0;
-  const double ideal_snr = scored ? 10.0 * std::log10(ideal_sum.signal / ideal_sum.error) : -99.0;
-  const double loss = model_snr - rtl_snr;
+  const int scored = score.scored, rtl_missed = score.rtl_missed, model_missed = score.model_missed;
+  const double rtl_snr = score.rtl_snr, model_snr = score.model_snr, loss = model_snr - rtl_snr;
   std::printf("perf loss: n %d cp %d profile %d snr %.1f carrier %.0f ppm %.1f dc %.0f packets %d scored %d "
               "rtl_missed %d model_missed %d extra %d rtl_snr %.3f model_snr %.3f loss %.3f worst_packet %.3f "
               "ideal_loss %.3f\n",
               plan.n, plan.cp, plan.profile, plan.snr_db, plan.carriers[0], plan.ppm, std::abs(plan.dc),
-              plan.packets * NumRx, scored, rtl_missed, model_missed, extra, rtl_snr, model_snr, loss,
-              scored ? worst_packet : 0.0, ideal_snr - rtl_snr);
+              plan.packets * NumRx, scored, rtl_missed, model_missed, score.extra, rtl_snr, model_snr, loss,
+              score.worst_packet, score.ideal_snr - rtl_snr);
   if (scored < PerfMinPackets)
     bench.fail(std::to_string(scored) + " packets scored, at least " + std::to_string(PerfMinPackets) + " needed (" +
                std::to_string(rtl_missed) + " without an end record, " + std::to_string(model_missed) +
@@ -342,6 +417,10 @@ int test_perf_loss(uint64_t seed) {
   else if (loss > PerfLossLimit)
     bench.fail("post-equalization SNR " + std::to_string(rtl_snr) + " dB over " + std::to_string(scored) +
                " packets, more than 0.5 dB below the model's " + std::to_string(model_snr) + " dB");
+  else if (plan.dc != 0.0 && score.ideal_snr - rtl_snr > PerfLossLimit)
+    bench.fail("post-equalization SNR " + std::to_string(rtl_snr) + " dB over " + std::to_string(scored) +
+               " packets, more than 0.5 dB below the model with an ideal DC removal (" +
+               std::to_string(score.ideal_snr) + " dB)");
   return finish(bench, "perf_loss");
 }
 
@@ -430,8 +509,10 @@ int test_perf_detect(uint64_t seed) {
   if (!bench.error.empty()) return finish(bench, "perf_detect");
   const double rate = double(placed) / total;
   const double bound = perf_lower_bound(placed, total);
-  std::printf("perf detect: n %d cp %d snr %.1f packets %d closed %d placed %d extra %d rate %.4f lower95 %.4f\n",
-              plan.n, plan.cp, plan.snr_db, total, closed, placed, extra, rate, bound);
+  const PerfTiming timing = perf_timing(plan.cp);
+  std::printf("perf detect: n %d cp %d depth %d advance %d snr %.1f packets %d closed %d placed %d extra %d rate %.4f "
+              "lower95 %.4f\n",
+              plan.n, plan.cp, timing.depth, timing.advance, plan.snr_db, total, closed, placed, extra, rate, bound);
   if (rate < 0.99)
     bench.fail(std::to_string(placed) + " of " + std::to_string(total) +
                " packets detected with a correctly placed window, below 99 %");
