@@ -1187,6 +1187,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_corner.h"
 #include "tests_ft.h"
 #include "tests_perf.h"
+#include "tests_dc.h"
 
 }  // namespace
 
@@ -1239,6 +1240,8 @@ int main(int argc, char** argv) {
   if (test == "perf_loss") return test_perf_loss(seed);
   if (test == "perf_detect") return test_perf_detect(seed);
   if (test == "perf_false_alarm") return test_perf_false_alarm(seed);
+  if (test == "dc_tone_256") return test_dc_tone(seed, 256);
+  if (test == "dc_tone_1024") return test_dc_tone(seed, 1024);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }
