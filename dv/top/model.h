@@ -28,6 +28,12 @@ struct ModelConfig {
   double w5_center = 1.0, w5_inner = 0.0, w5_outer = 0.0;
 };
 
+// Round and saturate each part of an equalized tone to the output's signed Q3.12
+inline cplx model_output_tone(const cplx& z) {
+  auto part = [](double value) { return std::clamp(std::floor(value * 4096.0 + 0.5), -32768.0, 32767.0) / 4096.0; };
+  return cplx(part(z.real()), part(z.imag()));
+}
+
 // Fixed quantities of the fine-timing search
 constexpr int ModelScaleSamples = 16;        // samples after the start that fix the scale and skip the line
 constexpr int ModelPeakDelay = 16;           // H, results without a larger one that keep an LTS peak
@@ -415,7 +421,8 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     for (int bin : air.data_bins) {
       const int tone = bin_to_tone(bin, n);
       const double power = std::norm(h[bin]);
-      out.push_back(sym[bin] * std::conj(h[bin]) / (power + sigma2) * rotation(-(theta0 + theta1 * tone)));
+      out.push_back(model_output_tone(sym[bin] * std::conj(h[bin]) / (power + sigma2) *
+                                      rotation(-(theta0 + theta1 * tone))));
       rel.push_back(power / sigma2);
     }
     packet.tones.push_back(out);
