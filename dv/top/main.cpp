@@ -1242,6 +1242,7 @@ int main(int argc, char** argv) {
   if (test == "perf_false_alarm") return test_perf_false_alarm(seed);
   if (test == "dc_tone_256") return test_dc_tone(seed, 256);
   if (test == "dc_tone_1024") return test_dc_tone(seed, 1024);
+  if (test == "eq_saturation") return test_eq_saturation(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

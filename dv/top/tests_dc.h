@@ -60,3 +60,140 @@ int test_dc_tone(uint64_t seed, int n) {
                " dB)");
   return finish(bench, "dc_tone");
 }
+
+// Parts of the loud data values, one large part at most so that |Z| stays below 32
+constexpr double EqSmallPart = 0.25, EqLargePart = 1.2;
+
+// Packet whose data symbols, pilots included, are scaled by gain and turned against the training field
+// The pilots carry the turn to the common phase, so the equalizer rotates it back and outputs gain times X.
+TxPacket eq_loud_packet(const AirInterface& air, int symbols, double gain, double turn, uint64_t seed) {
+  TxPacket packet = make_packet(air, 0, seed);
+  std::mt19937_64 rng(seed * 13 + 5);
+  std::uniform_int_distribution<int> draw(0, 11);
+  const cplx factor = std::polar(gain / std::sqrt(double(air.used_bins.size())), 2.0 * M_PI * turn);
+  for (int symbol = 0; symbol < symbols; ++symbol) {
+    std::vector<cplx> spectrum(air.n, 0.0);
+    std::vector<cplx> sent;
+    for (int bin : air.data_bins) {
+      const int value = draw(rng);
+      const double re = (value & 1 ? 1.0 : -1.0) * (value % 3 == 1 ? EqLargePart : EqSmallPart);
+      const double im = (value & 2 ? 1.0 : -1.0) * (value % 3 == 2 ? EqLargePart : EqSmallPart);
+      spectrum[bin] = cplx(re, im);
+      sent.push_back(gain * cplx(re, im));
+    }
+    for (int bin : air.pilot_bins) spectrum[bin] = unit_value(air.pilot_value[bin]);
+    std::vector<cplx> wave = ifft(spectrum);
+    for (cplx& v : wave) v *= factor;
+    for (int i = air.n - air.cp; i < air.n; ++i) packet.wave.push_back(wave[i]);
+    packet.wave.insert(packet.wave.end(), wave.begin(), wave.end());
+    packet.data.push_back(sent);
+  }
+  return packet;
+}
+
+// Equalizer output saturation with data 26 dB above the training field, one N per receiver, 30 dB
+// Each part of Z is rounded and saturated once, after the phase correction. A part whose model value is inside
+// the output range must match the model, and a part beyond it must sit at the rail.
+int test_eq_saturation(uint64_t seed) {
+  constexpr double Gain = 20.0;
+  constexpr int Packets = 2, Symbols = 4;
+  const double turns_of[NumRx] = {0.11, 0.37, -0.23, -0.46};
+  Bench bench(seed);
+  bench.watchdog = 2000000;
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    const RxPlan plan{.n = 128 << r, .cp = 16 << r, .smooth = r % 3, .carrier_hz = 12000.0 - 7000.0 * r,
+                      .snr_db = 30.0, .ready_probability = 0.8, .stall_max = 6,
+                      .lengths = std::vector<int>(Packets, Symbols), .amplitude = 250.0};
+    a.active = true;
+    a.air = make_air_interface(plan.n, plan.cp, plan.n / 4, seed * 7 + r);
+    apply_plan(a, plan);
+    a.lengths = plan.lengths;
+    a.packets.clear();
+    a.starts.clear();
+    std::vector<Burst> bursts;
+    double at = plan.lead_in + 13.0 * r;
+    for (int j = 0; j < Packets; ++j) {
+      a.packets.push_back(eq_loud_packet(a.air, Symbols, Gain, turns_of[r], seed * 1000 + r * 100 + j));
+      a.starts.push_back(at);
+      at += double(a.packets.back().wave.size()) + plan.gap;
+    }
+    for (int j = 0; j < Packets; ++j) bursts.push_back({&a.packets[j].wave, a.starts[j]});
+    a.received = render_stream(bursts, int(at) + 200, a.channel, seed * 31 + r);
+    a.quant_shift = std::clamp(int(std::floor(std::log2(std::sqrt(a.received.noise_variance / 2.0)))), 0, 15);
+    Scoreboard& sb = a.scoreboard;
+    sb.air = &a.air;
+    sb.header_symbols = a.header_symbols;
+    sb.expected.assign(Packets, {Symbols, 0});
+
+    // Allow a detection on the fall from the loud data back to noise after each packet
+    sb.max_extra_records = Packets;
+    sb.on_header_done = [&bench, &a](int pkt) {
+      a.replies.push_back({bench.cycle + uint64_t(a.decoder_delay), pkt, a.lengths.at(0)});
+    };
+    std::printf("rx%d: N %d, CP %d, training at %.0f LSB rms and %.0f dB, data symbols %.0f times louder and turned by "
+                "%+.2f turns, carrier %+.0f Hz, %d packets of %d symbols\n",
+                r, plan.n, plan.cp, plan.amplitude, plan.snr_db, Gain, turns_of[r], plan.carrier_hz, Packets, Symbols);
+  }
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!bring_up(bench, {0, 1, 2, 3}) || !run_traffic(bench)) return finish(bench, "eq_saturation");
+  std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+
+  // Compare every part with the model, split at the output range
+  const double rail = 32767.0 / 4096.0;
+  int saturated = 0, inside = 0, wrong_rail = 0;
+  PerfEnergy rtl_inside, model_inside;
+  for (int r = 0; r < NumRx && bench.error.empty(); ++r) {
+    RxAgent& a = bench.rx[r];
+    for (int j = 0; j < Packets; ++j) {
+      const ModelPacket model =
+          model_receive(a.fed, std::max(0, int(a.starts[j]) - 200), Symbols, a.air, model_config(a));
+      if (!model.found) {
+        bench.fail("rx" + std::to_string(r) + " packet " + std::to_string(j) + ": the model finds no packet");
+        break;
+      }
+      const PacketResult& got = a.scoreboard.results.at(j);
+      dump_tones(a, j, got, model);
+      double largest = 0.0;
+      for (int m = 0; m < Symbols; ++m)
+        for (size_t i = 0; i < a.air.data_bins.size(); ++i) {
+          const cplx block = got.tones[m][i], expect = model.tones[m][i], sent = a.packets[j].data[m][i];
+          largest = std::max(largest, std::abs(sent));
+          const double parts[3][2] = {{block.real(), block.imag()}, {expect.real(), expect.imag()},
+                                      {sent.real(), sent.imag()}};
+          for (int p = 0; p < 2; ++p) {
+            if (std::abs(parts[1][p]) >= rail) {
+              ++saturated;
+              if (std::abs(parts[0][p]) < rail - 1.0 / 4096.0 || parts[0][p] * parts[1][p] < 0.0) {
+                if (wrong_rail++ < 8)
+                  std::printf("rx%d packet %d symbol %d tone %zu: part %d is %+.4f, model %+.4f at the rail\n", r, j,
+                              m, i, p, parts[0][p], parts[1][p]);
+              }
+              continue;
+            }
+            ++inside;
+            rtl_inside.signal += parts[2][p] * parts[2][p];
+            rtl_inside.error += (parts[0][p] - parts[2][p]) * (parts[0][p] - parts[2][p]);
+            model_inside.signal += parts[2][p] * parts[2][p];
+            model_inside.error += (parts[1][p] - parts[2][p]) * (parts[1][p] - parts[2][p]);
+          }
+        }
+      std::printf("rx%d packet %d: largest |gain X| %.2f, SNR of all tones RTL %.2f dB, model %.2f dB\n", r, j,
+                  largest, snr_db(got.tones, a.packets[j].data), snr_db(model.tones, a.packets[j].data));
+    }
+  }
+  if (!bench.error.empty()) return finish(bench, "eq_saturation");
+  const double loss = 10.0 * std::log10(rtl_inside.error / std::max(model_inside.error, 1e-30));
+  std::printf("eq saturation: %d parts at the rail in the model, %d of them not at the same rail in the block, %d "
+              "parts inside the range, SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB)\n",
+              saturated, wrong_rail, inside, 10.0 * std::log10(rtl_inside.signal / rtl_inside.error),
+              10.0 * std::log10(model_inside.signal / model_inside.error), loss);
+  if (saturated == 0 || inside == 0)
+    bench.fail("the stimulus left no part at the rail or none inside the range");
+  else if (wrong_rail)
+    bench.fail(std::to_string(wrong_rail) + " parts saturated in the model but not at the same rail in the block");
+  else if (loss > PerfLossLimit)
+    bench.fail("parts inside the output range more than 0.5 dB below the model");
+  return finish(bench, "eq_saturation");
+}
