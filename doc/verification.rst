@@ -154,6 +154,7 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    the edges of the training tones.
 #. Per data symbol, the pilot slope from the lower and upper pilot halves after the timing loop's predicted
    drift, the common phase from the slope-corrected sum, and MMSE equalization with reliability \|H\|²/σ².
+   Each part of the equalized tone is rounded to Q3.12 and saturated to 16 bits after the phase correction.
 #. The carrier and timing loops of pilot tracking with the programmed gains. Their tracking frequency, phase step
    and window adjustments take effect at the start of window m+2, as in the block.
 
@@ -406,10 +407,25 @@ complete the list.
      - Sweep point: N = 256, CP = 64, profile 2, 30 dB, +36.6 kHz and +40 ppm
    * - ``perf_dc_1024``
      - Sweep point with a DC offset of 400 − 240j LSB: N = 1,024, CP = 128, AWGN, 20 dB, 19,531 Hz and 21.345 ppm
+   * - ``perf_dc_1024_30db``
+     - The same at 30 dB and 29,297 Hz with 32.019 ppm, which moves the DC onto data tone −3
    * - ``perf_detect_128``, ``perf_detect_1024``
      - Detection points: 200 packets at N = 128, CP = 16 and 100 packets at N = 1,024, CP = 128
    * - ``perf_false_alarm``
      - False-alarm point: QUANT_SHIFT 9, 250,000 noise samples per receiver
+   * - ``dc_tone_256``, ``dc_tone_1024``
+     - A DC offset of 1,600 − 960j LSB (0.9 times the signal's rms level) on two 6-symbol packets per receiver at
+       30 dB in AWGN with CP = N/8 and the sweep's registers. The carrier moves the DC onto a data tone: 29,297 Hz
+       puts it on tone −3 at N = 1,024, and at N = 256, where one tone spacing exceeds the carrier range,
+       36.6 kHz puts it 0.94 spacings off, nearest tone −1. Every packet must be received, with the
+       post-equalization SNR within 0.5 dB of the model and within 0.5 dB of the model with an ideal DC removal.
+       The SNR on the struck tone is printed for the block, the model and the ideal DC removal
+   * - ``eq_saturation``
+     - Data symbols 20 times (26 dB) louder than the training field and turned by a common phase of 0.11 to
+       −0.46 turns, which the pilots carry, so that the equalized tone is 20·X. The data values have one part of
+       ±1.2 and one of ±0.25, or both of ±0.25, so that \|Z\| reaches 24.5 with one part beyond the output range
+       and the other inside it. One receiver per N, 30 dB. Every part that the model saturates must sit at the
+       same rail, and the parts inside the range must be within 0.5 dB of the model
 
 Every run except ``reset_first_cycle`` and ``rst_n_mid_packet`` waits 16 cycles after ``rst_n`` before its first
 APB access, so that only those runs test the first cycle.
@@ -579,10 +595,13 @@ channel, the detection rate per size with its one-sided 95 % lower confidence bo
 false alarms. It exits non-zero when any point fails. The full sweep takes about an hour with three points at a
 time.
 
-The registers are those of Register settings, with three differences. AGC_CFG.DC_SHIFT keeps its reset value of
-12, which every sweep run reads back after reset and compares with the register map. The loop gains are 64, and
-receivers 0 to 3 use no smoothing, three taps, five taps and no smoothing. The output is stalled at random (ready
-with probability 0.8, stalls of up to 6 cycles).
+The registers are those of Register settings, with four differences. AGC_CFG.DC_SHIFT keeps its reset value of
+12, which every sweep run reads back after reset and compares with the register map. FT_TIMING follows the
+window-placement rule of the interface specification for each CP: TIMING_ADVANCE is 4 and HISTORY_DEPTH is
+CP − 4 up to 16, so that D + TIMING_ADVANCE is 8 at CP = 8, 16 at CP = 16 and 20 from CP = 32 on (``+depth``
+and ``+advance`` override them). The loop gains are 64, and receivers 0 to 3 use no
+smoothing, three taps, five taps and no smoothing. The output is stalled at random (ready with probability 0.8,
+stalls of up to 6 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -596,13 +615,14 @@ with probability 0.8, stalls of up to 6 cycles).
        ``+ppm``), and optionally a DC offset (``+dc``). Each end record is matched to a sent packet by its window
        start. The loss is the model's SNR minus the block's, each 10·log10(Σ\|X\|² / Σ\|Z − X\|²) over every
        packet that both receive, so it is taken on the mean error over the packets. The point passes with at
-       least 20 packets scored and a loss of at most 0.5 dB
+       least 20 packets scored and a loss of at most 0.5 dB. A point with a DC offset must also be within 0.5 dB
+       of the model with an ideal DC removal
    * - ``perf_detect``
      - One-symbol packets with H = 1 at 3 dB in AWGN, each at its own carrier offset drawn from a stratified
        spread over ±36.6 kHz with the matching sampling offset. A packet counts when an end record is matched to
        it and its first data window (closing-record beat 5) starts in the ISI-free part of the cyclic prefix, from
        CP samples before to exactly at the first sample of data symbol 0 after the channel's timing. At least
-       99 % must count
+       99 % must count. The run prints the rate with its one-sided 95 % lower bound
    * - ``perf_false_alarm``
      - Noise only, with QUANT_SHIFT set to ``+qs`` on every receiver and levels of 2^qs·{1, 2^(1/3), 2^(2/3), 2}
        LSB rms per part on receivers 0 to 3, which spans the input range that the register map gives for that
@@ -615,8 +635,8 @@ The other runs cut the taps 8 samples short of the CP, which lowers the spread.
 
 The model receives the input with the block's DC handling. The detector's filter (DET_CFG.DC_SHIFT) runs up to the
 model's trigger, and its estimate there seeds the ingress filter (AGC_CFG.DC_SHIFT), as in the ingress. Every point
-also prints its loss against the same model with an ideal DC removal (the known DC subtracted and the ingress
-filter running from the start of the stream), which shows what the seeding itself costs.
+also prints its loss against the same model with an ideal DC removal (the known DC subtracted and no DC filter),
+which shows what the block's DC handling itself costs.
 
 .. list-table:: Full sweep
    :header-rows: 1
@@ -632,10 +652,14 @@ filter running from the start of the stream), which shows what the seeding itsel
        +36.6 kHz in steps of 9.15 kHz and at every multiple of the tone spacing in that range, each with its
        sampling offset (132 points)
    * - Detection
-     - N = 128 and 1,024, each with CP = N/8 and N/4, 1,024 packets per size and CP
+     - Every N, each with CP = N/8 and N/4, four runs of 256 packets per size and CP. ``make perf`` prints the
+       rate per size and CP and per size, each with its one-sided 95 % lower bound, and fails a size below 99 %
+       or with fewer than 1,000 packets
    * - False alarms
-     - QUANT_SHIFT of 0 to 13, 256,000 samples per receiver and setting, 14,336,000 samples in all. Settings of 14
-       and 15 are left out, because their input levels of 16,384 LSB rms and more clip the 16-bit input
+     - QUANT_SHIFT of 0 to 13, 256,000 samples per receiver and setting, 14,336,000 samples in all, with the
+       detector registers of the detection runs. Settings of 14 and 15 are left out, because their input levels of
+       16,384 LSB rms and more clip the 16-bit input. ``make perf`` prints the rate with its one-sided 95 % upper
+       bound and fails with fewer than 10^7 samples
 
 Sweep results
 ~~~~~~~~~~~~~
