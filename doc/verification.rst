@@ -101,8 +101,8 @@ Registers not listed keep their reset values.
    * - DET_THRESH
      - T = 0x4000 (0.25), re-arm 0x1000
    * - AGC_CFG, AGC_TIME
-     - Window of 32 samples, target 132 (66 dB), hysteresis 6, 3 steps, DC_SHIFT = 6, settle 32, span 256. The AGC
-       is enabled only in ``agc_levels``
+     - Window of 32 samples, target 132 (66 dB), hysteresis 6, 3 steps, DC_GAIN at its reset value of 1, settle
+       32, span 256. The AGC is enabled only in ``agc_levels``
    * - FT_CFG, FT_THRESH, FT_TIMING
      - 64 short-preamble taps, M = 64 long-training taps (32 at N = 128), 4 confirmation periods, edge fraction
        0.5, both thresholds 0x2000 (ρ² = 0.125), D = 16, timing advance 4, search timeout 1,024
@@ -136,6 +136,12 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    of the energies of the current and the delayed samples, and a trigger when \|P\|² ≥ T·R² has held for K
    samples. The detector's coarse estimate is the angle of P at the trigger over L. The model does not quantize
    the samples as the detector does.
+#. The packet DC estimate of the detector: means of 512-sample blocks of quiet input in integer arithmetic, the
+   guard block after every busy span, the loud count against the blocker's output, the young, trusted and
+   rejected snapshots and the choice at the take, taken two samples after the trigger. The busy spans run from
+   the third sample after each earlier trigger to the detection's end, or to the last sample of its data windows
+   with the length of the packet asked for. The estimate is removed from every sample from the trigger on. The
+   model does not scale it with gain steps, and no run combines a DC offset with the AGC.
 #. From the sample after the trigger, 16 scale samples, then short-preamble and long-training correlation of the
    derotated stream with the quantized taps (tap counts in whole groups of 8). A result is above its threshold
    when \|c\|² ≥ ρ²·E·P, with E the tap energy and P the energy of the samples correlated.
@@ -595,8 +601,9 @@ channel, the detection rate per size with its one-sided 95 % lower confidence bo
 false alarms. It exits non-zero when any point fails. The full sweep takes about an hour with three points at a
 time.
 
-The registers are those of Register settings, with four differences. AGC_CFG.DC_SHIFT keeps its reset value of
-12, which every sweep run reads back after reset and compares with the register map. FT_TIMING follows the
+The registers are those of Register settings, with three differences. AGC_CFG keeps its reset value in the fields
+that Register settings does not name (DC_GAIN set), and every sweep run reads it back after reset and compares it
+with the register map. FT_TIMING follows the
 window-placement rule of the interface specification for each CP: TIMING_ADVANCE is 4 and HISTORY_DEPTH is
 CP − 4 up to 16, so that D + TIMING_ADVANCE is 8 at CP = 8, 16 at CP = 16 and 20 from CP = 32 on (``+depth``
 and ``+advance`` override them). The loop gains are 64, and receivers 0 to 3 use no
@@ -633,10 +640,8 @@ The multipath profiles of the sweep have an RMS delay spread of exactly CP/8 (pr
 Their taps reach CP samples, and the decay constant is chosen so that the profile cut at CP has the stated spread.
 The other runs cut the taps 8 samples short of the CP, which lowers the spread.
 
-The model receives the input with the block's DC handling. The detector's filter (DET_CFG.DC_SHIFT) runs up to the
-model's trigger, and its estimate there seeds the ingress filter (AGC_CFG.DC_SHIFT), as in the ingress. Every point
-also prints its loss against the same model with an ideal DC removal (the known DC subtracted and no DC filter),
-which shows what the block's DC handling itself costs.
+Every point also prints its loss against the same model with an ideal DC removal (the known DC subtracted and no
+packet DC estimate), which shows what the DC handling itself costs.
 
 .. list-table:: Full sweep
    :header-rows: 1

@@ -79,6 +79,7 @@ ModelConfig model_config(const RxAgent& agent) {
   config.threshold = DetThreshold / 65536.0;
   config.hold = DetHold;
   config.dc_shift = DetDcShift;
+  config.dc_loud_shift = agent.quant_shift;
   config.edge_fraction = EdgeFraction / 256.0;
   config.sp_threshold = std::sqrt(SpThreshold / 65536.0);
   config.lts_threshold = std::sqrt(LtsThreshold / 65536.0);
@@ -224,13 +225,15 @@ void configure(Bench& bench, int r) {
   bench.write(r, MGO_DET_THRESH,
               MGO_FIELD_SET(MGO_DET_THRESH_THRESHOLD, DetThreshold) |
                   MGO_FIELD_SET(MGO_DET_THRESH_REARM_THRESHOLD, DetRearm));
+  // Keep the fields not named at their reset value, which has DC_GAIN set, as for a DC ahead of the gain
+  const uint32_t agc_named = MGO_AGC_CFG_ENABLE_MASK | MGO_AGC_CFG_WINDOW_LOG2_MASK | MGO_AGC_CFG_TARGET_LEVEL_MASK |
+                             MGO_AGC_CFG_HYSTERESIS_MASK | MGO_AGC_CFG_STEP_LIMIT_MASK;
   bench.write(r, MGO_AGC_CFG,
-              MGO_FIELD_SET(MGO_AGC_CFG_ENABLE, bench.rx[r].agc) |
+              (MGO_AGC_CFG_RESET & ~agc_named) | MGO_FIELD_SET(MGO_AGC_CFG_ENABLE, bench.rx[r].agc) |
                   MGO_FIELD_SET(MGO_AGC_CFG_WINDOW_LOG2, PowerWindowLog2) |
                   MGO_FIELD_SET(MGO_AGC_CFG_TARGET_LEVEL, AgcTarget) |
                   MGO_FIELD_SET(MGO_AGC_CFG_HYSTERESIS, AgcHysteresis) |
-                  MGO_FIELD_SET(MGO_AGC_CFG_STEP_LIMIT, AgcStepLimit) |
-                  MGO_FIELD_SET(MGO_AGC_CFG_DC_SHIFT, DetDcShift));
+                  MGO_FIELD_SET(MGO_AGC_CFG_STEP_LIMIT, AgcStepLimit));
   bench.write(r, MGO_AGC_TIME,
               MGO_FIELD_SET(MGO_AGC_TIME_SETTLE, AgcSettle) | MGO_FIELD_SET(MGO_AGC_TIME_SPAN, AgcSpan));
   bench.write(r, MGO_FT_CFG,

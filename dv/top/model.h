@@ -13,6 +13,8 @@ struct ModelConfig {
   double threshold = 0.5;
   int hold = 8;
   int dc_shift = 8;
+  int dc_loud_shift = 9;  // DET_CFG.QUANT_SHIFT, whose 8-fold level makes a sample loud for the packet DC estimate
+  bool packet_dc = true;  // remove the packet DC estimate, or leave the input as it is
   double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
   double edge_fraction = 0.5;
@@ -27,12 +29,6 @@ struct ModelConfig {
   double w3_center = 1.0, w3_side = 0.0;
   double w5_center = 1.0, w5_inner = 0.0, w5_outer = 0.0;
 };
-
-// Round and saturate each part of an equalized tone to the output's signed Q3.12
-inline cplx model_output_tone(const cplx& z) {
-  auto part = [](double value) { return std::clamp(std::floor(value * 4096.0 + 0.5), -32768.0, 32767.0) / 4096.0; };
-  return cplx(part(z.real()), part(z.imag()));
-}
 
 // Fixed quantities of the fine-timing search
 constexpr int ModelScaleSamples = 16;        // samples after the start that fix the scale and skip the line
@@ -256,6 +252,98 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   return decided ? ModelWindow : ModelStreamEnd;
 }
 
+// Round and saturate each part of an equalized tone to the output's signed Q3.12
+inline cplx model_output_tone(const cplx& z) {
+  auto part = [](double value) { return std::clamp(std::floor(value * 4096.0 + 0.5), -32768.0, 32767.0) / 4096.0; };
+  return cplx(part(z.real()), part(z.imag()));
+}
+
+// Samples from the trigger to the take, the last ones the packet DC estimate can see
+constexpr int ModelTakeDelay = 2;
+constexpr int ModelDcBlock = 512;
+
+// Input samples of one detection during which the front end is open, first to last
+struct ModelSpan {
+  int first;
+  int last;
+};
+
+// Packet DC estimate handed over at the take after a trigger on sample trigger
+// Block means of quiet input become trusted once L + W + K + 1 quiet samples have followed them. Samples in a
+// busy span restart the block and discard the next one, and a block with 8 loud samples is never used.
+inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const std::vector<ModelSpan>& busy, int lag,
+                            const ModelConfig& config) {
+  enum Snapshot { Empty, Young, Trusted, Rejected, Loud };
+  const int trust_age =
+      std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) + std::max(config.hold, 1) + 1;
+  const int64_t loud = int64_t(8) << config.dc_loud_shift;
+  Snapshot newest = Empty;
+  bool older_valid = false, guard = false;
+  cplx newest_value = 0.0, older_value = 0.0;
+  int64_t sum_re = 0, sum_im = 0, blocker_re = 0, blocker_im = 0;
+  int count = 0, louds = 0, age = 0;
+  size_t span = 0;
+  const int last = std::min(trigger + ModelTakeDelay, int(input.size()) - 1);
+  for (int i = 0; i <= last; ++i) {
+    const int64_t x_re = std::llround(input[i].real()), x_im = std::llround(input[i].imag());
+
+    // Blocker output before its update, for the loud test
+    const int64_t y_re = x_re - ((blocker_re + (1 << 15)) >> 16), y_im = x_im - ((blocker_im + (1 << 15)) >> 16);
+    blocker_re += ((x_re << 16) - blocker_re) >> config.dc_shift;
+    blocker_im += ((x_im << 16) - blocker_im) >> config.dc_shift;
+
+    // Busy samples restart the block and reject a young snapshot
+    while (span < busy.size() && busy[span].last < i) ++span;
+    if (span < busy.size() && busy[span].first <= i) {
+      count = 0;
+      guard = true;
+      if (newest == Young) newest = Rejected;
+      continue;
+    }
+
+    // Quiet sample into the block, and the age of the newest snapshot
+    sum_re = count ? sum_re + x_re : x_re;
+    sum_im = count ? sum_im + x_im : x_im;
+    if (count == 0) louds = 0;
+    const bool is_loud = y_re >= loud || y_re < -loud || y_im >= loud || y_im < -loud;
+    if (is_loud && louds < 8) ++louds;
+    if (newest != Empty && ++age >= trust_age && newest == Young) newest = Trusted;
+    count = (count + 1) % ModelDcBlock;
+    if (count) continue;
+
+    // Completed block, discarded after a busy sample, otherwise the newest snapshot
+    if (guard) {
+      guard = false;
+      continue;
+    }
+    if (newest == Trusted) {
+      older_value = newest_value;
+      older_valid = true;
+    }
+    newest_value = cplx(double((sum_re + 256) >> 9), double((sum_im + 256) >> 9));
+    newest = louds >= 8 ? Loud : Young;
+    age = 0;
+  }
+
+  // Choice at the take
+  if (newest == Trusted) return newest_value;
+  if (older_valid) return older_value;
+  if (newest == Young || newest == Rejected) return newest_value;
+  auto blocker = [](int64_t d) { return double(std::clamp<int64_t>((d + (1 << 15)) >> 16, -32768, 32767)); };
+  return cplx(blocker(blocker_re), blocker(blocker_im));
+}
+
+// Ingress output of a detection: the packet DC estimate removed from the trigger on
+inline std::vector<cplx> model_packet_input(const std::vector<cplx>& input, int trigger,
+                                            const std::vector<ModelSpan>& busy, int lag, const ModelConfig& config) {
+  std::vector<cplx> out(input.size(), 0.0);
+  const cplx dc = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config) : 0.0;
+  auto part = [](double value) { return std::clamp(value, -32768.0, 32767.0); };
+  for (size_t i = std::max(trigger, 0); i < input.size(); ++i)
+    out[i] = cplx(part(input[i].real() - dc.real()), part(input[i].imag() - dc.imag()));
+  return out;
+}
+
 // Find and receive the next packet at or after sample from
 inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int symbols, const AirInterface& air,
                                  const ModelConfig& config) {
@@ -295,18 +383,36 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     return -1;
   };
 
+  // Follow the detections before from for their front-end spans, each packet taken with the same length
+  std::vector<cplx> d, p;
+  std::vector<ModelSpan> busy;
+  for (int search = 0; config.packet_dc && search < from;) {
+    ModelPacket earlier;
+    double detector_coarse = 0.0;
+    earlier.trigger = detect(search, &detector_coarse);
+    if (earlier.trigger < 0 || earlier.trigger >= from) break;
+    p = model_packet_input(input, earlier.trigger, busy, lag, config);
+    const ModelOutcome outcome = model_acquire(p, earlier.trigger + 1, detector_coarse, air, config, earlier, d);
+    if (outcome == ModelStreamEnd) break;
+    const int last = outcome == ModelWindow ? earlier.window_start + 2 * n + symbols * air.symbol_length() - 1
+                                            : earlier.ended;
+    busy.push_back({earlier.trigger + ModelTakeDelay + 1, last});
+    search = last + 1;
+  }
+
   // Take triggers until one ends in a placed window
-  std::vector<cplx> d;
   int search = from;
   for (;;) {
     double detector_coarse = 0.0;
     packet.trigger = detect(search, &detector_coarse);
     if (packet.trigger < 0) return packet;
-    const ModelOutcome outcome = model_acquire(r, packet.trigger + 1, detector_coarse, air, config, packet, d);
+    p = model_packet_input(input, packet.trigger, busy, lag, config);
+    const ModelOutcome outcome = model_acquire(p, packet.trigger + 1, detector_coarse, air, config, packet, d);
     if (outcome == ModelWindow) break;
     if (outcome == ModelStreamEnd) return packet;
     if (outcome == ModelNotConfirmed) ++packet.unconfirmed;
     else ++packet.no_lts;
+    busy.push_back({packet.trigger + ModelTakeDelay + 1, packet.ended});
     search = packet.ended + 1;
   }
   const int s = packet.window_start;
@@ -317,7 +423,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   packet.power_low = 1e300;
   for (int first = packet.trigger; first + config.power_window <= s + n; ++first) {
     double sum = 0.0;
-    for (int i = first; i < first + config.power_window; ++i) sum += std::norm(r[i]);
+    for (int i = first; i < first + config.power_window; ++i) sum += std::norm(p[i]);
     packet.power_low = std::min(packet.power_low, sum / config.power_window);
     packet.power_high = std::max(packet.power_high, sum / config.power_window);
   }

@@ -1,7 +1,5 @@
 // Performance sweep runs
 
-// Reset value of the ingress DC filter setting, from the register map
-constexpr int PerfIngressDcShift = int((MGO_AGC_CFG_RESET & MGO_AGC_CFG_DC_SHIFT_MASK) >> MGO_AGC_CFG_DC_SHIFT_SHIFT);
 constexpr double PerfCarrierLimit = 36600.0;
 constexpr double PerfLossLimit = 0.5;
 constexpr int PerfMinPackets = 20;
@@ -141,24 +139,6 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
               a.received.samples.size());
 }
 
-// Input as the block's DC removal leaves it for a detection triggered at sample trigger
-// Up to the trigger the detector's filter runs, and its estimate seeds the ingress filter, which runs on from there.
-std::vector<cplx> perf_seeded_input(const std::vector<cplx>& input, int trigger) {
-  std::vector<cplx> out(input.size());
-  cplx detector = 0.0, ingress = 0.0;
-  for (size_t i = 0; i < input.size(); ++i) {
-    if (int(i) <= trigger) {
-      out[i] = input[i] - detector;
-      detector += out[i] / double(1 << DetDcShift);
-      ingress = detector;
-    } else {
-      out[i] = input[i] - ingress;
-      ingress += out[i] / double(1 << PerfIngressDcShift);
-    }
-  }
-  return out;
-}
-
 // Edge search depth D and timing advance of a CP
 // The window can start up to D + TIMING_ADVANCE samples before the first path, so their sum is kept within the CP.
 struct PerfTiming {
@@ -176,16 +156,15 @@ PerfTiming perf_timing(int cp) {
 // Model settings of a sweep receiver
 ModelConfig perf_model_config(const RxAgent& a) {
   ModelConfig config = model_config(a);
-  config.dc_shift = PerfIngressDcShift;
   config.history_depth = perf_timing(a.air.cp).depth;
   config.timing_advance = perf_timing(a.air.cp).advance;
   return config;
 }
 
-// Configure like bring_up() with the ingress DC filter at its reset value and the timing of each CP
+// Configure like bring_up() with the timing of each CP, after checking that AGC_CFG leaves reset as specified
 bool perf_bring_up(Bench& bench, const std::vector<int>& receivers) {
   for (int r : receivers) bench.check(r, MGO_AGC_CFG, MGO_AGC_CFG_RESET);
-  std::string note = " with AGC_CFG.DC_SHIFT " + std::to_string(PerfIngressDcShift) + ", FT_TIMING";
+  std::string note = " with FT_TIMING";
   for (int r : receivers) {
     const PerfTiming timing = perf_timing(bench.rx[r].air.cp);
     note += " rx" + std::to_string(r) + " D " + std::to_string(timing.depth) + " advance " +
@@ -196,9 +175,6 @@ bool perf_bring_up(Bench& bench, const std::vector<int>& receivers) {
       [&](int r) {
         const PerfTiming timing = perf_timing(bench.rx[r].air.cp);
         for (ApbOp& op : bench.apb_queue) {
-          if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_AGC_CFG)
-            op.data =
-                (op.data & ~MGO_AGC_CFG_DC_SHIFT_MASK) | MGO_FIELD_SET(MGO_AGC_CFG_DC_SHIFT, PerfIngressDcShift);
           if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_FT_TIMING)
             op.data = (op.data & ~(MGO_FT_TIMING_HISTORY_DEPTH_MASK | MGO_FT_TIMING_TIMING_ADVANCE_MASK)) |
                       MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, timing.depth) |
@@ -257,15 +233,6 @@ PerfEnergy perf_energy(const std::vector<std::vector<cplx>>& got, const std::vec
   return out;
 }
 
-// Model reception of a sent packet with the block's DC handling
-ModelPacket perf_model_receive(const RxAgent& a, int from, int length) {
-  ModelConfig seeded_config = perf_model_config(a);
-  seeded_config.dc_shift = 30;
-  const ModelPacket first = model_receive(a.fed, from, length, a.air, model_config(a));
-  if (first.trigger < 0) return ModelPacket();
-  return model_receive(perf_seeded_input(a.fed, first.trigger), from, length, a.air, seeded_config);
-}
-
 // Error energy on one data tone of a packet
 PerfEnergy perf_tone_energy(const std::vector<std::vector<cplx>>& got, const std::vector<std::vector<cplx>>& sent,
                             size_t index) {
@@ -300,7 +267,7 @@ PerfScore perf_score(Bench& bench, const PerfStream& plan, int tone = 0) {
   for (int r = 0; r < NumRx && bench.error.empty(); ++r) {
     RxAgent& a = bench.rx[r];
     ModelConfig ideal_config = perf_model_config(a);
-    ideal_config.dc_shift = 30;
+    ideal_config.packet_dc = false;
     std::vector<cplx> clean(a.fed);
     for (cplx& v : clean) v -= plan.dc;
     const std::vector<int> owner = perf_match(bench, r);
@@ -311,7 +278,7 @@ PerfScore perf_score(Bench& bench, const PerfStream& plan, int tone = 0) {
     for (size_t j = 0; j < a.starts.size(); ++j) {
       const int from = std::max(0, int(a.starts[j]) - 200);
       const ModelPacket ideal = model_receive(clean, from, plan.length, a.air, ideal_config);
-      const ModelPacket model = perf_model_receive(a, from, plan.length);
+      const ModelPacket model = model_receive(a.fed, from, plan.length, a.air, perf_model_config(a));
       const bool model_ok = model.found && model.window_start < int(a.starts[j] + a.packets[j].data_start);
       if (!model_ok) ++score.model_missed;
       if (owner[j] < 0) {
