@@ -104,7 +104,9 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
   }
 
   // Noise, DC and the channel taps first, then every packet through the same taps
-  a.received = render_stream({}, int(at) + 200, a.channel, seed * 31 + r);
+  // The noise runs on for two symbols after the last gap, so that a late window of the last packet still closes
+  // with the input running instead of waiting for STALL_TIMEOUT.
+  a.received = render_stream({}, int(at) + 2 * (plan.n + plan.cp) + 200, a.channel, seed * 31 + r);
   for (int j = 0; j < plan.packets; ++j) {
     const double carrier = plan.carriers.at(j % plan.carriers.size());
     const double ppm = std::isnan(plan.ppm) ? carrier / 915.0e6 * 1.0e6 : plan.ppm;
