@@ -636,6 +636,10 @@ stalls of up to 6 cycles).
        setting. A false alarm is a trigger (the larger of COUNT_TRIGGER and the closing records). At most one
        per 10^6 samples is allowed
 
+Each stream ends with the gap after its last packet and two more symbols of noise, so that a window placed late on
+the last packet (up to 650 samples at 0 dB on profile 2 at N = 1,024, where the model places it alike) is still
+captured while the input runs. With 600 samples after the last packet that window closed with INPUT_STALL.
+
 The multipath profiles of the sweep have an RMS delay spread of exactly CP/8 (profile 1) and CP/4 (profile 2).
 Their taps reach CP samples, and the decay constant is chosen so that the profile cut at CP has the stated spread.
 The other runs cut the taps 8 samples short of the CP, which lowers the spread.
