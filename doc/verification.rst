@@ -636,6 +636,9 @@ stalls of up to 6 cycles).
        setting. A false alarm is a trigger (the larger of COUNT_TRIGGER and the closing records). At most one
        per 10^6 samples is allowed
 
+Each stream starts with 1,500 samples of noise, so that the first packet finds a trusted block of the packet DC
+estimate. With a DC offset above 8·2^QUANT_SHIFT the first block after enable holds loud samples while the
+detector's blocker settles from zero, and the first trusted block ends 1,024 + L + W + K + 1 samples after enable.
 Each stream ends with the gap after its last packet and two more symbols of noise, so that a window placed late on
 the last packet (up to 650 samples at 0 dB on profile 2 at N = 1,024, where the model places it alike) is still
 captured while the input runs. With 600 samples after the last packet that window closed with INPUT_STALL.

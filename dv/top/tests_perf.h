@@ -4,6 +4,11 @@ constexpr double PerfCarrierLimit = 36600.0;
 constexpr double PerfLossLimit = 0.5;
 constexpr int PerfMinPackets = 20;
 
+// Listen time before the first packet
+// A DC offset makes the first block of the packet DC estimate loud while the detector's blocker settles from
+// zero, so the first trusted block ends 1,024 + L + W + K + 1 samples after enable.
+constexpr double PerfLeadIn = 1500.0;
+
 double perf_arg(const std::string& name, double fallback) {
   const std::string text = plusarg(name);
   return text.empty() ? fallback : std::stod(text);
@@ -96,7 +101,7 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
   std::uniform_real_distribution<double> fraction(0.0, 1.0);
   a.packets.clear();
   a.starts.clear();
-  double at = 600.0 + 17.0 * r + fraction(rng);
+  double at = PerfLeadIn + 17.0 * r + fraction(rng);
   for (int j = 0; j < plan.packets; ++j) {
     a.packets.push_back(make_packet(a.air, plan.length, seed * 1000 + r * 100 + j));
     a.starts.push_back(at);
