@@ -140,8 +140,9 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    guard block after every busy span, the loud count against the blocker's output, the young, trusted and
    rejected snapshots and the choice at the take, taken two samples after the trigger. The busy spans run from
    the third sample after each earlier trigger to the detection's end, or to the last sample of its data windows
-   with the length of the packet asked for. The estimate is removed from every sample from the trigger on. The
-   model does not scale it with gain steps, and no run combines a DC offset with the AGC.
+   with the length of the packet asked for. The estimate is removed from every sample from the trigger on,
+   scaled with DC_GAIN by the sum of the accepted gain steps from the first sample the harness feeds after each
+   step.
 #. From the sample after the trigger, 16 scale samples, then short-preamble and long-training correlation of the
    derotated stream with the quantized taps (tap counts in whole groups of 8). A result is above its threshold
    when \|c\|² ≥ ρ²·E·P, with E the tap energy and P the energy of the samples correlated.

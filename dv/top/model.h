@@ -15,6 +15,8 @@ struct ModelConfig {
   int dc_shift = 8;
   int dc_loud_shift = 9;  // DET_CFG.QUANT_SHIFT, whose 8-fold level makes a sample loud for the packet DC estimate
   bool packet_dc = true;  // remove the packet DC estimate, or leave the input as it is
+  bool dc_gain = true;    // AGC_CFG.DC_GAIN, scale the estimate with the accepted gain steps
+  std::vector<std::pair<int, int>> gain_steps;  // accepted gain steps: first sample at the new gain, dB
   double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
   double edge_fraction = 0.5;
@@ -334,13 +336,29 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
 }
 
 // Ingress output of a detection: the packet DC estimate removed from the trigger on
+// With DC_GAIN the estimate follows the sum S of the gain steps since the gain of listen, which is the front end's
+// gain when the stream starts at the gain of listen.
 inline std::vector<cplx> model_packet_input(const std::vector<cplx>& input, int trigger,
                                             const std::vector<ModelSpan>& busy, int lag, const ModelConfig& config) {
   std::vector<cplx> out(input.size(), 0.0);
   const cplx dc = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config) : 0.0;
+  auto scaled = [](double c, int sum) {
+    const double gain = std::round(65536.0 * std::pow(10.0, sum / 20.0));
+    return std::clamp(std::floor((c * gain + 32768.0) / 65536.0), -32768.0, 32767.0);
+  };
   auto part = [](double value) { return std::clamp(value, -32768.0, 32767.0); };
-  for (size_t i = std::max(trigger, 0); i < input.size(); ++i)
-    out[i] = cplx(part(input[i].real() - dc.real()), part(input[i].imag() - dc.imag()));
+  size_t step = 0;
+  int sum = 0;
+  cplx removed = dc;
+  for (size_t i = std::max(trigger, 0); i < input.size(); ++i) {
+    bool changed = false;
+    while (step < config.gain_steps.size() && config.gain_steps[step].first <= int(i)) {
+      sum += config.gain_steps[step++].second;
+      changed = true;
+    }
+    if (changed && config.dc_gain) removed = cplx(scaled(dc.real(), sum), scaled(dc.imag(), sum));
+    out[i] = cplx(part(input[i].real() - removed.real()), part(input[i].imag() - removed.imag()));
+  }
   return out;
 }
 
