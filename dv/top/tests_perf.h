@@ -147,7 +147,8 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
 }
 
 // Edge search depth D and timing advance of a CP
-// The window can start up to D + TIMING_ADVANCE samples before the first path, so their sum is kept within the CP.
+// The window can start up to D + TIMING_ADVANCE samples before the sample that holds the first path, which itself
+// lies up to one sample before the path, so their sum is kept one sample inside the CP.
 struct PerfTiming {
   int depth = HistoryDepth;
   int advance = TimingAdvance;
@@ -156,7 +157,7 @@ struct PerfTiming {
 PerfTiming perf_timing(int cp) {
   PerfTiming timing;
   timing.advance = int(perf_arg("advance", std::min(TimingAdvance, cp / 2)));
-  timing.depth = int(perf_arg("depth", std::clamp(cp - timing.advance, 1, HistoryDepth)));
+  timing.depth = int(perf_arg("depth", std::clamp(cp - timing.advance - 1, 1, HistoryDepth)));
   return timing;
 }
 
