@@ -1186,6 +1186,7 @@ int test_weak_after_strong(uint64_t seed) {
 
 #include "tests_corner.h"
 #include "tests_ft.h"
+#include "tests_gls.h"
 #include "tests_perf.h"
 
 }  // namespace
@@ -1239,6 +1240,7 @@ int main(int argc, char** argv) {
   if (test == "perf_loss") return test_perf_loss(seed);
   if (test == "perf_detect") return test_perf_detect(seed);
   if (test == "perf_false_alarm") return test_perf_false_alarm(seed);
+  if (test == "gls_packet") return test_gls_packet(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

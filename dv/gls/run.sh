@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# Gate-level check of one receiver
+set -euo pipefail
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
+build=$(realpath -m "${MGO_GLS_BUILD:-$root/build/gls}")
+seed=${MGO_GLS_SEED:-71}
+jobs=${MGO_BUILD_JOBS:-2}
+timeout_s=${MGO_GLS_TIMEOUT:-7200}
+flow_dir=$build/flow
+netlist=${MGO_GLS_NETLIST:-$flow_dir/results/ihp-sg13g2/mgo_rx_core/base/1_2_yosys.v}
+start=$(date +%s)
+
+fail() {
+  echo "FAIL gls: $*"
+  exit 1
+}
+
+elapsed() {
+  echo "$(( ($(date +%s) - start) / 60 )) min"
+}
+
+# Check the tools and the PDK
+for tool in verilator iverilog vvp yosys python3; do
+  command -v $tool >/dev/null || fail "$tool is not on PATH"
+done
+[[ -n ${PDK_ROOT:-} && -d $PDK_ROOT/ihp-sg13g2 ]] || fail "PDK_ROOT does not point at the IHP SG13G2 PDK"
+cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+[[ -f $cells/sg13g2_stdcell.v && -f $cells/sg13g2_udp.v ]] || fail "no SG13G2 cell models in $cells"
+mkdir -p "$build/rtl/run" "$build/netlist"
+
+# Record receiver 0's ports in the top-level harness
+echo "gls: building the top-level harness with the port recorder ($(elapsed))"
+(cd "$root" && verilator --cc --exe --build --assert --timing -j "$jobs" --x-assign unique --x-initial unique \
+  --Mdir "$build/rtl/obj" -o sim -f dv/top/files.f -Idv/gls dv/gls/tb_gls_recorder.sv dv/gls/tb_gls_bind.sv \
+  dv/top/main.cpp) >"$build/rtl/build.log" 2>&1 || fail "harness build failed, see $build/rtl/build.log"
+echo "gls: running gls_packet on the RTL, seed $seed ($(elapsed))"
+record=$build/rtl/run/record.txt
+rm -f "$record"
+(cd "$build/rtl/run" && timeout "$timeout_s" ../obj/sim +verilator+rand+reset+2 +verilator+seed+20261220 \
+  +test=gls_packet "+seed=$seed" "+gls_record=$record") >"$build/rtl/run/sim.log" 2>&1 || true
+grep -q '^PASS gls_packet' "$build/rtl/run/sim.log" || fail "the RTL run did not pass, see $build/rtl/run/sim.log"
+echo "gls: $(grep -vc '^#' "$record") cycles recorded"
+
+# Synthesize with the layout flow unless a netlist is given
+if [[ -z ${MGO_GLS_NETLIST:-} ]]; then
+  [[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || fail "FLOW_HOME does not point at the layout flow"
+  echo "gls: synthesizing mgo_rx_core with the layout flow, NUM_CORES=$jobs ($(elapsed))"
+  mkdir -p "$flow_dir"
+  (cd "$flow_dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/dv/gls/config.mk" WORK_HOME="$flow_dir" \
+    NUM_CORES="$jobs" synth) >"$build/flow.log" 2>&1 || fail "flow synthesis failed, see $build/flow.log"
+fi
+[[ -f $netlist ]] || fail "no netlist at $netlist"
+echo "gls: netlist $netlist"
+
+# Drop the ifnone paths, which Icarus cannot parse even when it ignores specify blocks
+perl -0pe 's/ifnone\s*\([^;]*;//g' "$cells/sg13g2_stdcell.v" >"$build/netlist/sg13g2_stdcell.v"
+if grep -q ifnone "$build/netlist/sg13g2_stdcell.v"; then fail "ifnone paths left in the cell models"; fi
+
+# Compile the netlist with the cell and SRAM models
+python3 "$root/dv/gls/flops.py" "$netlist" --out "$build/netlist/tb_gls_flops.svh"
+echo "gls: compiling the netlist with Icarus ($(elapsed))"
+sram=()
+while read -r file; do sram+=("$root/$file"); done <"$root/dv/sram/sram.f"
+iverilog -g2012 -gno-specify -I "$root/dv/gls" -I "$build/netlist" -s tb_gls -o "$build/netlist/tb_gls.vvp" \
+  "$netlist" "$build/netlist/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" "${sram[@]}" "$root/dv/gls/tb_gls.sv" \
+  >"$build/netlist/compile.log" 2>&1 || fail "Icarus compile failed, see $build/netlist/compile.log"
+
+# Play the stimulus into the netlist
+echo "gls: playing the stimulus into the netlist ($(elapsed))"
+response=$build/netlist/response.txt
+rm -f "$response"
+set +e
+(cd "$build/netlist" && timeout "$timeout_s" vvp -n tb_gls.vvp "+stimulus=$record" "+response=$response") |
+  tee "$build/netlist/sim.log"
+rc=${PIPESTATUS[0]}
+set -e
+[[ $rc -ne 124 ]] || fail "netlist run timed out after $timeout_s s"
+[[ $rc -eq 0 ]] || fail "netlist run exit code $rc"
+grep -q '^PASS gls: netlist played' "$build/netlist/sim.log" || fail "netlist run did not pass, see $build/netlist/sim.log"
+
+# Compare the netlist's outputs with the RTL's
+python3 "$root/dv/gls/compare.py" "$record" "$response" | tee "$build/compare.log"
+grep -q '^PASS' "$build/compare.log" || exit 1
+echo "gls: done in $(elapsed)"

@@ -1,0 +1,33 @@
+// Recorder binding on receiver 0
+
+bind mgo_ofdmrx tb_gls_recorder u_gls_recorder (
+    .clk          (clk),
+    .rst_n        (rst_n_sync),
+    .test_en      (test_en),
+    .psel         (psel && (apb_rx_sel == '0)),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .paddr        (paddr[mgo_pkg::RxWindowWidth-1:0]),
+    .pwdata       (pwdata),
+    .pstrb        (pstrb),
+    .pprot        (pprot),
+    .prdata       (rx_apb_prdata[0]),
+    .pready       (rx_apb_pready[0]),
+    .pslverr      (rx_apb_pslverr[0]),
+    .s_axis_tvalid(s_axis_tvalid[0]),
+    .s_axis_tready(s_axis_tready[0]),
+    .s_axis_tdata (s_axis_tdata[0]),
+    .m_axis_tvalid(m_axis_tvalid[0]),
+    .m_axis_tready(m_axis_tready[0]),
+    .m_axis_tdata (m_axis_tdata[0]),
+    .m_axis_tuser (m_axis_tuser[0]),
+    .m_axis_tlast (m_axis_tlast[0]),
+    .gain_valid   (gain_valid[0]),
+    .gain_ready   (gain_ready[0]),
+    .gain_step    (gain_step[0]),
+    .hdr_valid    (hdr_valid[0]),
+    .hdr_ok       (hdr_ok[0]),
+    .hdr_length   (hdr_length[0]),
+    .hdr_packet   (hdr_packet[0]),
+    .irq          (irq[0])
+);
