@@ -927,3 +927,66 @@ sizes that document states. Every assertion of those proofs is also a concurrent
 ``rtl/mgo_chk.f`` binds into the design, so each one runs in every top-level test and in the listen-power test.
 The assumptions of the egress proof, which model the sequencer and the equalizer, are concurrent assertions
 there as well, so the real neighbours are checked against them.
+
+Gate-level check
+----------------
+
+``make gls`` runs outside CI. It synthesizes one receiver (``mgo_rx_core``) with the synthesis step of the
+layout flow, plays one recorded packet into the netlist in Icarus Verilog and compares every output with the
+RTL's on the same stimulus.
+
+The stimulus comes from the top-level harness. ``make gls`` builds it with a recorder bound to receiver 0
+(``dv/gls``) and runs ``gls_packet``: one packet at N = 128 and CP = 32 with a two-symbol header and two data
+symbols, a 21 kHz carrier offset with the matching sampling offset, 20 dB SNR, frequency smoothing, the pilot
+loops on, random output and gain-step stalls, the header result, and the counter and interrupt accesses at the
+end. The run passes its own checks against the reference model, and it is also a line of ``runs.txt``. The
+recorder writes what receiver 0 sees and drives at every rising edge, one line per cycle, so the stimulus
+includes the configuration and table accesses over APB.
+
+The netlist is simulated with the SG13G2 cell models and ``-gno-specify``, and with the SRAM macro models of
+``dv/sram``, which return X for bits never written and report every access with an unknown enable, address or
+mask. Icarus cannot parse the ``ifnone`` paths of the cell models even when it ignores specify blocks, so a copy
+without them is made in the build folder. Every flop, latch and SRAM bit starts unknown. The testbench applies
+each recorded cycle half a period before the rising edge and samples the outputs just before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Fails when
+   * - Start
+     - A flop or latch of the netlist is known before the first stimulus
+   * - Reset
+     - A flop with an asynchronous reset is unknown in the first cycle after the release of reset, or turns
+       unknown in any later cycle (the first such cycle and flops are printed)
+   * - Outputs
+     - An output bit is unknown, or differs from the RTL's, in any cycle from the release of reset to the end
+   * - Transfers
+     - The output beats, gain steps or APB transfers differ in number or content from the RTL's
+   * - SRAM access
+     - An SRAM model reports an access rule violation
+   * - Progress
+     - The netlist run ends before the last recorded cycle, or takes longer than ``MGO_GLS_TIMEOUT`` seconds
+
+Flops without a reset hold data and are unknown after reset by design. They are counted after reset and at the
+end, and the output and reset checks show whether an unknown value reaches the control state or a port in this
+packet. ``dv/gls/xtrace.py`` traces an unknown net back through the netlist to the flops it comes from, over a
+number of clock edges, from a dump of the top-level nets (``+dump_from=<cycle>``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variable
+     - Effect
+   * - ``MGO_GLS_NETLIST``
+     - Netlist to check instead of synthesizing one
+   * - ``MGO_GLS_RECORD``
+     - Record to play instead of running the harness
+   * - ``MGO_GLS_SEED``
+     - Seed of ``gls_packet`` (71)
+   * - ``MGO_GLS_BUILD``
+     - Build folder (``build/gls``)
+   * - ``MGO_BUILD_JOBS``
+     - Cores for Verilator and the flow (2)

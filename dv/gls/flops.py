@@ -10,6 +10,7 @@ STATE_PIN = {"df": "Q", "sdf": "Q", "dl": "Q", "lgcp": "int_fwire_int_GATE"}
 CELL = re.compile(r"^\s*(sg13g2_(sdf|df|dl|lgcp)\w*)\s+(\\\S+\s|\w+)\s*\(", re.M)
 RESET_PIN = re.compile(r"\.(RESET_B|SET_B)\s*\(\s*([^)]*?)\s*\)")
 CONSTANT = re.compile(r"^\d*'[bh][01]$")
+TIE = re.compile(r"^\s*sg13g2_tie(?:hi|lo)\s+\S+\s*\(\s*\.L_(?:HI|LO)\s*\(\s*([^)]*?)\s*\)", re.M)
 
 
 def main():
@@ -21,6 +22,9 @@ def main():
     with open(args.netlist) as handle:
         text = handle.read()
 
+    # Treat the nets of tie cells as constants
+    ties = set(TIE.findall(text))
+
     # Split every sequential cell into flops with and without an asynchronous reset or set
     with_reset, without_reset = [], []
     for match in CELL.finditer(text):
@@ -29,7 +33,7 @@ def main():
         if end < 0:
             sys.exit(f"ERROR: no end of the connection list of {name}")
         pins = RESET_PIN.findall(text[match.end():end])
-        driven = [net for _, net in pins if not CONSTANT.match(net)]
+        driven = [net for _, net in pins if not CONSTANT.match(net) and net not in ties]
         reference = f"dut.{name + ' ' if name.startswith(chr(92)) else name}.{STATE_PIN[kind]}"
         (with_reset if driven else without_reset).append((reference, f"{cell} {name}"))
     if not with_reset:
@@ -50,6 +54,14 @@ def main():
                       f"  end else known++;\n")
         for reference, _ in without_reset:
             out.write(f"  if ($isunknown({reference})) other_unknown++;\n  else known++;\n")
+        out.write("endtask\n\n")
+        out.write("task automatic count_reset_unknown(input bit list_unknown, output int reset_unknown);\n")
+        out.write("  reset_unknown = 0;\n")
+        for reference, label in with_reset:
+            out.write(f"  if ($isunknown({reference})) begin\n"
+                      f"    reset_unknown++;\n"
+                      f"    if (list_unknown && reset_unknown <= 10) $display(\"  unknown: %s\", \"{label.replace(chr(92), chr(92) * 2)}\");\n"
+                      f"  end\n")
         out.write("endtask\n")
     print(f"flops.py: {len(with_reset)} sequential cells with a reset, {len(without_reset)} without, "
           f"written to {args.out}")

@@ -8,7 +8,7 @@ seed=${MGO_GLS_SEED:-71}
 jobs=${MGO_BUILD_JOBS:-2}
 timeout_s=${MGO_GLS_TIMEOUT:-7200}
 flow_dir=$build/flow
-netlist=${MGO_GLS_NETLIST:-$flow_dir/results/ihp-sg13g2/mgo_rx_core/base/1_2_yosys.v}
+netlist=$(realpath -m "${MGO_GLS_NETLIST:-$flow_dir/results/ihp-sg13g2/mgo_rx_core/base/1_2_yosys.v}")
 start=$(date +%s)
 
 fail() {
@@ -29,18 +29,21 @@ cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 [[ -f $cells/sg13g2_stdcell.v && -f $cells/sg13g2_udp.v ]] || fail "no SG13G2 cell models in $cells"
 mkdir -p "$build/rtl/run" "$build/netlist"
 
-# Record receiver 0's ports in the top-level harness
-echo "gls: building the top-level harness with the port recorder ($(elapsed))"
-(cd "$root" && verilator --cc --exe --build --assert --timing -j "$jobs" --x-assign unique --x-initial unique \
-  --Mdir "$build/rtl/obj" -o sim -f dv/top/files.f -Idv/gls dv/gls/tb_gls_recorder.sv dv/gls/tb_gls_bind.sv \
-  dv/top/main.cpp) >"$build/rtl/build.log" 2>&1 || fail "harness build failed, see $build/rtl/build.log"
-echo "gls: running gls_packet on the RTL, seed $seed ($(elapsed))"
-record=$build/rtl/run/record.txt
-rm -f "$record"
-(cd "$build/rtl/run" && timeout "$timeout_s" ../obj/sim +verilator+rand+reset+2 +verilator+seed+20261220 \
-  +test=gls_packet "+seed=$seed" "+gls_record=$record") >"$build/rtl/run/sim.log" 2>&1 || true
-grep -q '^PASS gls_packet' "$build/rtl/run/sim.log" || fail "the RTL run did not pass, see $build/rtl/run/sim.log"
-echo "gls: $(grep -vc '^#' "$record") cycles recorded"
+# Record receiver 0's ports in the top-level harness, unless a record is given
+record=$(realpath -m "${MGO_GLS_RECORD:-$build/rtl/run/record.txt}")
+if [[ -z ${MGO_GLS_RECORD:-} ]]; then
+  echo "gls: building the top-level harness with the port recorder ($(elapsed))"
+  (cd "$root" && verilator --cc --exe --build --assert --timing -j "$jobs" --x-assign unique --x-initial unique \
+    --Mdir "$build/rtl/obj" -o sim -f dv/top/files.f -Idv/gls dv/gls/tb_gls_recorder.sv dv/gls/tb_gls_bind.sv \
+    dv/top/main.cpp) >"$build/rtl/build.log" 2>&1 || fail "harness build failed, see $build/rtl/build.log"
+  echo "gls: running gls_packet on the RTL, seed $seed ($(elapsed))"
+  rm -f "$record"
+  (cd "$build/rtl/run" && timeout "$timeout_s" ../obj/sim +verilator+rand+reset+2 +verilator+seed+20261220 \
+    +test=gls_packet "+seed=$seed" "+gls_record=$record") >"$build/rtl/run/sim.log" 2>&1 || true
+  grep -q '^PASS gls_packet' "$build/rtl/run/sim.log" || fail "the RTL run did not pass, see $build/rtl/run/sim.log"
+fi
+[[ -f $record ]] || fail "no record at $record"
+echo "gls: $(grep -vc '^#' "$record") cycles recorded in $record"
 
 # Synthesize with the layout flow unless a netlist is given
 if [[ -z ${MGO_GLS_NETLIST:-} ]]; then
@@ -71,15 +74,26 @@ echo "gls: playing the stimulus into the netlist ($(elapsed))"
 response=$build/netlist/response.txt
 rm -f "$response"
 set +e
-(cd "$build/netlist" && timeout "$timeout_s" vvp -n tb_gls.vvp "+stimulus=$record" "+response=$response") |
-  tee "$build/netlist/sim.log"
+(cd "$build/netlist" && timeout "$timeout_s" vvp -n tb_gls.vvp "+stimulus=$record" "+response=$response") 2>&1 |
+  tee "$build/netlist/sim.log" | grep --line-buffered -v -E '^(ERROR|WARNING|       Time)'
 rc=${PIPESTATUS[0]}
 set -e
 [[ $rc -ne 124 ]] || fail "netlist run timed out after $timeout_s s"
 [[ $rc -eq 0 ]] || fail "netlist run exit code $rc"
-grep -q '^PASS gls: netlist played' "$build/netlist/sim.log" || fail "netlist run did not pass, see $build/netlist/sim.log"
 
-# Compare the netlist's outputs with the RTL's
+# Count the access rule violations that the SRAM models report
+errors=$(grep -c -E '^(ERROR|WARNING)' "$build/netlist/sim.log" || true)
+if [[ $errors -ne 0 ]]; then
+  grep -m 3 -A 1 -E '^(ERROR|WARNING)' "$build/netlist/sim.log"
+  echo "gls: $errors errors and warnings from the netlist run, see $build/netlist/sim.log"
+fi
+
+# Compare the netlist's outputs with the RTL's, then judge the whole run
+set +e
 python3 "$root/dv/gls/compare.py" "$record" "$response" | tee "$build/compare.log"
-grep -q '^PASS' "$build/compare.log" || exit 1
+set -e
 echo "gls: done in $(elapsed)"
+grep -q '^PASS gls: netlist played' "$build/netlist/sim.log" || fail "the netlist run failed its own checks"
+[[ $errors -eq 0 ]] || fail "the SRAM models reported $errors access rule violations"
+grep -q '^PASS' "$build/compare.log" || fail "the netlist's outputs differ from the RTL's"
+echo "PASS gls"

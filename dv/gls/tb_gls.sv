@@ -89,6 +89,9 @@ module tb_gls;
   int other_unknown;
   int known;
   int failures;
+  int dump_from;
+  int first_reset_unknown;
+  int dump_to;
 
   // Report the flops that are still unknown
   task automatic report_flops(input string when, input bit reset_must_be_known);
@@ -118,8 +121,11 @@ module tb_gls;
       $finish;
     end
     $fdisplay(response_file, "# %s", `TB_GLS_RESPONSE_NAMES);
+    if (!$value$plusargs("dump_from=%d", dump_from)) dump_from = -1;
+    if (!$value$plusargs("dump_to=%d", dump_to)) dump_to = dump_from + 16;
     failures = 0;
     released = 0;
+    first_reset_unknown = -1;
     in_reset = 1'b0;
     cycle = 0;
 
@@ -153,13 +159,33 @@ module tb_gls;
         #1 report_flops("after reset", 1);
       end
 
+      // Dump the nets of the netlist's top level over the cycles asked for
+      if (cycle == dump_from) begin
+        $dumpfile("tb_gls.vcd");
+        $dumpvars(1, dut);
+      end
+      if (cycle == dump_to) $dumpoff;
+
       // Sample the response just before the rising edge
       #(HalfPeriod - 2);
       $fdisplay(response_file, `TB_GLS_RESPONSE_FORMAT, `TB_GLS_RESPONSE);
+
+      // Check that no flop with a reset turns unknown after the release, and name the first ones
+      if (released != 0 && first_reset_unknown < 0) begin
+        count_reset_unknown(1'b0, reset_unknown);
+        if (reset_unknown != 0) begin
+          first_reset_unknown = cycle;
+          $display("[%8d] %0d flops with a reset are unknown before this edge:", cycle,
+                   reset_unknown);
+          count_reset_unknown(1'b1, reset_unknown);
+          $display("FAIL gls: flops with a reset turned unknown at cycle %0d", cycle);
+          failures++;
+        end
+      end
       cycle++;
       if (cycle % 2000 == 0) begin
         $display("[%8d] cycles played", cycle);
-        $fflush(response_file);
+        $fflush();
       end
     end
 
