@@ -60,13 +60,27 @@ echo "gls: netlist $netlist"
 perl -0pe 's/ifnone\s*\([^;]*;//g' "$cells/sg13g2_stdcell.v" >"$build/netlist/sg13g2_stdcell.v"
 if grep -q ifnone "$build/netlist/sg13g2_stdcell.v"; then fail "ifnone paths left in the cell models"; fi
 
+# Start every flop, latch and SRAM bit at 0 instead of X in the diagnostic run, which tells a
+# functional difference from an unknown value. It never passes the check.
+udp=$cells/sg13g2_udp.v
+sram=()
+while read -r file; do sram+=("$root/$file"); done <"$root/dv/sram/sram.f"
+plusargs=()
+if [[ ${MGO_GLS_START:-x} == zero ]]; then
+  echo "gls: diagnostic run, every flop, latch and SRAM bit starts at 0"
+  udp=$build/netlist/sg13g2_udp.v
+  perl -0pe "s/(primitive(?:(?!endprimitive).)*?reg q;(?:(?!endprimitive).)*?)\n(\s*)table/\$1\n\$2initial q = 1'b0;\n\$2table/gs" \
+    "$cells/sg13g2_udp.v" >"$udp"
+  sed "s/filler = 'x;/filler = '0;/" "$root/dv/sram/tb_sram_macro.sv" >"$build/netlist/tb_sram_macro.sv"
+  sram=("$build/netlist/tb_sram_macro.sv" "${sram[@]/*tb_sram_macro.sv/}")
+  plusargs=(+zero_start)
+fi
+
 # Compile the netlist with the cell and SRAM models
 python3 "$root/dv/gls/flops.py" "$netlist" --out "$build/netlist/tb_gls_flops.svh"
 echo "gls: compiling the netlist with Icarus ($(elapsed))"
-sram=()
-while read -r file; do sram+=("$root/$file"); done <"$root/dv/sram/sram.f"
 iverilog -g2012 -gno-specify -I "$root/dv/gls" -I "$build/netlist" -s tb_gls -o "$build/netlist/tb_gls.vvp" \
-  "$netlist" "$build/netlist/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" "${sram[@]}" "$root/dv/gls/tb_gls.sv" \
+  "$netlist" "$build/netlist/sg13g2_stdcell.v" "$udp" ${sram[@]} "$root/dv/gls/tb_gls.sv" \
   >"$build/netlist/compile.log" 2>&1 || fail "Icarus compile failed, see $build/netlist/compile.log"
 
 # Play the stimulus into the netlist
@@ -74,7 +88,8 @@ echo "gls: playing the stimulus into the netlist ($(elapsed))"
 response=$build/netlist/response.txt
 rm -f "$response"
 set +e
-(cd "$build/netlist" && timeout "$timeout_s" vvp -n tb_gls.vvp "+stimulus=$record" "+response=$response") 2>&1 |
+(cd "$build/netlist" && timeout "$timeout_s" vvp -n tb_gls.vvp "+stimulus=$record" "+response=$response" \
+  "${plusargs[@]}") 2>&1 |
   tee "$build/netlist/sim.log" | grep --line-buffered -v -E '^(ERROR|WARNING|       Time)'
 rc=${PIPESTATUS[0]}
 set -e
@@ -93,6 +108,9 @@ set +e
 python3 "$root/dv/gls/compare.py" "$record" "$response" | tee "$build/compare.log"
 set -e
 echo "gls: done in $(elapsed)"
+if [[ ${MGO_GLS_START:-x} == zero ]]; then
+  fail "diagnostic run with every flop and SRAM bit starting at 0, which is not the gate-level check"
+fi
 grep -q '^PASS gls: netlist played' "$build/netlist/sim.log" || fail "the netlist run failed its own checks"
 [[ $errors -eq 0 ]] || fail "the SRAM models reported $errors access rule violations"
 grep -q '^PASS' "$build/compare.log" || fail "the netlist's outputs differ from the RTL's"

@@ -85,6 +85,7 @@ module tb_gls;
   int cycle;
   int released;
   bit in_reset;
+  bit zero_start;
   int reset_unknown;
   int other_unknown;
   int known;
@@ -129,11 +130,12 @@ module tb_gls;
     in_reset = 1'b0;
     cycle = 0;
 
-    // Check that every flop starts unknown
+    // Check that every flop starts unknown, or known in the diagnostic run with models that start at 0
+    zero_start = $test$plusargs("zero_start");
     count_flops(1'b0, reset_unknown, other_unknown, known);
     $display("[%8d] flops at start: %0d of %0d known", cycle, known,
              FlopsWithReset + FlopsWithoutReset);
-    if (known != 0) begin
+    if (known != (zero_start ? FlopsWithReset + FlopsWithoutReset : 0)) begin
       $display("FAIL gls: %0d flops are known before any stimulus", known);
       failures++;
     end
