@@ -6,8 +6,8 @@ import re
 import sys
 
 # Sequential SG13G2 cells and the net that holds their state
-STATE_PIN = {"df": "Q", "sdf": "Q", "dl": "Q", "lgcp": "int_fwire_int_GATE"}
-CELL = re.compile(r"^\s*(sg13g2_(sdf|df|dl|lgcp)\w*)\s+(\\\S+\s|\w+)\s*\(", re.M)
+STATE_PIN = {"df": "Q", "sdf": "Q", "dlh": "Q", "dll": "Q", "lgcp": "int_fwire_int_GATE"}
+CELL = re.compile(r"^\s*(sg13g2_(sdf|df|dl[hl]|lgcp)\w*)\s+(\\\S+\s|\w+)\s*\(", re.M)
 RESET_PIN = re.compile(r"\.(RESET_B|SET_B)\s*\(\s*([^)]*?)\s*\)")
 CONSTANT = re.compile(r"^\d*'[bh][01]$")
 TIE = re.compile(r"^\s*sg13g2_tie(?:hi|lo)\s+\S+\s*\(\s*\.L_(?:HI|LO)\s*\(\s*([^)]*?)\s*\)", re.M)

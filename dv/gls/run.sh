@@ -61,17 +61,25 @@ perl -0pe 's/ifnone\s*\([^;]*;//g' "$cells/sg13g2_stdcell.v" >"$build/netlist/sg
 if grep -q ifnone "$build/netlist/sg13g2_stdcell.v"; then fail "ifnone paths left in the cell models"; fi
 
 # Start every flop, latch and SRAM bit at 0 instead of X in the diagnostic run, which tells a
-# functional difference from an unknown value. It never passes the check.
-udp=$cells/sg13g2_udp.v
+# functional difference from an unknown value. It never passes the check. The flops and latches
+# become behavioural in a copy of the cell models, because the state of a UDP cannot start at 0.
+stdcell=$build/netlist/sg13g2_stdcell.v
 sram=()
 while read -r file; do sram+=("$root/$file"); done <"$root/dv/sram/sram.f"
 plusargs=()
 if [[ ${MGO_GLS_START:-x} == zero ]]; then
   echo "gls: diagnostic run, every flop, latch and SRAM bit starts at 0"
-  udp=$build/netlist/sg13g2_udp.v
-  perl -0pe "s/(primitive(?:(?!endprimitive).)*?reg q;(?:(?!endprimitive).)*?)\n(\s*)table/\$1\n\$2initial q = 1'b0;\n\$2table/gs" \
-    "$cells/sg13g2_udp.v" >"$udp"
-  sed "s/filler = 'x;/filler = '0;/" "$root/dv/sram/tb_sram_macro.sv" >"$build/netlist/tb_sram_macro.sv"
+  stdcell=$build/netlist/sg13g2_stdcell_zero.v
+  perl -pe 's/^(\s*)ihp_dff_r \(int_fwire_IQ, notifier, delayed_CLK, delayed_D, int_fwire_r, xcr_0\);/$1reg zero_q = 1\x27b0;\n$1always \@(posedge delayed_CLK or posedge int_fwire_r) zero_q <= int_fwire_r ? 1\x27b0 : delayed_D;\n$1assign int_fwire_IQ = zero_q;/; s/^(\s*)ihp_latch \(int_fwire_int_GATE, notifier, int_fwire_clk, delayed_GATE\);/$1reg zero_q = 1\x27b0;\n$1always \@* if (int_fwire_clk) zero_q = delayed_GATE;\n$1assign int_fwire_int_GATE = zero_q;/' \
+    "$build/netlist/sg13g2_stdcell.v" >"$stdcell"
+  for cell in $(grep -o -E 'sg13g2_(s?df|dl[hl]|lgcp)[a-z0-9_]*' "$netlist" | sort -u); do
+    sed -n "/^module $cell /,/^endmodule/p" "$stdcell" | grep -q zero_q ||
+      fail "the diagnostic run has no cell model starting at 0 for $cell"
+  done
+  sed -e "s/filler = 'x;/filler = '0;/" -e "s/^  logic \[Width-1:0\] dout;/  logic [Width-1:0] dout = '0;/" \
+    "$root/dv/sram/tb_sram_macro.sv" >"$build/netlist/tb_sram_macro.sv"
+  [[ $(diff "$root/dv/sram/tb_sram_macro.sv" "$build/netlist/tb_sram_macro.sv" | grep -c '^>') -eq 2 ]] ||
+    fail "the SRAM model copy for the diagnostic run does not differ in exactly two lines"
   sram=("$build/netlist/tb_sram_macro.sv" "${sram[@]/*tb_sram_macro.sv/}")
   plusargs=(+zero_start)
 fi
@@ -80,7 +88,7 @@ fi
 python3 "$root/dv/gls/flops.py" "$netlist" --out "$build/netlist/tb_gls_flops.svh"
 echo "gls: compiling the netlist with Icarus ($(elapsed))"
 iverilog -g2012 -gno-specify -I "$root/dv/gls" -I "$build/netlist" -s tb_gls -o "$build/netlist/tb_gls.vvp" \
-  "$netlist" "$build/netlist/sg13g2_stdcell.v" "$udp" ${sram[@]} "$root/dv/gls/tb_gls.sv" \
+  "$netlist" "$stdcell" "$cells/sg13g2_udp.v" ${sram[@]} "$root/dv/gls/tb_gls.sv" \
   >"$build/netlist/compile.log" 2>&1 || fail "Icarus compile failed, see $build/netlist/compile.log"
 
 # Play the stimulus into the netlist

@@ -9,7 +9,7 @@ from collections import Counter, deque
 INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\($")
 PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
 OUTPUT_PINS = {"X", "Y", "Q", "Q_N", "GCLK", "L_HI", "L_LO"}
-STATE_CELLS = re.compile(r"^sg13g2_(s?df|dl|lgcp)")
+STATE_CELLS = re.compile(r"^sg13g2_(s?df|dl[hl]|lgcp)")
 
 
 def nets_of(expression):
