@@ -943,6 +943,11 @@ end. The run passes its own checks against the reference model, and it is also a
 recorder writes what receiver 0 sees and drives at every rising edge, one line per cycle, so the stimulus
 includes the configuration and table accesses over APB.
 
+The synthesis reads the layout flow's configuration and adds three settings in ``dv/gls/config.mk``: the
+64 × 64 macro of the fine-timing raw line in the macro list, the clock period for abc (the flow cannot read it
+from an SDC that sets it through a variable), and a memory limit of 8,192 bits, so that the two 512 × 16 twiddle
+tables of the FFT, which are constant and become logic, pass the flow's memory check.
+
 The netlist is simulated with the SG13G2 cell models and ``-gno-specify``, and with the SRAM macro models of
 ``dv/sram``, which return X for bits never written and report every access with an unknown enable, address or
 mask. Icarus cannot parse the ``ifnone`` paths of the cell models even when it ignores specify blocks, so a copy
@@ -984,9 +989,70 @@ number of clock edges, from a dump of the top-level nets (``+dump_from=<cycle>``
      - Netlist to check instead of synthesizing one
    * - ``MGO_GLS_RECORD``
      - Record to play instead of running the harness
+   * - ``MGO_GLS_START=zero``
+     - Diagnostic run in which every flop, latch and SRAM bit starts at 0 (behavioural flop and latch models in
+       a copy of the cell models). It tells a functional difference from an unknown value and always ends with
+       FAIL, because it is not the gate-level check
    * - ``MGO_GLS_SEED``
      - Seed of ``gls_packet`` (71)
    * - ``MGO_GLS_BUILD``
      - Build folder (``build/gls``)
    * - ``MGO_BUILD_JOBS``
      - Cores for Verilator and the flow (2)
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+Measured with ``make gls`` on the RTL of ``8bd7680`` (seed 71). The check fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 60 15
+
+   * - Item
+     - Measured
+     - Result
+   * - Netlist
+     - 450,630 cells, of them 238,192 buffers (``sg13g2_buf_1`` and ``sg13g2_buf_2``), 24,579 flops (8,157 with a
+       reset), 57 clock gates and 7 SRAM macros
+     -
+   * - Stimulus
+     - 19,269 cycles with 186 output beats, 559 APB transfers and no gain step
+     -
+   * - Start
+     - No flop or latch known
+     - Pass
+   * - Reset
+     - Every flop with a reset known after reset, the 16,422 flops without a reset unknown
+     - Pass
+   * - Reset flops later
+     - ``u_detect.u_coarse.coarse_freq[24]`` unknown from cycle 4,658
+     - Fail
+   * - SRAM access
+     - The enable of every macro unknown from cycle 5,324
+     - Fail
+   * - Outputs
+     - Known and equal to the RTL's up to cycle 5,325. ``m_axis_tvalid``, ``m_axis_tdata`` and ``m_axis_tuser``
+       unknown from cycle 5,326, ``s_axis_tready`` from cycle 5,330
+     - Fail
+   * - Transfers
+     - 555 of 559 APB transfers equal (the last four unknown), none of the 186 output beats seen
+     - Fail
+   * - Run time
+     - Flow synthesis 28 minutes at two cores on a loaded machine, the rest 17 minutes
+     -
+
+The unknown values come from flops without a reset. The first flop with a reset to turn unknown takes the
+detector's coarse frequency at the first trigger. Its source is the angle register of the detector's coarse
+CORDIC (``z_q``), which has no reset and is loaded at the trigger. The synthesized next-state logic of that load
+still reads the register's old value, and the old value cancels out in the logic, so in silicon the loaded bit is
+a defined 0. In simulation the old X survives the load. The unknown outputs come through a second path. The
+fine-timing correlator's short-preamble decision (``sp_above``) takes an unknown power from its unreset datapath,
+and the X reaches the sequencer's capture, the FFT, equalizer and egress clock gates and, at cycle 5,326,
+``m_axis_tvalid``. A copy of the netlist in which the 70 CORDIC registers have a reset moves the first unknown
+flop with a reset to the correlator's accumulators (cycle 4,801), and the outputs are still unknown from cycle
+5,326. Whether every such path cancels in silicon has not been shown for the correlator. Either the registers
+on these paths get a reset, or each path is shown to be independent of their initial value.
+
+A copy of the netlist in which the gate driving ``prdata[2]`` is changed from NOR to OR, a deliberate test
+fault, makes the check report ``prdata`` different from cycle 15 and 285 of 559 APB transfers equal.

@@ -104,11 +104,14 @@ set -e
 [[ $rc -ne 124 ]] || fail "netlist run timed out after $timeout_s s"
 [[ $rc -eq 0 ]] || fail "netlist run exit code $rc"
 
-# Count the access rule violations that the SRAM models report
-errors=$(grep -c -E '^(ERROR|WARNING)' "$build/netlist/sim.log" || true)
+# Count the access rule violations that the SRAM models report from the release of reset on.
+# The record starts with a clock edge before reset, when the enables are rightly unknown.
+released=$(sed -n 's/.*reset released at cycle \([0-9]*\).*/\1/p' "$build/netlist/sim.log")
+[[ -n $released ]] || fail "the netlist run reports no release of reset"
+errors=$(awk -v from=$((released * 10000)) '/^(ERROR|WARNING)/ { pending = 1; next }
+  pending && /Time:/ { if ($2 + 0 >= from) count++; pending = 0 } END { print count + 0 }' "$build/netlist/sim.log")
 if [[ $errors -ne 0 ]]; then
-  grep -m 3 -A 1 -E '^(ERROR|WARNING)' "$build/netlist/sim.log"
-  echo "gls: $errors errors and warnings from the netlist run, see $build/netlist/sim.log"
+  echo "gls: $errors errors and warnings from the SRAM models after reset, see $build/netlist/sim.log"
 fi
 
 # Compare the netlist's outputs with the RTL's, then judge the whole run
