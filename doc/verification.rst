@@ -1054,5 +1054,21 @@ flop with a reset to the correlator's accumulators (cycle 4,801), and the output
 5,326. Whether every such path cancels in silicon has not been shown for the correlator. Either the registers
 on these paths get a reset, or each path is shown to be independent of their initial value.
 
-A copy of the netlist in which the gate driving ``prdata[2]`` is changed from NOR to OR, a deliberate test
-fault, makes the check report ``prdata`` different from cycle 15 and 285 of 559 APB transfers equal.
+In a diagnostic run in which every flop, latch and SRAM bit starts at 0 (the Icarus stage of
+``MGO_GLS_START=zero``, with the same cell and SRAM model copies), every output is known and equal to the RTL's
+on all 19,254 cycles after reset, with 186 of 186 output beats and 559 of 559 APB transfers equal, no flop
+unknown and no SRAM access violation. The netlist therefore does what the RTL does on this packet, and the
+failure of the check comes from unknown initial state alone.
+
+Two deliberate test faults, each in a copy of the netlist, show that the comparison sees a wrong netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Deliberate test fault
+     - Reported
+   * - The gate driving ``prdata[2]`` changed from NOR to OR
+     - ``make gls``: ``prdata`` different from cycle 15, 285 of 559 APB transfers equal
+   * - An inverter in place of the buffer before the data input of the ``m_axis_tdata[5]`` flop
+     - Diagnostic run, stopped after 5,910 cycles: ``m_axis_tdata`` different from cycle 4,638
