@@ -1190,6 +1190,7 @@ int test_weak_after_strong(uint64_t seed) {
 
 #include "tests_corner.h"
 #include "tests_ft.h"
+#include "tests_gls.h"
 #include "tests_perf.h"
 #include "tests_dc.h"
 
@@ -1247,6 +1248,7 @@ int main(int argc, char** argv) {
   if (test == "dc_tone_256") return test_dc_tone(seed, 256);
   if (test == "dc_tone_1024") return test_dc_tone(seed, 1024);
   if (test == "eq_saturation") return test_eq_saturation(seed);
+  if (test == "gls_packet") return test_gls_packet(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }
