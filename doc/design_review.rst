@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it and reported fa
 review of the plan added findings 15 to 20. Later changes of a unit's structure were reviewed the same way
 before their RTL was written: the rebuilt fine timing added findings 21 to 31, pilot tracking 32 and 33, the
 equalizer and channel estimator 34 to 38, and the smaller detector and derotator 39 to 45. The take of a
-trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49. Each row gives
+trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
+packet DC estimate taken before the trigger added findings 50 to 54. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -387,3 +388,39 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - Symbol H is used throughout, symbol numbering from 0 is stated, and the acceptance rule names both the
        front packet and the waiting packet.
      - Document change only
+   * - 50
+     - A packet closed or refused while it is still on the air. Its data blocks are quiet for the DC estimator,
+       become trusted, and the next packet removes the mean of another packet's data (6.4 dB median loss at
+       30 dB).
+     - high
+     - Every block counts its loud samples (either part at 8·2\ :sup:`QUANT_SHIFT` or more after the detector's
+       blocker), and a block with 8 or more is stored as loud and never used.
+     - ``detect_dc_refused``
+   * - 51
+     - One rejected block moved to the older slot took its trust away, so the next packet, and the first packet
+       after enable, fell back to the blocker's estimate, which holds the preamble (5.9 dB at 30 dB).
+     - medium
+     - Only a trusted block moves to the older slot. At a take the order is the newest block if trusted, the
+       older block, a young or rejected newest block, then the blocker's estimate.
+     - ``detect_dc_step``, ``detect_dc_quiet``, ``detect_reset_cfg``, ``dc_tone_256``, ``dc_tone_1024``
+   * - 52
+     - The held DC follows the requested gain step, so a front end whose real step differs by 0.5 dB leaves
+       about 1.0 dB of loss at a DC of 466 LSB and 30 dB, and a DC that enters partly before and partly after the
+       gain stage cannot be followed by either AGC_CFG.DC_GAIN setting.
+     - medium
+     - Stated as a limit of the ingress. Re-estimating from whole preamble periods after the AGC span needs a
+       window inside the short preamble after the last settle, which the sequencer does not provide.
+     - None, listed as a known issue
+   * - 53
+     - With the settle delay at 511 or 512 samples (L = W = 128 and HOLD_COUNT 254 or 255) a block might never
+       be trusted.
+     - low
+     - Not a fault: the age reaches 512 on the sample that completes the next block, and promotion comes before
+       the store. The order is stated in the detector document.
+     - ``detect_dc_long``
+   * - 54
+     - The plan did not say whether a clear keeps the guard flag. If it did not, the clear at the end of a gain
+       restore would drop the guard after every packet with AGC steps.
+     - low
+     - A clear leaves the guard flag as it is, and the detector document says so.
+     - Every detector unit run, whose model follows the clears exactly
