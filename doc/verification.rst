@@ -604,14 +604,13 @@ time.
 
 The registers are those of Register settings, with three differences. AGC_CFG keeps its reset value in the fields
 that Register settings does not name (DC_GAIN set), and every sweep run reads it back after reset and compares it
-with the register map. FT_TIMING follows the
-window-placement rule of the interface specification for each CP: TIMING_ADVANCE is 4 and HISTORY_DEPTH is
-CP − 5 up to 16, so that D + TIMING_ADVANCE is 7 at CP = 8, 15 at CP = 16 and 20 from CP = 32 on (``+depth``
-and ``+advance`` override them). The rule counts whole samples from the sample that holds the first path, which
-lies up to one sample before the path itself, so the sum is kept one sample inside the CP. With a sum of 16 at
-CP = 16, 10 of 1,024 windows started 16.1 to 16.6 samples before the first path. The loop gains are 64, and receivers 0 to 3 use no
-smoothing, three taps, five taps and no smoothing. The output is stalled at random (ready with probability 0.8,
-stalls of up to 6 cycles).
+with the register map. FT_TIMING follows the window-placement rule of the interface specification for each CP:
+TIMING_ADVANCE is 4 and HISTORY_DEPTH is CP − 5 up to 16, so that D + TIMING_ADVANCE is 7 at CP = 8, 15 at CP = 16
+and 20 from CP = 32 on (``+depth`` and ``+advance`` override them). The rule counts whole samples from the sample
+that holds the first path, which lies up to one sample before the path itself, so the sum is kept one sample inside
+the CP. With a sum of 16 at CP = 16, 10 of 1,024 windows started 16.1 to 16.6 samples before the first path. The
+loop gains are 64, and receivers 0 to 3 use no smoothing, three taps, five taps and no smoothing. The output is
+stalled at random (ready with probability 0.8, stalls of up to 6 cycles).
 
 .. list-table::
    :header-rows: 1
