@@ -9,6 +9,7 @@ PLATFORM = "ihp-sg13g2"
 
 # Metrics file and key prefix of the timing reported after each stop stage
 STAGE_METRICS = {
+    "synth": None,
     "floorplan": ("2_1_floorplan.json", "floorplan"),
     "place": ("3_5_place_dp.json", "detailedplace"),
     "cts": ("4_1_cts.json", "cts"),
@@ -75,6 +76,12 @@ def main():
     print(f"pnr_table: reading {log_dir}")
     try:
         synth_total, synth_buffers = synth_cells(report_dir / "synth_stat.txt")
+        if stage == "synth":
+            print(f"\nSynthesis of {design}")
+            print(f"  Cells after synthesis    {synth_total}")
+            print(f"  Buffers after synthesis  {synth_buffers}\n")
+            print(f"PASS pnr: {design} synthesized, no layout figures checked")
+            return 0
         file_name, prefix = STAGE_METRICS[stage]
         metrics = load_metrics(log_dir, file_name)
 
