@@ -209,7 +209,249 @@ Limits
 The numbers come from a netlist without placement, so wire capacitance and resistance are missing and the clock
 is ideal. The mapping inserts a buffer after most cells, which makes most paths longer than sizing after placement
 will. Only the slow corner was
-timed. Layout was not run.
+timed. The layout below times both corners with placed cells and clock trees.
+
+Layout
+------
+
+The receiver and its units are laid out with the stock OpenROAD flow (OpenROAD-flow-scripts) on IHP SG13G2, from
+one configuration (``syn/flow/config.mk``) and the SDC above. You choose the top and the last stage:
+
+.. code-block:: console
+
+   make pnr PNR_DESIGN=mgo_eq PNR_STAGE=finish
+   make pnr PNR_DESIGN=mgo_rx_core PNR_STAGE=cts
+
+``PNR_DESIGN`` is ``mgo_rx_core`` (the default) or the module of one of its units, and ``PNR_STAGE`` is
+``synth``, ``floorplan``, ``place``, ``cts``, ``route`` or ``finish`` (the default). The flow runs in ``build/pnr/<top>/``
+(``PNR_DIR``) on ``nproc`` cores (``PNR_CORES``), and ``PNR_FLOW_ARGS`` passes extra settings to the flow. A unit
+laid out alone has its own ports as the top-level ports, so every unit port carries the input and output budgets
+of the SDC. The target is not part of CI.
+
+When the flow ends, ``syn/pnr_table.py`` reads the flow's synthesis report and the metrics of the last stage and
+prints one table: cells after synthesis, standard cells and macros after the stage, cell area, utilization, worst
+setup slack and TNS at the slow corner, worst hold slack and TNS at the fast corner, and, after routing, the router's
+DRC count and the nets with antenna violations. It fails when a report or a figure in it is missing or does not
+parse, when setup slack is negative, when hold slack is below the 0.2 ns hold margin, and when a routed run has a
+DRC or antenna violation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Step
+     - Setting
+   * - Synthesis
+     - The flow's own Yosys script, with ``read_slang``, ``MGO_IHP_MACROS`` and ``MGO_IHP_CELLS``,
+       ``-noabc`` on the word-level pass and abc at 12.5 ns. In the receiver run every unit is kept as one module,
+       so that the synthesis report counts each unit, and nothing is optimized across unit ports
+   * - Memories
+     - Arrays up to 8,192 bits are accepted, because the flow counts constant tables as memories and the FFT
+       twiddle table (512 × 16) and the fine timing reciprocal table (256 × 17) exceed 4,096 bits. Both map to
+       logic. Every RAM of more than 4,096 bits is an SRAM macro behind ``mgo_sram_sp``
+   * - Macros
+     - The views of the macros that the top holds: four ``RM_IHPSG13_1P_256x64`` in ``mgo_fft``, one
+       ``RM_IHPSG13_1P_1024x8`` in ``mgo_cfg``, one ``RM_IHPSG13_1P_64x64`` in ``mgo_finetime``, and these plus
+       ``RM_IHPSG13_1P_1024x64`` in ``mgo_rx_core``. Macros are placed by the flow with a 20 µm halo
+   * - Corners
+     - ``slow`` (1.08 V, 125 °C) and ``fast`` (1.32 V, −40 °C, macros at −55 °C), both timed in every repair step
+   * - Floorplan
+     - 40 % utilization from the synthesized area, 0.60 placement density, 20 µm between die and core
+   * - Power grid
+     - The platform's grid (TopMetal1 and TopMetal2 ring and stripes, Metal1 rails) and Metal5 stripes across
+       each macro that join its Metal4 ``VDD!``, ``VDDARRAY!`` and ``VSS!`` pins to TopMetal1
+   * - Repair
+     - Setup to zero slack and hold to a 0.2 ns margin at the fast corner, on every violating endpoint
+   * - Reports
+     - A hook after floorplan, detailed placement, CTS, global route and the final report records the worst
+       slack and TNS of setup at the slow corner and of hold at the fast corner, because the flow's own metrics
+       take the worst of both corners
+
+Note that the floorplan is sized from the area after synthesis, which still holds the buffers that abc inserts.
+The flow removes them during global placement, so a unit with many of them ends well below 40 % (the equalizer at
+22 %).
+
+Results
+~~~~~~~
+
+Measured with ``make pnr`` on the RTL of commit ``8bd7680`` at 12.5 ns. Slack is the worst setup slack at the slow
+corner and the worst hold slack at the fast corner unless the row says otherwise. Cells after the stage count
+every standard cell, taps and clock buffers included. The antenna figure after global route is the flow's own
+check on the global routes. The sequencer's CTS row was taken by running ``syn/flow/corners.tcl`` on its CTS
+database, because those stages ran before the corner report was added, and its global route row gives the flow's
+own figures, the worst of both corners. The FFT row is taken before the clock tree, so its hold slack is not yet
+repaired.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 12 11 13 11 13 12
+
+   * - Top
+     - Stage
+     - Cells after the stage
+     - Utilization
+     - Worst setup slack (ns)
+     - Setup TNS (ns)
+     - Worst hold slack (ns)
+     - DRC, antenna
+   * - ``mgo_seq``
+     - CTS
+     - 7,322
+     - 43.2 %
+     - 3.20
+     - 0.00
+     - 0.20
+     - not routed
+   * - ``mgo_seq``
+     - Global route
+     - 7,323
+     - 43.2 %
+     - 2.98 (both corners)
+     - 0.00
+     - 0.21 (both corners)
+     - 0 antenna nets
+   * - ``mgo_seq``
+     - Finish
+     - 7,323
+     - 43.2 %
+     - 3.22
+     - 0.00
+     - 0.18
+     - 0 DRC, 0 antenna nets
+   * - ``mgo_eq``
+     - CTS
+     - 40,418
+     - 22.2 %
+     - 2.20
+     - 0.00
+     - 0.20
+     - not routed
+   * - ``mgo_eq``
+     - Global route
+     - 40,430
+     - 22.2 %
+     - 1.42
+     - 0.00
+     - 0.21
+     - 0 antenna nets
+   * - ``mgo_fft``
+     - Floorplan
+     - 28,898, 4 macros
+     - 40.8 %
+     - 2.58
+     - 0.00
+     - −0.11 (before CTS)
+     - not routed
+
+The sequencer is routed with no router DRC violation and no antenna violation, and setup is met at the slow
+corner. Its hold slack at the fast corner is 0.18 ns on a register path inside the unit, so hold is met but the
+0.2 ns margin is not, and ``make pnr`` fails on it. The hold repair reaches 0.21 ns on global routes, and the
+extracted wires after detailed route take 0.03 ns of it. The equalizer's detailed route was stopped during pin
+access, to free the cores for the FFT, and has no DRC figure. The FFT floorplan placed its four macros and built
+the macro power grid. Its placement was still running when these figures were taken.
+
+Cells per unit in the flow's synthesis (``make pnr PNR_STAGE=synth``) are compared with ``make synth`` below. The
+flow's abc inserts buffers for its own load model, and the flow removes them during global placement (the
+equalizer drops from 72,173 cells to 39,989, taps included), so the count without buffers is the closer measure of
+a unit's size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Unit
+     - Flow synthesis
+     - Of which buffers
+     - Without buffers
+     - ``make synth``
+   * - ``mgo_cfg``
+     - 12,341
+     - 1,445
+     - 10,896
+     - 13,650
+   * - ``mgo_seq``
+     - 6,680
+     - 840
+     - 5,840
+     - 6,491
+   * - ``mgo_ingress``
+     - 9,467
+     - 1,336
+     - 8,131
+     - 7,331
+   * - ``mgo_detect``
+     - 28,341
+     - 8,518
+     - 19,823
+     - 19,674
+   * - ``mgo_derot``
+     - 19,127
+     - 2,696
+     - 16,431
+     - 15,177
+   * - ``mgo_finetime``
+     - not run
+     -
+     -
+     - 129,680
+   * - ``mgo_fft``
+     - 27,405
+     - 7,727
+     - 19,678
+     - 17,857
+   * - ``mgo_chanest``
+     - 15,888
+     - 2,186
+     - 13,702
+     - 11,801
+   * - ``mgo_pilot``
+     - 20,774
+     - 3,013
+     - 17,761
+     - 16,395
+   * - ``mgo_eq``
+     - 72,173
+     - 37,906
+     - 34,267
+     - 36,574
+   * - ``mgo_egress``
+     - 10,115
+     - 1,435
+     - 8,680
+     - 12,534
+
+Units not laid out
+~~~~~~~~~~~~~~~~~~
+
+The runs below are missing. Each is listed with its reason, and none of them has been replaced by a smaller or
+relaxed run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Top
+     - Reason
+   * - ``mgo_rx_core``
+     - The run through CTS was stopped in synthesis after 80 minutes, because abc received about a tenth of a core
+       on the shared machine and placement of the whole receiver could not have finished. Paths between units are
+       therefore not timed after placement
+   * - ``mgo_finetime``
+     - 129,680 cells in ``make synth``, far past the 40,000 cells above which a unit is not laid out whole. Its
+       flow synthesis did not finish in the time available
+   * - ``mgo_eq``
+     - Detailed route was stopped during pin access after 2 hours 40 minutes of the run, because it could not have
+       finished in the time left, and its cores were given to the FFT
+   * - ``mgo_fft``
+     - Stopped at placement for lack of time, so macro routing is not exercised
+   * - ``mgo_detect``, ``mgo_pilot``, ``mgo_derot``, ``mgo_cfg``, ``mgo_egress``, ``mgo_chanest``,
+       ``mgo_ingress``
+     - Not started, for lack of time. The machine was shared, and each flow ran at 20 to 60 % of its four cores,
+       so the sequencer, 7,300 cells, took 174 minutes from synthesis to the end of the flow, 147 of them in
+       detailed route. Their flow synthesis is in the table above
+   * - ``u_store``, ``u_core_reset``
+     - The estimate store is one macro and the reset synchronizer two flops. They are instances of the receiver,
+       not units with a module of their own, and are laid out only in the receiver run
 
 SRAM macro models
 -----------------
