@@ -26,6 +26,7 @@ export ABC_CLOCK_PERIOD_IN_PS := $(shell awk '$$1 == "set" && $$2 == "clock_peri
 # fine timing reciprocal table (256 x 17) exceed 4,096 bits. Both map to logic. Every RAM
 # over 4,096 bits is an SRAM macro behind the wrapper.
 export SYNTH_MEMORY_MAX_BITS = 8192
+
 # Keep the units of the receiver as modules, so that the synthesis report counts each unit.
 # The front end names a module after its instance path, so the names are spelled out.
 MGO_UNITS_mgo_rx_core = cfg seq ingress detect derot finetime fft chanest pilot eq egress
