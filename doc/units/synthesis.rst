@@ -279,8 +279,8 @@ corner and the worst hold slack at the fast corner unless the row says otherwise
 every standard cell, taps and clock buffers included. The antenna figure after global route is the flow's own
 check on the global routes. The sequencer's CTS row was taken by running ``syn/flow/corners.tcl`` on its CTS
 database, because those stages ran before the corner report was added, and its global route row gives the flow's
-own figures, the worst of both corners. The FFT row is taken before the clock tree, so its hold slack is not yet
-repaired.
+own figures, the worst of both corners. The FFT row is taken after placement and before the clock tree, with ideal
+clocks, so its hold slack is not yet repaired.
 
 .. list-table::
    :header-rows: 1
@@ -335,12 +335,12 @@ repaired.
      - 0.21
      - 0 antenna nets
    * - ``mgo_fft``
-     - Floorplan
-     - 28,898, 4 macros
-     - 40.8 %
-     - 2.58
+     - Placement
+     - 23,617, 4 macros
+     - 37.9 %
+     - 0.82
      - 0.00
-     - −0.11 (before CTS)
+     - 0.02 (before CTS)
      - not routed
 
 The sequencer is routed with no router DRC violation and no antenna violation, and setup is met at the slow
@@ -348,7 +348,8 @@ corner. Its hold slack at the fast corner is 0.18 ns on a register path inside t
 0.2 ns margin is not, and ``make pnr`` fails on it. The hold repair reaches 0.21 ns on global routes, and the
 extracted wires after detailed route take 0.03 ns of it. The equalizer's detailed route was stopped during pin
 access, to free the cores for the FFT, and has no DRC figure. The FFT floorplan placed its four macros and built
-the macro power grid. Its placement was still running when these figures were taken.
+the macro power grid, and the placed FFT keeps 0.82 ns of setup slack with ideal clocks. Its clock tree was still
+being built when these figures were taken.
 
 Cells per unit in the flow's synthesis (``make pnr PNR_STAGE=synth``) are compared with ``make synth`` below. The
 flow's abc inserts buffers for its own load model, and the flow removes them during global placement (the
@@ -390,9 +391,9 @@ a unit's size.
      - 16,431
      - 15,177
    * - ``mgo_finetime``
-     - not run
-     -
-     -
+     - 147,715
+     - 78,225
+     - 69,490
      - 129,680
    * - ``mgo_fft``
      - 27,405
@@ -437,13 +438,14 @@ relaxed run.
        on the shared machine and placement of the whole receiver could not have finished. Paths between units are
        therefore not timed after placement
    * - ``mgo_finetime``
-     - 129,680 cells in ``make synth``, far past the 40,000 cells above which a unit is not laid out whole. Its
-       flow synthesis did not finish in the time available
+     - 129,680 cells in ``make synth`` and 147,715 in the flow's synthesis, far past the 40,000 cells above which
+       a unit is not laid out whole
    * - ``mgo_eq``
      - Detailed route was stopped during pin access after 2 hours 40 minutes of the run, because it could not have
        finished in the time left, and its cores were given to the FFT
    * - ``mgo_fft``
-     - Stopped at placement for lack of time, so macro routing is not exercised
+     - Stopped after placement for lack of time, so its clock tree and the routing to the macros are not
+       exercised
    * - ``mgo_detect``, ``mgo_pilot``, ``mgo_derot``, ``mgo_cfg``, ``mgo_egress``, ``mgo_chanest``,
        ``mgo_ingress``
      - Not started, for lack of time. The machine was shared, and each flow ran at 20 to 60 % of its four cores,
