@@ -279,8 +279,7 @@ corner and the worst hold slack at the fast corner unless the row says otherwise
 every standard cell, taps and clock buffers included. The antenna figure after global route is the flow's own
 check on the global routes. The sequencer's CTS row was taken by running ``syn/flow/corners.tcl`` on its CTS
 database, because those stages ran before the corner report was added, and its global route row gives the flow's
-own figures, the worst of both corners. The FFT row is taken after placement and before the clock tree, with ideal
-clocks, so its hold slack is not yet repaired.
+own figures, the worst of both corners. Utilization counts the macros.
 
 .. list-table::
    :header-rows: 1
@@ -335,12 +334,12 @@ clocks, so its hold slack is not yet repaired.
      - 0.21
      - 0 antenna nets
    * - ``mgo_fft``
-     - Placement
-     - 23,617, 4 macros
-     - 37.9 %
-     - 0.82
+     - CTS
+     - 23,869, 4 macros
+     - 38.4 %
+     - 1.73
      - 0.00
-     - 0.02 (before CTS)
+     - 0.20
      - not routed
 
 The sequencer is routed with no router DRC violation and no antenna violation, and setup is met at the slow
@@ -348,8 +347,7 @@ corner. Its hold slack at the fast corner is 0.18 ns on a register path inside t
 0.2 ns margin is not, and ``make pnr`` fails on it. The hold repair reaches 0.21 ns on global routes, and the
 extracted wires after detailed route take 0.03 ns of it. The equalizer's detailed route was stopped during pin
 access, to free the cores for the FFT, and has no DRC figure. The FFT floorplan placed its four macros and built
-the macro power grid, and the placed FFT keeps 0.82 ns of setup slack with ideal clocks. Its clock tree was still
-being built when these figures were taken.
+the macro power grid, and the FFT meets setup and the hold margin after its clock tree.
 
 Cells per unit in the flow's synthesis (``make pnr PNR_STAGE=synth``) are compared with ``make synth`` below. The
 flow's abc inserts buffers for its own load model, and the flow removes them during global placement (the
@@ -444,8 +442,7 @@ relaxed run.
      - Detailed route was stopped during pin access after 2 hours 40 minutes of the run, because it could not have
        finished in the time left, and its cores were given to the FFT
    * - ``mgo_fft``
-     - Stopped after placement for lack of time, so its clock tree and the routing to the macros are not
-       exercised
+     - Stopped after CTS for lack of time, so the routing to the macros is not exercised
    * - ``mgo_detect``, ``mgo_pilot``, ``mgo_derot``, ``mgo_cfg``, ``mgo_egress``, ``mgo_chanest``,
        ``mgo_ingress``
      - Not started, for lack of time. The machine was shared, and each flow ran at 20 to 60 % of its four cores,
