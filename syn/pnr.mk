@@ -20,7 +20,7 @@ pnr:
 	@echo "pnr: $(PNR_DESIGN) to $(PNR_STAGE) on $(PNR_CORES) cores in $(PNR_DIR), started $$(date +%H:%M)"
 	@start=$$(date +%s); \
 	$(MAKE) -f $${FLOW_HOME}/Makefile DESIGN_CONFIG=$(abspath syn/flow/config.mk) \
-	  PNR_DESIGN=$(PNR_DESIGN) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) TMPDIR=/tmp \
+	  PNR_DESIGN=$(PNR_DESIGN) MGO_KEEP_UNITS=1 WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) TMPDIR=/tmp \
 	  $(PNR_FLOW_ARGS) $(PNR_STAGE) >$(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -20 $(PNR_DIR)/flow.log; echo "ERROR: flow failed, see $(PNR_DIR)/flow.log"; exit 1; }; \
 	echo "pnr: flow done in $$(( ($$(date +%s) - start) / 60 )) min"

@@ -27,10 +27,12 @@ export ABC_CLOCK_PERIOD_IN_PS := $(shell awk '$$1 == "set" && $$2 == "clock_peri
 # over 4,096 bits is an SRAM macro behind the wrapper.
 export SYNTH_MEMORY_MAX_BITS = 8192
 
-# Keep the units of the receiver as modules, so that the synthesis report counts each unit.
+# Keep the units of the receiver as modules in make pnr, so that the synthesis report counts
+# each unit. Other users of this config get a flat netlist unless they set MGO_KEEP_UNITS.
 # The front end names a module after its instance path, so the names are spelled out.
+MGO_KEEP_UNITS ?=
 MGO_UNITS_mgo_rx_core = cfg seq ingress detect derot finetime fft chanest pilot eq egress
-export SYNTH_KEEP_MODULES = $(foreach u,$(MGO_UNITS_$(PNR_DESIGN)),mgo_$(u)$$mgo_rx_core.u_$(u))
+export SYNTH_KEEP_MODULES = $(if $(MGO_KEEP_UNITS),$(foreach u,$(MGO_UNITS_$(PNR_DESIGN)),mgo_$(u)$$mgo_rx_core.u_$(u)))
 
 # List the macros each top holds
 MGO_MACROS_mgo_rx_core = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist \
