@@ -37,6 +37,56 @@ inline std::vector<cplx> multipath_taps(double rms_spread, int max_delay, std::m
   return taps;
 }
 
+// RMS delay spread of the exponential profile with a decay constant, cut at max_delay
+inline double exponential_rms(double decay, int max_delay) {
+  const int count = std::min(max_delay, int(std::ceil(decay * 5.0))) + 1;
+  double total = 0.0, first = 0.0, second = 0.0;
+  for (int i = 0; i < count; ++i) {
+    const double power = decay > 0.0 ? std::exp(-double(i) / decay) : (i == 0 ? 1.0 : 0.0);
+    total += power;
+    first += power * i;
+    second += power * i * i;
+  }
+  return std::sqrt(std::max(0.0, second / total - (first / total) * (first / total)));
+}
+
+// Decay constant whose profile, cut at max_delay, has exactly the given RMS delay spread
+inline double exponential_decay(double rms, int max_delay) {
+  double low = 0.0, high = 64.0 * max_delay;
+  for (int i = 0; i < 60; ++i) {
+    const double mid = 0.5 * (low + high);
+    (exponential_rms(mid, max_delay) < rms ? low : high) = mid;
+  }
+  return 0.5 * (low + high);
+}
+
+// First-data-window starts that a channel allows, in samples from the first path's data symbol start
+// The window may start no later than the first path whose magnitude reaches edge_fraction of the strongest path's,
+// and no earlier than the first path's cyclic prefix begins.
+struct WindowRange {
+  double earliest = 0.0;
+  double latest = 0.0;
+  int first_path = 0;  // delay of the first non-zero tap
+  int edge_path = 0;   // delay of the first tap that reaches the edge fraction
+};
+
+inline WindowRange window_range(const std::vector<cplx>& taps, double edge_fraction, int cp) {
+  double strongest = 0.0;
+  for (const cplx& tap : taps) strongest = std::max(strongest, std::abs(tap));
+  WindowRange range;
+  range.first_path = -1;
+  for (int i = 0; i < int(taps.size()); ++i) {
+    if (range.first_path < 0 && std::abs(taps[i]) > 0.0) range.first_path = i;
+    if (std::abs(taps[i]) >= edge_fraction * strongest) {
+      range.edge_path = i;
+      break;
+    }
+  }
+  range.earliest = double(range.first_path - cp);
+  range.latest = double(range.edge_path);
+  return range;
+}
+
 // Windowed-sinc value of a unit-rate signal at fractional time t
 inline cplx interpolate(const std::vector<cplx>& wave, double t) {
   constexpr int HalfSpan = 24;
@@ -57,6 +107,7 @@ struct Received {
   std::vector<cplx> samples;  // before the front end, in LSB
   double noise_variance = 0.0;
   std::vector<cplx> taps;
+  std::vector<std::vector<cplx>> burst_taps;  // taps of each rendered burst, in burst order
 };
 
 // Render a sequence of bursts into one stream of the given length
@@ -77,6 +128,7 @@ inline Received render_stream(const std::vector<Burst>& bursts, int length, cons
   const double ratio = 1.0 + config.sample_ppm * 1e-6;
   for (const Burst& burst : bursts) {
     const std::vector<cplx>& taps = burst.taps ? *burst.taps : rx.taps;
+    rx.burst_taps.push_back(taps);
     std::vector<cplx> faded(burst.wave->size() + taps.size(), 0.0);
     for (size_t i = 0; i < burst.wave->size(); ++i)
       for (size_t t = 0; t < taps.size(); ++t) faded[i + t] += (*burst.wave)[i] * taps[t];
@@ -98,6 +150,26 @@ inline Received render_stream(const std::vector<Burst>& bursts, int length, cons
     rx.samples[n] = rx.samples[n] * cplx(std::cos(phase), std::sin(phase)) + config.dc + cplx(normal(rng), normal(rng));
   }
   return rx;
+}
+
+// Add one packet through its taps at its own carrier and sampling offset, without noise, into a stream
+// The carrier phase runs from sample 0 of the stream.
+inline void add_packet(std::vector<cplx>& stream, const std::vector<cplx>& wave, double start, const ChannelConfig& base,
+                       const std::vector<cplx>& taps, double carrier_hz, double ppm, uint64_t seed) {
+  const int offset = std::max(0, int(std::floor(start)) - 64);
+  const int length = std::min(int(stream.size()) - offset, int(wave.size() + taps.size()) + 256);
+  std::vector<cplx> faded(wave.size() + taps.size(), 0.0);
+  for (size_t i = 0; i < wave.size(); ++i)
+    for (size_t t = 0; t < taps.size(); ++t) faded[i + t] += wave[i] * taps[t];
+  ChannelConfig config = base;
+  config.snr_db = 400.0;
+  config.carrier_hz = carrier_hz;
+  config.sample_ppm = ppm;
+  config.profile = 0;
+  config.dc = 0.0;
+  const Received burst = render_stream({{&faded, start - offset}}, length, config, seed);
+  const cplx turn = std::polar(1.0, std::fmod(2.0 * M_PI * carrier_hz / SampleRate * offset, 2.0 * M_PI));
+  for (int i = 0; i < length; ++i) stream[offset + i] += burst.samples[i] * turn;
 }
 
 // RF front end: gain in dB, rounding and clipping to 16 bits

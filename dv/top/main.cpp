@@ -286,6 +286,28 @@ void configure(Bench& bench, int r) {
   bench.write(r, MGO_CTRL, MGO_CTRL_COMMIT_MASK);
 }
 
+// Arm the first-data-window check of a multipath receiver with the EDGE_FRACTION queued for it
+void arm_window_check(Bench& bench, int r) {
+  RxAgent& a = bench.rx[r];
+  uint32_t ft_cfg = MGO_FT_CFG_RESET;
+  for (const ApbOp& op : bench.apb_queue)
+    if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_FT_CFG) ft_cfg = op.data;
+  const double edge_fraction = MGO_FIELD_GET(ft_cfg, MGO_FT_CFG_EDGE_FRACTION) / 256.0;
+  const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
+  a.scoreboard.window_limits.clear();
+  bool multipath = false;
+  for (size_t j = 0; j < a.packets.size(); ++j) {
+    const std::vector<cplx>& taps = j < a.received.burst_taps.size() ? a.received.burst_taps[j] : a.received.taps;
+    if (std::count_if(taps.begin(), taps.end(), [](const cplx& tap) { return std::abs(tap) > 0.0; }) > 1)
+      multipath = true;
+    const WindowRange range = window_range(taps, edge_fraction, a.air.cp);
+    const double symbol = a.starts[j] + double(a.packets[j].data_start + a.air.cp) / ratio;
+    a.scoreboard.window_limits.push_back(
+        {a.starts[j], symbol, symbol + range.earliest / ratio, symbol + range.latest / ratio});
+  }
+  if (!multipath) a.scoreboard.window_limits.clear();
+}
+
 // Configure every listed receiver, apply its register overrides, then enable it and start its stream.
 // An override either queues writes of its own followed by a commit, or edits the configuration writes queued.
 bool bring_up(Bench& bench, const std::vector<int>& receivers, const std::function<void(int)>& overrides = {},
@@ -293,6 +315,7 @@ bool bring_up(Bench& bench, const std::vector<int>& receivers, const std::functi
   for (int r : receivers) {
     configure(bench, r);
     if (overrides) overrides(r);
+    arm_window_check(bench, r);
   }
   if (!bench.run_until([&] { return bench.apb_idle(); }, "configuration writes")) return false;
   for (int r : receivers)
@@ -453,6 +476,13 @@ void check_extra(Bench& bench) {
 }
 
 int finish(Bench& bench, const std::string& name) {
+  for (const RxAgent& a : bench.rx) {
+    const Scoreboard& sb = a.scoreboard;
+    if (sb.window_limits.empty()) continue;
+    std::printf("rx%d: %d first data windows checked against the channel taps, %zu outside\n", a.index,
+                sb.windows_checked, sb.window_errors.size());
+    if (!sb.window_errors.empty()) bench.fail(sb.window_errors.front());
+  }
   if (bench.error.empty()) {
     std::printf("PASS %s\n", name.c_str());
     return 0;
@@ -1193,6 +1223,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_gls.h"
 #include "tests_perf.h"
 #include "tests_dc.h"
+#include "tests_acq.h"
 
 }  // namespace
 
@@ -1249,6 +1280,11 @@ int main(int argc, char** argv) {
   if (test == "dc_tone_1024") return test_dc_tone(seed, 1024);
   if (test == "eq_saturation") return test_eq_saturation(seed);
   if (test == "gls_packet") return test_gls_packet(seed);
+  if (test == "acq_cp4_1024_0db") return test_acq_spread(seed, 1024, 256, 0.0, 3, 4);
+  if (test == "acq_cp4_1024_20db") return test_acq_spread(seed, 1024, 256, 20.0, 3, 4);
+  if (test == "acq_cp4_256_30db") return test_acq_spread(seed, 256, 64, 30.0, 6, 6);
+  if (test == "acq_overrun_128_0db") return test_acq_overrun(seed);
+  if (test == "acq_false_crossing_128") return test_acq_false_crossing(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

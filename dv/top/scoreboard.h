@@ -70,6 +70,17 @@ class Scoreboard {
   std::vector<int> extra_causes;
   bool renumber_after_close = false;  // packet numbering may restart after the next closing record
 
+  // Allowed first data windows of each sent packet on a multipath channel, in input samples
+  struct WindowLimit {
+    double packet_start;
+    double symbol_start;  // first path's data symbol 0
+    double earliest;
+    double latest;
+  };
+  std::vector<WindowLimit> window_limits;
+  int windows_checked = 0;
+  std::vector<std::string> window_errors;  // reported when the run finishes, so that every window is seen
+
   static constexpr int RecordBeats = 6;
 
   int open_symbols() const { return open ? symbol : 0; }
@@ -201,6 +212,7 @@ class Scoreboard {
                     (unsigned long long)beat_in.cycle, rx, rec.pkt, rec.cause, rec.coarse * 10.0e6 / 4294967296.0);
       return;
     }
+    check_window(rec);
     if (beyond)
       return fail("closing record with cause " + std::to_string(rec.cause) + " after the last expected packet");
     if (rec.cause != want.cause)
@@ -225,6 +237,25 @@ class Scoreboard {
                   rec.symbols, rec.tones, rec.coarse * 10.0e6 / 4294967296.0, rec.fine * 10.0e6 / 4294967296.0,
                   rec.power, rec.noise);
     results.push_back(current);
+  }
+
+  // Check a record's first data window against the packet that starts last before it
+  void check_window(const Record& rec) {
+    if (window_limits.empty() || rec.window_start == 0) return;
+    const double start = double(rec.window_start);
+    size_t j = window_limits.size() - 1;
+    while (j > 0 && window_limits[j].packet_start > start) --j;
+    const WindowLimit& limit = window_limits[j];
+    ++windows_checked;
+    char text[256];
+    std::snprintf(text, sizeof text,
+                  "first data window of sent packet %zu at %+.2f samples from the first path's symbol start, "
+                  "allowed from %+.2f to %+.2f by the channel taps",
+                  j, start - limit.symbol_start, limit.earliest - limit.symbol_start,
+                  limit.latest - limit.symbol_start);
+    const bool outside = start < limit.earliest || start > limit.latest;
+    if (verbose || outside) std::printf("rx%d %s%s\n", rx, text, outside ? ", outside" : "");
+    if (outside) window_errors.push_back("rx" + std::to_string(rx) + " " + text);
   }
 
  private:
