@@ -1,21 +1,16 @@
 // Acquisition runs on dispersive channels and directed fine-timing cases
 
-// Reset value of the ingress DC filter setting, which the sweep keeps
-constexpr int AcqSweepDcShift = int(MGO_FIELD_GET(MGO_AGC_CFG_RESET, MGO_AGC_CFG_DC_SHIFT));
-
 // Registers of an acquisition run on top of the common settings
 struct AcqRegisters {
   FtRegisters ft;
   int history_depth = HistoryDepth;
   int timing_advance = TimingAdvance;
-  int ingress_dc_shift = DetDcShift;
 };
 
 ModelConfig acq_model_config(const RxAgent& a, const AcqRegisters& regs) {
   ModelConfig config = ft_model_config(a, regs.ft);
   config.history_depth = regs.history_depth;
   config.timing_advance = regs.timing_advance;
-  config.dc_shift = regs.ingress_dc_shift;
   return config;
 }
 
@@ -24,9 +19,9 @@ bool acq_bring_up(Bench& bench, const std::vector<int>& receivers, const AcqRegi
   char note[200];
   std::snprintf(note, sizeof note,
                 " with SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, EDGE_FRACTION %d, HISTORY_DEPTH %d, "
-                "TIMING_ADVANCE %d, AGC_CFG.DC_SHIFT %d",
+                "TIMING_ADVANCE %d",
                 regs.ft.sp_threshold, regs.ft.lts_threshold, regs.ft.edge_fraction, regs.history_depth,
-                regs.timing_advance, regs.ingress_dc_shift);
+                regs.timing_advance);
   return bring_up(
       bench, receivers,
       [&](int r) {
@@ -46,9 +41,6 @@ bool acq_bring_up(Bench& bench, const std::vector<int>& receivers, const AcqRegi
             op.data = (op.data & MGO_FT_TIMING_SEARCH_TIMEOUT_MASK) |
                       MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, regs.history_depth) |
                       MGO_FIELD_SET(MGO_FT_TIMING_TIMING_ADVANCE, regs.timing_advance);
-          if (op.addr == base + MGO_AGC_CFG)
-            op.data = (op.data & ~MGO_AGC_CFG_DC_SHIFT_MASK) |
-                      MGO_FIELD_SET(MGO_AGC_CFG_DC_SHIFT, regs.ingress_dc_shift);
         }
       },
       note);
@@ -300,7 +292,6 @@ int test_acq_false_crossing(uint64_t seed) {
   // Registers within the window-placement rule at this CP
   AcqRegisters regs;
   regs.history_depth = 8;
-  regs.ingress_dc_shift = AcqSweepDcShift;
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!acq_bring_up(bench, {Rx}, regs)) return finish(bench, "acq_false_crossing_128");
@@ -336,7 +327,6 @@ int test_acq_overrun(uint64_t seed) {
   plan.ppm = -40.0;
   acq_sweep_packet(bench, Rx, plan, seed, Keep);
   AcqRegisters regs;
-  regs.ingress_dc_shift = AcqSweepDcShift;
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!acq_bring_up(bench, {Rx}, regs)) return finish(bench, "acq_overrun_128_0db");
