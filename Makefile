@@ -18,7 +18,7 @@ VERILATOR_LINT := verilator --lint-only --quiet -Wall
 CHECKER_WAIVERS := -Wno-SYNCASYNCNET
 YOSYS := TMPDIR=/tmp yosys -q -l
 
-.PHONY: all lint lint-common lint-design elab elab-common elab-design test test-% clean
+.PHONY: all lint lint-common lint-design elab elab-common elab-design test test-% coverage clean
 
 all: lint elab test
 
@@ -86,6 +86,26 @@ test:
 
 test-%:
 	@MGO_TEST_BUILD=$(BUILD)/test dv/run_tests.sh $*
+
+# Line and branch coverage of the runs of make test, toggles too on the unit runs, outside CI.
+# The listen-power test holds the whole quad, so it is built like the top-level tests.
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_TOP_TESTS := top top_macros listen_power
+COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_TOP_TESTS),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
+
+coverage:
+	@rm -rf $(COVERAGE_BUILD)
+	@start=$$(date +%s); status=0; \
+	echo "coverage: unit runs with line, branch and toggle coverage"; \
+	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line --coverage-toggle" \
+	  dv/run_tests.sh $(COVERAGE_UNIT_TESTS) || status=1; \
+	echo "coverage: top-level runs with line and branch coverage"; \
+	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line" \
+	  dv/run_tests.sh $(COVERAGE_TOP_TESTS) || status=1; \
+	python3 dv/coverage.py $(COVERAGE_BUILD) || status=1; \
+	echo "coverage took $$(( $$(date +%s) - start )) s"; \
+	if [[ $$status -ne 0 ]]; then echo "FAIL coverage: a run failed or a target was missed, see above"; fi; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

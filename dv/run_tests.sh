@@ -10,6 +10,7 @@ cpus=$(nproc)
 run_jobs=${MGO_TEST_JOBS:-$cpus}
 build_jobs=${MGO_BUILD_JOBS:-$(((cpus + 1) / 2))}
 known_fail=${MGO_KNOWN_FAIL:-$root/dv/known_fail.txt}
+read -ra extra_args <<<"${MGO_VERILATOR_ARGS:-}"
 export MGO_REPO_ROOT=$root
 
 # Find the directory of a named test
@@ -31,7 +32,7 @@ build_one() {
   rm -rf "$out/obj"
   mkdir -p "$out"
   local args=(--assert --timing -j 2 --x-assign unique --x-initial unique
-    --Mdir "$out/obj" -o sim -f "$dir/files.f")
+    --Mdir "$out/obj" -o sim -f "$dir/files.f" ${extra_args[@]+"${extra_args[@]}"})
   if [[ -f $dir/main.cpp ]]; then
     args=(--cc --exe --build "${args[@]}" "$dir/main.cpp")
   else

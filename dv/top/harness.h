@@ -15,6 +15,9 @@
 #include "channel.h"
 #include "scoreboard.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 extern "C" {
 #include "../../sw/mgo_ofdmrx_regs.h"
@@ -185,6 +188,14 @@ class Bench {
     top->hdr_length = 0;
     top->hdr_packet = 0;
     top->eval();
+  }
+
+  // Write line coverage, one file per bench of the run
+  ~Bench() {
+#if VM_COVERAGE
+    static int benches = 0;
+    context->coveragep()->write(benches++ == 0 ? "coverage.dat" : "coverage_" + std::to_string(benches) + ".dat");
+#endif
   }
 
   void fail(const std::string& text) {

@@ -15,6 +15,9 @@
 
 #include "Vmgo_finetime_corr.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -293,7 +296,12 @@ class Bench {
     tick();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    top_->contextp()->coveragep()->write();
+#endif
+  }
 
   int errors = 0;
   uint64_t compared = 0;
