@@ -175,6 +175,10 @@ Register map
      - MEAS_TONES
      - RO
      - Last closing record: tones
+   * - 0x0FC
+     - ID
+     - RO
+     - Block identifier and release
    * - 0x200 + 4i
      - SP_TAPS[i]
      - TBL
@@ -260,11 +264,41 @@ until the end of the last step. CTRL.ENABLE keeps its value, so an enabled recei
    * - 6
      - TABLE_OPEN
      - RO
-     - 0
+     - 1
      - STATE is DISABLED and the back end is idle, so table accesses are allowed
 
 TRACK ends when the last window of a packet has been captured, so STATE can read LISTEN while the back end still
 equalizes the last symbols. TABLE_OPEN and the commit wait for those to finish.
+
+A receiver leaves ``rst_n`` in DISABLED with an idle back end, so STATUS reads 0x40 (TABLE_OPEN) after reset.
+
+.. list-table:: ID (0x0FC)
+   :header-rows: 1
+   :widths: 10 18 8 8 56
+
+   * - Bits
+     - Field
+     - Type
+     - Reset
+     - Function
+   * - 7:0
+     - MINOR
+     - RO
+     - 0
+     - Minor release number
+   * - 15:8
+     - MAJOR
+     - RO
+     - 1
+     - Major release number
+   * - 31:16
+     - BLOCK
+     - RO
+     - 0x4D47
+     - Block identifier, the same in every receiver window
+
+ID is a constant. Release 1.0 reads 0x4D47_0100, and software can check it before it programs the block. A later
+release changes MINOR when it only adds registers or fields, and MAJOR when a field changes its meaning.
 
 Interrupts
 ~~~~~~~~~~

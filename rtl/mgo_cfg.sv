@@ -122,6 +122,7 @@ module mgo_cfg
   logic hit_irq_status;
   logic hit_irq_mask;
   logic hit_meas;
+  logic hit_id;
   logic hit_tables;
   logic hit_flop_table;
   logic hit_tone;
@@ -183,12 +184,13 @@ module mgo_cfg
   assign hit_cfg = hit_page0 && (paddr[7:0] >= RegFftCfg[7:0]) && (paddr[7:0] <= RegPilotLoop[7:0]);
   assign hit_meas = hit_page0 && (paddr[7:0] >= RegMeasCoarse[7:0]) &&
       (paddr[7:0] <= RegMeasTones[7:0]);
+  assign hit_id = hit_page0 && (paddr[7:2] == RegId[7:2]);
   assign hit_tone = (paddr >= TableTones);
   assign hit_flop_table = (paddr >= TableSpTaps) &&
       (paddr < TablePilots + RxWindowWidth'(4 * NumPilotsMax));
   assign hit_tables = hit_flop_table || hit_tone;
   assign hit_any = hit_ctrl || hit_status || hit_irq_status || hit_irq_mask || hit_cfg ||
-      hit_meas || hit_tables;
+      hit_meas || hit_id || hit_tables;
   assign cfg_index = CfgIndexWidth'((paddr[7:2] - RegFftCfg[7:2]));
 
   always_comb begin
@@ -502,6 +504,8 @@ module mgo_cfg
         RegMeasTones[7:0]: reg_rdata = meas_tones_q;
         default: reg_rdata = '0;
       endcase
+    end else if (hit_id) begin
+      reg_rdata = BlockId;
     end
   end
 

@@ -318,10 +318,20 @@ package mgo_pkg;
   localparam logic [RxWindowWidth-1:0] RegCountSat = 13'h09C;
   localparam logic [RxWindowWidth-1:0] RegCountTrigger = 13'h0A0;
   localparam logic [RxWindowWidth-1:0] RegMeasTones = 13'h0A4;
+  localparam logic [RxWindowWidth-1:0] RegId = 13'h0FC;
   localparam logic [RxWindowWidth-1:0] TableSpTaps = 13'h200;
   localparam logic [RxWindowWidth-1:0] TableLtsTaps = 13'h300;
   localparam logic [RxWindowWidth-1:0] TablePilots = 13'h400;
   localparam logic [RxWindowWidth-1:0] TableTones = 13'h1000;
+
+  // Block identifier and release, read from ID
+  typedef struct packed {
+    logic [15:0] block;
+    logic [7:0]  major;
+    logic [7:0]  minor;
+  } id_t;
+
+  localparam id_t BlockId = '{block: 16'h4D47, major: 8'd1, minor: 8'd0};
 
   // Interrupt status bits
   typedef struct packed {

@@ -10,6 +10,9 @@
 
 #include "Vtb_cfg.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include "../../../sw/mgo_ofdmrx_regs.h"
 
@@ -66,7 +69,7 @@ const std::vector<Reg> kConfigRegs = {
      true},
 };
 
-// Read-only registers, all zero after reset
+// Read-only registers
 const std::vector<Reg> kReadOnlyRegs = {
     {"STATUS", MGO_STATUS, MGO_STATUS_RESET, 0, false},
     {"MEAS_COARSE", MGO_MEAS_COARSE, 0, 0, false},
@@ -79,9 +82,10 @@ const std::vector<Reg> kReadOnlyRegs = {
     {"COUNT_SAT", MGO_COUNT_SAT, 0, 0, false},
     {"COUNT_TRIGGER", MGO_COUNT_TRIGGER, 0, 0, false},
     {"MEAS_TONES", MGO_MEAS_TONES, 0, 0, false},
+    {"ID", MGO_ID, MGO_ID_RESET, 0, false},
 };
 
-const std::vector<uint32_t> kUnmapped = {0x04C, 0x050, 0x07C, 0x0A8, 0x0FC, 0x100, 0x1FC, 0x600, 0x800, 0xFFC};
+const std::vector<uint32_t> kUnmapped = {0x04C, 0x050, 0x07C, 0x0A8, 0x0F8, 0x100, 0x1FC, 0x600, 0x800, 0xFFC};
 
 struct Resp {
   uint32_t data;
@@ -115,7 +119,12 @@ class Bench {
     top_->eval();
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    top_->contextp()->coveragep()->write();
+#endif
+  }
 
   Vtb_cfg *top() { return top_.get(); }
   uint64_t cycle() const { return cycle_; }
@@ -306,11 +315,7 @@ void test_reset(Bench &bench) {
   }
   for (const Reg &reg : kReadOnlyRegs) {
     uint32_t value = bench.read(reg.offset);
-    uint32_t expected = reg.reset;
-    if (reg.offset == MGO_STATUS) {
-      expected = MGO_STATUS_TABLE_OPEN_MASK;
-    }
-    bench.check(value == expected, std::string(reg.name) + " reset " + hex(value));
+    bench.check(value == reg.reset, std::string(reg.name) + " reset " + hex(value));
   }
   bench.check(bench.read(MGO_CTRL) == MGO_CTRL_RESET, "CTRL reset");
   bench.check(bench.read(MGO_IRQ_STATUS) == MGO_IRQ_STATUS_RESET, "IRQ_STATUS reset");
@@ -319,6 +324,47 @@ void test_reset(Bench &bench) {
     bench.check(bench.read(MGO_SP_TAP(i * 17)) == 0, "SP tap reset");
     bench.check(bench.read(MGO_PILOT(i * 31)) == 0, "pilot reset");
   }
+}
+
+// Probe every word of the window and record what the design answers. The register document
+// check (check.py) compares this record with the document and the C header.
+void probe_map(Bench &bench) {
+  std::printf("map: probing every word of the receiver window\n");
+  constexpr uint32_t kWindowBytes = 0x2000;
+  constexpr uint32_t kPageBytes = 0x100;
+  constexpr int kCommandCycles = 64;
+  std::vector<Resp> reset_reads;
+
+  // Read every word before any write, for the reset values
+  for (uint32_t offset = 0; offset < kWindowBytes; offset += 4) {
+    reset_reads.push_back(bench.apb(false, offset));
+  }
+
+  // Write ones, then zeros, then restore, giving commands time to finish on the first page
+  FILE *out = std::fopen("register_map.txt", "w");
+  if (out == nullptr) {
+    bench.check(false, "cannot write register_map.txt");
+    return;
+  }
+  std::fprintf(out, "# offset read_error write_error reset before ones zeros\n");
+  for (uint32_t offset = 0; offset < kWindowBytes; offset += 4) {
+    const int settle = offset < kPageBytes ? kCommandCycles : 0;
+    const Resp before = bench.apb(false, offset);
+    const Resp write = bench.apb(true, offset, 0xFFFFFFFFu);
+    bench.tick(settle);
+    const Resp ones = bench.apb(false, offset);
+    bench.apb(true, offset, 0);
+    bench.tick(settle);
+    const Resp zeros = bench.apb(false, offset);
+    bench.apb(true, offset, before.data);
+    bench.tick(settle);
+    const Resp &reset = reset_reads[offset / 4];
+    std::fprintf(out, "0x%04x %d %d 0x%08x 0x%08x 0x%08x 0x%08x\n", offset, reset.error ? 1 : 0, write.error ? 1 : 0,
+                 reset.data, before.data, ones.data, zeros.data);
+  }
+  std::fclose(out);
+  bench.write(MGO_IRQ_STATUS, MGO_IRQ_ALL_MASK);
+  bench.check(bench.read(MGO_IRQ_STATUS) == 0, "IRQ_STATUS not clear after the map probe");
 }
 
 // Access types, byte strobes and address timing
@@ -696,6 +742,7 @@ int main(int argc, char **argv) {
   context->randReset(2);
   Bench bench(context.get());
   test_reset(bench);
+  probe_map(bench);
   test_access(bench);
   test_tables(bench);
   test_commit(bench);
