@@ -90,6 +90,9 @@ test-%:
 # Line and branch coverage of the runs of make test, toggles too on the unit runs, outside CI.
 # The listen-power test holds the whole quad, so it is built like the top-level tests.
 COVERAGE_BUILD := $(BUILD)/coverage
+# The counters that coverage adds inside always_comb blocks make Verilator report loops it cannot
+# order statically (UNOPTFLAT). That costs simulation speed only, and make lint checks the design without them.
+COVERAGE_WAIVERS := -Wno-UNOPTFLAT
 COVERAGE_TOP_TESTS := top top_macros listen_power
 COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_TOP_TESTS),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
 
@@ -97,10 +100,10 @@ coverage:
 	@rm -rf $(COVERAGE_BUILD)
 	@start=$$(date +%s); status=0; \
 	echo "coverage: unit runs with line, branch and toggle coverage"; \
-	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line --coverage-toggle" \
+	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line --coverage-toggle $(COVERAGE_WAIVERS)" \
 	  dv/run_tests.sh $(COVERAGE_UNIT_TESTS) || status=1; \
 	echo "coverage: top-level runs with line and branch coverage"; \
-	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line" \
+	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line $(COVERAGE_WAIVERS)" \
 	  dv/run_tests.sh $(COVERAGE_TOP_TESTS) || status=1; \
 	python3 dv/coverage.py $(COVERAGE_BUILD) || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s"; \

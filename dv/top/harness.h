@@ -13,6 +13,7 @@
 #include "Vmgo_ofdmrx.h"
 #include "air.h"
 #include "channel.h"
+#include "coverage.h"
 #include "scoreboard.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -190,8 +191,9 @@ class Bench {
     top->eval();
   }
 
-  // Write line coverage, one file per bench of the run
+  // Write the functional bins, and line coverage with one file per bench of the run
   ~Bench() {
+    fcov::coverage().write("functional_coverage.txt");
 #if VM_COVERAGE
     static int benches = 0;
     context->coveragep()->write(benches++ == 0 ? "coverage.dat" : "coverage_" + std::to_string(benches) + ".dat");
@@ -228,6 +230,7 @@ class Bench {
 
   // Drive reset for a number of cycles, in functional mode with test_en low
   void reset(int cycles) {
+    fcov::coverage().reset_asserted();
     top->rst_n = 0;
     top->test_en = 0;
     in_reset = true;
@@ -403,6 +406,7 @@ class Bench {
       if (gain_valid && get_bits(top->gain_ready, r, 1)) {
         const int step = int(int8_t(uint8_t(get_bits(top->gain_step, 6 * r, 6) << 2)) >> 2);
         a.front_end.step(step);
+        fcov::coverage().gain_step(step);
         a.gain_steps.push_back({step, a.accept_cycle.size()});
         std::printf("[%10llu] rx%d gain step %+d dB after %zu samples, front-end gain %+d dB\n",
                     (unsigned long long)cycle, r, step, a.accept_cycle.size(), a.front_end.gain_db);
@@ -418,6 +422,7 @@ class Bench {
           fail("rx" + std::to_string(r) + " output changed while stalled at cycle " + std::to_string(cycle));
       }
       a.held = out_valid && !a.ready;
+      if (a.held && !in_reset) fcov::coverage().output_stall(beat.user >> 14 & 3);
       a.held_beat = beat;
       if (out_valid && a.ready && !in_reset) {
         if (!a.active) {
