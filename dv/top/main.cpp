@@ -1187,6 +1187,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_corner.h"
 #include "tests_ft.h"
 #include "tests_perf.h"
+#include "tests_cov.h"
 
 }  // namespace
 
@@ -1236,6 +1237,9 @@ int main(int argc, char** argv) {
   if (test == "late_header_end") return test_late_header_end(seed);
   if (test == "late_header_preempted") return test_late_header_preempted(seed);
   if (test == "late_header_overrun") return test_late_header_overrun(seed);
+  if (test == "coarse_overflow") return test_coarse_overflow(seed);
+  if (test == "coarse_single_peak") return test_coarse_single_peak(seed);
+  if (test == "guard_minimum") return test_guard_minimum(seed);
   if (test == "perf_loss") return test_perf_loss(seed);
   if (test == "perf_detect") return test_perf_detect(seed);
   if (test == "perf_false_alarm") return test_perf_false_alarm(seed);

@@ -1,0 +1,254 @@
+// Coarse-sum and guard runs
+
+// Coarse estimates seen on one receiver, each with the input samples accepted before it
+struct CoarseLog {
+  std::vector<std::pair<int64_t, uint32_t>> detector;  // (samples, frequency word)
+  std::vector<int64_t> refreshes;                       // samples
+};
+
+void watch_coarse(CoarseLog (&logs)[NumRx]) {
+  fcov::coverage().listener = [&logs](int rx, int kind, int a, int b) {
+    if (kind == fcov::EvDetectorCoarse) logs[rx].detector.push_back({int64_t(uint32_t(b)), uint32_t(a)});
+    if (kind == fcov::EvRefresh) logs[rx].refreshes.push_back(int64_t(uint32_t(b)));
+  };
+}
+
+// Shape of the short preamble and the guard of a run's packets
+struct PreambleShape {
+  int guard = 0;             // samples before LTS1, N/4 when zero
+  int periods = 16;          // short-preamble periods before the cut
+  int cut = 0;               // samples taken off the start of the preamble
+  double preamble_gain = 1;  // amplitude of the preamble against the rest of the packet
+};
+
+// Set up one receiver like prepare(), with its own preamble and guard
+// Returns the model's reading of every packet, empty when the model misses one.
+std::vector<ModelPacket> cov_prepare(Bench& bench, int r, const RxPlan& plan, const PreambleShape& shape,
+                                     uint64_t seed) {
+  RxAgent& a = bench.rx[r];
+  a.active = true;
+  a.air = make_air_interface(plan.n, plan.cp, shape.guard ? shape.guard : plan.n / 4, seed * 7 + r);
+  a.air.periods = shape.periods;
+  apply_plan(a, plan);
+  a.lengths = plan.lengths;
+
+  // Shorten and scale the preamble of every packet
+  a.packets.clear();
+  a.starts.clear();
+  double at = plan.lead_in;
+  std::vector<Burst> bursts;
+  for (size_t j = 0; j < plan.lengths.size(); ++j) {
+    TxPacket packet = make_packet(a.air, plan.lengths[j], seed * 1000 + r * 100 + j);
+    packet.wave.erase(packet.wave.begin(), packet.wave.begin() + shape.cut);
+    packet.lts1_start -= shape.cut;
+    packet.data_start -= shape.cut;
+    for (int i = 0; i < a.air.sp_length() - shape.cut; ++i) packet.wave[i] *= shape.preamble_gain;
+    a.packets.push_back(packet);
+    a.starts.push_back(at);
+    at += double(packet.wave.size()) + plan.gap;
+  }
+  for (size_t j = 0; j < a.packets.size(); ++j) bursts.push_back({&a.packets[j].wave, a.starts[j]});
+  a.received = render_stream(bursts, int(at) + 200, a.channel, seed * 31 + r);
+  const double noise_per_part = std::sqrt(a.received.noise_variance / 2.0);
+  a.quant_shift = std::clamp(int(std::floor(std::log2(noise_per_part))), 0, 15);
+
+  Scoreboard& sb = a.scoreboard;
+  sb.air = &a.air;
+  sb.header_symbols = a.header_symbols;
+  sb.expected.clear();
+  for (int length : plan.lengths) sb.expected.push_back({length, 0});
+  sb.on_header_done = [&bench, &a](int pkt) {
+    const size_t index = a.scoreboard.results.size();
+    a.replies.push_back({bench.cycle + uint64_t(a.decoder_delay), pkt, a.lengths.at(index)});
+  };
+
+  // Read every planned packet with the model at the front end's initial gain
+  std::vector<cplx> samples;
+  FrontEnd front_end;
+  for (const cplx& value : a.received.samples) {
+    const uint32_t word = front_end.sample(value);
+    samples.push_back(cplx(int16_t(word & 0xFFFF), int16_t(word >> 16)));
+  }
+  std::vector<ModelPacket> models;
+  int from = 0;
+  for (size_t j = 0; j < plan.lengths.size(); ++j) {
+    ModelPacket model = model_receive(samples, from, plan.lengths[j], a.air, model_config(a));
+    if (!model.found || model.trigger > a.starts[j] + a.packets[j].lts1_start) return {};
+    from = model.end;
+    models.push_back(model);
+  }
+  return models;
+}
+
+void print_shape(int r, const RxPlan& plan, const AirInterface& air, const PreambleShape& shape,
+                 const std::vector<ModelPacket>& models) {
+  std::printf("rx%d: N %d, CP %d, guard %d, preamble %d samples at %.0f LSB rms, carrier %+.0f Hz, %.1f dB, %zu "
+              "packets\n",
+              r, plan.n, plan.cp, air.guard, air.sp_length() - shape.cut, plan.amplitude * shape.preamble_gain,
+              plan.carrier_hz, plan.snr_db, plan.lengths.size());
+  for (size_t j = 0; j < models.size(); ++j)
+    std::printf("rx%d packet %zu: model trigger %d, %zu short-preamble peaks or refreshing ticks, detector %+.1f Hz, "
+                "coarse %+.1f Hz\n",
+                r, j, models[j].trigger, models[j].sp_peaks.size(), models[j].detector_coarse * SampleRate,
+                models[j].coarse * SampleRate);
+}
+
+// Preamble loud and long enough for the coarse sum to pass its overflow point, 2^46 in one part
+int test_coarse_overflow(uint64_t seed) {
+  Bench bench(seed);
+  bench.watchdog = 3000000;
+  const RxPlan plan{.n = 256, .cp = 64, .smooth = 1, .carrier_hz = 1500.0, .snr_db = 25.0, .lengths = {4}};
+  PreambleShape shape{.periods = 800, .preamble_gain = 100.0};
+  if (!plusarg("periods").empty()) shape.periods = std::stoi(plusarg("periods"));
+  if (!plusarg("gain").empty()) shape.preamble_gain = std::stod(plusarg("gain"));
+  const std::vector<ModelPacket> models = cov_prepare(bench, 0, plan, shape, seed);
+  if (models.empty()) {
+    bench.fail("the model misses the planned packet");
+    return finish(bench, "coarse_overflow");
+  }
+  print_shape(0, plan, bench.rx[0].air, shape, models);
+
+  // Sum the lag-L products between the model's first and last short-preamble point
+  const RxAgent& a = bench.rx[0];
+  const ModelPacket& model = models[0];
+  std::vector<cplx> fed;
+  FrontEnd front_end;
+  for (const cplx& value : a.received.samples) {
+    const uint32_t word = front_end.sample(value);
+    fed.push_back(cplx(int16_t(word & 0xFFFF), int16_t(word >> 16)));
+  }
+  cplx sum = 0.0;
+  for (int k = model.sp_peaks.front() + 1; k <= model.sp_peaks.back(); ++k) sum += fed[k] * std::conj(fed[k - a.air.lag]);
+  const double largest = std::max(std::abs(sum.real()), std::abs(sum.imag()));
+  std::printf("rx0: lag-%d products from sample %d to %d sum to %.3g + %.3gj, largest part 2^%.2f\n", a.air.lag,
+              model.sp_peaks.front() + 1, model.sp_peaks.back(), sum.real(), sum.imag(), std::log2(largest));
+  if (largest < 1.2 * std::pow(2.0, 46) && !has_plusarg("below"))
+    bench.fail("the preamble does not carry the coarse sum past 1.2 * 2^46");
+
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (bench.error.empty() && bring_up(bench, {0}) && run_traffic(bench)) {
+    std::printf("[%10llu] closing record received\n", (unsigned long long)bench.cycle);
+    check_numerics(bench, 0, 0.5);
+
+    // Coarse word against the model's estimate over the same products
+    const PacketResult& got = a.scoreboard.results.at(0);
+    const double bound = 16384.0 / a.air.lag + 1100.0;
+    const double difference = double(got.record.coarse) - model.coarse * TurnScale;
+    std::printf("rx0: coarse word %d, model %.1f, difference %.1f words, bound %.0f\n", got.record.coarse,
+                model.coarse * TurnScale, difference, bound);
+    if (std::abs(difference) > bound)
+      bench.fail("coarse word " + std::to_string(difference) + " words from the model's, bound " +
+                 std::to_string(bound));
+    check_counters(bench);
+  }
+  return finish(bench, "coarse_overflow");
+}
+
+// A preamble so short that fine timing sees at most one short-preamble point, so the detector's estimate stays
+int test_coarse_single_peak(uint64_t seed) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  CoarseLog logs[NumRx];
+  watch_coarse(logs);
+  const RxPlan plan{.n = 256, .cp = 64, .smooth = 1, .carrier_hz = 3100.0, .snr_db = 25.0, .lengths = {4, 4}};
+
+  // Shorten the preamble 8 samples at a time until the model keeps the detector's estimate for every packet
+  PreambleShape shape{.periods = 8};
+  std::vector<ModelPacket> models;
+  for (; shape.cut <= 8 * 64 - 128; shape.cut += 8) {
+    models = cov_prepare(bench, 0, plan, shape, seed);
+    const bool single = !models.empty() && std::all_of(models.begin(), models.end(), [](const ModelPacket& m) {
+      return m.sp_peaks.size() == 1;
+    });
+    if (single) break;
+  }
+  if (shape.cut > 8 * 64 - 128) {
+    bench.fail("no preamble length leaves the model one short-preamble point and its packets");
+    return finish(bench, "coarse_single_peak");
+  }
+  print_shape(0, plan, bench.rx[0].air, shape, models);
+
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (bring_up(bench, {0}) && run_traffic(bench)) {
+    std::printf("[%10llu] closing records received\n", (unsigned long long)bench.cycle);
+    check_numerics(bench, 0, 0.5);
+
+    // Every record carries the detector's estimate at its trigger, and fine timing made no refresh
+    const RxAgent& a = bench.rx[0];
+    std::printf("rx0: %zu detector estimates, %zu fine-timing refreshes\n", logs[0].detector.size(),
+                logs[0].refreshes.size());
+    if (!logs[0].refreshes.empty())
+      bench.fail("fine timing refreshed the coarse frequency after " + std::to_string(logs[0].refreshes.front()) +
+                 " samples");
+    for (size_t j = 0; j < a.scoreboard.results.size(); ++j) {
+      const Record& record = a.scoreboard.results[j].record;
+      uint32_t detector = 0;
+      bool seen = false;
+      for (const auto& [samples, word] : logs[0].detector)
+        if (samples <= int64_t(record.window_start)) {
+          detector = word;
+          seen = true;
+        }
+      std::printf("rx0 packet %zu: coarse word %d, detector estimate %d, model detector %.1f words\n", j,
+                  record.coarse, int32_t(detector), models[j].detector_coarse * TurnScale);
+      if (!seen || uint32_t(record.coarse) != detector)
+        bench.fail("rx0 packet " + std::to_string(j) + " coarse word is not the detector's estimate at its trigger");
+    }
+    check_counters(bench);
+  }
+  return finish(bench, "coarse_single_peak");
+}
+
+// Smallest guard that the fine-timing guard rule allows, G >= 11 + D + TIMING_ADVANCE + M_sp - L - 1
+int minimum_guard(const AirInterface& air) {
+  return std::max(8, 11 + HistoryDepth + TimingAdvance + air.sp_tap_count - air.lag - 1);
+}
+
+// Every FFT size with the smallest guard of the configuration rule
+int test_guard_minimum(uint64_t seed) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  CoarseLog logs[NumRx];
+  watch_coarse(logs);
+  const double carriers[NumRx] = {36600.0, -30000.0, 21000.0, -36600.0};
+  for (int r = 0; r < NumRx; ++r) {
+    const int n = 128 << r;
+    const RxPlan plan{.n = n, .cp = n / 8, .smooth = 1, .carrier_hz = carriers[r], .ready_probability = 0.8,
+                      .stall_max = 8, .lengths = {3, 3}, .lead_in = 700.0 + 17.3 * r};
+    const PreambleShape shape{.guard = minimum_guard(make_air_interface(n, n / 8, n / 4, seed * 7 + r))};
+    const std::vector<ModelPacket> models = cov_prepare(bench, r, plan, shape, seed);
+    if (models.empty()) bench.fail("rx" + std::to_string(r) + ": the model misses a planned packet");
+    print_shape(r, plan, bench.rx[r].air, shape, models);
+  }
+  if (!bench.error.empty()) return finish(bench, "guard_minimum");
+
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (bring_up(bench, {0, 1, 2, 3}) && run_traffic(bench)) {
+    std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+    for (int r = 0; r < NumRx; ++r) {
+      check_numerics(bench, r, 0.5);
+
+      // The last refresh of each packet comes before its LTS1 window
+      const RxAgent& a = bench.rx[r];
+      int64_t previous = 0;
+      for (size_t j = 0; j < a.scoreboard.results.size(); ++j) {
+        const Record& record = a.scoreboard.results[j].record;
+        const int64_t lts1 = int64_t(record.window_start) - 2 * a.air.n - a.air.cp;
+        int64_t last = -1;
+        for (int64_t samples : logs[r].refreshes)
+          if (samples > previous && samples <= lts1 + a.air.n) last = samples;
+        std::printf("rx%d packet %zu: LTS1 window at sample %lld, last refresh after %lld samples (margin %lld)\n", r,
+                    j, (long long)lts1, (long long)last, (long long)(lts1 - last));
+        if (last > lts1)
+          bench.fail("rx" + std::to_string(r) + " packet " + std::to_string(j) +
+                     ": a coarse refresh came after the LTS1 window had started");
+        previous = lts1 + a.air.n;
+      }
+    }
+    check_counters(bench);
+  }
+  return finish(bench, "guard_minimum");
+}
