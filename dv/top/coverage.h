@@ -9,6 +9,8 @@
 #include <string>
 #include <vector>
 
+#include "verilated.h"
+
 namespace fcov {
 
 // Event kinds of the probes in tb_cov_seq_probe.sv and tb_cov_core_probe.sv
@@ -102,8 +104,10 @@ class Coverage {
   // A run can watch every probe event
   std::function<void(int rx, int kind, int a, int b)> listener;
 
-  // Events from the probes
+  // Events from the probes. The random state before the first reset is ignored, as the harness does for
+  // assertions.
   void event(const char* scope, int kind, int a, int b) {
+    if (!Verilated::threadContextp()->assertOn()) return;
     const int rx = receiver(scope);
     if (listener) listener(rx, kind, a, b);
     switch (kind) {
@@ -122,10 +126,9 @@ class Coverage {
                 hit(abort_name(bin.cause_name, place));
                 known = true;
               }
-          if (!known) {
-            hit("abort outside the specified causes and places");
-            std::printf("coverage: rx%d abort cause %d closed a packet in %s\n", rx, a, place_name(place));
-          }
+          std::printf("[%10llu] coverage: rx%d closes a packet with cause %d in %s\n",
+                      (unsigned long long)(Verilated::threadContextp()->time() / 2), rx, a, place_name(place));
+          if (!known) hit("abort outside the specified causes and places");
           if (a == 5) hit("header result lost (HEADER_TIMEOUT)");
         }
         break;

@@ -19,7 +19,15 @@ struct PreambleShape {
   int periods = 16;          // short-preamble periods before the cut
   int cut = 0;               // samples taken off the start of the preamble
   double preamble_gain = 1;  // amplitude of the preamble against the rest of the packet
+  bool chirp = false;        // a constant-envelope period instead of the air interface's
 };
+
+// Period of unit magnitude, exp(j*pi*n^2/L), whose periodic autocorrelation is zero off its peak for even L
+std::vector<cplx> chirp_period(int lag) {
+  std::vector<cplx> period(lag);
+  for (int n = 0; n < lag; ++n) period[n] = std::polar(1.0, M_PI * double(n) * double(n) / double(lag));
+  return period;
+}
 
 // Set up one receiver like prepare(), with its own preamble and guard
 // Returns the model's reading of every packet, empty when the model misses one.
@@ -29,6 +37,10 @@ std::vector<ModelPacket> cov_prepare(Bench& bench, int r, const RxPlan& plan, co
   a.active = true;
   a.air = make_air_interface(plan.n, plan.cp, shape.guard ? shape.guard : plan.n / 4, seed * 7 + r);
   a.air.periods = shape.periods;
+  if (shape.chirp) {
+    a.air.sp_period = chirp_period(a.air.lag);
+    a.air.sp_taps = quantize_taps(a.air.sp_period, a.air.sp_tap_count);
+  }
   apply_plan(a, plan);
   a.lengths = plan.lengths;
 
@@ -93,14 +105,17 @@ void print_shape(int r, const RxPlan& plan, const AirInterface& air, const Pream
                 models[j].coarse * SampleRate);
 }
 
-// Preamble loud and long enough for the coarse sum to pass its overflow point, 2^46 in one part
+// Preamble loud and long enough for the coarse sum to pass its overflow point, 2^46 in one part. A
+// constant-envelope period at 32,000 LSB stays below clipping, so the products are the largest that an
+// unclipped input gives.
 int test_coarse_overflow(uint64_t seed) {
   Bench bench(seed);
   bench.watchdog = 3000000;
   const RxPlan plan{.n = 256, .cp = 64, .smooth = 1, .carrier_hz = 1500.0, .snr_db = 25.0, .lengths = {4}};
-  PreambleShape shape{.periods = 800, .preamble_gain = 100.0};
+  PreambleShape shape{.periods = 1400, .preamble_gain = 16.0, .chirp = true};
   if (!plusarg("periods").empty()) shape.periods = std::stoi(plusarg("periods"));
   if (!plusarg("gain").empty()) shape.preamble_gain = std::stod(plusarg("gain"));
+  if (has_plusarg("random_period")) shape.chirp = false;
   const std::vector<ModelPacket> models = cov_prepare(bench, 0, plan, shape, seed);
   if (models.empty()) {
     bench.fail("the model misses the planned packet");
