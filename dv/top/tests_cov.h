@@ -268,7 +268,9 @@ int test_guard_minimum(uint64_t seed) {
   return finish(bench, "guard_minimum");
 }
 
-// The shortest cyclic prefix at every FFT size, with output stalls
+// The shortest cyclic prefix at every FFT size, with output stalls. A symbol then lasts only N + 8 samples, so
+// the sink must take a tone in most cycles: at N = 512 a sink that is ready in a third of the cycles lets the
+// next window find no free FFT buffer (OVERRUN).
 int test_cp_minimum(uint64_t seed) {
   Bench bench(seed);
   bench.watchdog = 1500000;
@@ -277,9 +279,9 @@ int test_cp_minimum(uint64_t seed) {
        .lengths = {3, 4}, .lead_in = 600.29},
       {.n = 256, .cp = 8, .smooth = 2, .carrier_hz = -11000.0, .ready_probability = 0.9, .stall_max = 4,
        .lengths = {4, 3}, .lead_in = 650.71},
-      {.n = 512, .cp = 8, .smooth = 0, .carrier_hz = 7000.0, .ready_probability = 0.7, .stall_max = 16,
+      {.n = 512, .cp = 8, .smooth = 0, .carrier_hz = 7000.0, .ready_probability = 0.9, .stall_max = 4,
        .lengths = {3, 3}, .lead_in = 700.46},
-      {.n = 1024, .cp = 8, .smooth = 1, .carrier_hz = -33000.0, .ready_probability = 0.8, .stall_max = 8,
+      {.n = 1024, .cp = 8, .smooth = 1, .carrier_hz = -33000.0, .ready_probability = 0.9, .stall_max = 4,
        .lengths = {3, 2}, .lead_in = 750.13, .loop_gain = 64},
   };
   return run_quad(bench, plans, seed, "cp_minimum");
