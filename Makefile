@@ -92,18 +92,21 @@ test-%:
 COVERAGE_BUILD := $(BUILD)/coverage
 # The counters that coverage adds inside always_comb blocks make Verilator report loops it cannot
 # order statically (UNOPTFLAT). That costs simulation speed only, and make lint checks the design without them.
-COVERAGE_WAIVERS := -Wno-UNOPTFLAT
+# Splitting the generated functions keeps the C++ compile of the coverage tables to minutes.
+COVERAGE_ARGS := -Wno-UNOPTFLAT --output-split-cfuncs 1000
 COVERAGE_TOP_TESTS := top top_macros listen_power
 COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_TOP_TESTS),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
 
+# Runs built with coverage take about twice as long, so their wall-clock limit is raised.
+coverage: export MGO_TEST_TIMEOUT ?= 2400
 coverage:
 	@rm -rf $(COVERAGE_BUILD)
 	@start=$$(date +%s); status=0; \
 	echo "coverage: unit runs with line, branch and toggle coverage"; \
-	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line --coverage-toggle $(COVERAGE_WAIVERS)" \
+	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line --coverage-toggle $(COVERAGE_ARGS)" \
 	  dv/run_tests.sh $(COVERAGE_UNIT_TESTS) || status=1; \
 	echo "coverage: top-level runs with line and branch coverage"; \
-	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line $(COVERAGE_WAIVERS)" \
+	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line $(COVERAGE_ARGS)" \
 	  dv/run_tests.sh $(COVERAGE_TOP_TESTS) || status=1; \
 	python3 dv/coverage.py $(COVERAGE_BUILD) || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s"; \

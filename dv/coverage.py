@@ -80,6 +80,15 @@ def main():
     if not files:
         print("FAIL coverage: no coverage data files under " + build)
         return 1
+
+    # Every run must have written its data, or its test would count as not run
+    silent = []
+    for log in sorted(glob.glob(os.path.join(build, "*", "*", "sim.log"))):
+        run = os.path.dirname(log)
+        if not glob.glob(os.path.join(run, "coverage*.dat")):
+            silent.append(os.path.relpath(run, build))
+    for run in silent:
+        print(f"run {run} wrote no coverage data")
     merged = os.path.join(build, "merged", "coverage.dat")
     os.makedirs(os.path.dirname(merged), exist_ok=True)
     print(f"merging {len(files)} coverage data files into {merged}")
@@ -181,6 +190,9 @@ def main():
         print(f"  {name:64} {count:10d}{'  EMPTY' if count == 0 else ''}")
     print(f"{len(bins) - len(empty)} of {len(bins)} functional bins hit")
 
+    if silent:
+        print(f"FAIL coverage: {len(silent)} runs wrote no coverage data")
+        return 1
     if below:
         print(f"FAIL coverage: below {LINE_TARGET:.0f}% lines or {BRANCH_TARGET:.0f}% branches in {', '.join(below)}")
         return 1
