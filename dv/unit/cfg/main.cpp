@@ -660,6 +660,17 @@ void test_status(Bench &bench) {
   bench.check(bench.read(MGO_COUNT_TRIGGER) == static_cast<uint32_t>(triggers), "COUNT_TRIGGER");
   bench.check(bench.read(MGO_COUNT_PKT) == ends, "COUNT_PKT");
   bench.check(bench.read(MGO_COUNT_ABORT) == aborts, "COUNT_ABORT");
+
+  // Every register of the first page reads the same with paddr bits 1:0 set
+  std::printf("status: paddr bits 1:0 ignored on every register\n");
+  for (uint32_t offset = 0; offset < 0x100; offset += 4) {
+    const Resp aligned = bench.apb(false, offset);
+    for (uint32_t low = 1; low < 4; ++low) {
+      const Resp other = bench.apb(false, offset | low);
+      bench.check(other.error == aligned.error && other.data == aligned.data,
+                  "read at " + hex(offset | low) + " differs from " + hex(offset));
+    }
+  }
 }
 
 // Register gate, opened by configuration writes and commits only
