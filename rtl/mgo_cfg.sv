@@ -181,9 +181,9 @@ module mgo_cfg
   assign hit_status = hit_page0 && (paddr[7:2] == RegStatus[7:2]);
   assign hit_irq_status = hit_page0 && (paddr[7:2] == RegIrqStatus[7:2]);
   assign hit_irq_mask = hit_page0 && (paddr[7:2] == RegIrqMask[7:2]);
-  assign hit_cfg = hit_page0 && (paddr[7:0] >= RegFftCfg[7:0]) && (paddr[7:0] <= RegPilotLoop[7:0]);
-  assign hit_meas = hit_page0 && (paddr[7:0] >= RegMeasCoarse[7:0]) &&
-      (paddr[7:0] <= RegMeasTones[7:0]);
+  assign hit_cfg = hit_page0 && (paddr[7:2] >= RegFftCfg[7:2]) && (paddr[7:2] <= RegPilotLoop[7:2]);
+  assign hit_meas = hit_page0 && (paddr[7:2] >= RegMeasCoarse[7:2]) &&
+      (paddr[7:2] <= RegMeasTones[7:2]);
   assign hit_id = hit_page0 && (paddr[7:2] == RegId[7:2]);
   assign hit_tone = (paddr >= TableTones);
   assign hit_flop_table = (paddr >= TableSpTaps) &&
@@ -487,21 +487,21 @@ module mgo_cfg
         end
       end
     end else if (hit_meas) begin
-      unique case (paddr[7:0])
-        RegMeasCoarse[7:0]: reg_rdata = meas_q.coarse_freq;
-        RegMeasFine[7:0]: reg_rdata = meas_q.fine_freq;
-        RegMeasPower[7:0]: reg_rdata = meas_q.power;
-        RegMeasNoise[7:0]: reg_rdata = meas_q.noise;
-        RegMeasClose[7:0]: begin
+      unique case (paddr[7:2])
+        RegMeasCoarse[7:2]: reg_rdata = meas_q.coarse_freq;
+        RegMeasFine[7:2]: reg_rdata = meas_q.fine_freq;
+        RegMeasPower[7:2]: reg_rdata = meas_q.power;
+        RegMeasNoise[7:2]: reg_rdata = meas_q.noise;
+        RegMeasClose[7:2]: begin
           reg_rdata[3:0]   = meas_cause_q;
           reg_rdata[5:4]   = meas_pkt_q;
           reg_rdata[31:16] = meas_symbols_q;
         end
-        RegCountPkt[7:0]: reg_rdata = count_pkt_q;
-        RegCountAbort[7:0]: reg_rdata = count_abort_q;
-        RegCountSat[7:0]: reg_rdata = count_sat_q;
-        RegCountTrigger[7:0]: reg_rdata = count_trigger_q;
-        RegMeasTones[7:0]: reg_rdata = meas_tones_q;
+        RegCountPkt[7:2]: reg_rdata = count_pkt_q;
+        RegCountAbort[7:2]: reg_rdata = count_abort_q;
+        RegCountSat[7:2]: reg_rdata = count_sat_q;
+        RegCountTrigger[7:2]: reg_rdata = count_trigger_q;
+        RegMeasTones[7:2]: reg_rdata = meas_tones_q;
         default: reg_rdata = '0;
       endcase
     end else if (hit_id) begin
