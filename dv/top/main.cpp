@@ -1241,6 +1241,7 @@ int main(int argc, char** argv) {
   if (test == "coarse_single_peak") return test_coarse_single_peak(seed);
   if (test == "guard_minimum") return test_guard_minimum(seed);
   if (test == "cp_minimum") return test_cp_minimum(seed);
+  if (test == "abort_places") return test_abort_places(seed);
   if (test == "perf_loss") return test_perf_loss(seed);
   if (test == "perf_detect") return test_perf_detect(seed);
   if (test == "perf_false_alarm") return test_perf_false_alarm(seed);

@@ -286,3 +286,109 @@ int test_cp_minimum(uint64_t seed) {
   };
   return run_quad(bench, plans, seed, "cp_minimum");
 }
+
+// Abort causes in TRAIN and in the back end, an early header result and a soft reset while disabled
+// Receiver 0 is aborted by the host in TRAIN, receiver 1 loses its input in TRAIN, receiver 2 is aborted by the
+// host while its first packet's last symbols wait behind a stalled sink, and receiver 3 gets every header result as
+// soon as the first tone of the packet leaves. Every second packet must end normally.
+int test_abort_places(uint64_t seed) {
+  Bench bench(seed);
+  bench.watchdog = 2000000;
+  const RxPlan plans[NumRx] = {
+      {.n = 256, .cp = 32, .smooth = 1, .carrier_hz = 12000.0, .lengths = {4, 4}, .lead_in = 600.3},
+      {.n = 128, .cp = 16, .smooth = 0, .carrier_hz = -21000.0, .lengths = {4, 4}, .lead_in = 640.6, .gap = 1200},
+      {.n = 512, .cp = 64, .smooth = 2, .carrier_hz = 5000.0, .lengths = {4, 4}, .lead_in = 680.2, .gap = 2000},
+      {.n = 256, .cp = 64, .smooth = 1, .carrier_hz = -30000.0, .lengths = {4, 4}, .lead_in = 720.9},
+  };
+  for (int r = 0; r < NumRx; ++r) prepare(bench, r, plans[r], seed);
+  const int causes[NumRx] = {MGO_CAUSE_HOST_ABORT, MGO_CAUSE_INPUT_STALL, MGO_CAUSE_HOST_ABORT, MGO_CAUSE_END};
+  for (int r = 0; r < NumRx; ++r) bench.rx[r].scoreboard.expected[0].cause = causes[r];
+  if (!bench.error.empty()) return finish(bench, "abort_places");
+
+  // Answer receiver 3 from its first tone on, never after its header
+  RxAgent& early = bench.rx[3];
+  early.scoreboard.on_header_done = nullptr;
+
+  // Follow the receiver states through the probes
+  int state[NumRx] = {};
+  int previous[NumRx] = {};
+  fcov::coverage().listener = [&state](int rx, int kind, int a, int) {
+    if (kind == fcov::EvState) state[rx] = a;
+  };
+
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  const bool up = bring_up(bench, {0, 1, 2, 3}, [&bench](int r) {
+    if (r == 3) bench.write(r, MGO_CTRL, MGO_CTRL_SOFT_RESET_MASK);
+  });
+  if (!up) return finish(bench, "abort_places");
+
+  bool aborted_train = false, stalled_train = false, aborted_back = false;
+  uint64_t resume_input = 0, release_sink = 0;
+  size_t answered = 0, beats_seen = 0;
+  const bool done = bench.run_until(
+      [&] {
+        // Host abort in TRAIN
+        if (!aborted_train && state[0] == MGO_STATE_TRAIN) {
+          aborted_train = true;
+          bench.write(0, MGO_CTRL, MGO_CTRL_ENABLE_MASK | MGO_CTRL_ABORT_MASK);
+          std::printf("[%10llu] rx0 in TRAIN, host abort\n", (unsigned long long)bench.cycle);
+        }
+
+        // Input stall in TRAIN, resumed after the stall timeout
+        if (!stalled_train && state[1] == MGO_STATE_TRAIN) {
+          stalled_train = true;
+          bench.rx[1].streaming = false;
+          resume_input = bench.cycle + 6000;
+          std::printf("[%10llu] rx1 in TRAIN, input stopped\n", (unsigned long long)bench.cycle);
+        }
+        if (resume_input && bench.cycle >= resume_input) {
+          resume_input = 0;
+          bench.start_stream(1);
+        }
+
+        // Host abort of a packet that left the front, behind a stalled sink
+        if (!aborted_back && previous[2] == MGO_STATE_TRACK && state[2] == MGO_STATE_LISTEN) {
+          aborted_back = true;
+          bench.rx[2].stall_left = 1000000;
+          bench.write(2, MGO_CTRL, MGO_CTRL_ENABLE_MASK | MGO_CTRL_ABORT_MASK);
+          release_sink = bench.cycle + 3000;
+          std::printf("[%10llu] rx2 left TRACK, sink stopped, host abort\n", (unsigned long long)bench.cycle);
+        }
+        if (release_sink && bench.cycle >= release_sink) {
+          release_sink = 0;
+          bench.rx[2].stall_left = 0;
+        }
+        for (int r = 0; r < NumRx; ++r) previous[r] = state[r];
+
+        // Early header results
+        for (; beats_seen < early.output_log.size(); ++beats_seen) {
+          const Tuser user = Tuser::decode(early.output_log[beats_seen].user);
+          if (user.first_symbol && user.first_tone && answered < early.lengths.size()) {
+            early.replies.push_back({bench.cycle + 5, user.pkt, early.lengths[answered++]});
+            std::printf("[%10llu] rx3 first tone of packet %d, header result in 5 cycles\n",
+                        (unsigned long long)bench.cycle, user.pkt);
+          }
+        }
+
+        for (const RxAgent& a : bench.rx)
+          if (!a.input_done() || !a.scoreboard.done()) return false;
+        return true;
+      },
+      "every closing record");
+  fcov::coverage().listener = nullptr;
+  if (!done) return finish(bench, "abort_places");
+  std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+  if (!aborted_train || !stalled_train || !aborted_back)
+    bench.fail("a receiver never reached the state of its abort");
+
+  // Numerics of the packets that ended, each searched by the model from its own start
+  for (int r = 0; r < NumRx && bench.error.empty(); ++r) {
+    const RxAgent& a = bench.rx[r];
+    for (size_t j = 0; j < a.scoreboard.results.size(); ++j)
+      if (a.scoreboard.results[j].record.end)
+        check_packet(bench, r, j, std::max(0, int(a.starts[j]) - 200), 0.5);
+  }
+  check_counters(bench);
+  return finish(bench, "abort_places");
+}
