@@ -107,7 +107,8 @@ void print_shape(int r, const RxPlan& plan, const AirInterface& air, const Pream
 
 // Preamble loud and long enough for the coarse sum to pass its overflow point, 2^46 in one part. A
 // constant-envelope period at 32,000 LSB stays below clipping, so the products are the largest that an
-// unclipped input gives.
+// unclipped input gives. With +random_period the air interface's period is clipped in both parts instead
+// (coarse_clipped), and +below drops the requirement on the sum.
 int test_coarse_overflow(uint64_t seed) {
   Bench bench(seed);
   bench.watchdog = 3000000;
@@ -116,10 +117,11 @@ int test_coarse_overflow(uint64_t seed) {
   if (!plusarg("periods").empty()) shape.periods = std::stoi(plusarg("periods"));
   if (!plusarg("gain").empty()) shape.preamble_gain = std::stod(plusarg("gain"));
   if (has_plusarg("random_period")) shape.chirp = false;
+  const std::string name = shape.chirp ? "coarse_overflow" : "coarse_clipped";
   const std::vector<ModelPacket> models = cov_prepare(bench, 0, plan, shape, seed);
   if (models.empty()) {
     bench.fail("the model misses the planned packet");
-    return finish(bench, "coarse_overflow");
+    return finish(bench, name);
   }
   print_shape(0, plan, bench.rx[0].air, shape, models);
 
@@ -157,7 +159,7 @@ int test_coarse_overflow(uint64_t seed) {
                  std::to_string(bound));
     check_counters(bench);
   }
-  return finish(bench, "coarse_overflow");
+  return finish(bench, name);
 }
 
 // A preamble so short that fine timing sees at most one short-preamble point, so the detector's estimate stays
