@@ -818,6 +818,250 @@ data tone nearest to minus the carrier offset, where the ingress filter leaves i
      - 0 in 14,336,000 samples
      - At most 1 per 10^6 samples
 
+Coverage
+--------
+
+``make coverage`` rebuilds every test of ``make test`` with Verilator coverage and runs each of its runs with the
+same seeds: the unit tests with line, branch and toggle coverage, and the top-level tests (``dv/top``,
+``dv/top_macros`` and the listen-power test, which holds the whole quad) with line and branch coverage.
+``dv/coverage.py`` merges the data files of all runs with ``verilator_coverage``, adds each point up over its
+instances and builds, and prints the figures per unit of ``rtl/`` and per file. The checkers of ``rtl/chk`` and the
+testbench files are left out, and nothing else is excluded. A source line counts as reached when a line or branch
+point of Verilator that spans it was hit. A branch is one arm of an ``if``, ``case`` or ``?:``, including the
+implicit ``else`` of an ``if`` without one. The target is 90 % of the lines and 90 % of the branches of every unit.
+The points that no run reached are written to ``build/coverage/merged/uncovered.txt``, and the functional bins of
+the top-level runs (below) are printed after the figures. The target is not part of ``make test`` and runs outside
+CI. The target fails when a run fails or a unit misses the target.
+
+You run it with ``make coverage``. The measurement below was taken on the RTL of this release before the rebuilt
+fine timing, with MGO_BUILD_JOBS=2 and MGO_TEST_JOBS=3 on 8 cores that other jobs loaded to a load average of 20
+to 26. It took about 50 minutes: 17 for the unit tests, 6 to build the top-level harness and 22 for its runs, with
+the macro and listen-power builds and runs alongside. Every run passed except the three listed in
+``dv/known_fail.txt``, which failed as they do in ``make test``.
+
+.. list-table:: Line and branch coverage per unit (``make coverage``)
+   :header-rows: 1
+   :widths: 16 20 20 24 20
+
+   * - Unit
+     - Lines
+     - Branches
+     - Toggles (unit runs)
+     - Target
+   * - Configuration
+     - 99.1 % (229/231)
+     - 100.0 % (76/76)
+     - 83.1 % of 1,964
+     - Met
+   * - Sequencer
+     - 98.3 % (344/350)
+     - 100.0 % (128/128)
+     - 73.1 % of 2,862
+     - Met
+   * - Ingress
+     - 97.3 % (178/183)
+     - 98.5 % (65/66)
+     - 81.5 % of 1,792
+     - Met
+   * - Detector
+     - 97.6 % (285/292)
+     - 89.3 % (100/112)
+     - 96.0 % of 7,134
+     - Missed (branches)
+   * - Derotator
+     - 96.3 % (155/161)
+     - 98.6 % (71/72)
+     - 88.7 % of 2,344
+     - Met
+   * - Fine timing
+     - 98.1 % (1,263/1,288)
+     - 98.4 % (433/440)
+     - 93.2 % of 14,706
+     - Met
+   * - FFT
+     - 98.1 % (721/735)
+     - 96.2 % (202/210)
+     - 95.6 % of 9,120
+     - Met
+   * - Channel estimator
+     - 98.9 % (449/454)
+     - 99.4 % (153/154)
+     - 93.5 % of 4,300
+     - Met
+   * - Pilot tracking
+     - 99.0 % (405/409)
+     - 96.6 % (143/148)
+     - 96.4 % of 8,112
+     - Met
+   * - Equalizer
+     - 98.0 % (553/564)
+     - 97.4 % (111/114)
+     - 86.0 % of 13,180
+     - Met
+   * - Egress
+     - 100.0 % (123/123)
+     - 100.0 % (30/30)
+     - 87.8 % of 2,310
+     - Met
+   * - FIFO, SRAM wrapper, clock gate, reset synchronizer
+     - 100.0 % (51/51)
+     - 100.0 % (28/28)
+     - 99.5 % of 1,418
+     - Met
+   * - Top level (``mgo_ofdmrx``)
+     - 100.0 % (9/9)
+     - 100.0 % (2/2)
+     - None
+     - Met
+
+The detector misses the branch target by one branch. Toggle coverage has no target and is printed for the unit
+runs only.
+
+Points not reached
+~~~~~~~~~~~~~~~~~~
+
+85 lines and 38 branches were not reached. Verilator 5.052 does not count an ``if`` arm whose body is a
+``return`` inside a function: ``magnitude()`` of ``mgo_fft_capture.sv`` ran 7.0 million times, its ``else`` arm
+3.5 million times and its ``if`` arm, which must have taken the rest, zero times. Arms of that form are therefore
+listed as not measured, and whether a run reaches them is not known from these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Lines and branches
+     - Reason
+   * - Arms that end in ``return`` inside a function: ``mgo_chanest_smooth.sv`` 289–292, ``mgo_derot_cordic.sv``
+       156–159, ``mgo_detect.sv`` 159–160 and 186–189, ``mgo_eq_cmul.sv`` 119–122, ``mgo_eq_scale.sv`` 239–242,
+       ``mgo_fft_bfly.sv`` 110–113, ``mgo_fft_capture.sv`` 96–97, ``mgo_fft_engine.sv`` 136–139 and 364–365,
+       ``mgo_finetime.sv`` 160–163, ``mgo_finetime_corr.sv`` 125–128 and 141–144, ``mgo_finetime_taprot.sv``
+       50–53, ``mgo_ingress.sv`` 134–137
+     - Not measured (see above). Most are the saturation arms of rounding functions and the clamps of a tap
+       count outside 8 to 64
+   * - Constant functions: ``mgo_derot_cordic.sv`` 41–42, ``mgo_pilot_cordic.sv`` 26–27, ``mgo_finetime_freq.sv``
+       100–106
+     - Evaluated at elaboration for constant tables, never at run time
+   * - ``default`` arms: ``mgo_cfg.sv`` 283 and 505, ``mgo_eq_phasor.sv`` 267–269, ``mgo_fft_bufmgr.sv`` 181,
+       ``mgo_fft_engine.sv`` 208, ``mgo_finetime_angle.sv`` 105, ``mgo_ingress_agc.sv`` 196, ``mgo_pilot.sv``
+       377, ``mgo_pilot_loop.sv`` 158, ``mgo_recip_seed.sv`` 74, ``mgo_seq.sv`` 414 and 429
+     - Cannot be reached. Each case lists every value its selector takes: the constant tables have an entry for
+       every index, and the state registers are reset and only loaded with listed states
+   * - Clamps of values outside the configuration rules: ``mgo_detect.sv`` 66 (W = 0) and 423 (HOLD_COUNT = 0),
+       ``mgo_detect_coarse.sv`` 53, ``mgo_finetime.sv`` 195–196 (L outside 16 to 128)
+     - Reached only by settings outside the configuration rules of the interface specification, which no run
+       programs
+   * - Saturating counters: ``mgo_detect.sv`` 424, ``mgo_finetime.sv`` 246
+     - Reached only after 2\ :sup:`n` − 1 counts without a reset of the counter (a trigger run or a search
+       longer than any packet), which no run holds
+   * - Hold arms of enables: ``mgo_detect.sv`` 439, ``mgo_detect_coarse.sv`` 90 and 216,
+       ``mgo_detect_metric.sv`` 49, 147 and 158
+     - Cannot be reached. The implicit ``else`` (hold) of an enable whose flops sit behind a clock gate that
+       opens only with that enable, so the block never runs with the enable low
+   * - Wait arms: ``mgo_pilot.sv`` 368 and ``mgo_pilot_loop.sv`` 125, 132, 137 and 148
+     - A state that waits for the shared CORDIC or multiplier. In every run the resource was free when the state
+       was entered. Whether it can be busy there was not analysed
+   * - ``mgo_fft_bufmgr.sv`` 146
+     - A capture signal that names the other buffer while this one captures. Only one buffer captures at a
+       time, and no run reached it
+   * - ``mgo_eq_cmul.sv`` 115
+     - Cannot be reached. The ``else`` of ``if (Shift > 0)`` in the rounding function, which only the instance
+       with a positive Shift uses
+   * - ``mgo_fft_bufmgr.sv`` 90, 91 and 224
+     - Both buffers waiting, or both queued, in the same cycle, and a capture that ends while the other buffer
+       is in flight. Reachable with a short CP and a slow sink; no run reaches them
+   * - ``mgo_finetime_freq.sv`` 742–743
+     - Noise above 2\ :sup:`32` − 1 LSB², which needs an input near full scale with a very low SNR; no run
+       reaches it
+   * - ``mgo_seq.sv`` 381–382 and 407–408
+     - A soft reset requested while DISABLED and while in ABORT. ``abort_places`` requests one while
+       DISABLED; no run requests one in ABORT
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+The top-level harness counts the modes and corner cases below in every run of ``dv/top`` and ``dv/top_macros``.
+Two probes that only observe, ``tb_cov_seq_probe`` bound into every sequencer and ``tb_cov_core_probe`` bound into
+every receiver core, report events through DPI to the counters of ``dv/top/coverage.h``. The harness itself
+counts output stalls, gain steps and ``rst_n``. Events before the first reset are ignored, as the harness does for
+assertions. Each run writes its counts to ``functional_coverage.txt`` in its run folder, and ``make coverage``
+adds them up and prints every bin with its count.
+
+.. list-table:: Bins
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bin
+     - Counted when
+   * - End record, N × CP class
+     - An end record is requested, by the FFT size and the CP class (8, between 8 and N/4, N/4)
+   * - Abort cause × place
+     - An abort record is requested, by its cause and where the packet was: the front in ACQUIRE, TRAIN or
+       TRACK, waiting behind the front for its header result, or in the back end after the front. Only the
+       22 pairs that the interface specification allows are bins, and any other pair is counted apart
+   * - Slip and insert
+     - Pilot tracking moves a window later (slip) or earlier (insert)
+   * - Output stall
+     - ``m_axis_tvalid`` high and ``m_axis_tready`` low, during a tone or during a closing record
+   * - Gain step up, down
+     - A gain step is accepted, by its sign
+   * - Saturated input
+     - The ingress counts a saturated sample
+   * - Header result
+     - A result is accepted before the last header symbol was equalized (early) or after it (late, the
+       equalizer waits), a result is accepted for a packet waiting behind a newer one, a result finds no packet
+       that waits for it (discarded), or a packet closes with HEADER_TIMEOUT (lost)
+   * - Preemption
+     - A preemption candidate confirms or fails
+   * - Mode change
+     - A commit is applied on one receiver while another has a packet at the front, and such a commit changes
+       N or CP
+   * - Resets in mid-packet
+     - A soft reset is requested with a packet open, or ``rst_n`` is asserted while a receiver has a packet at
+       the front
+Runs for points that no other run reaches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are part of ``make test-top`` (``dv/top/tests_cov.h``). Their expected values come from the model, and
+each also makes the numeric checks of the other top-level runs (loss within 0.5 dB of the model, frequency within
+0.02·fs/N of the true offset, noise, reliability, power) and the counter check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Run
+     - Content
+   * - ``coarse_overflow``
+     - One packet at N = 256 with a short preamble of 1,400 periods whose period is the constant-envelope chirp
+       exp(jπn²/L) at 32,000 LSB, below clipping. The lag-L products between the model's first and last
+       short-preamble point must sum to more than 1.2·2\ :sup:`46` in one part, so that the coarse sum passes its
+       overflow point, and the record's coarse word must lie within 2\ :sup:`14`/L + 1,100 words of the model's
+       estimate over the same products
+   * - ``coarse_single_peak``
+     - Two packets at N = 256 and +3.1 kHz whose short preamble is shortened 8 samples at a time until the model
+       finds every packet with a single short-preamble point. Fine timing must make no coarse refresh, and every
+       record's coarse word must equal the detector's estimate at its trigger (read from the detector's output
+       by the core probe)
+   * - ``guard_minimum``
+     - Two packets per receiver at N = 128 to 1,024 with CP = N/8 and the smallest guard that the fine-timing
+       guard and refresh rules of the interface specification allow with the run's settings. The last coarse
+       refresh of every packet must come before the first sample of its LTS1 window is accepted
+   * - ``cp_minimum``
+     - CP = 8 at every FFT size, two packets per receiver with output stalls. With a symbol of N + 8 samples the
+       sink must take most tones: at N = 512 a sink that was ready in about a third of the cycles (probability
+       0.7, stalls up to 16 cycles) let the next window find no free FFT buffer, and the packet closed with
+       OVERRUN, so the run uses a sink that is ready with probability 0.9 and stalls up to 4 cycles
+   * - ``coarse_clipped``
+     - ``coarse_overflow`` with the air interface's own period at 100 times the level, so that nearly every
+       preamble sample is clipped in both parts, and 100 periods, which keeps the sum below its overflow point.
+       The coarse word must lie within the same bound of the model's estimate
+   * - ``abort_places``
+     - Two packets per receiver. Receiver 0 is aborted by the host in TRAIN, receiver 1 loses its input in TRAIN
+       until INPUT_STALL, and receiver 2 is aborted by the host once its first packet has left TRACK while the
+       sink is stopped. Receiver 3 is soft reset while DISABLED before it is enabled, and its decoder answers
+       each packet 5 cycles after the packet's first tone, before the last header symbol. Each first packet must
+       close with its cause (END for receiver 3) and each second packet must end within 0.5 dB of the model
+
 Mutants
 -------
 
