@@ -1,4 +1,4 @@
-// Coarse-sum and guard runs
+// Runs for points that other runs do not reach
 
 // Coarse estimates seen on one receiver, each with the input samples accepted before it
 struct CoarseLog {
