@@ -830,14 +830,16 @@ testbench files are left out, and nothing else is excluded. A source line counts
 point of Verilator that spans it was hit. A branch is one arm of an ``if``, ``case`` or ``?:``, including the
 implicit ``else`` of an ``if`` without one. The target is 90 % of the lines and 90 % of the branches of every unit.
 The points that no run reached are written to ``build/coverage/merged/uncovered.txt``, and the functional bins of
-the top-level runs (below) are printed after the figures. The target is not part of ``make test`` and runs outside
-CI. The target fails when a run fails or a unit misses the target.
+the top-level runs (below) are printed after the figures. ``make coverage`` is not part of ``make test`` and runs
+outside CI. It fails when a run fails, a run writes no coverage data or a unit misses the target.
 
 You run it with ``make coverage``. The measurement below was taken on the RTL of this release before the rebuilt
-fine timing, with MGO_BUILD_JOBS=2 and MGO_TEST_JOBS=3 on 8 cores that other jobs loaded to a load average of 20
-to 26. It took about 50 minutes: 17 for the unit tests, 6 to build the top-level harness and 22 for its runs, with
-the macro and listen-power builds and runs alongside. Every run passed except the three listed in
-``dv/known_fail.txt``, which failed as they do in ``make test``.
+fine timing landed, with MGO_BUILD_JOBS=2 and MGO_TEST_JOBS=3 on 8 cores that other jobs loaded to a load
+average of about 20. It took 2,774 s (46 minutes). Runs built with coverage take about twice as long as in
+``make test``, so the target raises the runner's wall-clock limit to 2,400 s unless MGO_TEST_TIMEOUT is set. Every
+run passed except the three listed in ``dv/known_fail.txt``, which failed as they do in ``make test``, and
+``coarse_clipped`` (see below). Verilator gives a package function points only in a build that never calls it,
+so packages are printed apart and not held to the target.
 
 .. list-table:: Line and branch coverage per unit (``make coverage``)
    :header-rows: 1
@@ -973,8 +975,8 @@ listed as not measured, and whether a run reaches them is not known from these f
      - Noise above 2\ :sup:`32` − 1 LSB², which needs an input near full scale with a very low SNR; no run
        reaches it
    * - ``mgo_seq.sv`` 381–382 and 407–408
-     - A soft reset requested while DISABLED and while in ABORT. ``abort_places`` requests one while
-       DISABLED; no run requests one in ABORT
+     - A soft reset requested in LISTEN and in ABORT. ``abort_places`` requests one in LISTEN since after
+       this measurement; no run requests one in ABORT, which lasts only until the closing records are queued
 
 Functional coverage
 ~~~~~~~~~~~~~~~~~~~
@@ -1018,6 +1020,179 @@ adds them up and prints every bin with its count.
    * - Resets in mid-packet
      - A soft reset is requested with a packet open, or ``rst_n`` is asserted while a receiver has a packet at
        the front
+Every run of ``make test-top`` and ``make test-top_macros`` counts these bins. The counts of the measurement above
+are in the table below, with the runs that fill each bin.
+
+.. list-table:: Functional bins (``make coverage``)
+   :header-rows: 1
+   :widths: 46 12 42
+
+   * - Bin
+     - Count
+     - Runs or reason
+   * - End record, N = 128, CP = 8
+     - 32
+     - ``cp_minimum``, ``perf_loss_128_cp8_0db``, ``window_position``
+   * - End record, N = 128, 8 < CP < N/4
+     - 406
+     - ``abort_places``, ``agc_levels``, ``drift_slip``, ``fine_freq_128`` and 2 more
+   * - End record, N = 128, CP = N/4
+     - 518
+     - ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes``, ``detect_3db`` and 22 more
+   * - End record, N = 256, CP = 8
+     - 2
+     - ``cp_minimum``
+   * - End record, N = 256, 8 < CP < N/4
+     - 229
+     - ``abort_places``, ``agc_levels``, ``drift_slip``, ``fine_freq_256`` and 8 more
+   * - End record, N = 256, CP = N/4
+     - 94
+     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 20 more
+   * - End record, N = 512, CP = 8
+     - 2
+     - ``cp_minimum``
+   * - End record, N = 512, 8 < CP < N/4
+     - 283
+     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 22 more
+   * - End record, N = 512, CP = N/4
+     - 12
+     - ``false_alarm_512``, ``false_alarm_then_packet``, ``mode_change_isolation``
+   * - End record, N = 1024, CP = 8
+     - 2
+     - ``cp_minimum``
+   * - End record, N = 1024, 8 < CP < N/4
+     - 411
+     - ``abort_records``, ``abort_records_stalled``, ``agc_levels``, ``coarse_edge`` and 23 more
+   * - End record, N = 1024, CP = N/4
+     - 35
+     - ``abort_while_older_finishes``, ``coarse_edge``, ``e2e_quad``, ``latency_1024`` and 2 more
+   * - Abort NOT_CONFIRMED in ACQUIRE
+     - 71
+     - ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes``, ``false_alarm_1024`` and 8 more
+   * - Abort NO_LTS in ACQUIRE
+     - 6
+     - ``abort_records``, ``abort_records_stalled``, ``false_alarm_then_packet``, ``multipath_cp4_0db`` and 2 more
+   * - Abort PREEMPTED in ACQUIRE
+     - 0
+     - No run. It needs a candidate that confirms while the detection in front of it is still in ACQUIRE, which the preemption runs do not produce
+   * - Abort PREEMPTED in TRAIN
+     - 2
+     - ``abort_records``, ``abort_records_stalled``
+   * - Abort PREEMPTED in waiting behind the front
+     - 3
+     - ``abort_records``, ``abort_records_stalled``, ``late_header_preempted``
+   * - Abort HEADER_ERROR in TRACK
+     - 3
+     - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``
+   * - Abort HEADER_ERROR in waiting behind the front
+     - 0
+     - No run. No run answers a waiting packet with ``hdr_ok`` low
+   * - Abort HEADER_TIMEOUT in TRACK
+     - 6
+     - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``, ``late_header_overrun``
+   * - Abort HEADER_TIMEOUT in waiting behind the front
+     - 1
+     - ``late_header_lost``
+   * - Abort BAD_LENGTH in TRACK
+     - 8
+     - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``
+   * - Abort BAD_LENGTH in waiting behind the front
+     - 0
+     - No run. No run answers a waiting packet with a length outside H to MAX_LENGTH
+   * - Abort OVERRUN in ACQUIRE
+     - 0
+     - No run. It needs both FFT buffers held by an older packet when a new detection starts its circular capture
+   * - Abort OVERRUN in TRAIN
+     - 1
+     - ``perf_loss_128_cp32_cp8_0db``
+   * - Abort OVERRUN in TRACK
+     - 2
+     - ``abort_records``, ``abort_records_stalled``
+   * - Abort INPUT_STALL in ACQUIRE
+     - 2
+     - ``abort_records``, ``abort_records_stalled``
+   * - Abort INPUT_STALL in TRAIN
+     - 1
+     - ``abort_places``
+   * - Abort INPUT_STALL in TRACK
+     - 2
+     - ``abort_records``, ``abort_records_stalled``
+   * - Abort HOST_ABORT in ACQUIRE
+     - 2
+     - ``abort_records``, ``abort_records_stalled``
+   * - Abort HOST_ABORT in TRAIN
+     - 1
+     - ``abort_places``
+   * - Abort HOST_ABORT in TRACK
+     - 7
+     - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``, ``soft_reset_isolation`` and 1 more
+   * - Abort HOST_ABORT in waiting behind the front
+     - 0
+     - No run. No run aborts while a packet waits behind a newer one
+   * - Abort HOST_ABORT in back end after the front
+     - 1
+     - ``abort_places``
+   * - Abort outside the specified causes and places
+     - 0
+     - Must stay empty: a pair that the interface specification does not allow
+   * - Window adjust late (slip)
+     - 14
+     - ``drift_slip``, ``drift_slip_1024``, ``perf_loss_128_cp32_cp8_0db``, ``perf_loss_128_cp8_0db``
+   * - Window adjust early (insert)
+     - 11
+     - ``drift_slip``, ``drift_slip_1024``, ``perf_loss_128_cp32_cp8_0db``
+   * - Output stall during a tone
+     - 1,963,795
+     - ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes``, ``agc_levels`` and 44 more
+   * - Output stall during a closing record
+     - 172,477
+     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 45 more
+   * - Gain step up
+     - 18
+     - ``agc_levels``, ``rst_n_mid_packet``, ``saturation``, ``soft_reset_isolation`` and 1 more
+   * - Gain step down
+     - 21
+     - ``agc_levels``, ``rst_n_mid_packet``, ``saturation``, ``soft_reset_isolation`` and 1 more
+   * - Saturated input sample
+     - 10,303
+     - ``coarse_clipped``, ``coarse_overflow``, ``saturation``, ``weak_after_strong``
+   * - Header result early (before the last header symbol)
+     - 2
+     - ``abort_places``
+   * - Header result late (equalizer waiting)
+     - 1,745
+     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 49 more
+   * - Header result of a packet waiting behind a newer one
+     - 308
+     - ``abort_records``, ``abort_records_stalled``, ``fine_freq_1024``, ``host_abort_and_header`` and 4 more
+   * - Header result lost (HEADER_TIMEOUT)
+     - 7
+     - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``, ``late_header_lost`` and 1 more
+   * - Header result discarded (no packet waits for it)
+     - 6
+     - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``, ``late_header_lost`` and 1 more
+   * - Preemption confirmed
+     - 2
+     - ``abort_records``, ``abort_records_stalled``
+   * - Preemption failed
+     - 9
+     - ``false_alarm_1024``, ``false_alarm_128``, ``false_alarm_256``, ``false_alarm_512`` and 1 more
+   * - Commit on one receiver while another has a packet at the front
+     - 11
+     - ``abort_records``, ``abort_records_stalled``, ``late_header_end``, ``late_header_lost`` and 4 more
+   * - Commit changing N or CP while another receiver has a packet at the front
+     - 3
+     - ``mode_change``, ``mode_change_isolation``
+   * - Soft reset with a packet open
+     - 2
+     - ``soft_reset_isolation``, ``soft_reset_traffic``
+   * - Soft reset with no packet open
+     - 1
+     - ``abort_places``
+   * - ``rst_n`` with a packet at the front of a receiver
+     - 2
+     - ``reset_first_cycle``, ``rst_n_mid_packet``
+
 Runs for points that no other run reaches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1054,11 +1229,14 @@ each also makes the numeric checks of the other top-level runs (loss within 0.5 
    * - ``coarse_clipped``
      - ``coarse_overflow`` with the air interface's own period at 100 times the level, so that nearly every
        preamble sample is clipped in both parts, and 100 periods, which keeps the sum below its overflow point.
-       The coarse word must lie within the same bound of the model's estimate
+       The coarse word must lie within the same bound of the model's estimate. It does not: the word is 1,516
+       words from the model's (bound 1,356), so the run is a known failure. The difference is the same with 800
+       periods, past the overflow point (1,772 words), and with the rebuilt fine timing and its model (1,803
+       words), and its cause has not been found
    * - ``abort_places``
      - Two packets per receiver. Receiver 0 is aborted by the host in TRAIN, receiver 1 loses its input in TRAIN
        until INPUT_STALL, and receiver 2 is aborted by the host once its first packet has left TRACK while the
-       sink is stopped. Receiver 3 is soft reset while DISABLED before it is enabled, and its decoder answers
+       sink is stopped. Receiver 3 is soft reset in LISTEN before its first packet, and its decoder answers
        each packet 5 cycles after the packet's first tone, before the last header symbol. Each first packet must
        close with its cause (END for receiver 3) and each second packet must end within 0.5 dB of the model
 

@@ -27,9 +27,15 @@ UNITS = [
     ("top", ("mgo_ofdmrx", "mgo_rx_core")),
 ]
 
+# Verilator gives a package function points only in a build that never calls it, so packages are printed
+# but not held to the target
+UNMEASURED = ("packages",)
+
 
 def unit_of(path):
     name = os.path.basename(path)
+    if name.endswith("_pkg.sv"):
+        return "packages"
     for unit, prefixes in UNITS:
         if any(name == p + ".sv" or name.startswith(p + "_") for p in prefixes):
             return unit
@@ -142,7 +148,7 @@ def main():
     below = []
     print()
     print(f"{'Unit or file':34} {'Lines':>15} {'Branches':>15} {'Toggles (unit runs)':>22}  Target")
-    units = [u for u, _ in UNITS] + ["other"]
+    units = [u for u, _ in UNITS] + ["other", "packages"]
     for unit in units:
         if unit not in stats:
             continue
@@ -151,11 +157,11 @@ def main():
         branch_pct = percent(s["branch_hit"], s["branch"])
         toggle = f"{percent(s['toggle_hit'], s['toggle']):5.1f}% of {s['toggle']:6d}" if s["toggle"] else "none"
         met = line_pct >= LINE_TARGET and branch_pct >= BRANCH_TARGET
-        if not met:
+        if not met and unit not in UNMEASURED:
             below.append(unit)
         print(f"{unit:34} {line_pct:5.1f}% {s['line_hit']:4d}/{s['line']:<4d} "
               f"{branch_pct:5.1f}% {s['branch_hit']:4d}/{s['branch']:<4d} {toggle:>22}  "
-              f"{'met' if met else 'BELOW'}")
+              f"{'not judged' if unit in UNMEASURED else 'met' if met else 'BELOW'}")
         for path in sorted(p for p in line_hits if unit_of(p) == unit):
             f = stats[path]
             print(f"  {os.path.basename(path):32} {percent(f['line_hit'], f['line']):5.1f}% "
