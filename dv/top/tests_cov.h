@@ -289,7 +289,7 @@ int test_cp_minimum(uint64_t seed) {
   return run_quad(bench, plans, seed, "cp_minimum");
 }
 
-// Abort causes in TRAIN and in the back end, an early header result and a soft reset while disabled
+// Abort causes in TRAIN and in the back end, an early header result and a soft reset while listening
 // Receiver 0 is aborted by the host in TRAIN, receiver 1 loses its input in TRAIN, receiver 2 is aborted by the
 // host while its first packet's last symbols wait behind a stalled sink, and receiver 3 gets every header result as
 // soon as the first tone of the packet leaves. Every second packet must end normally.
@@ -320,10 +320,10 @@ int test_abort_places(uint64_t seed) {
 
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
-  const bool up = bring_up(bench, {0, 1, 2, 3}, [&bench](int r) {
-    if (r == 3) bench.write(r, MGO_CTRL, MGO_CTRL_SOFT_RESET_MASK);
-  });
-  if (!up) return finish(bench, "abort_places");
+  if (!bring_up(bench, {0, 1, 2, 3})) return finish(bench, "abort_places");
+
+  // Soft reset receiver 3 while it listens, before its first packet
+  bench.write(3, MGO_CTRL, MGO_CTRL_ENABLE_MASK | MGO_CTRL_SOFT_RESET_MASK);
 
   bool aborted_train = false, stalled_train = false, aborted_back = false;
   uint64_t resume_input = 0, release_sink = 0;
