@@ -183,7 +183,9 @@ withdrawn without a transfer.
 
 A tone's ``tdata`` holds the equalized value as signed Q3.12 (1.0 is 4096) in bits 15:0 (I) and 31:16 (Q), and the
 reliability :math:`|H|^2/\sigma^2` as unsigned UQ10.6 (1.0 is 64, saturated at 65535) in bits 47:32. A data symbol X of the test
-air interface with unit magnitude therefore comes out near magnitude 4096.
+air interface with unit magnitude therefore comes out near magnitude 4096. Each part of the value is rounded and
+saturated after the phase correction, so a part within ±8 keeps its value when the other part saturates. This
+holds for equalized magnitudes below 32 (see the Equalizer document, section Algorithm).
 
 Closing records
 ~~~~~~~~~~~~~~~
@@ -290,6 +292,26 @@ A packet that starts without the end of the previous one, a preemption or a trig
 packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
 end of the newer packet returns the gain of both. A soft reset restores the gain before the datapath enters
 reset, and ``rst_n`` does not (see Reset).
+
+DC offset
+---------
+
+Each packet has one DC estimate, removed from all of its samples. The detector takes it from the input while no
+packet is received, as the mean of 512 samples that ended at least L + W + K + 1 samples before the trigger (see
+the Detector document, section Packet DC estimate). Its error is the mean of that noise, σ²/512 for a complex
+noise variance σ², and it is not moved by the packet's own signal. A DC residual e lands on the tone nearest to
+minus the carrier offset. When that tone is a data tone, the mean error of the data tones grows by
+N\|e\|²/(N\ :sub:`data`\ σ²), which for this estimate is 0.28 % (0.012 dB) on the test air interface, whose
+data tones are 70 % of N. With AGC_CFG.DC_GAIN set, the estimate is scaled by
+10\ :sup:`S/20` for the sum S of the packet's accepted gain steps, so a front end whose real step differs from the
+requested one leaves a residual (see the Ingress document, section DC removal).
+
+A new estimate needs 1,024 + L + W + K + 1 quiet input samples after a packet's front end closes. After reset or
+enable it needs 512 + L + W + K + 1, or 1,024 + L + W + K + 1 when the DC offset reaches 8·2^QUANT_SHIFT in a part,
+because the samples stay loud while the detector's DC filter settles. A packet that comes sooner after a packet
+uses the last trusted estimate from before. A packet that triggers before the first estimate after reset or enable
+uses a block that may hold a few of its preamble samples or, when no usable block exists, the detector's DC
+filter, which holds part of the preamble.
 
 Header result
 -------------

@@ -101,8 +101,8 @@ Registers not listed keep their reset values.
    * - DET_THRESH
      - T = 0x4000 (0.25), re-arm 0x1000
    * - AGC_CFG, AGC_TIME
-     - Window of 32 samples, target 132 (66 dB), hysteresis 6, 3 steps, DC_SHIFT = 6, settle 32, span 256. The AGC
-       is enabled only in ``agc_levels``
+     - Window of 32 samples, target 132 (66 dB), hysteresis 6, 3 steps, DC_GAIN at its reset value of 1, settle
+       32, span 256. The AGC is enabled only in ``agc_levels``
    * - FT_CFG, FT_THRESH, FT_TIMING
      - 64 short-preamble taps, M = 64 long-training taps (32 at N = 128), 4 confirmation periods, edge fraction
        0.5, both thresholds 0x2000 (ρ² = 0.125), D = 16, timing advance 4, search timeout 1,024
@@ -136,6 +136,13 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    of the energies of the current and the delayed samples, and a trigger when \|P\|² ≥ T·R² has held for K
    samples. The detector's coarse estimate is the angle of P at the trigger over L. The model does not quantize
    the samples as the detector does.
+#. The packet DC estimate of the detector: means of 512-sample blocks of quiet input in integer arithmetic, the
+   guard block after every busy span, the loud count against the blocker's output, the young, trusted and
+   rejected snapshots and the choice at the take, taken two samples after the trigger. The busy spans run from
+   the third sample after each earlier trigger to the detection's end, or to the last sample of its data windows
+   with the length of the packet asked for. The estimate is removed from every sample from the trigger on,
+   scaled with DC_GAIN by the sum of the accepted gain steps from the first sample the harness feeds after each
+   step.
 #. From the sample after the trigger, 16 scale samples, then short-preamble and long-training correlation of the
    derotated stream with the quantized taps (tap counts in whole groups of 8). A result is above its threshold
    when \|c\|² ≥ ρ²·E·P, with E the tap energy and P the energy of the samples correlated.
@@ -154,6 +161,7 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    the edges of the training tones.
 #. Per data symbol, the pilot slope from the lower and upper pilot halves after the timing loop's predicted
    drift, the common phase from the slope-corrected sum, and MMSE equalization with reliability \|H\|²/σ².
+   Each part of the equalized tone is rounded to Q3.12 and saturated to 16 bits after the phase correction.
 #. The carrier and timing loops of pilot tracking with the programmed gains. Their tracking frequency, phase step
    and window adjustments take effect at the start of window m+2, as in the block.
 
@@ -406,10 +414,25 @@ complete the list.
      - Sweep point: N = 256, CP = 64, profile 2, 30 dB, +36.6 kHz and +40 ppm
    * - ``perf_dc_1024``
      - Sweep point with a DC offset of 400 − 240j LSB: N = 1,024, CP = 128, AWGN, 20 dB, 19,531 Hz and 21.345 ppm
+   * - ``perf_dc_1024_30db``
+     - The same at 30 dB and 29,297 Hz with 32.019 ppm, which moves the DC onto data tone −3
    * - ``perf_detect_128``, ``perf_detect_1024``
      - Detection points: 200 packets at N = 128, CP = 16 and 100 packets at N = 1,024, CP = 128
    * - ``perf_false_alarm``
      - False-alarm point: QUANT_SHIFT 9, 250,000 noise samples per receiver
+   * - ``dc_tone_256``, ``dc_tone_1024``
+     - A DC offset of 1,600 − 960j LSB (0.9 times the signal's rms level) on two 6-symbol packets per receiver at
+       30 dB in AWGN with CP = N/8 and the sweep's registers. The carrier moves the DC onto a data tone: 29,297 Hz
+       puts it on tone −3 at N = 1,024, and at N = 256, where one tone spacing exceeds the carrier range,
+       36.6 kHz puts it 0.94 spacings off, nearest tone −1. Every packet must be received, with the
+       post-equalization SNR within 0.5 dB of the model and within 0.5 dB of the model with an ideal DC removal.
+       The SNR on the struck tone is printed for the block, the model and the ideal DC removal
+   * - ``eq_saturation``
+     - Data symbols 20 times (26 dB) louder than the training field and turned by a common phase of 0.11 to
+       −0.46 turns, which the pilots carry, so that the equalized tone is 20·X. The data values have one part of
+       ±1.2 and one of ±0.25, or both of ±0.25, so that \|Z\| reaches 24.5 with one part beyond the output range
+       and the other inside it. One receiver per N, 30 dB. Every part that the model saturates must sit at the
+       same rail, and the parts inside the range must be within 0.5 dB of the model
 
 Every run except ``reset_first_cycle`` and ``rst_n_mid_packet`` waits 16 cycles after ``rst_n`` before its first
 APB access, so that only those runs test the first cycle.
@@ -579,10 +602,15 @@ channel, the detection rate per size with its one-sided 95 % lower confidence bo
 false alarms. It exits non-zero when any point fails. The full sweep takes about an hour with three points at a
 time.
 
-The registers are those of Register settings, with three differences. AGC_CFG.DC_SHIFT keeps its reset value of
-12, which every sweep run reads back after reset and compares with the register map. The loop gains are 64, and
-receivers 0 to 3 use no smoothing, three taps, five taps and no smoothing. The output is stalled at random (ready
-with probability 0.8, stalls of up to 6 cycles).
+The registers are those of Register settings, with three differences. AGC_CFG keeps its reset value in the fields
+that Register settings does not name (DC_GAIN set), and every sweep run reads it back after reset and compares it
+with the register map. FT_TIMING follows the window-placement rule of the interface specification for each CP:
+TIMING_ADVANCE is 4 and HISTORY_DEPTH is CP − 5 up to 16, so that D + TIMING_ADVANCE is 7 at CP = 8, 15 at CP = 16
+and 20 from CP = 32 on (``+depth`` and ``+advance`` override them). The rule counts whole samples from the sample
+that holds the first path, which lies up to one sample before the path itself, so the sum is kept one sample inside
+the CP. With a sum of 16 at CP = 16, 10 of 1,024 windows started 16.1 to 16.6 samples before the first path. The
+loop gains are 64, and receivers 0 to 3 use no smoothing, three taps, five taps and no smoothing. The output is
+stalled at random (ready with probability 0.8, stalls of up to 6 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -596,27 +624,33 @@ with probability 0.8, stalls of up to 6 cycles).
        ``+ppm``), and optionally a DC offset (``+dc``). Each end record is matched to a sent packet by its window
        start. The loss is the model's SNR minus the block's, each 10·log10(Σ\|X\|² / Σ\|Z − X\|²) over every
        packet that both receive, so it is taken on the mean error over the packets. The point passes with at
-       least 20 packets scored and a loss of at most 0.5 dB
+       least 20 packets scored and a loss of at most 0.5 dB. A point with a DC offset must also be within 0.5 dB
+       of the model with an ideal DC removal
    * - ``perf_detect``
      - One-symbol packets with H = 1 at 3 dB in AWGN, each at its own carrier offset drawn from a stratified
        spread over ±36.6 kHz with the matching sampling offset. A packet counts when an end record is matched to
        it and its first data window (closing-record beat 5) starts in the ISI-free part of the cyclic prefix, from
        CP samples before to exactly at the first sample of data symbol 0 after the channel's timing. At least
-       99 % must count
+       99 % must count. The run prints the rate with its one-sided 95 % lower bound
    * - ``perf_false_alarm``
      - Noise only, with QUANT_SHIFT set to ``+qs`` on every receiver and levels of 2^qs·{1, 2^(1/3), 2^(2/3), 2}
        LSB rms per part on receivers 0 to 3, which spans the input range that the register map gives for that
        setting. A false alarm is a trigger (the larger of COUNT_TRIGGER and the closing records). At most one
        per 10^6 samples is allowed
 
+Each stream starts with 1,500 samples of noise, so that the first packet finds a trusted block of the packet DC
+estimate. With a DC offset above 8·2^QUANT_SHIFT the first block after enable holds loud samples while the
+detector's blocker settles from zero, and the first trusted block ends 1,024 + L + W + K + 1 samples after enable.
+Each stream ends with the gap after its last packet and two more symbols of noise, so that a window placed late on
+the last packet (up to 650 samples at 0 dB on profile 2 at N = 1,024, where the model places it alike) is still
+captured while the input runs. With 600 samples after the last packet that window closed with INPUT_STALL.
+
 The multipath profiles of the sweep have an RMS delay spread of exactly CP/8 (profile 1) and CP/4 (profile 2).
 Their taps reach CP samples, and the decay constant is chosen so that the profile cut at CP has the stated spread.
 The other runs cut the taps 8 samples short of the CP, which lowers the spread.
 
-The model receives the input with the block's DC handling. The detector's filter (DET_CFG.DC_SHIFT) runs up to the
-model's trigger, and its estimate there seeds the ingress filter (AGC_CFG.DC_SHIFT), as in the ingress. Every point
-also prints its loss against the same model with an ideal DC removal (the known DC subtracted and the ingress
-filter running from the start of the stream), which shows what the seeding itself costs.
+Every point also prints its loss against the same model with an ideal DC removal (the known DC subtracted and no
+packet DC estimate), which shows what the DC handling itself costs.
 
 .. list-table:: Full sweep
    :header-rows: 1
@@ -632,10 +666,14 @@ filter running from the start of the stream), which shows what the seeding itsel
        +36.6 kHz in steps of 9.15 kHz and at every multiple of the tone spacing in that range, each with its
        sampling offset (132 points)
    * - Detection
-     - N = 128 and 1,024, each with CP = N/8 and N/4, 1,024 packets per size and CP
+     - Every N, each with CP = N/8 and N/4, four runs of 256 packets per size and CP. ``make perf`` prints the
+       rate per size and CP and per size, each with its one-sided 95 % lower bound, and fails a size below 99 %
+       or with fewer than 1,000 packets
    * - False alarms
-     - QUANT_SHIFT of 0 to 13, 256,000 samples per receiver and setting, 14,336,000 samples in all. Settings of 14
-       and 15 are left out, because their input levels of 16,384 LSB rms and more clip the 16-bit input
+     - QUANT_SHIFT of 0 to 13, 256,000 samples per receiver and setting, 14,336,000 samples in all, with the
+       detector registers of the detection runs. Settings of 14 and 15 are left out, because their input levels of
+       16,384 LSB rms and more clip the 16-bit input. ``make perf`` prints the rate with its one-sided 95 % upper
+       bound and fails with fewer than 10^7 samples
 
 Sweep results
 ~~~~~~~~~~~~~
@@ -1349,3 +1387,148 @@ sizes that document states. Every assertion of those proofs is also a concurrent
 ``rtl/mgo_chk.f`` binds into the design, so each one runs in every top-level test and in the listen-power test.
 The assumptions of the egress proof, which model the sequencer and the equalizer, are concurrent assertions
 there as well, so the real neighbours are checked against them.
+
+Gate-level check
+----------------
+
+``make gls`` runs outside CI. It synthesizes one receiver (``mgo_rx_core``) with the synthesis step of the
+layout flow, plays one recorded packet into the netlist in Icarus Verilog and compares every output with the
+RTL's on the same stimulus.
+
+The stimulus comes from the top-level harness. ``make gls`` builds it with a recorder bound to receiver 0
+(``dv/gls``) and runs ``gls_packet``: one packet at N = 128 and CP = 32 with a two-symbol header and two data
+symbols, a 21 kHz carrier offset with the matching sampling offset, 20 dB SNR, frequency smoothing, the pilot
+loops on, random output and gain-step stalls, the header result, and the counter and interrupt accesses at the
+end. The run passes its own checks against the reference model, and it is also a line of ``runs.txt``. The
+recorder writes what receiver 0 sees and drives at every rising edge, one line per cycle, so the stimulus
+includes the configuration and table accesses over APB.
+
+The synthesis reads the layout flow's configuration and adds three settings in ``dv/gls/config.mk``: the
+64 × 64 macro of the fine-timing raw line in the macro list, the clock period for abc (the flow cannot read it
+from an SDC that sets it through a variable), and a memory limit of 8,192 bits, so that the two 512 × 16 twiddle
+tables of the FFT, which are constant and become logic, pass the flow's memory check.
+
+The netlist is simulated with the SG13G2 cell models and ``-gno-specify``, and with the SRAM macro models of
+``dv/sram``, which return X for bits never written and report every access with an unknown enable, address or
+mask. Icarus cannot parse the ``ifnone`` paths of the cell models even when it ignores specify blocks, so a copy
+without them is made in the build folder. Every flop, latch and SRAM bit starts unknown. The testbench applies
+each recorded cycle half a period before the rising edge and samples the outputs just before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Fails when
+   * - Start
+     - A flop or latch of the netlist is known before the first stimulus
+   * - Reset
+     - A flop with an asynchronous reset is unknown in the first cycle after the release of reset, or turns
+       unknown in any later cycle (the first such cycle and flops are printed)
+   * - Outputs
+     - An output bit is unknown, or differs from the RTL's, in any cycle from the release of reset to the end
+   * - Transfers
+     - The output beats, gain steps or APB transfers differ in number or content from the RTL's
+   * - SRAM access
+     - An SRAM model reports an access rule violation
+   * - Progress
+     - The netlist run ends before the last recorded cycle, or takes longer than ``MGO_GLS_TIMEOUT`` seconds
+
+Flops without a reset hold data and are unknown after reset by design. They are counted after reset and at the
+end, and the output and reset checks show whether an unknown value reaches the control state or a port in this
+packet. ``dv/gls/xtrace.py`` traces an unknown net back through the netlist to the flops it comes from, over a
+number of clock edges, from a dump of the top-level nets (``+dump_from=<cycle>``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variable
+     - Effect
+   * - ``MGO_GLS_NETLIST``
+     - Netlist to check instead of synthesizing one
+   * - ``MGO_GLS_RECORD``
+     - Record to play instead of running the harness
+   * - ``MGO_GLS_START=zero``
+     - Diagnostic run in which every flop, latch and SRAM bit starts at 0 (behavioural flop and latch models in
+       a copy of the cell models). It tells a functional difference from an unknown value and always ends with
+       FAIL, because it is not the gate-level check
+   * - ``MGO_GLS_SEED``
+     - Seed of ``gls_packet`` (71)
+   * - ``MGO_GLS_BUILD``
+     - Build folder (``build/gls``)
+   * - ``MGO_BUILD_JOBS``
+     - Cores for Verilator and the flow (2)
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+Measured with ``make gls`` on the RTL of ``8bd7680`` (seed 71). The check fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 60 15
+
+   * - Item
+     - Measured
+     - Result
+   * - Netlist
+     - 450,630 cells, of them 238,192 buffers (``sg13g2_buf_1`` and ``sg13g2_buf_2``), 24,579 flops (8,157 with a
+       reset), 57 clock gates and 7 SRAM macros
+     -
+   * - Stimulus
+     - 19,269 cycles with 186 output beats, 559 APB transfers and no gain step
+     -
+   * - Start
+     - No flop or latch known
+     - Pass
+   * - Reset
+     - Every flop with a reset known after reset, the 16,422 flops without a reset unknown
+     - Pass
+   * - Reset flops later
+     - ``u_detect.u_coarse.coarse_freq[24]`` unknown from cycle 4,658
+     - Fail
+   * - SRAM access
+     - The enable of every macro unknown from cycle 5,324
+     - Fail
+   * - Outputs
+     - Known and equal to the RTL's up to cycle 5,325. ``m_axis_tvalid``, ``m_axis_tdata`` and ``m_axis_tuser``
+       unknown from cycle 5,326, ``s_axis_tready`` from cycle 5,330
+     - Fail
+   * - Transfers
+     - 555 of 559 APB transfers equal (the last four unknown), none of the 186 output beats seen
+     - Fail
+   * - Run time
+     - Flow synthesis 28 minutes at two cores on a loaded machine, the rest 17 minutes
+     -
+
+The unknown values come from flops without a reset. The first flop with a reset to turn unknown takes the
+detector's coarse frequency at the first trigger. Its source is the angle register of the detector's coarse
+CORDIC (``z_q``), which has no reset and is loaded at the trigger. The synthesized next-state logic of that load
+still reads the register's old value, and the old value cancels out in the logic, so in silicon the loaded bit is
+a defined 0. In simulation the old X survives the load. The unknown outputs come through a second path. The
+fine-timing correlator's short-preamble decision (``sp_above``) takes an unknown power from its unreset datapath,
+and the X reaches the sequencer's capture, the FFT, equalizer and egress clock gates and, at cycle 5,326,
+``m_axis_tvalid``. A copy of the netlist in which the 70 CORDIC registers have a reset moves the first unknown
+flop with a reset to the correlator's accumulators (cycle 4,801), and the outputs are still unknown from cycle
+5,326. Whether every such path cancels in silicon has not been shown for the correlator. Either the registers
+on these paths get a reset, or each path is shown to be independent of their initial value.
+
+In a diagnostic run in which every flop, latch and SRAM bit starts at 0 (the Icarus stage of
+``MGO_GLS_START=zero``, with the same cell and SRAM model copies), every output is known and equal to the RTL's
+on all 19,254 cycles after reset, with 186 of 186 output beats and 559 of 559 APB transfers equal, no flop
+unknown and no SRAM access violation. The netlist therefore does what the RTL does on this packet, and the
+failure of the check comes from unknown initial state alone.
+
+Two deliberate test faults, each in a copy of the netlist, show that the comparison sees a wrong netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Deliberate test fault
+     - Reported
+   * - The gate driving ``prdata[2]`` changed from NOR to OR
+     - ``make gls``: ``prdata`` different from cycle 15, 285 of 559 APB transfers equal
+   * - An inverter in place of the buffer before the data input of the ``m_axis_tdata[5]`` flop
+     - Diagnostic run, stopped after 5,910 cycles: ``m_axis_tdata`` different from cycle 4,638

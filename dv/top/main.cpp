@@ -79,6 +79,8 @@ ModelConfig model_config(const RxAgent& agent) {
   config.threshold = DetThreshold / 65536.0;
   config.hold = DetHold;
   config.dc_shift = DetDcShift;
+  config.dc_loud_shift = agent.quant_shift;
+  for (const RxAgent::GainStep& step : agent.gain_steps) config.gain_steps.push_back({int(step.sample), step.step});
   config.edge_fraction = EdgeFraction / 256.0;
   config.sp_threshold = std::sqrt(SpThreshold / 65536.0);
   config.lts_threshold = std::sqrt(LtsThreshold / 65536.0);
@@ -224,13 +226,15 @@ void configure(Bench& bench, int r) {
   bench.write(r, MGO_DET_THRESH,
               MGO_FIELD_SET(MGO_DET_THRESH_THRESHOLD, DetThreshold) |
                   MGO_FIELD_SET(MGO_DET_THRESH_REARM_THRESHOLD, DetRearm));
+  // Keep the fields not named at their reset value, which has DC_GAIN set, as for a DC ahead of the gain
+  const uint32_t agc_named = MGO_AGC_CFG_ENABLE_MASK | MGO_AGC_CFG_WINDOW_LOG2_MASK | MGO_AGC_CFG_TARGET_LEVEL_MASK |
+                             MGO_AGC_CFG_HYSTERESIS_MASK | MGO_AGC_CFG_STEP_LIMIT_MASK;
   bench.write(r, MGO_AGC_CFG,
-              MGO_FIELD_SET(MGO_AGC_CFG_ENABLE, bench.rx[r].agc) |
+              (MGO_AGC_CFG_RESET & ~agc_named) | MGO_FIELD_SET(MGO_AGC_CFG_ENABLE, bench.rx[r].agc) |
                   MGO_FIELD_SET(MGO_AGC_CFG_WINDOW_LOG2, PowerWindowLog2) |
                   MGO_FIELD_SET(MGO_AGC_CFG_TARGET_LEVEL, AgcTarget) |
                   MGO_FIELD_SET(MGO_AGC_CFG_HYSTERESIS, AgcHysteresis) |
-                  MGO_FIELD_SET(MGO_AGC_CFG_STEP_LIMIT, AgcStepLimit) |
-                  MGO_FIELD_SET(MGO_AGC_CFG_DC_SHIFT, DetDcShift));
+                  MGO_FIELD_SET(MGO_AGC_CFG_STEP_LIMIT, AgcStepLimit));
   bench.write(r, MGO_AGC_TIME,
               MGO_FIELD_SET(MGO_AGC_TIME_SETTLE, AgcSettle) | MGO_FIELD_SET(MGO_AGC_TIME_SPAN, AgcSpan));
   bench.write(r, MGO_FT_CFG,
@@ -1186,7 +1190,9 @@ int test_weak_after_strong(uint64_t seed) {
 
 #include "tests_corner.h"
 #include "tests_ft.h"
+#include "tests_gls.h"
 #include "tests_perf.h"
+#include "tests_dc.h"
 #include "tests_cov.h"
 
 }  // namespace
@@ -1245,6 +1251,10 @@ int main(int argc, char** argv) {
   if (test == "perf_loss") return test_perf_loss(seed);
   if (test == "perf_detect") return test_perf_detect(seed);
   if (test == "perf_false_alarm") return test_perf_false_alarm(seed);
+  if (test == "dc_tone_256") return test_dc_tone(seed, 256);
+  if (test == "dc_tone_1024") return test_dc_tone(seed, 1024);
+  if (test == "eq_saturation") return test_eq_saturation(seed);
+  if (test == "gls_packet") return test_gls_packet(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }
