@@ -122,6 +122,7 @@ module mgo_cfg
   logic hit_irq_status;
   logic hit_irq_mask;
   logic hit_meas;
+  logic hit_id;
   logic hit_tables;
   logic hit_flop_table;
   logic hit_tone;
@@ -180,15 +181,16 @@ module mgo_cfg
   assign hit_status = hit_page0 && (paddr[7:2] == RegStatus[7:2]);
   assign hit_irq_status = hit_page0 && (paddr[7:2] == RegIrqStatus[7:2]);
   assign hit_irq_mask = hit_page0 && (paddr[7:2] == RegIrqMask[7:2]);
-  assign hit_cfg = hit_page0 && (paddr[7:0] >= RegFftCfg[7:0]) && (paddr[7:0] <= RegPilotLoop[7:0]);
-  assign hit_meas = hit_page0 && (paddr[7:0] >= RegMeasCoarse[7:0]) &&
-      (paddr[7:0] <= RegMeasTones[7:0]);
+  assign hit_cfg = hit_page0 && (paddr[7:2] >= RegFftCfg[7:2]) && (paddr[7:2] <= RegPilotLoop[7:2]);
+  assign hit_meas = hit_page0 && (paddr[7:2] >= RegMeasCoarse[7:2]) &&
+      (paddr[7:2] <= RegMeasTones[7:2]);
+  assign hit_id = hit_page0 && (paddr[7:2] == RegId[7:2]);
   assign hit_tone = (paddr >= TableTones);
   assign hit_flop_table = (paddr >= TableSpTaps) &&
       (paddr < TablePilots + RxWindowWidth'(4 * NumPilotsMax));
   assign hit_tables = hit_flop_table || hit_tone;
   assign hit_any = hit_ctrl || hit_status || hit_irq_status || hit_irq_mask || hit_cfg ||
-      hit_meas || hit_tables;
+      hit_meas || hit_id || hit_tables;
   assign cfg_index = CfgIndexWidth'((paddr[7:2] - RegFftCfg[7:2]));
 
   always_comb begin
@@ -485,23 +487,25 @@ module mgo_cfg
         end
       end
     end else if (hit_meas) begin
-      unique case (paddr[7:0])
-        RegMeasCoarse[7:0]: reg_rdata = meas_q.coarse_freq;
-        RegMeasFine[7:0]: reg_rdata = meas_q.fine_freq;
-        RegMeasPower[7:0]: reg_rdata = meas_q.power;
-        RegMeasNoise[7:0]: reg_rdata = meas_q.noise;
-        RegMeasClose[7:0]: begin
+      unique case (paddr[7:2])
+        RegMeasCoarse[7:2]: reg_rdata = meas_q.coarse_freq;
+        RegMeasFine[7:2]: reg_rdata = meas_q.fine_freq;
+        RegMeasPower[7:2]: reg_rdata = meas_q.power;
+        RegMeasNoise[7:2]: reg_rdata = meas_q.noise;
+        RegMeasClose[7:2]: begin
           reg_rdata[3:0]   = meas_cause_q;
           reg_rdata[5:4]   = meas_pkt_q;
           reg_rdata[31:16] = meas_symbols_q;
         end
-        RegCountPkt[7:0]: reg_rdata = count_pkt_q;
-        RegCountAbort[7:0]: reg_rdata = count_abort_q;
-        RegCountSat[7:0]: reg_rdata = count_sat_q;
-        RegCountTrigger[7:0]: reg_rdata = count_trigger_q;
-        RegMeasTones[7:0]: reg_rdata = meas_tones_q;
+        RegCountPkt[7:2]: reg_rdata = count_pkt_q;
+        RegCountAbort[7:2]: reg_rdata = count_abort_q;
+        RegCountSat[7:2]: reg_rdata = count_sat_q;
+        RegCountTrigger[7:2]: reg_rdata = count_trigger_q;
+        RegMeasTones[7:2]: reg_rdata = meas_tones_q;
         default: reg_rdata = '0;
       endcase
+    end else if (hit_id) begin
+      reg_rdata = BlockId;
     end
   end
 
