@@ -3,20 +3,11 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_RUNS := fft:prove seq:prove egress:prove
 FORMAL_TIMEOUT ?= 1800
-FORMAL_PKG := $(FORMAL_BUILD)/pkg/mgo_pkg.sv
 
-.PHONY: formal formal-pkg
-
-# Shrink the egress tone FIFO to 8 entries for the unbounded egress proof
-formal-pkg:
-	@mkdir -p $(dir $(FORMAL_PKG))
-	@sed -e 's/localparam int EgressToneDepth = 32;/localparam int EgressToneDepth = 8;/' \
-	  rtl/mgo_pkg.sv >$(FORMAL_PKG)
-	@if [[ $$(diff rtl/mgo_pkg.sv $(FORMAL_PKG) | grep -c '^>') -ne 1 ]]; then \
-	  echo "ERROR: reduced package for the egress proof does not differ in exactly one line"; exit 1; fi
+.PHONY: formal
 
 # Run every proof in parallel, then report each one
-formal: formal-pkg
+formal:
 	@command -v sby >/dev/null || { echo "ERROR: sby is not on PATH"; exit 1; }
 	@mkdir -p $(FORMAL_BUILD)
 	@root=$$(pwd); pids=(); \
@@ -32,7 +23,9 @@ formal: formal-pkg
 	  rc=0; wait $${pids[$$index]} || rc=$$?; index=$$((index + 1)); \
 	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null || echo MISSING); \
 	  if [[ $$rc -eq 0 && $$status == PASS ]]; then \
-	    echo "PASS formal $$unit $$task: $$(grep -m1 -oE 'engine_0 \(.*\) returned PASS|DONE \(PASS.*' $$dir.log)"; \
+	    echo "PASS formal $$unit $$task: $$(grep -m1 -oE 'engine_0 \(.*\) returned PASS|DONE \(PASS.*' $$dir.log)," \
+	      "$$(grep -m1 -oE 'Elapsed clock time \[H:MM:SS \(secs\)\]: [0-9:]+ \([0-9]+\)' $$dir.log \
+	      | sed -e 's/.*: \([0-9:]*\) (\([0-9]*\))/wall clock \1 (\2 s)/' || echo 'wall clock not reported')"; \
 	  else \
 	    echo "FAIL formal $$unit $$task: status $$status, exit code $$rc, see $$dir.log"; \
 	    grep -E 'failed assertion|ERROR|TIMEOUT' $$dir.log | head -5 || true; \

@@ -37,7 +37,7 @@ its assumptions as well, so a checker that drops out of the model fails the run 
    * - Egress
      - ``mgo_egress.sby prove``
      - smtbmc bitwuzla, induction
-     - Proved for all depths with an 8-entry tone FIFO, 20 assertions under 8 assumptions, about 1 minute
+     - Proved for all depths with the 32-entry tone FIFO, 52 assertions under 8 assumptions, 13 minutes
 
 The ``bmc`` task of each script runs a short bounded check (24 cycles for the FFT and the sequencer, 12 for the
 egress) that gives a readable trace when an assertion fails. ``make formal`` does not run it. The times are wall-clock times of ``make formal``
@@ -189,10 +189,15 @@ assertions are immediate assertions in ``always_comb``, so each one constrains t
      - The credits left, the tones in the FIFO and a credit on its way back add up to ``EgressToneDepth``, and
        the FIFO count matches its pointers
    * - Tone blocks (``env``)
-     - The model follows, for every packet, where its tones start in the FIFO and how many there are. Every held
-       entry lies in the block of its own packet, the blocks lie inside the filled part of the FIFO, and an entry
-       lies behind a block exactly when its packet is younger. A packet older than one with tones held has pushed
-       its last tone, and a tone in the output register belongs to the oldest packet
+     - The model keeps, for every packet with tones in the FIFO, their number and the start and end of their
+       block, counted from the FIFO head. A block is as long as its count and ends inside the filled part, the
+       block of a packet that may still push ends at the last filled entry, every block lies behind the blocks
+       of the older packets, and the entry at the head belongs to a block that starts there. A packet older than
+       one with tones held has pushed its last tone, and a tone in the output register belongs to the oldest
+       packet
+   * - Tone entries (``env``)
+     - Every filled entry of the FIFO belongs to a packet with tones held and lies inside the block of that
+       packet. This is one assertion per entry, 32 in all
    * - Record (``env``)
      - A record beat is in the output register exactly while the record machine runs. It belongs to the oldest
        packet, which is queued and has no tone left in the FIFO, its bin is the beat number, ``tlast`` marks the
@@ -206,17 +211,19 @@ assertions are immediate assertions in ``always_comb``, so each one constrains t
    * - Order (``order``)
      - The scoreboard's list of reserved packets equals the egress reserve order
 
-The proof runs with an 8-entry tone FIFO. The package is generated into ``build/formal/pkg/`` from
-``rtl/mgo_pkg.sv`` by changing ``EgressToneDepth`` only, so the tone and symbol counters keep their 32 and 16
-bits. No property depends on the FIFO depth, but the solver time grows steeply with it: with 4-bit tone counters
-the induction took seconds at 4 entries and about 5 minutes at 16, and at the shipped 32 entries with 32-bit
-counters it did not finish within 25 minutes (bitwuzla). The full depth is therefore covered by the same
-assertions in simulation only.
+The proof runs at the shipped depth of 32 entries and reads ``rtl/mgo_pkg.sv`` unchanged. The tone invariants
+are written so that the induction step stays small as the FIFO grows. Each entry is compared with the block of its
+own packet only, and each block with the blocks of the other packets. The block bounds are registers of the model
+that move by one entry with each pop or push, so that the solver never has to relate sums or pointer
+differences across all entries. Note that the solver time depends strongly on this form: with every entry checked
+against the head pointer of every packet, the same induction did not finish within 25 minutes.
 
-Two faults were planted in a copy of ``mgo_egress`` to show that the proof is not vacuous. With the hold of a
-newer packet's tones at the FIFO head removed (``head_other_pkt`` tied low), the induction fails and the
-``bmc`` task finds a trace in 5 cycles in which a newer packet's tone leaves before the older record. With the
-slot's tone count frozen, the induction fails and the ``bmc`` task finds a trace in 3 cycles.
+Three faults were planted in copies of ``mgo_egress`` and ``mgo_fifo`` to show that the proof is not vacuous, and
+each was run with ``mgo_egress.sby`` at 32 entries. With the hold of a newer packet's tones at the FIFO head
+removed (``head_other_pkt`` tied low), the induction fails and the ``bmc`` task finds a trace in 5 cycles in which
+a newer packet's tone leaves before the older record. With the slot's tone count frozen, the induction fails and
+the ``bmc`` task finds a trace in 3 cycles. With the FIFO reading the entry at its write pointer instead of its
+read pointer, the ``bmc`` task finds a trace in 3 cycles that breaks the tone block invariant.
 
 Limits and omissions
 --------------------
@@ -227,7 +234,6 @@ These parts are not proved formally and are left to simulation:
 * the window schedule, the delay-read timing and every other data-dependent decision in the capture
 * that every reserved packet is eventually closed and every close is eventually followed by its record, which
   are liveness properties (a packet has no bound on its length when the stall timeout is 0)
-* the egress with its shipped 32-entry tone FIFO, which only simulation covers
 * the equalizer's own credit and pending logic, and the sequencer's reserve and close rules, which the egress
   proof assumes and simulation checks
 * resets in mid-operation, and the soft reset of the core while the egress keeps running

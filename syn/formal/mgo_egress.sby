@@ -17,11 +17,11 @@ bmc: smtbmc boolector
 read_slang -D FORMAL --top mgo_egress_formal mgo_pkg.sv mgo_fifo.sv mgo_egress.sv mgo_egress_env_chk.sv mgo_egress_order_chk.sv mgo_egress_formal.sv
 prep -top mgo_egress_formal
 setundef -undriven -anyseq
-select -assert-count 20 t:$check r:FLAVOR=assert %i
+select -assert-count 52 t:$check r:FLAVOR=assert %i
 select -assert-count 8 t:$check r:FLAVOR=assume %i
 
 [files]
-../../build/formal/pkg/mgo_pkg.sv
+../../rtl/mgo_pkg.sv
 ../../rtl/mgo_fifo.sv
 ../../rtl/mgo_egress.sv
 mgo_egress_env_chk.sv

@@ -61,7 +61,8 @@ module mgo_egress_env_chk
   logic [NumPktSlots-1:0]                  finished_q;
   logic [NumPktSlots-1:0][NumPktSlots-1:0] older_q;
   logic [NumPktSlots-1:0][ CountWidth-1:0] held_q;
-  logic [NumPktSlots-1:0][   PtrWidth-1:0] head_q;
+  logic [NumPktSlots-1:0][ CountWidth-1:0] start_q;
+  logic [NumPktSlots-1:0][ CountWidth-1:0] end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,23 +73,26 @@ module mgo_egress_env_chk
       finished_q <= '0;
       older_q    <= '0;
       held_q     <= '0;
-      head_q     <= '0;
+      start_q    <= '0;
+      end_q      <= '0;
     end else begin
-      // Follow the block of each packet in the FIFO
+      // Follow the block of each packet in the FIFO, counted from its head. A pop moves every
+      // block forward by one entry, and a push opens a block behind the last one or grows it.
       for (int slot = 0; slot < NumPktSlots; slot++) begin
-        logic [CountWidth-1:0] held;
-        held = held_q[slot];
-        if (fifo_pop && fifo_tone.pkt == pkt_id_t'(slot)) begin
-          held = held - CountWidth'(1);
-          head_q[slot] <= head_q[slot] + PtrWidth'(1);
-        end
-        if (eq_egr_valid && eq_egr_tone.pkt == pkt_id_t'(slot)) begin
-          if (held == '0) begin
-            head_q[slot] <= fifo_wr_ptr;
+        logic tone_in;
+        logic tone_out;
+        tone_in  = eq_egr_valid && eq_egr_tone.pkt == pkt_id_t'(slot);
+        tone_out = fifo_pop && fifo_tone.pkt == pkt_id_t'(slot);
+        held_q[slot] <= held_q[slot] - CountWidth'(tone_out) + CountWidth'(tone_in);
+        if (tone_in && held_q[slot] == '0) begin
+          start_q[slot] <= fifo_count - CountWidth'(fifo_pop);
+          end_q[slot]   <= fifo_count - CountWidth'(fifo_pop) + CountWidth'(1);
+        end else begin
+          if (fifo_pop && start_q[slot] != '0) begin
+            start_q[slot] <= start_q[slot] - CountWidth'(1);
           end
-          held = held + CountWidth'(1);
+          end_q[slot] <= end_q[slot] - CountWidth'(fifo_pop) + CountWidth'(tone_in);
         end
-        held_q[slot] <= held;
       end
       for (int slot = 0; slot < NumPktSlots; slot++) begin
         if (seq_egr_reserve && seq_egr_reserve_pkt == pkt_id_t'(slot)) begin
@@ -234,40 +238,43 @@ module mgo_egress_env_chk
   assign inv_fifo_count = fifo_count <= CountWidth'(Depth)
       && PtrWidth'(fifo_count) == PtrWidth'(fifo_wr_ptr - fifo_rd_ptr);
 
-  // Tones waiting in the FIFO and the output register. The FIFO holds the tones of each packet in
-  // one block, and a block is older than every block behind it, so every entry is checked against
-  // the blocks instead of being counted.
-  tone_t   [      Depth-1:0]                 entry;
-  pkt_id_t [      Depth-1:0]                 entry_pkt;
-  logic    [      Depth-1:0]                 entry_valid;
-  logic    [      Depth-1:0][CountWidth-1:0] entry_place;
-  logic    [NumPktSlots-1:0][CountWidth-1:0] head_place;
-  logic                                      out_tone;
-  logic                                      out_record;
-  logic                                      inv_tone_order;
-  logic                                      inv_tone_block;
+  // Tones waiting in the FIFO and the output register. The tones of each packet lie in one block,
+  // and the blocks follow each other in packet age from the FIFO head. Every held entry is checked
+  // against the block of its own packet alone, and the blocks against each other, so that the
+  // induction step stays local to an entry or a pair of packets.
+  tone_t   [Depth-1:0]                 entry;
+  pkt_id_t [Depth-1:0]                 entry_pkt;
+  logic    [Depth-1:0][CountWidth-1:0] entry_place;
+  logic    [Depth-1:0]                 entry_valid;
+  logic    [Depth-1:0]                 entry_ok;
+  logic                                out_tone;
+  logic                                out_record;
+  logic                                inv_tone_order;
+  logic                                inv_tone_block;
+  logic                                inv_tone_entry;
 
   assign out_record = m_axis_tvalid && (m_axis_tuser.end_record || m_axis_tuser.abort_record);
   assign out_tone   = m_axis_tvalid && !out_record;
 
   always_comb begin
-    for (int k = 0; k < Depth; k++) begin
-      entry[k] = tone_t'(fifo_mem[k]);
-      entry_pkt[k] = entry[k].pkt;
-      entry_place[k] = CountWidth'(PtrWidth'(PtrWidth'(k) - fifo_rd_ptr));
-      entry_valid[k] = entry_place[k] < fifo_count;
-    end
-
-    for (int slot = 0; slot < NumPktSlots; slot++) begin
-      head_place[slot] = CountWidth'(PtrWidth'(head_q[slot] - fifo_rd_ptr));
-    end
-
     inv_tone_order = 1'b1;
     inv_tone_block = 1'b1;
     for (int slot = 0; slot < NumPktSlots; slot++) begin
       if (held_q[slot] != '0) begin
-        inv_tone_block &= busy[slot] && (CountWidth + 1)'(head_place[slot])
-            + (CountWidth + 1)'(held_q[slot]) <= (CountWidth + 1)'(fifo_count);
+        // Place the block inside the filled part, the block of a packet still pushing at its end
+        inv_tone_block &= busy[slot]
+            && (CountWidth + 1)'(end_q[slot]) == (CountWidth + 1)'(start_q[slot])
+            + (CountWidth + 1)'(held_q[slot]) && end_q[slot] <= fifo_count;
+        if (!finished_q[slot]) begin
+          inv_tone_block &= end_q[slot] == fifo_count;
+        end
+
+        // Keep the block behind the block of every older packet
+        for (int other = 0; other < NumPktSlots; other++) begin
+          if (other != slot && held_q[other] != '0 && older_q[other][slot]) begin
+            inv_tone_block &= end_q[other] <= start_q[slot];
+          end
+        end
 
         // A packet older than one with tones held has finished its tones
         for (int other = 0; other < NumPktSlots; other++) begin
@@ -280,6 +287,9 @@ module mgo_egress_env_chk
         end
       end
     end
+    if (fifo_count != '0) begin
+      inv_tone_block &= held_q[fifo_tone.pkt] != '0 && start_q[fifo_tone.pkt] == '0;
+    end
     if (out_tone) begin
       inv_tone_order &= busy[m_axis_tuser.pkt] && fill != '0 && m_axis_tuser.pkt == ring_pkt[0];
       for (int other = 0; other < NumPktSlots; other++) begin
@@ -288,17 +298,17 @@ module mgo_egress_env_chk
         end
       end
     end
+
+    // Check each held entry against the block of its packet
     for (int k = 0; k < Depth; k++) begin
-      if (entry_valid[k]) begin
-        for (int slot = 0; slot < NumPktSlots; slot++) begin
-          inv_tone_block &= (entry_pkt[k] == pkt_id_t'(slot)) == (held_q[slot] != '0
-              && CountWidth'(PtrWidth'(PtrWidth'(k) - head_q[slot])) < held_q[slot]);
-          if (held_q[slot] != '0 && entry_pkt[k] != pkt_id_t'(slot)) begin
-            inv_tone_order &= older_q[slot][entry_pkt[k]] == (entry_place[k] >= head_place[slot]);
-          end
-        end
-      end
+      entry[k] = tone_t'(fifo_mem[k]);
+      entry_pkt[k] = entry[k].pkt;
+      entry_place[k] = CountWidth'(PtrWidth'(PtrWidth'(k) - fifo_rd_ptr));
+      entry_valid[k] = entry_place[k] < fifo_count;
+      entry_ok[k] = !entry_valid[k] || (held_q[entry_pkt[k]] != '0
+          && entry_place[k] >= start_q[entry_pkt[k]] && entry_place[k] < end_q[entry_pkt[k]]);
     end
+    inv_tone_entry = &entry_ok;
   end
 
   // Record beats come from the oldest packet, after its last tone
@@ -347,6 +357,15 @@ module mgo_egress_env_chk
       f_tone_order : assert (inv_tone_order);
       f_tone_block : assert (inv_tone_block);
       f_record : assert (inv_record);
+    end
+  end
+
+  // One assertion per entry, so that the solver proves the entries one at a time
+  for (genvar k = 0; k < Depth; k++) begin : g_entry
+    always_comb begin
+      if (rst_n) begin
+        f_tone_entry : assert (entry_ok[k]);
+      end
     end
   end
 `else
@@ -410,7 +429,11 @@ module mgo_egress_env_chk
 
   a_tone_block :
   assert property (@(posedge clk) disable iff (!rst_n) inv_tone_block)
-  else $error("mgo_egress_env_chk: held tones outside the block of their packet");
+  else $error("mgo_egress_env_chk: blocks of held tones out of place or out of packet order");
+
+  a_tone_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_tone_entry)
+  else $error("mgo_egress_env_chk: held tone outside the block of its packet");
 
   a_record :
   assert property (@(posedge clk) disable iff (!rst_n) inv_record)
