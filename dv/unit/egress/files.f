@@ -6,4 +6,8 @@ rtl/mgo_egress.sv
 rtl/chk/mgo_handshake_chk.sv
 rtl/chk/mgo_egress_chk.sv
 rtl/chk/mgo_egress_bind.sv
+syn/formal/mgo_egress_env_chk.sv
+syn/formal/mgo_egress_order_chk.sv
+syn/formal/mgo_egress_env_bind.sv
+syn/formal/mgo_egress_order_bind.sv
 dv/unit/egress/tb_egress.sv
