@@ -1,28 +1,30 @@
 # Formal proofs with SymbiYosys
 
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_RUNS := fft:prove seq:prove egress:prove
+FORMAL_RUNS := fft:prove seq:prove egress:prove_state egress:prove_entries_0_7 egress:prove_entries_8_15 \
+  egress:prove_entries_16_23 egress:prove_entries_24_31
+FORMAL_JOBS ?= 4
 FORMAL_TIMEOUT ?= 1800
 
 .PHONY: formal
 
-# Run every proof in parallel, then report each one
+# Run the proofs FORMAL_JOBS at a time, then report each one
 formal:
 	@command -v sby >/dev/null || { echo "ERROR: sby is not on PATH"; exit 1; }
 	@mkdir -p $(FORMAL_BUILD)
-	@root=$$(pwd); pids=(); \
+	@root=$$(pwd); \
 	for run in $(FORMAL_RUNS); do \
 	  unit=$${run%%:*}; task=$${run##*:}; dir=$$root/$(FORMAL_BUILD)/$${unit}_$${task}; \
-	  echo "sby: mgo_$$unit.sby $$task started"; \
-	  ( cd syn/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $$dir mgo_$$unit.sby $$task \
-	    >$$dir.log 2>&1 ) & pids+=($$!); \
-	done; \
-	failed=0; index=0; \
+	  rm -rf $$dir $$dir.log $$dir.rc; echo "$$unit $$task $$dir"; \
+	done | xargs -P $(FORMAL_JOBS) -L 1 bash -c 'echo "sby: mgo_$$0.sby $$1 started"; rc=0; \
+	  cd syn/formal && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $$2 mgo_$$0.sby $$1 >$$2.log 2>&1 || rc=$$?; \
+	  echo $$rc >$$2.rc'
+	@failed=0; \
 	for run in $(FORMAL_RUNS); do \
 	  unit=$${run%%:*}; task=$${run##*:}; dir=$(FORMAL_BUILD)/$${unit}_$${task}; \
-	  rc=0; wait $${pids[$$index]} || rc=$$?; index=$$((index + 1)); \
+	  rc=$$(cat $$dir.rc 2>/dev/null || echo missing); \
 	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null || echo MISSING); \
-	  if [[ $$rc -eq 0 && $$status == PASS ]]; then \
+	  if [[ $$rc == 0 && $$status == PASS ]]; then \
 	    echo "PASS formal $$unit $$task: $$(grep -m1 -oE 'engine_0 \(.*\) returned PASS|DONE \(PASS.*' $$dir.log)," \
 	      "$$(grep -m1 -oE 'Elapsed clock time \[H:MM:SS \(secs\)\]: [0-9:]+ \([0-9]+\)' $$dir.log \
 	      | sed -e 's/.*: \([0-9:]*\) (\([0-9]*\))/wall clock \1 (\2 s)/' || echo 'wall clock not reported')"; \

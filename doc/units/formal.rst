@@ -12,10 +12,10 @@ in the ``else`` branch of each checker, for Verilator.
 Running the proofs
 ------------------
 
-``make formal`` runs every proof in parallel in ``build/formal/<unit>_<task>/`` and writes each log to
-``build/formal/<unit>_<task>.log``. It prints one ``PASS formal <unit> <task>`` or ``FAIL formal <unit> <task>``
-line per proof and exits nonzero if any proof fails, is undecided, times out (900 s in SymbiYosys, 1800 s around
-it) or cannot run. Every script counts the assertions in the model before the proof starts, and the egress script
+``make formal`` runs the proofs ``FORMAL_JOBS`` (4) at a time in ``build/formal/<unit>_<task>/`` and writes each
+log to ``build/formal/<unit>_<task>.log``. It prints one ``PASS formal <unit> <task>`` line with the wall-clock
+time of the proof, or a ``FAIL formal <unit> <task>`` line, per proof and exits nonzero if any proof fails, is
+undecided, times out (900 s in SymbiYosys, 1800 s around it) or cannot run. Every script counts the assertions in the model before the proof starts, and the egress script
 its assumptions as well, so a checker that drops out of the model fails the run instead of proving nothing.
 
 .. list-table:: Proofs run by ``make formal``
@@ -29,19 +29,20 @@ its assumptions as well, so a checker that drops out of the model fails the run 
    * - FFT
      - ``mgo_fft.sby prove``
      - abc pdr
-     - Proved for all depths, 21 assertions, 1.5 to 5 minutes
+     - Proved for all depths, 21 assertions, 1.5 to 9 minutes
    * - Sequencer
      - ``mgo_seq.sby prove``
      - abc pdr
-     - Proved for all depths, 7 assertions, 0.5 to 2 minutes
+     - Proved for all depths, 7 assertions, 0.5 to 6 minutes
    * - Egress
-     - ``mgo_egress.sby prove``
+     - ``mgo_egress.sby prove_state`` and ``prove_entries_0_7`` to ``prove_entries_24_31``
      - smtbmc bitwuzla, induction
-     - Proved for all depths with the 32-entry tone FIFO, 52 assertions under 8 assumptions, 13 minutes
+     - Proved for all depths with the 32-entry tone FIFO, 52 assertions under 8 assumptions, split into five
+       tasks of 0.5 to 2.5 minutes
 
 The ``bmc`` task of each script runs a short bounded check (24 cycles for the FFT and the sequencer, 12 for the
-egress) that gives a readable trace when an assertion fails. ``make formal`` does not run it. The times are wall-clock times of ``make formal``
-with all three proofs in parallel, and they depend on the load of the machine.
+egress) that gives a readable trace when an assertion fails. ``make formal`` does not run it. The times are wall-clock
+times of ``make formal`` and depend on the load of the machine.
 
 Common setup
 ------------
@@ -218,12 +219,23 @@ that move by one entry with each pop or push, so that the solver never has to re
 differences across all entries. Note that the solver time depends strongly on this form: with every entry checked
 against the head pointer of every packet, the same induction did not finish within 25 minutes.
 
+``make formal`` splits the induction step into five tasks, each of which proves a share of the assertions, its
+goals. ``prove_state`` proves the 20 assertions other than the entry checks, and ``prove_entries_0_7`` to
+``prove_entries_24_31`` prove eight entry checks each. In every task the other assertions become assumptions one
+cycle late (``chformal -delay 1`` and ``-assert2assume``), so the induction step assumes all 52 assertions in its
+first cycle, as the full step does, and proves the task's goals in the second. The five steps together therefore
+make up the induction step of all 52 assertions. In the reset cycle a delayed assumption constrains only its own
+delay register, so the base case is unchanged. No task on its own proves anything, and ``make formal`` passes only
+when all five pass. The ``prove`` task runs the same induction as one query, which took 13 minutes under load
+against 2.5 minutes for the slowest of the five.
+
 Three faults were planted in copies of ``mgo_egress`` and ``mgo_fifo`` to show that the proof is not vacuous, and
 each was run with ``mgo_egress.sby`` at 32 entries. With the hold of a newer packet's tones at the FIFO head
-removed (``head_other_pkt`` tied low), the induction fails and the ``bmc`` task finds a trace in 5 cycles in which
-a newer packet's tone leaves before the older record. With the slot's tone count frozen, the induction fails and
-the ``bmc`` task finds a trace in 3 cycles. With the FIFO reading the entry at its write pointer instead of its
-read pointer, the ``bmc`` task finds a trace in 3 cycles that breaks the tone block invariant.
+removed (``head_other_pkt`` tied low), the ``prove`` and ``prove_state`` tasks fail, and the ``bmc`` task finds a
+trace in 5 cycles in which a newer packet's tone leaves before the older record. With the slot's tone count frozen,
+both fail and the ``bmc`` task finds a trace in 3 cycles. With the FIFO reading the entry at its write pointer
+instead of its read pointer, ``prove_state`` fails and the ``bmc`` task finds a trace in 3 cycles that breaks the
+tone block invariant.
 
 Limits and omissions
 --------------------
@@ -246,5 +258,6 @@ FORMAL``. The ``mgo_fft_chk`` twins run through the checker binds of ``rtl/mgo_c
 ``mgo_fft_own_chk``, ``mgo_seq_flow_chk``, ``mgo_egress_env_chk`` and ``mgo_egress_order_chk`` are attached by
 ``syn/formal/mgo_fft_own_bind.sv``, ``syn/formal/mgo_seq_flow_bind.sv``, ``syn/formal/mgo_egress_env_bind.sv``
 and ``syn/formal/mgo_egress_order_bind.sv`` (one scoreboard per packet number), which ``rtl/mgo_chk.f`` also
-lists, so they run in every top-level test and in the listen-power test. The egress assumptions are concurrent
-assertions in simulation, where they check the real sequencer and equalizer.
+lists, so they run in every top-level test and in the listen-power test. The egress unit test binds the two egress
+checkers as well. The 32 entry checks of the egress share one concurrent twin on their conjunction. The egress
+assumptions are concurrent assertions in simulation, where they check the real sequencer and equalizer.
