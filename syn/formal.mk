@@ -35,3 +35,9 @@ formal:
 	  fi; \
 	done; \
 	exit $$failed
+
+# Check that the egress proof fails on each deliberate test bug of syn/formal/faults.sh
+.PHONY: formal-faults
+
+formal-faults:
+	@MGO_FORMAL_FAULT_BUILD=$(FORMAL_BUILD)/faults syn/formal/faults.sh

@@ -229,13 +229,25 @@ delay register, so the base case is unchanged. No task on its own proves anythin
 when all five pass. The ``prove`` task runs the same induction as one query, which took 13 minutes under load
 against 2.5 minutes for the slowest of the five.
 
-Three faults were planted in copies of ``mgo_egress`` and ``mgo_fifo`` to show that the proof is not vacuous, and
-each was run with ``mgo_egress.sby`` at 32 entries. With the hold of a newer packet's tones at the FIFO head
-removed (``head_other_pkt`` tied low), the ``prove`` and ``prove_state`` tasks fail, and the ``bmc`` task finds a
-trace in 5 cycles in which a newer packet's tone leaves before the older record. With the slot's tone count frozen,
-both fail and the ``bmc`` task finds a trace in 3 cycles. With the FIFO reading the entry at its write pointer
-instead of its read pointer, ``prove_state`` fails and the ``bmc`` task finds a trace in 3 cycles that breaks the
-tone block invariant.
+Three deliberate test bugs show that the egress proof is not vacuous. ``make formal-faults`` applies each one to
+its own copy of ``rtl/`` and ``syn/formal/`` (``syn/formal/faults.sh``), runs the ``prove_state`` and ``bmc``
+tasks of ``mgo_egress.sby`` on the copy at 32 entries, and fails unless both tasks end with a failed assertion.
+
+.. list-table:: Deliberate test bugs of ``make formal-faults``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bug
+     - Result
+   * - ``head_other_pkt`` tied low, so a newer packet's tones are not held at the FIFO head
+     - The induction step fails, and the ``bmc`` task finds a trace of 5 cycles in which a newer packet's tone
+       leaves before the older record
+   * - The slot's tone count frozen
+     - The induction step and a 3-cycle trace break the scoreboard counts
+   * - The FIFO reads the entry at its write pointer instead of its read pointer
+     - The induction step and a 3-cycle trace break the tone block invariant
+
+The monolithic ``prove`` task fails on the first two as well.
 
 Limits and omissions
 --------------------
