@@ -840,8 +840,9 @@ comments, declarations, the reset condition itself, generated constant tables an
 as control (state, handshakes, counters, enables, by the names it uses) or data. Note that a reset value inside a
 reset branch is a candidate (M33 is one). The script draws the requested number of lines of each class, picks
 each line's operator in a fixed random order, and keeps the first fault that passes a Verilator lint of the unit
-test. New rows are numbered on from the highest row number drawn before, so a number is never reused, and a later
-draw only adds rows.
+test. A draw takes its lines either from one pool of all its units, or from each named unit or file with a quota
+of its own, shuffled by the seed and that name. New rows are numbered on from the highest row number drawn
+before, so a number is never reused, and a later draw only adds rows.
 
 .. list-table:: Mutant draws
    :header-rows: 1
