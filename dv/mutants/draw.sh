@@ -21,7 +21,7 @@ declare -A unit_files=(
   [cfg]="mgo_cfg.sv mgo_cfg_tables.sv"
   [seq]="mgo_seq.sv"
   [ingress]="mgo_ingress.sv mgo_ingress_agc.sv"
-  [detect]="mgo_detect.sv mgo_detect_coarse.sv mgo_detect_delay.sv mgo_detect_metric.sv"
+  [detect]="mgo_detect.sv mgo_detect_coarse.sv mgo_detect_dc.sv mgo_detect_delay.sv mgo_detect_metric.sv"
   [derot]="mgo_derot.sv"
   [fft]="mgo_fft.sv mgo_fft_bfly.sv mgo_fft_bufmgr.sv mgo_fft_capture.sv mgo_fft_engine.sv
          mgo_fft_readout.sv mgo_fft_twiddle.sv"
