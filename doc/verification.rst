@@ -896,6 +896,10 @@ before, so a number is never reused, and a later draw only adds rows.
    * - 20261221
      - Fine timing, its correlator, pilot tracking, the equalizer, the channel estimator and the derotator CORDIC
      - M31 to M42, 6 control and 6 data lines
+   * - 20261222
+     - A quota per unit or file: pilot tracking, the derotator and its CORDIC, egress, FIFO, ingress, the channel
+       estimator, fine timing and its correlator, and every RTL file changed since the second draw
+     - M43 to M70, 16 control and 12 data lines
 
 The class comes from a word match, so a few rows are misnamed. By function M04 and M26 of the first draw are data
 lines, and M35 and M36 of the second draw are data lines too, which gives 4 control and 8 data lines. Fine
@@ -903,6 +907,78 @@ timing, pilot tracking, the equalizer and the channel estimator were being rebui
 the second. That draw fell on no line of pilot tracking or the derotator CORDIC. M24, M27 and M28 left the table
 when the shared CORDIC, complex multiplier and reciprocal were removed from the design, because their lines are
 gone. A comment in the table takes the place of each.
+
+The third draw gives every unit at least four rows. It takes its own quota from pilot tracking (2 control and 2
+data lines), the derotator and its CORDIC (1 and 1 each), egress (1 and 3, because only 6 of its lines are data),
+the FIFO (4 control lines, since it has no data line), the channel estimator (1 and 1), fine timing and its
+correlator (1 control line each), and from each RTL file changed since the second draw: the configuration unit,
+the derotator, the detector with its DC estimate, the equalizer with its scaler, and the ingress with its AGC.
+``rtl/mgo_rx_core.sv`` changed as well, but it has no unit test, so its lines are left to the top-level tests, and
+``rtl/mgo_pkg.sv`` holds no candidate line. The clock gate, reset synchronizer and RAM wrappers have three, three
+and eight candidate lines and no rows. By function about 17 of the 28 lines are control.
+
+.. list-table:: Rows per unit after the third draw
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Unit
+     - Rows
+     - Control
+     - Data
+   * - Configuration unit
+     - 4
+     - 2
+     - 2
+   * - Sequencer
+     - 5
+     - 5
+     - 0
+   * - Ingress
+     - 4
+     - 2
+     - 2
+   * - Detector
+     - 14
+     - 7
+     - 7
+   * - Derotator and its CORDIC
+     - 4
+     - 2
+     - 2
+   * - Fine timing
+     - 4
+     - 3
+     - 1
+   * - Fine-timing correlator
+     - 4
+     - 3
+     - 1
+   * - FFT
+     - 6
+     - 2
+     - 4
+   * - Channel estimator
+     - 4
+     - 2
+     - 2
+   * - Pilot tracking
+     - 4
+     - 2
+     - 2
+   * - Equalizer
+     - 6
+     - 2
+     - 4
+   * - Egress
+     - 4
+     - 1
+     - 3
+   * - FIFO
+     - 4
+     - 4
+     - 0
+
+The control and data columns give the class of the table, which comes from the word match.
 
 .. list-table:: Operators
    :header-rows: 1
@@ -937,7 +1013,9 @@ gone. A comment in the table takes the place of each.
      - 27 killed
    * - Seed 20261221, 12 rows
      - 11 killed, M33 waived
-   * - Whole table, 39 rows
+   * - Seed 20261222, 28 rows
+     - 27 killed, M48 survived (``dv/mutants/run.sh`` on M43 to M70, 8 at a time, 16 minutes)
+   * - Whole table before the third draw, 39 rows
      - 38 killed, 1 waived, none survived, 2.5 to 4 minutes on 8 cores
 
 In the first run of the first draw two rows survived. M09 widened the enable of the configuration register gate to every APB
@@ -947,6 +1025,11 @@ register leave it closed. M20 subtracted the low part of the re-arm product inst
 re-arm boundary by less than one part in 2\ :sup:`16`. The detector test now drives 2,000 vectors through a
 second metric instance, with \|P\|² at and next to the trigger and re-arm boundaries and at exact equality, and
 checks each against the comparisons of the detector specification. Both rows are killed by these tests.
+
+M48 of the third draw survives the detector test and has no waiver. It ties the loudness flag of the real part
+of a DC-free sample to zero, so a sample is counted as loud only through its imaginary part. The detector test
+drives no sample whose real part alone is loud, so it cannot tell the two apart. A detector case with such samples,
+checked against the model, is still to be written.
 
 M33 survives the correlator test, and it is waived. It resets the product flag of a fine-timing correlator array
 to 1 instead of 0, so one sum of the unreset product stage enters the accumulator in the second cycle after
