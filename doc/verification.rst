@@ -1028,8 +1028,8 @@ checks each against the comparisons of the detector specification. Both rows are
 
 M48 of the third draw survives the detector test and has no waiver. It ties the loudness flag of the real part
 of a DC-free sample to zero, so a sample is counted as loud only through its imaginary part. The detector test
-drives no sample whose real part alone is loud, so it cannot tell the two apart. A detector case with such samples,
-checked against the model, is still to be written.
+does not tell the two apart, most likely because none of its samples is loud in the real part alone, which has
+not been checked. A detector case with such samples, checked against the model, is still to be written.
 
 M33 survives the correlator test, and it is waived. It resets the product flag of a fine-timing correlator array
 to 1 instead of 0, so one sum of the unreset product stage enters the accumulator in the second cycle after
