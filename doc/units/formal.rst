@@ -12,10 +12,10 @@ in the ``else`` branch of each checker, for Verilator.
 Running the proofs
 ------------------
 
-``make formal`` runs every proof in parallel in ``build/formal/<unit>_<task>/`` and writes each log to
-``build/formal/<unit>_<task>.log``. It prints one ``PASS formal <unit> <task>`` or ``FAIL formal <unit> <task>``
-line per proof and exits nonzero if any proof fails, is undecided, times out (900 s in SymbiYosys, 1800 s around
-it) or cannot run. Every script counts the assertions in the model before the proof starts, and the egress script
+``make formal`` runs the proofs ``FORMAL_JOBS`` (4) at a time in ``build/formal/<unit>_<task>/`` and writes each
+log to ``build/formal/<unit>_<task>.log``. It prints one ``PASS formal <unit> <task>`` line with the wall-clock
+time of the proof, or a ``FAIL formal <unit> <task>`` line, per proof and exits nonzero if any proof fails, is
+undecided, times out (900 s in SymbiYosys, 1800 s around it) or cannot run. Every script counts the assertions in the model before the proof starts, and the egress script
 its assumptions as well, so a checker that drops out of the model fails the run instead of proving nothing.
 
 .. list-table:: Proofs run by ``make formal``
@@ -29,19 +29,20 @@ its assumptions as well, so a checker that drops out of the model fails the run 
    * - FFT
      - ``mgo_fft.sby prove``
      - abc pdr
-     - Proved for all depths, 21 assertions, 1.5 to 5 minutes
+     - Proved for all depths, 21 assertions, 1.5 to 9 minutes
    * - Sequencer
      - ``mgo_seq.sby prove``
      - abc pdr
-     - Proved for all depths, 7 assertions, 0.5 to 2 minutes
+     - Proved for all depths, 7 assertions, 0.5 to 6 minutes
    * - Egress
-     - ``mgo_egress.sby prove``
+     - ``mgo_egress.sby prove_state`` and ``prove_entries_0_7`` to ``prove_entries_24_31``
      - smtbmc bitwuzla, induction
-     - Proved for all depths with an 8-entry tone FIFO, 20 assertions under 8 assumptions, about 1 minute
+     - Proved for all depths with the 32-entry tone FIFO, 52 assertions under 8 assumptions, split into five
+       tasks of 0.5 to 2.5 minutes
 
 The ``bmc`` task of each script runs a short bounded check (24 cycles for the FFT and the sequencer, 12 for the
-egress) that gives a readable trace when an assertion fails. ``make formal`` does not run it. The times are wall-clock times of ``make formal``
-with all three proofs in parallel, and they depend on the load of the machine.
+egress) that gives a readable trace when an assertion fails. ``make formal`` does not run it. The times are wall-clock
+times of ``make formal`` and depend on the load of the machine.
 
 Common setup
 ------------
@@ -189,10 +190,15 @@ assertions are immediate assertions in ``always_comb``, so each one constrains t
      - The credits left, the tones in the FIFO and a credit on its way back add up to ``EgressToneDepth``, and
        the FIFO count matches its pointers
    * - Tone blocks (``env``)
-     - The model follows, for every packet, where its tones start in the FIFO and how many there are. Every held
-       entry lies in the block of its own packet, the blocks lie inside the filled part of the FIFO, and an entry
-       lies behind a block exactly when its packet is younger. A packet older than one with tones held has pushed
-       its last tone, and a tone in the output register belongs to the oldest packet
+     - The model keeps, for every packet with tones in the FIFO, their number and the start and end of their
+       block, counted from the FIFO head. A block is as long as its count and ends inside the filled part, the
+       block of a packet that may still push ends at the last filled entry, every block lies behind the blocks
+       of the older packets, and the entry at the head belongs to a block that starts there. A packet older than
+       one with tones held has pushed its last tone, and a tone in the output register belongs to the oldest
+       packet
+   * - Tone entries (``env``)
+     - Every filled entry of the FIFO belongs to a packet with tones held and lies inside the block of that
+       packet. This is one assertion per entry, 32 in all
    * - Record (``env``)
      - A record beat is in the output register exactly while the record machine runs. It belongs to the oldest
        packet, which is queued and has no tone left in the FIFO, its bin is the beat number, ``tlast`` marks the
@@ -206,17 +212,42 @@ assertions are immediate assertions in ``always_comb``, so each one constrains t
    * - Order (``order``)
      - The scoreboard's list of reserved packets equals the egress reserve order
 
-The proof runs with an 8-entry tone FIFO. The package is generated into ``build/formal/pkg/`` from
-``rtl/mgo_pkg.sv`` by changing ``EgressToneDepth`` only, so the tone and symbol counters keep their 32 and 16
-bits. No property depends on the FIFO depth, but the solver time grows steeply with it: with 4-bit tone counters
-the induction took seconds at 4 entries and about 5 minutes at 16, and at the shipped 32 entries with 32-bit
-counters it did not finish within 25 minutes (bitwuzla). The full depth is therefore covered by the same
-assertions in simulation only.
+The proof runs at the shipped depth of 32 entries and reads ``rtl/mgo_pkg.sv`` unchanged. The tone invariants
+are written so that the induction step stays small as the FIFO grows. Each entry is compared with the block of its
+own packet only, and each block with the blocks of the other packets. The block bounds are registers of the model
+that move by one entry with each pop or push, so that the solver never has to relate sums or pointer
+differences across all entries. Note that the solver time depends strongly on this form: with every entry checked
+against the head pointer of every packet, the same induction did not finish within 25 minutes.
 
-Two faults were planted in a copy of ``mgo_egress`` to show that the proof is not vacuous. With the hold of a
-newer packet's tones at the FIFO head removed (``head_other_pkt`` tied low), the induction fails and the
-``bmc`` task finds a trace in 5 cycles in which a newer packet's tone leaves before the older record. With the
-slot's tone count frozen, the induction fails and the ``bmc`` task finds a trace in 3 cycles.
+``make formal`` splits the induction step into five tasks, each of which proves a share of the assertions, its
+goals. ``prove_state`` proves the 20 assertions other than the entry checks, and ``prove_entries_0_7`` to
+``prove_entries_24_31`` prove eight entry checks each. In every task the other assertions become assumptions one
+cycle late (``chformal -delay 1`` and ``-assert2assume``), so the induction step assumes all 52 assertions in its
+first cycle, as the full step does, and proves the task's goals in the second. The five steps together therefore
+make up the induction step of all 52 assertions. In the reset cycle a delayed assumption constrains only its own
+delay register, so the base case is unchanged. No task on its own proves anything, and ``make formal`` passes only
+when all five pass. The ``prove`` task runs the same induction as one query, which took 13 minutes under load
+against 2.5 minutes for the slowest of the five.
+
+Three deliberate test bugs show that the egress proof is not vacuous. ``make formal-faults`` applies each one to
+its own copy of ``rtl/`` and ``syn/formal/`` (``syn/formal/faults.sh``), runs the ``prove_state`` and ``bmc``
+tasks of ``mgo_egress.sby`` on the copy at 32 entries, and fails unless both tasks end with a failed assertion.
+
+.. list-table:: Deliberate test bugs of ``make formal-faults``
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bug
+     - Result
+   * - ``head_other_pkt`` tied low, so a newer packet's tones are not held at the FIFO head
+     - The induction step fails, and the ``bmc`` task finds a trace of 5 cycles in which a newer packet's tone
+       leaves before the older record
+   * - The slot's tone count frozen
+     - The induction step and a 3-cycle trace break the scoreboard counts
+   * - The FIFO reads the entry at its write pointer instead of its read pointer
+     - The induction step and a 3-cycle trace break the tone block invariant
+
+The monolithic ``prove`` task fails on the first two as well.
 
 Limits and omissions
 --------------------
@@ -227,7 +258,6 @@ These parts are not proved formally and are left to simulation:
 * the window schedule, the delay-read timing and every other data-dependent decision in the capture
 * that every reserved packet is eventually closed and every close is eventually followed by its record, which
   are liveness properties (a packet has no bound on its length when the stall timeout is 0)
-* the egress with its shipped 32-entry tone FIFO, which only simulation covers
 * the equalizer's own credit and pending logic, and the sequencer's reserve and close rules, which the egress
   proof assumes and simulation checks
 * resets in mid-operation, and the soft reset of the core while the egress keeps running
@@ -240,5 +270,6 @@ FORMAL``. The ``mgo_fft_chk`` twins run through the checker binds of ``rtl/mgo_c
 ``mgo_fft_own_chk``, ``mgo_seq_flow_chk``, ``mgo_egress_env_chk`` and ``mgo_egress_order_chk`` are attached by
 ``syn/formal/mgo_fft_own_bind.sv``, ``syn/formal/mgo_seq_flow_bind.sv``, ``syn/formal/mgo_egress_env_bind.sv``
 and ``syn/formal/mgo_egress_order_bind.sv`` (one scoreboard per packet number), which ``rtl/mgo_chk.f`` also
-lists, so they run in every top-level test and in the listen-power test. The egress assumptions are concurrent
-assertions in simulation, where they check the real sequencer and equalizer.
+lists, so they run in every top-level test and in the listen-power test. The egress unit test binds the two egress
+checkers as well. The 32 entry checks of the egress share one concurrent twin on their conjunction. The egress
+assumptions are concurrent assertions in simulation, where they check the real sequencer and equalizer.
