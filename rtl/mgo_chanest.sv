@@ -242,21 +242,30 @@ module mgo_chanest
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state_q == StLoad) begin
-      sigma_q <= wide_t'(noise_q[noise_pkt_q]);
-      round_q <= 1'b0;
-    end else if (state_q == StShift && shift_count_q != '0) begin
-      sigma_q <= shift_left_q ? sigma_q << 1 : sigma_q >> 1;
-      round_q <= !shift_left_q && sigma_q[0];
-    end else if (state_q == StShift) begin
-      sigma_q <= sigma_q + wide_t'(round_q);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sigma_q <= '0;
+      round_q <= '0;
+    end else begin
+      if (state_q == StLoad) begin
+        sigma_q <= wide_t'(noise_q[noise_pkt_q]);
+        round_q <= 1'b0;
+      end else if (state_q == StShift && shift_count_q != '0) begin
+        sigma_q <= shift_left_q ? sigma_q << 1 : sigma_q >> 1;
+        round_q <= !shift_left_q && sigma_q[0];
+      end else if (state_q == StShift) begin
+        sigma_q <= sigma_q + wide_t'(round_q);
+      end
     end
   end
 
   // Latch the reciprocal of the noise, once per packet
-  always_ff @(posedge clk) begin
-    if (state_q == StRecip && recip_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sigma_inv_mant_q <= '0;
+      sigma_inv_exp_q  <= '0;
+      sigma_inv_zero_q <= '0;
+    end else if (state_q == StRecip && recip_valid) begin
       sigma_inv_mant_q <= recip_mant;
       sigma_inv_exp_q  <= recip_exp;
       sigma_inv_zero_q <= recip_zero;
@@ -287,8 +296,11 @@ module mgo_chanest
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (issue) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_real_q <= '0;
+      issue_bin_q  <= '0;
+    end else if (issue) begin
       issue_real_q <= count_q < num_bins;
       issue_bin_q  <= bin_t'(count_q ^ (num_bins >> 1)) & bin_t'(num_bins - CountWidth'(1));
     end
@@ -310,8 +322,12 @@ module mgo_chanest
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (tone_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tone_real_q  <= '0;
+      tone_train_q <= '0;
+      tone_value_q <= unit_value_e'('0);
+    end else if (tone_valid_q) begin
       tone_real_q  <= issue_real_q;
       tone_train_q <= issue_real_q && cfg_ce_tone_rd_data.train;
       tone_value_q <= cfg_ce_tone_rd_data.train_value;
@@ -393,23 +409,32 @@ module mgo_chanest
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (part_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_re_q <= '0;
+      re_square_q <= '0;
+    end else if (part_valid) begin
       h_re_q      <= part;
       re_square_q <= part_square;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (part_second_q[0]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_q <= '0;
+      power_tag_q.train <= '0;
+      power_tag_q.power_zero <= '0;
+    end else if (part_second_q[0]) begin
       power_q                <= re_square_q + part_square;
       power_tag_q.train      <= part_train;
       power_tag_q.power_zero <= h_re_q == '0 && part == '0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (part_second_q[1]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_tag_q.h <= '0;
+    end else if (part_second_q[1]) begin
       power_tag_q.h.re <= h_re_q;
       power_tag_q.h.im <= part;
     end
@@ -436,21 +461,28 @@ module mgo_chanest
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (power_valid_q[0]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      denom_q <= '0;
+    end else if (power_valid_q[0]) begin
       denom_q <= denom_sum[RecipInWidth] ? '1 : denom_sum[RecipInWidth-1:0];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (power_valid_q[1]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      denom_tag_q <= '0;
+      rel_low_q   <= '0;
+    end else if (power_valid_q[1]) begin
       denom_tag_q <= power_tag_q;
       rel_low_q   <= rel_part;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (denom_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_sum_q <= '0;
+    end else if (denom_valid_q) begin
       rel_sum_q <= RelProductWidth'(rel_low_q) + (RelProductWidth'(rel_part) << HalfWidth);
     end
   end
@@ -469,8 +501,10 @@ module mgo_chanest
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rel_sum_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_tag_q <= '0;
+    end else if (rel_sum_valid_q) begin
       rel_tag_q.train <= denom_tag_q.train;
       rel_tag_q.h_conj.re <= denom_tag_q.train ? denom_tag_q.h.re : '0;
       rel_tag_q.h_conj.im   <= !denom_tag_q.train ? '0 :
@@ -479,8 +513,10 @@ module mgo_chanest
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (hold_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_tag_q <= '0;
+    end else if (hold_valid_q) begin
       write_tag_q <= rel_tag_q;
     end
   end

@@ -76,8 +76,11 @@ module mgo_chanest_recip #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_mant_q  <= '0;
+      norm_scale_q <= '0;
+    end else if (in_valid) begin
       norm_mant_q           <= shifted[InWidth-1-:FixWidth];
       norm_scale_q.exponent <= msb;
       norm_scale_q.zero     <= in_x == '0;
@@ -98,8 +101,11 @@ module mgo_chanest_recip #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (norm_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_q <= '0;
+      seed_scale_q <= '0;
+    end else if (norm_valid_q) begin
       seed_q       <= seed_d;
       seed_scale_q <= norm_scale_q;
     end
@@ -120,8 +126,11 @@ module mgo_chanest_recip #(
   end
 
   // Two sits one bit above the format, so 2 - m y is formed as -m y modulo 2^(Frac + 1).
-  always_ff @(posedge clk) begin
-    if (seed_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      correction_q  <= '0;
+      error_scale_q <= '0;
+    end else if (seed_valid_q) begin
       correction_q  <= -fix_t'(product >> Frac);
       error_scale_q <= seed_scale_q;
     end
@@ -135,8 +144,11 @@ module mgo_chanest_recip #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (error_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_q <= '0;
+      step_scale_q <= '0;
+    end else if (error_valid_q) begin
       recip_q      <= fix_t'(product >> Frac);
       step_scale_q <= error_scale_q;
     end
@@ -153,8 +165,12 @@ module mgo_chanest_recip #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (step_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_zero <= '0;
+      out_mant <= '0;
+      out_exp  <= '0;
+    end else if (step_valid_q) begin
       out_zero <= step_scale_q.zero;
       if (step_scale_q.zero) begin
         out_mant <= '1;

@@ -126,8 +126,11 @@ module mgo_derot
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pilot_derot_track_valid && pilot_derot_track_pkt == pkt_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_freq_q  <= '0;
+      pending_phase_q <= '0;
+    end else if (pilot_derot_track_valid && pilot_derot_track_pkt == pkt_q) begin
       pending_freq_q  <= pilot_derot_track_freq;
       pending_phase_q <= pilot_derot_track_phase;
     end
@@ -144,8 +147,12 @@ module mgo_derot
 
   // Hold the sample once. The next strobe comes no sooner than 8 cycles later, after the CORDIC has
   // taken the value in cycle 5.
-  always_ff @(posedge clk) begin
-    if (ing_derot_sample_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_first_q <= '0;
+      hold_value_q <= '0;
+      hold_phase_add_q <= '0;
+    end else if (ing_derot_sample_valid) begin
       hold_first_q     <= first_d0;
       hold_value_q     <= ing_derot_sample;
       hold_phase_add_q <= apply_d0 ? pending_phase_q : '0;
@@ -153,8 +160,11 @@ module mgo_derot
   end
 
   // Stage 2: coarse plus fine
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q2   <= '0;
+      track_q2 <= '0;
+    end else if (valid_q[1]) begin
       sum_q2   <= coarse_q + fine_q;
       track_q2 <= track_q;
     end
@@ -172,8 +182,11 @@ module mgo_derot
   assign derot_x_freq = freq_q3;
 
   // Stage 4: phase step, none for the first sample
-  always_ff @(posedge clk) begin
-    if (valid_q[3]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q4 <= '0;
+      step_q4  <= '0;
+    end else if (valid_q[3]) begin
       first_q4 <= hold_first_q;
       step_q4  <= (hold_first_q ? '0 : phase_t'(freq_q3)) + hold_phase_add_q;
     end
@@ -249,12 +262,16 @@ module mgo_derot
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (release_q[ReleaseDelay-1]) begin
-      out_sample_q.value <= rotate_value;
-    end
-    if (rotate_out_valid && stale_q == '0 && !seq_derot_start) begin
-      out_sample_q.index <= out_count_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_sample_q <= '0;
+    end else begin
+      if (release_q[ReleaseDelay-1]) begin
+        out_sample_q.value <= rotate_value;
+      end
+      if (rotate_out_valid && stale_q == '0 && !seq_derot_start) begin
+        out_sample_q.index <= out_count_q;
+      end
     end
   end
 

@@ -165,8 +165,13 @@ module mgo_detect
     return SampleWidth'(rounded);
   endfunction
 
-  always_ff @(posedge dc_clk) begin
-    if (stage[0]) begin
+  always_ff @(posedge dc_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dcfree_re_q1  <= '0;
+      dcfree_im_q1  <= '0;
+      dc_step_re_q1 <= '0;
+      dc_step_im_q1 <= '0;
+    end else if (stage[0]) begin
       dcfree_re_q1 <= remove_dc(ing_det_sample.re, dc_re_q);
       dcfree_im_q1 <= remove_dc(ing_det_sample.im, dc_im_q);
       dc_step_re_q1 <= DcWidth'(((diff_t'(ing_det_sample.re) <<< DcFracWidth) -
@@ -286,8 +291,10 @@ module mgo_detect
     quant_shift_d = fit_shift > cfg_det.quant_shift ? fit_shift : cfg_det.quant_shift;
   end
 
-  always_ff @(posedge quant_clk) begin
-    if (stage[1]) begin
+  always_ff @(posedge quant_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quant_q2 <= '0;
+    end else if (stage[1]) begin
       quant_q2.re <= quantize(dcfree_re_q1, quant_shift_d);
       quant_q2.im <= quantize(dcfree_im_q1, quant_shift_d);
     end
@@ -349,20 +356,31 @@ module mgo_detect
     end
   end
 
-  always_ff @(posedge read_clk) begin
-    if (stage[2]) begin
-      sample_addr_q3 <= write_addr_q;
-      new_q3 <= quant_q2;
-      old_lag_q3 <= read_data;
-      add_q3 <= fill_q >= lag;
-      remove_q3 <= fill_q >= lag + window;
-      ready_q3 <= fill_q >= lag + window - 1'b1;
-    end
-    if (stage[3]) begin
-      old_q4 <= read_data;
-    end
-    if (stage[4]) begin
-      lag_q5 <= read_data;
+  always_ff @(posedge read_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_addr_q3 <= '0;
+      new_q3 <= '0;
+      old_lag_q3 <= '0;
+      add_q3 <= '0;
+      remove_q3 <= '0;
+      ready_q3 <= '0;
+      old_q4 <= '0;
+      lag_q5 <= '0;
+    end else begin
+      if (stage[2]) begin
+        sample_addr_q3 <= write_addr_q;
+        new_q3 <= quant_q2;
+        old_lag_q3 <= read_data;
+        add_q3 <= fill_q >= lag;
+        remove_q3 <= fill_q >= lag + window;
+        ready_q3 <= fill_q >= lag + window - 1'b1;
+      end
+      if (stage[3]) begin
+        old_q4 <= read_data;
+      end
+      if (stage[4]) begin
+        lag_q5 <= read_data;
+      end
     end
   end
 
@@ -390,8 +408,13 @@ module mgo_detect
   assign corr_new = add_q3 ? corr_term(new_q3, lag_q5) : '0;
   assign corr_old = remove_q3 ? corr_term(old_q4, old_lag_q3) : '0;
 
-  always_ff @(posedge product_clk) begin
-    if (stage[5]) begin
+  always_ff @(posedge product_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_delta_re_q6 <= '0;
+      corr_delta_im_q6 <= '0;
+      energy_delta_q6 <= '0;
+      ready_q6 <= '0;
+    end else if (stage[5]) begin
       corr_delta_re_q6 <= delta_t'(corr_new.re) - delta_t'(corr_old.re);
       corr_delta_im_q6 <= delta_t'(corr_new.im) - delta_t'(corr_old.im);
       energy_delta_q6 <= (add_q3 ? delta_t'(energy_term(

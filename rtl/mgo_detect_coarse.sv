@@ -181,18 +181,24 @@ module mgo_detect_coarse
 
   assign angle_rounded = z_t'(angle_t'((z_q + (z_t'(1) <<< (AngleGuard - 1))) >>> AngleGuard));
 
-  always_ff @(posedge coarse_clk) begin
-    if (launch) begin
-      x_q <= pre_x;
-      y_q <= pre_y;
-      z_q <= pre_z;
-    end else if (rotating) begin
-      x_q <= x_q + (y_shifted ^ x_mask) + work_t'(up);
-      y_q <= y_q + (x_shifted ^ y_mask) + work_t'(!up);
-      z_q <= z_q + (atan_table[step] ^ z_mask) + z_t'(up);
-    end else if (rounding) begin
-      y_q <= work_t'({1'b0, recip_table[recip_index]});
-      z_q <= angle_rounded;
+  always_ff @(posedge coarse_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_q <= '0;
+      y_q <= '0;
+      z_q <= '0;
+    end else begin
+      if (launch) begin
+        x_q <= pre_x;
+        y_q <= pre_y;
+        z_q <= pre_z;
+      end else if (rotating) begin
+        x_q <= x_q + (y_shifted ^ x_mask) + work_t'(up);
+        y_q <= y_q + (x_shifted ^ y_mask) + work_t'(!up);
+        z_q <= z_q + (atan_table[step] ^ z_mask) + z_t'(up);
+      end else if (rounding) begin
+        y_q <= work_t'({1'b0, recip_table[recip_index]});
+        z_q <= angle_rounded;
+      end
     end
   end
 

@@ -123,8 +123,10 @@ module mgo_detect_dc
   assign acc_next.re = (count_q == '0 ? '0 : acc_q.re) + acc_t'(sample.re);
   assign acc_next.im = (count_q == '0 ? '0 : acc_q.im) + acc_t'(sample.im);
 
-  always_ff @(posedge block_clk) begin
-    if (quiet) begin
+  always_ff @(posedge block_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= '0;
+    end else if (quiet) begin
       acc_q <= acc_next;
     end
   end
@@ -140,13 +142,18 @@ module mgo_detect_dc
   cplx16_t older_q;
 
   // Only a trusted snapshot moves to older, so older is always the last trusted one
-  always_ff @(posedge snap_clk) begin
-    if (store && newest_trusted_next) begin
-      older_q <= newest_q;
-    end
-    if (store) begin
-      newest_q.re <= block_mean(acc_next.re);
-      newest_q.im <= block_mean(acc_next.im);
+  always_ff @(posedge snap_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q  <= '0;
+      newest_q <= '0;
+    end else begin
+      if (store && newest_trusted_next) begin
+        older_q <= newest_q;
+      end
+      if (store) begin
+        newest_q.re <= block_mean(acc_next.re);
+        newest_q.im <= block_mean(acc_next.im);
+      end
     end
   end
 

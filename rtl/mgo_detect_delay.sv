@@ -39,8 +39,10 @@ module mgo_detect_delay #(
     for (genvar entry = 0; entry < BankDepth; entry++) begin : g_entry
       logic [Width-1:0] entry_q;
 
-      always_ff @(posedge bank_clk) begin
-        if (bank_write && write_addr[EntryWidth-1:0] == EntryWidth'(entry)) begin
+      always_ff @(posedge bank_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          entry_q <= '0;
+        end else if (bank_write && write_addr[EntryWidth-1:0] == EntryWidth'(entry)) begin
           entry_q <= write_data;
         end
       end

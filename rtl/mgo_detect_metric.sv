@@ -143,8 +143,10 @@ module mgo_detect_metric #(
   end
 
   // Every product is below 2^32, so the low 32 bits of the signed product are exact.
-  always_ff @(posedge prod_clk) begin
-    if (prod_en) begin
+  always_ff @(posedge prod_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prod_q <= '0;
+    end else if (prod_en) begin
       prod_q <= prod_t'(mul_a * mul_b);
     end
   end
@@ -152,16 +154,22 @@ module mgo_detect_metric #(
   // Sum the squares of P
   prod_t corr_q;
 
-  always_ff @(posedge corr_clk) begin
-    if (step_q[0]) begin
-      corr_q <= prod_q;
-    end else if (step_q[1]) begin
-      corr_q <= corr_q + prod_q;
+  always_ff @(posedge corr_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_q <= '0;
+    end else begin
+      if (step_q[0]) begin
+        corr_q <= prod_q;
+      end else if (step_q[1]) begin
+        corr_q <= corr_q + prod_q;
+      end
     end
   end
 
-  always_ff @(posedge energy_clk) begin
-    if (step_q[2]) begin
+  always_ff @(posedge energy_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_square_q <= '0;
+    end else if (step_q[2]) begin
       energy_square_q <= prod_q;
     end
   end
@@ -172,21 +180,31 @@ module mgo_detect_metric #(
   logic  thresh_low_zero_q;
   logic  rearm_low_zero_q;
 
-  always_ff @(posedge thresh_clk) begin
-    if (step_q[3]) begin
-      thresh_q <= wide_t'(prod_q);
-    end else if (step_q[4]) begin
-      thresh_q <= thresh_q + wide_t'(prod_q[31:16]);
-      thresh_low_zero_q <= prod_q[15:0] == '0;
+  always_ff @(posedge thresh_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thresh_q <= '0;
+      thresh_low_zero_q <= '0;
+    end else begin
+      if (step_q[3]) begin
+        thresh_q <= wide_t'(prod_q);
+      end else if (step_q[4]) begin
+        thresh_q <= thresh_q + wide_t'(prod_q[31:16]);
+        thresh_low_zero_q <= prod_q[15:0] == '0;
+      end
     end
   end
 
-  always_ff @(posedge rearm_clk) begin
-    if (step_q[5]) begin
-      rearm_q <= wide_t'(prod_q);
-    end else if (step_q[6]) begin
-      rearm_q <= rearm_q + wide_t'(prod_q[31:16]);
-      rearm_low_zero_q <= prod_q[15:0] == '0;
+  always_ff @(posedge rearm_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rearm_q <= '0;
+      rearm_low_zero_q <= '0;
+    end else begin
+      if (step_q[5]) begin
+        rearm_q <= wide_t'(prod_q);
+      end else if (step_q[6]) begin
+        rearm_q <= rearm_q + wide_t'(prod_q[31:16]);
+        rearm_low_zero_q <= prod_q[15:0] == '0;
+      end
     end
   end
 
@@ -201,15 +219,23 @@ module mgo_detect_metric #(
   assign thresh_met  = corr_scaled > thresh_q || (corr_scaled == thresh_q && thresh_low_zero_q);
   assign rearm_met   = corr_scaled > rearm_q || (corr_scaled == rearm_q && rearm_low_zero_q);
 
-  always_ff @(posedge result_clk) begin
-    if (in_valid) begin
-      ready_q <= in_ready;
-      energy_zero_q <= in_energy == '0;
-    end
-    if (step_q[7]) begin
-      out_ready <= ready_q;
-      out_above <= !energy_zero_q && thresh_met;
-      out_below <= energy_zero_q || !rearm_met;
+  always_ff @(posedge result_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+      energy_zero_q <= '0;
+      out_ready <= '0;
+      out_above <= '0;
+      out_below <= '0;
+    end else begin
+      if (in_valid) begin
+        ready_q <= in_ready;
+        energy_zero_q <= in_energy == '0;
+      end
+      if (step_q[7]) begin
+        out_ready <= ready_q;
+        out_above <= !energy_zero_q && thresh_met;
+        out_below <= energy_zero_q || !rearm_met;
+      end
     end
   end
 

@@ -131,8 +131,10 @@ module mgo_egress
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (seq_egr_reserve) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_q <= '0;
+    end else if (seq_egr_reserve) begin
       order_q[reserve_ptr_q[SlotIndexWidth-1:0]] <= seq_egr_reserve_pkt;
     end
   end

@@ -535,8 +535,10 @@ module mgo_eq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (s0_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_item_q <= '0;
+    end else if (s0_valid) begin
       s1_item_q <= s0_item;
     end
   end
@@ -560,8 +562,10 @@ module mgo_eq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (s1_keep) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_front_q <= '0;
+    end else if (s1_keep) begin
       s2_front_q.item        <= s1_item_q;
       s2_front_q.first_tone  <= s1_tone && first_pending_q;
       s2_front_q.pilot_value <= cfg_eq_tone_rd_data.pilot_value;
@@ -757,8 +761,10 @@ module mgo_eq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rot_valid[1] && !rot_tag.tone.marker) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_tone_q <= '0;
+    end else if (rot_valid[1] && !rot_tag.tone.marker) begin
       hold_tone_q <= rot_tone;
     end
   end
@@ -771,8 +777,10 @@ module mgo_eq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rot_valid[2] && hold_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_egr_tone <= '0;
+    end else if (rot_valid[2] && hold_valid_q) begin
       eq_egr_tone           <= hold_tone_q;
       eq_egr_tone.last_tone <= rot_tag.tone.marker && rot_tag.tone.complete;
     end

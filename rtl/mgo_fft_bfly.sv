@@ -63,8 +63,14 @@ module mgo_fft_bfly
   end
 
   // Stage 1: sum and difference
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q1   <= '0;
+      diff_q1  <= '0;
+      w_re_q1  <= '0;
+      w_im_q1  <= '0;
+      shift_q1 <= '0;
+    end else if (in_valid) begin
       sum_q1.re  <= SumWidth'(in_x.re) + SumWidth'(in_y.re);
       sum_q1.im  <= SumWidth'(in_x.im) + SumWidth'(in_y.im);
       diff_q1.re <= SumWidth'(in_x.re) - SumWidth'(in_y.re);
@@ -76,8 +82,12 @@ module mgo_fft_bfly
   end
 
   // Stage 2: partial products
-  always_ff @(posedge clk) begin
-    if (valid_q[0]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_q2 <= '0;
+      sum_q2 <= '0;
+      shift_q2 <= '0;
+    end else if (valid_q[0]) begin
       product_q2.re_re <= diff_q1.re * w_re_q1;
       product_q2.im_im <= diff_q1.im * w_im_q1;
       product_q2.re_im <= diff_q1.re * w_im_q1;
@@ -88,8 +98,12 @@ module mgo_fft_bfly
   end
 
   // Stage 3: combine products
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comb_q3  <= '0;
+      sum_q3   <= '0;
+      shift_q3 <= '0;
+    end else if (valid_q[1]) begin
       comb_q3.re <= CombWidth'(product_q2.re_re) - CombWidth'(product_q2.im_im);
       comb_q3.im <= CombWidth'(product_q2.re_im) + CombWidth'(product_q2.im_re);
       sum_q3     <= sum_q2;
@@ -116,8 +130,11 @@ module mgo_fft_bfly
   endfunction
 
   // Stage 4: scale both outputs
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_top <= '0;
+      out_bottom <= '0;
+    end else if (valid_q[2]) begin
       out_top.re    <= scale(CombWidth'(sum_q3.re), int'(shift_q3));
       out_top.im    <= scale(CombWidth'(sum_q3.im), int'(shift_q3));
       out_bottom.re <= scale(comb_q3.re, TwiddleFraction + int'(shift_q3));

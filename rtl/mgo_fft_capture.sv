@@ -108,8 +108,11 @@ module mgo_fft_capture
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (derot_fft_sample_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_q1 <= '0;
+      mag_q1 <= '0;
+    end else if (derot_fft_sample_valid) begin
       sample_q1 <= derot_fft_sample;
       mag_q1    <= magnitude(derot_fft_sample.value);
     end

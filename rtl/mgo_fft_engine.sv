@@ -225,15 +225,20 @@ module mgo_fft_engine
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_issue || (|pipe_valid_q)) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_word_q <= '0;
+    end else if (read_issue || (|pipe_valid_q)) begin
       pipe_word_q <= {pipe_word_q[WriteDelay-1:1], word_a};
     end
   end
 
   // Register read data
-  always_ff @(posedge clk) begin
-    if (pipe_valid_q[1]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_data_q   <= '0;
+      word_a_bank_q <= '0;
+    end else if (pipe_valid_q[1]) begin
       read_data_q   <= bank_eng_rdata;
       word_a_bank_q <= ^pipe_word_q[1];
     end
@@ -263,8 +268,12 @@ module mgo_fft_engine
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (twiddle_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cos_index_q  <= '0;
+      sin_index_q  <= '0;
+      cos_negate_q <= '0;
+    end else if (twiddle_valid) begin
       if (twiddle_index <= TwiddleIndexWidth'(NMax / 4)) begin
         cos_index_q  <= twiddle_index;
         sin_index_q  <= TwiddleIndexWidth'(NMax / 4) - twiddle_index;
@@ -285,8 +294,11 @@ module mgo_fft_engine
   );
 
   // W = cos - j sin, and the cosine is negative past a quarter turn
-  always_ff @(posedge clk) begin
-    if (twiddle_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_re_q <= '0;
+      w_im_q <= '0;
+    end else if (twiddle_valid_q) begin
       w_re_q <= cos_negate_q ? -TwiddleWidth'(cos_value) : TwiddleWidth'(cos_value);
       w_im_q <= -TwiddleWidth'(sin_value);
     end
@@ -321,8 +333,11 @@ module mgo_fft_engine
   );
 
   // Hold the first butterfly of the pair
-  always_ff @(posedge clk) begin
-    if (pipe_valid_q[WriteDelay-1]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_top_q <= '0;
+      hold_bottom_q <= '0;
+    end else if (pipe_valid_q[WriteDelay-1]) begin
       hold_top_q    <= bfly_top;
       hold_bottom_q <= bfly_bottom;
     end
@@ -376,8 +391,11 @@ module mgo_fft_engine
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (bfly_out_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mag_top_q <= '0;
+      mag_bottom_q <= '0;
+    end else if (bfly_out_valid) begin
       mag_top_q    <= magnitude(bfly_top);
       mag_bottom_q <= magnitude(bfly_bottom);
     end

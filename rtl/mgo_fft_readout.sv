@@ -56,8 +56,12 @@ module mgo_fft_readout
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_q1 <= '0;
+      bank_q1   <= '0;
+      half_q1   <= '0;
+    end else if (rd_valid) begin
       buffer_q1 <= rd_buffer;
       bank_q1   <= rd_bank_select;
       half_q1   <= position[0];
@@ -67,8 +71,10 @@ module mgo_fft_readout
   // Select the sample
   assign word_data = bank_rd_rdata[buffer_q1][bank_q1];
 
-  always_ff @(posedge clk) begin
-    if (valid_q1) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_out_data <= '0;
+    end else if (valid_q1) begin
       rd_out_data <= half_q1 ? word_data[63:32] : word_data[31:0];
     end
   end

@@ -71,89 +71,89 @@ module mgo_finetime
   typedef logic signed [FtLevelWidth-1:0] level_t;
 
   // Configuration latched at start
-  logic          [      LagWidth-1:0] lag_q;
-  logic          [      LagWidth-1:0] cand_guard_q;
-  logic          [               5:0] advance_q;
-  logic          [               3:0] lts_groups_q;
-  logic                               start_late_q;
+  logic          [     LagWidth-1:0] lag_q;
+  logic          [     LagWidth-1:0] cand_guard_q;
+  logic          [              5:0] advance_q;
+  logic          [              3:0] lts_groups_q;
+  logic                              start_late_q;
   logic          [       Log2NMax:0] size_n_q;
-  logic          [    CountWidth-1:0] confirm_limit_q;
-  logic          [    CountWidth-1:0] blank_len_q;
-  logic          [    CountWidth-1:0] quiet_len_q;
-  logic          [               3:0] sp_groups;
-  logic          [               3:0] lts_groups;
-  dist_t                              tap_skew_q;
-  dist_t                              eligible_end_q;
+  logic          [   CountWidth-1:0] confirm_limit_q;
+  logic          [   CountWidth-1:0] blank_len_q;
+  logic          [   CountWidth-1:0] quiet_len_q;
+  logic          [              3:0] sp_groups;
+  logic          [              3:0] lts_groups;
+  dist_t                             tap_skew_q;
+  dist_t                             eligible_end_q;
   logic          [       Log2NMax:0] size_n;
 
   // Correlator results
-  logic                               res_valid;
-  sample_index_t                      res_index;
-  logic                               res_line;
-  logic                               sp_valid;
-  logic          [  FtPowerWidth-1:0] sp_power;
-  logic          [  FtPowerWidth-1:0] sp_limit;
-  level_t                             sp_level;
-  level_t                             peak_level_q;
-  logic                               sp_above;
-  logic                               sp_strong;
-  logic                               lts_valid;
-  logic          [  FtPowerWidth-1:0] lts_power;
-  logic                               lts_above;
-  logic                               lts_strong;
-  logic                               cand_valid;
-  logic                               cand_above;
-  logic                               cand_ready;
+  logic                              res_valid;
+  sample_index_t                     res_index;
+  logic                              res_line;
+  logic                              sp_valid;
+  logic          [ FtPowerWidth-1:0] sp_power;
+  logic          [ FtPowerWidth-1:0] sp_limit;
+  level_t                            sp_level;
+  level_t                            peak_level_q;
+  logic                              sp_above;
+  logic                              sp_strong;
+  logic                              lts_valid;
+  logic          [ FtPowerWidth-1:0] lts_power;
+  logic                              lts_above;
+  logic                              lts_strong;
+  logic                              cand_valid;
+  logic                              cand_above;
+  logic                              cand_ready;
 
   // Search state
-  ft_state_e                          state_q;
-  logic          [    CountWidth-1:0] line_count_q;
-  logic          [    CountWidth-1:0] since_q;
-  logic          [    CountWidth-1:0] since_next;
-  logic          [      LagWidth-1:0] phase_q;
-  logic          [      LagWidth-1:0] phase_next;
-  logic                               on_period;
-  logic                               quiet;
-  logic                               sp_peak_d;
-  dist_t                              lts_dist;
-  logic                               eligible;
-  logic                               best_valid_q;
-  logic                               best_kept_q;
-  logic          [  FtPowerWidth-1:0] best_power_q;
-  sample_index_t                      best_index_q;
-  logic          [     HoldWidth-1:0] hold_q;
-  logic                               lts_replaces;
-  logic                               lts_new_best;
-  logic                               lts_keep;
-  logic          [               1:0] keep_q;
-  logic                               edge_done;
-  logic          [               5:0] edge_offset;
-  logic                               pending_q;
-  sample_index_t                      pending_start_q;
-  sample_index_t                      deadline_q;
-  sample_index_t                      deadline_diff;
-  logic                               release_d;
-  logic                               no_lts_d;
+  ft_state_e                         state_q;
+  logic          [   CountWidth-1:0] line_count_q;
+  logic          [   CountWidth-1:0] since_q;
+  logic          [   CountWidth-1:0] since_next;
+  logic          [     LagWidth-1:0] phase_q;
+  logic          [     LagWidth-1:0] phase_next;
+  logic                              on_period;
+  logic                              quiet;
+  logic                              sp_peak_d;
+  dist_t                             lts_dist;
+  logic                              eligible;
+  logic                              best_valid_q;
+  logic                              best_kept_q;
+  logic          [ FtPowerWidth-1:0] best_power_q;
+  sample_index_t                     best_index_q;
+  logic          [    HoldWidth-1:0] hold_q;
+  logic                              lts_replaces;
+  logic                              lts_new_best;
+  logic                              lts_keep;
+  logic          [              1:0] keep_q;
+  logic                              edge_done;
+  logic          [              5:0] edge_offset;
+  logic                              pending_q;
+  sample_index_t                     pending_start_q;
+  sample_index_t                     deadline_q;
+  sample_index_t                     deadline_diff;
+  logic                              release_d;
+  logic                              no_lts_d;
 
   // Strobe-side period phase that assigns the arrays
-  logic          [      LagWidth-1:0] strobe_phase_q;
-  logic          [      LagWidth-1:0] strobe_phase_d;
-  sample_index_t                      strobe_index_q;
-  logic                               sp_needed;
-  logic                               a_cand;
-  logic                               b_cand;
+  logic          [     LagWidth-1:0] strobe_phase_q;
+  logic          [     LagWidth-1:0] strobe_phase_d;
+  sample_index_t                     strobe_index_q;
+  logic                              sp_needed;
+  logic                              a_cand;
+  logic                              b_cand;
 
   // Candidate
-  cand_state_e                        cand_state_q;
-  logic          [    CountWidth-1:0] cand_count_q;
-  logic                               rotate_done;
-  tap_t          [       NumTaps-1:0] cand_taps;
-  logic          [ FtEnergyWidth-1:0] cand_energy;
-  logic                               cand_peak_d;
+  cand_state_e                       cand_state_q;
+  logic          [   CountWidth-1:0] cand_count_q;
+  logic                              rotate_done;
+  tap_t          [      NumTaps-1:0] cand_taps;
+  logic          [FtEnergyWidth-1:0] cand_energy;
+  logic                              cand_peak_d;
 
   // Frequency
-  logic                               coarse_run;
-  logic          [               3:0] raw_count;
+  logic                              coarse_run;
+  logic          [              3:0] raw_count;
 
   // Group counts as the correlator forms them
   function automatic logic [3:0] group_count(logic [3:0] groups);
@@ -372,23 +372,32 @@ module mgo_finetime
   end
 
   // Peak values and positions
-  always_ff @(posedge clk) begin
-    if (sp_peak_d) begin
-      peak_level_q <= sp_level;
-    end
-    if (lts_new_best) begin
-      best_power_q <= lts_power;
-      best_index_q <= res_index;
-    end
-    if (edge_done && best_kept_q) begin
-      pending_start_q <= best_index_q - SampleIndexWidth'({lts_groups_q, 3'b000}) + 1'b1 -
-          SampleIndexWidth'(edge_offset) - SampleIndexWidth'(advance_q);
-      deadline_q <= best_index_q - SampleIndexWidth'({lts_groups_q, 3'b000}) + 1'b1 -
-          SampleIndexWidth'(edge_offset) - SampleIndexWidth'(advance_q) + SampleIndexWidth'(size_n_q) -
-          SampleIndexWidth'(DeadlineMargin);
-    end
-    if (release_d) begin
-      ft_x_window_start <= pending_start_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_level_q <= '0;
+      best_power_q <= '0;
+      best_index_q <= '0;
+      pending_start_q <= '0;
+      deadline_q <= '0;
+      ft_x_window_start <= '0;
+    end else begin
+      if (sp_peak_d) begin
+        peak_level_q <= sp_level;
+      end
+      if (lts_new_best) begin
+        best_power_q <= lts_power;
+        best_index_q <= res_index;
+      end
+      if (edge_done && best_kept_q) begin
+        pending_start_q <= best_index_q - SampleIndexWidth'({lts_groups_q, 3'b000}) + 1'b1 -
+            SampleIndexWidth'(edge_offset) - SampleIndexWidth'(advance_q);
+        deadline_q <= best_index_q - SampleIndexWidth'({lts_groups_q, 3'b000}) + 1'b1 -
+            SampleIndexWidth'(edge_offset) - SampleIndexWidth'(advance_q) + SampleIndexWidth'(size_n_q) -
+            SampleIndexWidth'(DeadlineMargin);
+      end
+      if (release_d) begin
+        ft_x_window_start <= pending_start_q;
+      end
     end
   end
 
@@ -451,16 +460,16 @@ module mgo_finetime
       !(state_q == FtConfirm && sp_above);
 
   mgo_finetime_taprot u_taprot (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (seq_ft_candidate),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (seq_ft_candidate),
       .trigger_freq(det_ft_coarse_freq),
-      .derot_freq (derot_ft_freq),
-      .groups     (sp_groups),
-      .taps       (cfg_ft_sp_taps),
-      .done       (rotate_done),
-      .cand_taps  (cand_taps),
-      .cand_energy(cand_energy)
+      .derot_freq  (derot_ft_freq),
+      .groups      (sp_groups),
+      .taps        (cfg_ft_sp_taps),
+      .done        (rotate_done),
+      .cand_taps   (cand_taps),
+      .cand_energy (cand_energy)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -6,16 +6,16 @@ module mgo_finetime_angle #(
     parameter int AngleWidth = 20,
     parameter int Iterations = 20
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    start,
-    input  logic signed [              InWidth-1:0] in_re,
-    input  logic signed [              InWidth-1:0] in_im,
-    output logic                                    done,
-    output logic                                    done_copy,
-    output logic signed [           AngleWidth-1:0] angle,
-    output logic        [        VectorLimit+1:0] magnitude,
-    output logic        [  $clog2(InWidth)-1:0] shift
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              start,
+    input  logic signed [        InWidth-1:0] in_re,
+    input  logic signed [        InWidth-1:0] in_im,
+    output logic                              done,
+    output logic                              done_copy,
+    output logic signed [     AngleWidth-1:0] angle,
+    output logic        [    VectorLimit+1:0] magnitude,
+    output logic        [$clog2(InWidth)-1:0] shift
 );
 
   localparam int ShiftWidth = $clog2(InWidth);
@@ -48,13 +48,13 @@ module mgo_finetime_angle #(
   } angle_state_e;
 
   angle_state_e                  state_q;
-  logic signed  [ InWidth-1:0]   hold_re_q;
-  logic signed  [ InWidth-1:0]   hold_im_q;
-  logic         [ InWidth-1:0]   abs_or;
+  logic signed  [   InWidth-1:0] hold_re_q;
+  logic signed  [   InWidth-1:0] hold_im_q;
+  logic         [   InWidth-1:0] abs_or;
   logic         [ShiftWidth-1:0] shift_d;
-  logic         [StepWidth-1:0]  step_q;
-  logic         [StepWidth-1:0]  step_x_q;
-  logic         [StepWidth-1:0]  step_y_q;
+  logic         [ StepWidth-1:0] step_q;
+  logic         [ StepWidth-1:0] step_x_q;
+  logic         [ StepWidth-1:0] step_y_q;
   logic                          run_x_q;
   logic                          run_y_q;
   work_t                         x_q;
@@ -64,11 +64,11 @@ module mgo_finetime_angle #(
   work_t                         y_shift;
   work_t                         y_next;
   logic                          down_q;
-  logic         [1:0]            pick_re_q;
+  logic         [           1:0] pick_re_q;
   logic                          load_x_q;
-  logic         [1:0]            load_im_q;
-  logic signed  [ InWidth-1:0]   norm_in;
-  logic signed  [VectorLimit:0]  norm_part;
+  logic         [           1:0] load_im_q;
+  logic signed  [   InWidth-1:0] norm_in;
+  logic signed  [ VectorLimit:0] norm_part;
 
   // Iterate once per cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -102,7 +102,7 @@ module mgo_finetime_angle #(
             done    <= 1'b1;
           end
         end
-        default: state_q <= AnIdle;
+        default:  state_q <= AnIdle;
       endcase
     end
   end
@@ -119,8 +119,12 @@ module mgo_finetime_angle #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start && state_q == AnIdle) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_re_q <= '0;
+      hold_im_q <= '0;
+      shift <= '0;
+    end else if (start && state_q == AnIdle) begin
       hold_re_q <= in_re;
       hold_im_q <= in_im;
       shift     <= shift_d;
@@ -145,8 +149,10 @@ module mgo_finetime_angle #(
   end
 
   // One shifter normalizes the real part, then the imaginary part
-  assign norm_in = {pick_re_q[1] ? hold_re_q[InWidth-1:InWidth/2] : hold_im_q[InWidth-1:InWidth/2],
-                    pick_re_q[0] ? hold_re_q[InWidth/2-1:0] : hold_im_q[InWidth/2-1:0]};
+  assign norm_in = {
+    pick_re_q[1] ? hold_re_q[InWidth-1:InWidth/2] : hold_im_q[InWidth-1:InWidth/2],
+    pick_re_q[0] ? hold_re_q[InWidth/2-1:0] : hold_im_q[InWidth/2-1:0]
+  };
   assign norm_part = (VectorLimit + 1)'(norm_in >>> shift);
 
   // x and y each have their own copy of the step and of the rotate flag, counting from their own
@@ -179,20 +185,26 @@ module mgo_finetime_angle #(
   assign y_shift = y_q >>> step_y_q;
 
   // The sign of y steers the three registers, so x and z read a copy of it taken with y
-  always_ff @(posedge clk) begin
-    if (load_x_q) begin
-      x_q <= hold_re_q[InWidth-1] ? -(work_t'(norm_part) <<< FracBits) :
-          work_t'(norm_part) <<< FracBits;
-    end else if (run_x_q) begin
-      x_q <= down_q ? x_q - y_shift : x_q + y_shift;
-    end
-    if (load_im_q[0] || run_y_q) begin
-      y_q <= y_next;
-    end
-    if (load_im_q[1]) begin
-      z_q <= hold_re_q[InWidth-1] ? z_t'(1) <<< (ZWidth - 1) : '0;
-    end else if (state_q == AnRotate) begin
-      z_q <= down_q ? z_q - atan_table[step_q] : z_q + atan_table[step_q];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_q <= '0;
+      y_q <= '0;
+      z_q <= '0;
+    end else begin
+      if (load_x_q) begin
+        x_q <= hold_re_q[InWidth-1] ? -(work_t'(norm_part) <<< FracBits) :
+            work_t'(norm_part) <<< FracBits;
+      end else if (run_x_q) begin
+        x_q <= down_q ? x_q - y_shift : x_q + y_shift;
+      end
+      if (load_im_q[0] || run_y_q) begin
+        y_q <= y_next;
+      end
+      if (load_im_q[1]) begin
+        z_q <= hold_re_q[InWidth-1] ? z_t'(1) <<< (ZWidth - 1) : '0;
+      end else if (state_q == AnRotate) begin
+        z_q <= down_q ? z_q - atan_table[step_q] : z_q + atan_table[step_q];
+      end
     end
   end
 
@@ -204,8 +216,10 @@ module mgo_finetime_angle #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_im_q[0] || run_y_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_q <= '0;
+    end else if (load_im_q[0] || run_y_q) begin
       down_q <= y_next[WorkWidth-1];
     end
   end

@@ -3,24 +3,24 @@
 module mgo_finetime_array
   import mgo_pkg::*;
 #(
-    parameter int QWidth = 12,
+    parameter int QWidth   = 12,
     parameter int NumLanes = 8,
     parameter int AccWidth = 22
 ) (
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       start,
-    input  logic                                       fetch_start,
-    input  logic                                       energy_load,
-    input  logic        [                      2:0] energy_row,
-    input  logic        [            NumLanes-1:0][1:0][QWidth-1:0] lane_sample,
-    input  logic                                       use_cand,
-    input  logic        [            NumLanes-1:0][3:0] groups,
-    input  tap_t        [             NumTaps-1:0] main_taps,
-    input  tap_t        [             NumTaps-1:0] cand_taps,
-    output tap_t        [            NumLanes-1:0] lane_tap,
-    output logic signed [            AccWidth-1:0] acc_re,
-    output logic signed [            AccWidth-1:0] acc_im
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        start,
+    input  logic                                        fetch_start,
+    input  logic                                        energy_load,
+    input  logic        [         2:0]                  energy_row,
+    input  logic        [NumLanes-1:0][1:0][QWidth-1:0] lane_sample,
+    input  logic                                        use_cand,
+    input  logic        [NumLanes-1:0][3:0]             groups,
+    input  tap_t        [ NumTaps-1:0]                  main_taps,
+    input  tap_t        [ NumTaps-1:0]                  cand_taps,
+    output tap_t        [NumLanes-1:0]                  lane_tap,
+    output logic signed [AccWidth-1:0]                  acc_re,
+    output logic signed [AccWidth-1:0]                  acc_im
 );
 
   localparam int NumSlots = NumTaps / NumLanes;
@@ -48,7 +48,7 @@ module mgo_finetime_array
   // Partial product in ones' complement with the sign bit inverted. The +1 of a negation and the
   // sign offset are added through the correction row.
   function automatic logic [PpWidth-1:0] partial(logic signed [QWidth-1:0] value, digit_t digit,
-                                                logic negate);
+                                                 logic negate);
     logic [PpWidth-1:0] magnitude;
     logic [PpWidth-1:0] product;
     magnitude = ({PpWidth{digit.one}} & PpWidth'(value)) |
@@ -60,7 +60,7 @@ module mgo_finetime_array
   // Reduce rows three to two until two remain
   function automatic void reduce_rows(input row_t rows_in[NumRows], output row_t sum_row,
                                       output row_t carry_row);
-    row_t rows[NumRows];
+    row_t rows  [NumRows];
     int   count;
     rows  = rows_in;
     count = NumRows;
@@ -71,12 +71,12 @@ module mgo_finetime_array
         row_t a;
         row_t b;
         row_t c;
-        a              = rows[index];
-        b              = rows[index+1];
-        c              = rows[index+2];
-        rows[kept]     = a ^ b ^ c;
-        rows[kept+1]   = ((a & b) | (a & c) | (b & c)) << 1;
-        kept           = kept + 2;
+        a            = rows[index];
+        b            = rows[index+1];
+        c            = rows[index+2];
+        rows[kept]   = a ^ b ^ c;
+        rows[kept+1] = ((a & b) | (a & c) | (b & c)) << 1;
+        kept         = kept + 2;
       end
       for (int index = count - (count % 3); index < count; index++) begin
         rows[kept] = rows[index];
@@ -102,8 +102,8 @@ module mgo_finetime_array
   logic                               exec_first_q;
   logic                               sum_run_q;
   logic                               sum_first_q;
-  logic [1:0][AccWidth-1:0]           part_re_q;
-  logic [1:0][AccWidth-1:0]           part_im_q;
+  logic [         1:0][ AccWidth-1:0] part_re_q;
+  logic [         1:0][ AccWidth-1:0] part_im_q;
 
   // Each lane counts its own slots one cycle ahead of the products, which keeps every select
   // to one lane's taps and stops synthesis from merging the counters.
@@ -138,10 +138,14 @@ module mgo_finetime_array
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      if (fetch_run_q[lane] || energy_load) begin
-        lane_tap[lane] <= tap_d[lane];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_tap <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (fetch_run_q[lane] || energy_load) begin
+          lane_tap[lane] <= tap_d[lane];
+        end
       end
     end
   end
@@ -159,8 +163,11 @@ module mgo_finetime_array
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fetch_run_q[0]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_re_q <= '0;
+      fix_im_q <= '0;
+    end else if (fetch_run_q[0]) begin
       fix_re_q <= fix_re_d;
       fix_im_q <= fix_im_d;
     end
@@ -225,8 +232,11 @@ module mgo_finetime_array
   end
 
   // Keep the slot sum in carry-save form for one stage
-  always_ff @(posedge clk) begin
-    if (exec_run_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_re_q <= '0;
+      part_im_q <= '0;
+    end else if (exec_run_q) begin
       part_re_q <= slot_re;
       part_im_q <= slot_im;
     end

@@ -26,7 +26,7 @@ module mgo_finetime_corr
     output logic                              sp_valid,
     output logic          [ FtPowerWidth-1:0] sp_power,
     output logic          [ FtPowerWidth-1:0] sp_limit,
-    output logic signed   [FtLevelWidth-1:0] sp_level,
+    output logic signed   [ FtLevelWidth-1:0] sp_level,
     output logic                              sp_above,
     output logic                              sp_strong,
     output logic                              lts_valid,
@@ -168,114 +168,114 @@ module mgo_finetime_corr
   endfunction
 
   // Configuration
-  logic     [                  3:0] sp_groups;
-  logic     [                  3:0] lts_groups;
-  logic     [        FillWidth-1:0] sp_length;
-  logic     [        FillWidth-1:0] lts_length;
+  logic        [                    3:0]                            sp_groups;
+  logic        [                    3:0]                            lts_groups;
+  logic        [          FillWidth-1:0]                            sp_length;
+  logic        [          FillWidth-1:0]                            lts_length;
 
   // Strobe age, bit n set n cycles after a strobe
-  logic     [          ResultStage:1] age_q;
-  logic                             strobe;
+  logic        [          ResultStage:1]                            age_q;
+  logic                                                             strobe;
 
   // Scale
-  logic     [       CountWidth-1:0] count_q;
-  logic                             line_now;
-  logic     [        FillWidth-1:0] fill_q;
-  logic     [        FillWidth-1:0] fill_next;
-  logic     [       ScaleWidth-1:0] scale_sum_q;
-  logic     [       ShiftWidth-1:0] shift_q;
+  logic        [         CountWidth-1:0]                            count_q;
+  logic                                                             line_now;
+  logic        [          FillWidth-1:0]                            fill_q;
+  logic        [          FillWidth-1:0]                            fill_next;
+  logic        [         ScaleWidth-1:0]                            scale_sum_q;
+  logic        [         ShiftWidth-1:0]                            shift_q;
 
   // Sample stage
-  tag_t                             tag_d;
-  tag_t                             tag_q1;
-  qsample_t                         q_d1;
-  cplx16_t                          x_q1;
+  tag_t                                                             tag_d;
+  tag_t                                                             tag_q1;
+  qsample_t                                                         q_d1;
+  cplx16_t                                                          x_q1;
 
   // Delay line, oldest at position 0
-  qsample_t [          NumTaps-1:0] line_q;
-  qsample_t                         out_q;
-  logic     [      ShiftCopies-1:0] shift_copy_q;
-  qsample_t                         leave_sp_q;
-  qsample_t                         leave_lts_q;
+  qsample_t    [            NumTaps-1:0]                            line_q;
+  qsample_t                                                         out_q;
+  logic        [        ShiftCopies-1:0]                            shift_copy_q;
+  qsample_t                                                         leave_sp_q;
+  qsample_t                                                         leave_lts_q;
 
   // Slots
-  logic                             fetch_start;
-  logic     [         NumLanes-1:0] fetch_run_q;
-  logic     [NumLanes-1:0][SlotWidth-1:0] fetch_slot_q;
-  logic                             mode_a_q;
-  logic                             mode_b_q;
-  logic     [NumLanes-1:0][3:0] groups_a_q;
-  logic     [NumLanes-1:0][3:0] groups_b_q;
-  logic     [                  3:0] groups_b_next;
-  result_tag_t                      tag_slot_q;
-  logic     [NumLanes-1:0][1:0][QWidth-1:0] lane_sample;
-  logic                             energy_tap_q;
-  logic                             energy_sum_q;
-  logic                             energy_last_q;
-  logic     [1:0][LaneWidth-1:0]    energy_lane_q;
-  tap_t     [         NumLanes-1:0] lane_tap_a;
-  tap_t     [         NumLanes-1:0] lane_tap_b;
-  logic signed [        AccWidth-1:0] acc_a_re;
-  logic signed [        AccWidth-1:0] acc_a_im;
-  logic signed [        AccWidth-1:0] acc_b_re;
-  logic signed [        AccWidth-1:0] acc_b_im;
+  logic                                                             fetch_start;
+  logic        [           NumLanes-1:0]                            fetch_run_q;
+  logic        [           NumLanes-1:0][SlotWidth-1:0]             fetch_slot_q;
+  logic                                                             mode_a_q;
+  logic                                                             mode_b_q;
+  logic        [           NumLanes-1:0][          3:0]             groups_a_q;
+  logic        [           NumLanes-1:0][          3:0]             groups_b_q;
+  logic        [                    3:0]                            groups_b_next;
+  result_tag_t                                                      tag_slot_q;
+  logic        [           NumLanes-1:0][          1:0][QWidth-1:0] lane_sample;
+  logic                                                             energy_tap_q;
+  logic                                                             energy_sum_q;
+  logic                                                             energy_last_q;
+  logic        [                    1:0][LaneWidth-1:0]             energy_lane_q;
+  tap_t        [           NumLanes-1:0]                            lane_tap_a;
+  tap_t        [           NumLanes-1:0]                            lane_tap_b;
+  logic signed [           AccWidth-1:0]                            acc_a_re;
+  logic signed [           AccWidth-1:0]                            acc_a_im;
+  logic signed [           AccWidth-1:0]                            acc_b_re;
+  logic signed [           AccWidth-1:0]                            acc_b_im;
 
   // Tap energies
-  logic                             energy_run_q;
-  logic     [    SlotWidth+LaneWidth-1:0] energy_step_q;
-  logic     [    SlotWidth+LaneWidth-1:0] energy_next;
-  logic     [    FtEnergyWidth-1:0] energy_sp_q;
-  logic     [    FtEnergyWidth-1:0] energy_lts_q;
-  logic     [    FtEnergyWidth-1:0] energy_cand_q;
-  logic                             te_sp_pending_q;
-  logic                             te_lts_pending_q;
-  logic                             te_cand_pending_q;
-  logic     [    OperandWidth-1:0] te_sp_q;
-  logic     [    OperandWidth-1:0] te_lts_q;
-  logic     [    OperandWidth-1:0] te_cand_q;
+  logic                                                             energy_run_q;
+  logic        [SlotWidth+LaneWidth-1:0]                            energy_step_q;
+  logic        [SlotWidth+LaneWidth-1:0]                            energy_next;
+  logic        [      FtEnergyWidth-1:0]                            energy_sp_q;
+  logic        [      FtEnergyWidth-1:0]                            energy_lts_q;
+  logic        [      FtEnergyWidth-1:0]                            energy_cand_q;
+  logic                                                             te_sp_pending_q;
+  logic                                                             te_lts_pending_q;
+  logic                                                             te_cand_pending_q;
+  logic        [       OperandWidth-1:0]                            te_sp_q;
+  logic        [       OperandWidth-1:0]                            te_lts_q;
+  logic        [       OperandWidth-1:0]                            te_cand_q;
 
   // Window energies
-  logic     [         MagWidth-1:0] small_op_q;
-  logic                             small_issue;
-  logic                             small_valid_q;
-  logic     [      SquareWidth-1:0] small_prod_q;
-  logic     [      ClearCopies-1:0] clear_q;
-  logic     [      WindowWidth-1:0] window_sp_q;
-  logic     [      WindowWidth-1:0] window_lts_q;
+  logic        [           MagWidth-1:0]                            small_op_q;
+  logic                                                             small_issue;
+  logic                                                             small_valid_q;
+  logic        [        SquareWidth-1:0]                            small_prod_q;
+  logic        [        ClearCopies-1:0]                            clear_q;
+  logic        [        WindowWidth-1:0]                            window_sp_q;
+  logic        [        WindowWidth-1:0]                            window_lts_q;
 
   // Result stage
-  result_tag_t                      tag_res_q;
-  logic signed [        AccWidth-1:0] corr_a_im_q;
-  logic signed [        AccWidth-1:0] corr_b_re_q;
-  logic signed [        AccWidth-1:0] corr_b_im_q;
-  logic     [      WindowWidth-1:0] window_a_q;
-  logic     [      WindowWidth-1:0] window_b_q;
-  op_e                              op_d;
-  op_e                              op_q;
-  op_e                              part_op_q;
-  op_e                              prod_op_q;
-  logic signed [NumParts-1:0][PartWidth-1:0] part_q;
-  operand_t                         part_a_q;
-  logic     [NumParts*SplitWidth-1:0] op_b_pad;
-  logic                             part_negative_q;
-  operand_t                         op_a_d;
-  operand_t                         op_b_d;
-  operand_t                         op_a_q;
-  operand_t                         op_b_q;
-  logic signed [      ProductWidth-1:0] prod_q;
-  logic     [     FtPowerWidth-1:0] power_a_q;
-  logic     [     FtPowerWidth-1:0] power_b_q;
-  logic     [     FtPowerWidth-1:0] limit_now;
-  logic                             above_a_q;
-  logic     [     FtPowerWidth-1:0] limit_a_q;
-  logic     [      FtCodeWidth-1:0] power_code_a;
-  logic     [      FtCodeWidth-1:0] limit_code_a;
-  logic                             strong_a_q;
-  logic                             above_b;
-  logic                             strong_b;
+  result_tag_t                                                      tag_res_q;
+  logic signed [           AccWidth-1:0]                            corr_a_im_q;
+  logic signed [           AccWidth-1:0]                            corr_b_re_q;
+  logic signed [           AccWidth-1:0]                            corr_b_im_q;
+  logic        [        WindowWidth-1:0]                            window_a_q;
+  logic        [        WindowWidth-1:0]                            window_b_q;
+  op_e                                                              op_d;
+  op_e                                                              op_q;
+  op_e                                                              part_op_q;
+  op_e                                                              prod_op_q;
+  logic signed [           NumParts-1:0][PartWidth-1:0]             part_q;
+  operand_t                                                         part_a_q;
+  logic        [NumParts*SplitWidth-1:0]                            op_b_pad;
+  logic                                                             part_negative_q;
+  operand_t                                                         op_a_d;
+  operand_t                                                         op_b_d;
+  operand_t                                                         op_a_q;
+  operand_t                                                         op_b_q;
+  logic signed [       ProductWidth-1:0]                            prod_q;
+  logic        [       FtPowerWidth-1:0]                            power_a_q;
+  logic        [       FtPowerWidth-1:0]                            power_b_q;
+  logic        [       FtPowerWidth-1:0]                            limit_now;
+  logic                                                             above_a_q;
+  logic        [       FtPowerWidth-1:0]                            limit_a_q;
+  logic        [        FtCodeWidth-1:0]                            power_code_a;
+  logic        [        FtCodeWidth-1:0]                            limit_code_a;
+  logic                                                             strong_a_q;
+  logic                                                             above_b;
+  logic                                                             strong_b;
 
   // Take the group counts at start. The low three bits of the tap counts are ignored.
-  logic [5:0] unused_count_bits;
+  logic        [                    5:0]                            unused_count_bits;
 
   assign unused_count_bits = {sp_count[2:0], lts_count[2:0]};
 
@@ -302,7 +302,7 @@ module mgo_finetime_corr
     end
   end
 
-  assign sp_length  = FillWidth'({sp_groups, 3'b000});
+  assign sp_length = FillWidth'({sp_groups, 3'b000});
   assign lts_length = FillWidth'({lts_groups, 3'b000});
 
   // Track strobes in flight
@@ -351,10 +351,13 @@ module mgo_finetime_corr
   end
 
   // Capture and reduce the sample
-  always_ff @(posedge clk) begin
-    if (strobe) begin
-      tag_q1  <= tag_d;
-      x_q1    <= sample.value;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q1 <= '0;
+      x_q1   <= '0;
+    end else if (strobe) begin
+      tag_q1 <= tag_d;
+      x_q1   <= sample.value;
     end
   end
 
@@ -376,21 +379,29 @@ module mgo_finetime_corr
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int position = 0; position < NumTaps; position++) begin
-      if (shift_copy_q[position/2]) begin
-        line_q[position] <= (position == NumTaps - 1) ? q_d1 : line_q[position+1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_q <= '0;
+      out_q  <= '0;
+    end else begin
+      for (int position = 0; position < NumTaps; position++) begin
+        if (shift_copy_q[position/2]) begin
+          line_q[position] <= (position == NumTaps - 1) ? q_d1 : line_q[position+1];
+        end
       end
-    end
-    if (shift_copy_q[0]) begin
-      out_q <= line_q[0];
+      if (shift_copy_q[0]) begin
+        out_q <= line_q[0];
+      end
     end
   end
 
   // Samples that left the short-preamble and LTS windows
-  always_ff @(posedge clk) begin
-    if (age_q[2] && tag_q1.line) begin
-      leave_sp_q  <= (sp_groups == 4'(NumSlots)) ? out_q : line_q[NumTaps-1-NumLanes*sp_groups[2:0]];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_sp_q  <= '0;
+      leave_lts_q <= '0;
+    end else if (age_q[2] && tag_q1.line) begin
+      leave_sp_q <= (sp_groups == 4'(NumSlots)) ? out_q : line_q[NumTaps-1-NumLanes*sp_groups[2:0]];
       leave_lts_q <= (lts_groups == 4'(NumSlots)) ? out_q : line_q[NumTaps-1-NumLanes*lts_groups[2:0]];
     end
   end
@@ -408,20 +419,25 @@ module mgo_finetime_corr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (small_issue) begin
-      // The stages are one-hot only after reset, and the first clock edge can come before it
-      priority case (1'b1)
-        age_q[1]: small_op_q <= magnitude(q_d1.re);
-        age_q[2]: small_op_q <= magnitude(line_q[NumTaps-1].im);
-        age_q[3]: small_op_q <= magnitude(leave_sp_q.re);
-        age_q[4]: small_op_q <= magnitude(leave_sp_q.im);
-        age_q[5]: small_op_q <= magnitude(leave_lts_q.re);
-        default:  small_op_q <= magnitude(leave_lts_q.im);
-      endcase
-    end
-    if (small_valid_q) begin
-      small_prod_q <= small_op_q * small_op_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      small_op_q   <= '0;
+      small_prod_q <= '0;
+    end else begin
+      if (small_issue) begin
+        // The stages are one-hot only after reset, and the first clock edge can come before it
+        priority case (1'b1)
+          age_q[1]: small_op_q <= magnitude(q_d1.re);
+          age_q[2]: small_op_q <= magnitude(line_q[NumTaps-1].im);
+          age_q[3]: small_op_q <= magnitude(leave_sp_q.re);
+          age_q[4]: small_op_q <= magnitude(leave_sp_q.im);
+          age_q[5]: small_op_q <= magnitude(leave_lts_q.re);
+          default:  small_op_q <= magnitude(leave_lts_q.im);
+        endcase
+      end
+      if (small_valid_q) begin
+        small_prod_q <= small_op_q * small_op_q;
+      end
     end
   end
 
@@ -465,9 +481,9 @@ module mgo_finetime_corr
     end
   end
 
-  assign energy_next = energy_step_q + 1'b1;
+  assign energy_next   = energy_step_q + 1'b1;
   assign groups_b_next = b_cand ? sp_groups : lts_groups;
-  assign fetch_start = strobe && line_now;
+  assign fetch_start   = strobe && line_now;
 
   // Take the array assignment with the strobe, and run a tap-energy pass after a start
   always_ff @(posedge clk or negedge rst_n) begin
@@ -485,8 +501,8 @@ module mgo_finetime_corr
       energy_step_q <= '0;
     end else begin
       if (fetch_start) begin
-        mode_a_q   <= a_cand;
-        mode_b_q   <= b_cand;
+        mode_a_q <= a_cand;
+        mode_b_q <= b_cand;
         // One copy per lane, each loaded only when it differs (see groups_a_q)
         for (int lane = 0; lane < NumLanes; lane++) begin
           if (groups_b_q[lane] != groups_b_next) begin
@@ -517,8 +533,10 @@ module mgo_finetime_corr
   end
 
   // Hold the flags past the next strobe, which can overwrite the sample stage in cycle 8
-  always_ff @(posedge clk) begin
-    if (age_q[3]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_slot_q <= '0;
+    end else if (age_q[3]) begin
       tag_slot_q.index    <= tag_q1.index;
       tag_slot_q.line     <= tag_q1.line;
       tag_slot_q.a_cand   <= tag_q1.a_cand;
@@ -547,15 +565,19 @@ module mgo_finetime_corr
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      if (fetch_run_q[lane]) begin
-        if (fetch_slot_q[lane] == '0) begin
-          lane_sample[lane][0] <= line_q[lane+1].re;
-          lane_sample[lane][1] <= line_q[lane+1].im;
-        end else begin
-          lane_sample[lane][0] <= line_q[NumLanes*fetch_slot_q[lane]+lane].re;
-          lane_sample[lane][1] <= line_q[NumLanes*fetch_slot_q[lane]+lane].im;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_sample <= '0;
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (fetch_run_q[lane]) begin
+          if (fetch_slot_q[lane] == '0) begin
+            lane_sample[lane][0] <= line_q[lane+1].re;
+            lane_sample[lane][1] <= line_q[lane+1].im;
+          end else begin
+            lane_sample[lane][0] <= line_q[NumLanes*fetch_slot_q[lane]+lane].re;
+            lane_sample[lane][1] <= line_q[NumLanes*fetch_slot_q[lane]+lane].im;
+          end
         end
       end
     end
@@ -620,8 +642,15 @@ module mgo_finetime_corr
   end
 
   // Capture both correlations and the window energies they use
-  always_ff @(posedge clk) begin
-    if (age_q[11]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_res_q   <= '0;
+      corr_a_im_q <= '0;
+      corr_b_re_q <= '0;
+      corr_b_im_q <= '0;
+      window_a_q  <= '0;
+      window_b_q  <= '0;
+    end else if (age_q[11]) begin
       tag_res_q   <= tag_slot_q;
       corr_a_im_q <= acc_a_im;
       corr_b_re_q <= acc_b_re;
@@ -704,25 +733,35 @@ module mgo_finetime_corr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (op_d != OpNone) begin
-      op_a_q <= op_a_d;
-      op_b_q <= op_b_d;
-    end
-    if (op_q != OpNone) begin
-      // Every byte of the second operand is taken as unsigned, and its sign weight is subtracted in
-      // the next stage, so that its sign bit does not fan out into the partial products.
-      for (int part = 0; part < NumParts; part++) begin
-        part_q[part] <= PartWidth'(op_a_q * $signed({1'b0, op_b_pad[SplitWidth*part+:SplitWidth]}));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_a_q <= '0;
+      op_b_q <= '0;
+      part_q <= '0;
+      part_a_q <= '0;
+      part_negative_q <= '0;
+      prod_q <= '0;
+    end else begin
+      if (op_d != OpNone) begin
+        op_a_q <= op_a_d;
+        op_b_q <= op_b_d;
       end
-      part_a_q        <= op_a_q;
-      part_negative_q <= op_b_q[OperandWidth-1];
-    end
-    if (part_op_q != OpNone) begin
-      prod_q <= (ProductWidth'($signed(part_q[3])) <<< (3 * SplitWidth)) +
-          (ProductWidth'($signed(part_q[2])) <<< (2 * SplitWidth)) +
-          (ProductWidth'($signed(part_q[1])) <<< SplitWidth) + ProductWidth'($signed(part_q[0])) -
-          (part_negative_q ? (ProductWidth'(part_a_q) <<< OperandWidth) : '0);
+      if (op_q != OpNone) begin
+        // Every byte of the second operand is taken as unsigned, and its sign weight is subtracted in
+        // the next stage, so that its sign bit does not fan out into the partial products.
+        for (int part = 0; part < NumParts; part++) begin
+          part_q[part] <=
+              PartWidth'(op_a_q * $signed({1'b0, op_b_pad[SplitWidth*part+:SplitWidth]}));
+        end
+        part_a_q        <= op_a_q;
+        part_negative_q <= op_b_q[OperandWidth-1];
+      end
+      if (part_op_q != OpNone) begin
+        prod_q <= (ProductWidth'($signed(part_q[3])) <<< (3 * SplitWidth)) +
+            (ProductWidth'($signed(part_q[2])) <<< (2 * SplitWidth)) +
+            (ProductWidth'($signed(part_q[1])) <<< SplitWidth) + ProductWidth'($signed(part_q[0])) -
+            (part_negative_q ? (ProductWidth'(part_a_q) <<< OperandWidth) : '0);
+      end
     end
   end
 
@@ -762,18 +801,25 @@ module mgo_finetime_corr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (cand_load) begin
-      energy_cand_q <= cand_energy;
-    end
-    if (prod_op_q == OpTeSp) begin
-      te_sp_q <= OperandWidth'(prod_q);
-    end
-    if (prod_op_q == OpTeLts) begin
-      te_lts_q <= OperandWidth'(prod_q);
-    end
-    if (prod_op_q == OpTeCand) begin
-      te_cand_q <= OperandWidth'(prod_q);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_cand_q <= '0;
+      te_sp_q <= '0;
+      te_lts_q <= '0;
+      te_cand_q <= '0;
+    end else begin
+      if (cand_load) begin
+        energy_cand_q <= cand_energy;
+      end
+      if (prod_op_q == OpTeSp) begin
+        te_sp_q <= OperandWidth'(prod_q);
+      end
+      if (prod_op_q == OpTeLts) begin
+        te_lts_q <= OperandWidth'(prod_q);
+      end
+      if (prod_op_q == OpTeCand) begin
+        te_cand_q <= OperandWidth'(prod_q);
+      end
     end
   end
 
@@ -793,31 +839,37 @@ module mgo_finetime_corr
       shift_q <= '0;
     end else if (clear_q[ClearCount]) begin
       shift_q <= '0;
-    end else begin
-      if (age_q[6] && tag_q1.scale_last) begin
-        shift_q <= scale_shift(scale_sum_q);
-      end
+    end else if (age_q[6] && tag_q1.scale_last) begin
+      shift_q <= scale_shift(scale_sum_q);
     end
   end
 
   // Magnitudes and threshold tests
   assign limit_now = FtPowerWidth'(prod_q >>> ThresholdShift);
 
-  always_ff @(posedge clk) begin
-    if (prod_op_q == OpPowARe || prod_op_q == OpPowAIm) begin
-      power_a_q <= (prod_op_q == OpPowAIm ? power_a_q : '0) + FtPowerWidth'(prod_q);
-    end
-    if (prod_op_q == OpPowBRe || prod_op_q == OpPowBIm) begin
-      power_b_q <= (prod_op_q == OpPowBIm ? power_b_q : '0) + FtPowerWidth'(prod_q);
-    end
-    if (prod_op_q == OpThreshA) begin
-      limit_a_q  <= limit_now;
-      above_a_q  <= power_a_q >= limit_now && power_a_q != '0;
-      strong_a_q <= {1'b0, power_a_q} >= {limit_now, 1'b0} && power_a_q != '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      power_a_q  <= '0;
+      power_b_q  <= '0;
+      limit_a_q  <= '0;
+      above_a_q  <= '0;
+      strong_a_q <= '0;
+    end else begin
+      if (prod_op_q == OpPowARe || prod_op_q == OpPowAIm) begin
+        power_a_q <= (prod_op_q == OpPowAIm ? power_a_q : '0) + FtPowerWidth'(prod_q);
+      end
+      if (prod_op_q == OpPowBRe || prod_op_q == OpPowBIm) begin
+        power_b_q <= (prod_op_q == OpPowBIm ? power_b_q : '0) + FtPowerWidth'(prod_q);
+      end
+      if (prod_op_q == OpThreshA) begin
+        limit_a_q  <= limit_now;
+        above_a_q  <= power_a_q >= limit_now && power_a_q != '0;
+        strong_a_q <= {1'b0, power_a_q} >= {limit_now, 1'b0} && power_a_q != '0;
+      end
     end
   end
 
-  assign above_b  = power_b_q >= limit_now && power_b_q != '0;
+  assign above_b = power_b_q >= limit_now && power_b_q != '0;
 
   // Level of the short-preamble result against its threshold, in 1/1024 octaves of |c|^2
   mgo_finetime_code u_power_code (
@@ -859,18 +911,18 @@ module mgo_finetime_corr
       cand_valid <= 1'b0;
       cand_above <= 1'b0;
     end else if (age_q[ResultStage]) begin
-      res_index  <= tag_res_q.index;
-      res_line   <= tag_res_q.line;
-      sp_valid   <= !tag_res_q.a_cand && tag_res_q.sp_full;
-      sp_power   <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? power_a_q : '0;
-      sp_limit   <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? limit_a_q : '0;
+      res_index <= tag_res_q.index;
+      res_line <= tag_res_q.line;
+      sp_valid <= !tag_res_q.a_cand && tag_res_q.sp_full;
+      sp_power <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? power_a_q : '0;
+      sp_limit <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? limit_a_q : '0;
       sp_level   <= (!tag_res_q.a_cand && tag_res_q.sp_full) ?
           FtLevelWidth'(power_code_a) - FtLevelWidth'(limit_code_a) : '0;
-      sp_above   <= !tag_res_q.a_cand && tag_res_q.sp_full && above_a_q;
-      sp_strong  <= !tag_res_q.a_cand && tag_res_q.sp_full && strong_a_q;
-      lts_valid  <= !tag_res_q.b_cand && tag_res_q.lts_full;
-      lts_power  <= (!tag_res_q.b_cand && tag_res_q.lts_full) ? power_b_q : '0;
-      lts_above  <= !tag_res_q.b_cand && tag_res_q.lts_full && above_b;
+      sp_above <= !tag_res_q.a_cand && tag_res_q.sp_full && above_a_q;
+      sp_strong <= !tag_res_q.a_cand && tag_res_q.sp_full && strong_a_q;
+      lts_valid <= !tag_res_q.b_cand && tag_res_q.lts_full;
+      lts_power <= (!tag_res_q.b_cand && tag_res_q.lts_full) ? power_b_q : '0;
+      lts_above <= !tag_res_q.b_cand && tag_res_q.lts_full && above_b;
       lts_strong <= !tag_res_q.b_cand && tag_res_q.lts_full && strong_b;
       cand_valid <= (tag_res_q.a_cand || tag_res_q.b_cand) && tag_res_q.sp_full;
       cand_above <= tag_res_q.sp_full &&

@@ -29,23 +29,23 @@ module mgo_finetime_edge
   localparam int PushCopies = HistLength / 4;
   localparam int CompareSplit = 32;
 
-  code_t [HistLength-1:0] hist_q;
-  logic  [PushCopies-1:0] push_copy_q;
-  logic [1:0]             busy_scaled_q;
-  logic                   busy_square_q;
-  logic [  StepWidth-1:0] limit_step_q;
-  logic                   limit_ready_q;
-  logic                   limit_late_q;
-  logic [FtPowerWidth-1:0] peak_q;
-  logic [FractionWidth-1:0] square_q;
-  logic [  ScaledWidth-1:0] scaled_q;
-  logic [  ScaledWidth-1:0] scaled_next;
-  code_t                  limit_code_q;
-  code_t                  limit_code_late_q;
-  code_t                  push_code;
-  code_t                  scaled_code;
-  logic                   flags_valid_q;
-  logic [     MaxDepth:1] flags_q;
+  code_t [   HistLength-1:0] hist_q;
+  logic  [   PushCopies-1:0] push_copy_q;
+  logic  [              1:0] busy_scaled_q;
+  logic                      busy_square_q;
+  logic  [    StepWidth-1:0] limit_step_q;
+  logic                      limit_ready_q;
+  logic                      limit_late_q;
+  logic  [ FtPowerWidth-1:0] peak_q;
+  logic  [FractionWidth-1:0] square_q;
+  logic  [  ScaledWidth-1:0] scaled_q;
+  logic  [  ScaledWidth-1:0] scaled_next;
+  code_t                     limit_code_q;
+  code_t                     limit_code_late_q;
+  code_t                     push_code;
+  code_t                     scaled_code;
+  logic                      flags_valid_q;
+  logic  [       MaxDepth:1] flags_q;
 
   // Keep the latest codes, newest at 0. The shift follows each push by one cycle, through one enable
   // copy per four entries, each of which reads its own state so that synthesis keeps it.
@@ -66,10 +66,14 @@ module mgo_finetime_edge
       .code (push_code)
   );
 
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < HistLength; entry++) begin
-      if (push_copy_q[entry/4]) begin
-        hist_q[entry] <= (entry == 0) ? push_code : hist_q[entry-1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_q <= '0;
+    end else begin
+      for (int entry = 0; entry < HistLength; entry++) begin
+        if (push_copy_q[entry/4]) begin
+          hist_q[entry] <= (entry == 0) ? push_code : hist_q[entry-1];
+        end
       end
     end
   end
@@ -106,21 +110,27 @@ module mgo_finetime_edge
 
   assign scaled_next = (scaled_q << 1) + (square_q[FractionWidth-1] ? ScaledWidth'(peak_q) : '0);
 
-  always_ff @(posedge clk) begin
-    if (limit_start) begin
-      peak_q   <= peak_power;
-      square_q <= FractionWidth'(fraction * fraction);
-    end else if (busy_square_q) begin
-      square_q <= square_q << 1;
-    end
-    if (limit_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_q   <= '0;
+      square_q <= '0;
       scaled_q <= '0;
     end else begin
-      if (busy_scaled_q[0]) begin
-        scaled_q[ScaledWidth/2-1:0] <= scaled_next[ScaledWidth/2-1:0];
+      if (limit_start) begin
+        peak_q   <= peak_power;
+        square_q <= FractionWidth'(fraction * fraction);
+      end else if (busy_square_q) begin
+        square_q <= square_q << 1;
       end
-      if (busy_scaled_q[1]) begin
-        scaled_q[ScaledWidth-1:ScaledWidth/2] <= scaled_next[ScaledWidth-1:ScaledWidth/2];
+      if (limit_start) begin
+        scaled_q <= '0;
+      end else begin
+        if (busy_scaled_q[0]) begin
+          scaled_q[ScaledWidth/2-1:0] <= scaled_next[ScaledWidth/2-1:0];
+        end
+        if (busy_scaled_q[1]) begin
+          scaled_q[ScaledWidth-1:ScaledWidth/2] <= scaled_next[ScaledWidth-1:ScaledWidth/2];
+        end
       end
     end
   end
@@ -131,12 +141,17 @@ module mgo_finetime_edge
   );
 
   // A second copy of the limit serves the older half of the comparators
-  always_ff @(posedge clk) begin
-    if (limit_ready_q) begin
-      limit_code_q <= scaled_code;
-    end
-    if (limit_late_q) begin
-      limit_code_late_q <= limit_code_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_code_q <= '0;
+      limit_code_late_q <= '0;
+    end else begin
+      if (limit_ready_q) begin
+        limit_code_q <= scaled_code;
+      end
+      if (limit_late_q) begin
+        limit_code_late_q <= limit_code_q;
+      end
     end
   end
 
@@ -151,8 +166,10 @@ module mgo_finetime_edge
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (search) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_q <= '0;
+    end else if (search) begin
       for (int back = 1; back <= MaxDepth; back++) begin
         flags_q[back] <= (back <= int'(depth)) &&
             (hist_q[PeakHold+back] >= (back < CompareSplit ? limit_code_q : limit_code_late_q));
@@ -161,8 +178,10 @@ module mgo_finetime_edge
   end
 
   // Pick the earliest
-  always_ff @(posedge clk) begin
-    if (flags_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset <= '0;
+    end else if (flags_valid_q) begin
       offset <= '0;
       for (int back = 1; back <= MaxDepth; back++) begin
         if (flags_q[back]) begin

@@ -82,10 +82,10 @@ module mgo_finetime_freq
   } misc_e;
 
   typedef struct packed {
-    logic valid;
-    sum_e target;
-    logic negate;
-    logic scaled;
+    logic  valid;
+    sum_e  target;
+    logic  negate;
+    logic  scaled;
     misc_e misc;
   } op_tag_t;
 
@@ -113,7 +113,7 @@ module mgo_finetime_freq
   endfunction
 
   // Reciprocal table over every lag value
-  logic          [       RecipWidth-1:0] recip_table[256];
+  logic [RecipWidth-1:0] recip_table[256];
 
   for (genvar index = 0; index < 256; index++) begin : g_recip
     assign recip_table[index] = lag_recip(index);
@@ -121,12 +121,12 @@ module mgo_finetime_freq
 
   // Configuration at start
   logic          [         SlotWidth:0] lag_q;
-  logic          [       RecipWidth-1:0] recip_q;
-  logic          [                  1:0] start_late_q;
+  logic          [      RecipWidth-1:0] recip_q;
+  logic          [                 1:0] start_late_q;
   fft_size_e                            size_q;
   fft_size_e                            size_fine_q;
   fft_size_e                            size_noise_q;
-  logic          [           Log2NMax:0] size_n;
+  logic          [          Log2NMax:0] size_n;
 
   // Raw samples waiting for their result
   logic                                 raw_push;
@@ -134,30 +134,30 @@ module mgo_finetime_freq
   logic                                 raw_flush;
   logic                                 raw_have;
   cplx16_t                              raw_head;
-  cplx16_t       [         RawDepth-1:0] raw_q;
-  logic          [                  3:0] raw_tail;
-  logic          [                  3:0] clear_q;
+  cplx16_t       [        RawDepth-1:0] raw_q;
+  logic          [                 3:0] raw_tail;
+  logic          [                 3:0] clear_q;
 
   // Raw delay line
-  logic          [        SlotWidth-1:0] slot_q;
+  logic          [       SlotWidth-1:0] slot_q;
   logic                                 lap_q;
   logic                                 ram_ce;
   logic                                 ram_we;
-  logic          [     RamAddrWidth-1:0] ram_addr;
-  logic          [     RamAddrWidth-1:0] ram_addr_q;
-  logic          [         RamWidth-1:0] ram_wmask;
-  logic          [         RamWidth-1:0] ram_rdata;
+  logic          [    RamAddrWidth-1:0] ram_addr;
+  logic          [    RamAddrWidth-1:0] ram_addr_q;
+  logic          [        RamWidth-1:0] ram_wmask;
+  logic          [        RamWidth-1:0] ram_rdata;
 
   // Coarse product stages
-  logic          [       CoarseStages:1] coarse_age_q;
+  logic          [      CoarseStages:1] coarse_age_q;
   cplx16_t                              new_q;
   cplx16_t                              old_q;
   logic                                 half_q;
   logic                                 lap_use_q;
   logic                                 peak_q;
   logic                                 peak_late_q;
-  logic          [                  1:0] peaks_q;
-  logic          [   ProdShiftWidth-1:0] prod_shift_q;
+  logic          [                 1:0] peaks_q;
+  logic          [  ProdShiftWidth-1:0] prod_shift_q;
 
   // Fine product stages
   logic                                 fine_armed_q;
@@ -167,8 +167,8 @@ module mgo_finetime_freq
   logic                                 last_d;
   cplx16_t                              lts2_q;
   logic                                 req_last_q;
-  logic          [     FftReadLatency:1] read_last_q;
-  logic          [            FineOps:1] fine_age_q;
+  logic          [    FftReadLatency:1] read_last_q;
+  logic          [           FineOps:1] fine_age_q;
   cplx16_t                              lts1_q;
   cplx16_t                              lts2_hold_q;
   logic                                 fine_last_q;
@@ -181,14 +181,14 @@ module mgo_finetime_freq
   operand_t                             op_a_q;
   operand_t                             op_b_q;
   op_tag_t                              prod_tag_q;
-  logic signed   [     ProductWidth-1:0] prod_q;
+  logic signed   [    ProductWidth-1:0] prod_q;
   logic                                 add_valid_q;
   sum_e                                 add_target_q;
   logic                                 add_negate_q;
   sum_t                                 addend_q;
-  sum_t          [                  3:0] sum_q;
-  sum_t          [                  3:0] sum_d;
-  logic          [                  3:0] sum_we;
+  sum_t          [                 3:0] sum_q;
+  sum_t          [                 3:0] sum_d;
+  logic          [                 3:0] sum_we;
   logic                                 range_shift;
 
   // Angles and results
@@ -197,20 +197,20 @@ module mgo_finetime_freq
   logic                                 angle_done;
   logic                                 angle_done_copy;
   logic                                 noise_high_q;
-  logic signed   [       VectorAngleWidth-1:0] angle;
-  logic          [         MagWidth-1:0] magnitude;
-  logic          [       ShiftWidth-1:0] norm_shift;
-  logic          [       ShiftWidth-1:0] noise_shift_q;
+  logic signed   [VectorAngleWidth-1:0] angle;
+  logic          [        MagWidth-1:0] magnitude;
+  logic          [      ShiftWidth-1:0] norm_shift;
+  logic          [      ShiftWidth-1:0] noise_shift_q;
   misc_e                                misc_pending_q;
-  logic signed   [        MultWidth-1:0] angle18_q;
-  logic          [         MagWidth-1:0] mag_q;
-  logic          [                  2:0] noise_stage_q;
-  logic          [     GainSumWidth-1:0] gain_sum_q;
-  logic          [         MagWidth:0] cross_mag;
-  logic          [   NoiseFullWidth-1:0] cross_scaled_q;
-  logic signed   [   NoiseFullWidth-1:0] noise_full_q;
-  logic          [   NoiseFullWidth-1:0] noise_full_d;
-  logic          [   NoiseFullWidth-1:0] noise_scaled;
+  logic signed   [       MultWidth-1:0] angle18_q;
+  logic          [        MagWidth-1:0] mag_q;
+  logic          [                 2:0] noise_stage_q;
+  logic          [    GainSumWidth-1:0] gain_sum_q;
+  logic          [          MagWidth:0] cross_mag;
+  logic          [  NoiseFullWidth-1:0] cross_scaled_q;
+  logic signed   [  NoiseFullWidth-1:0] noise_full_q;
+  logic          [  NoiseFullWidth-1:0] noise_full_d;
+  logic          [  NoiseFullWidth-1:0] noise_scaled;
 
   assign size_n = (Log2NMax + 1)'(MinPoints) << size_q;
 
@@ -260,9 +260,9 @@ module mgo_finetime_freq
 
   // The queue shifts towards its head on every pop, so the head needs no read multiplexer. It never
   // fills, because a result follows its raw sample by 45 cycles.
-  assign raw_have = raw_count != '0;
-  assign raw_head = raw_q[0];
-  assign raw_tail = raw_count - 4'(raw_pop);
+  assign raw_have  = raw_count != '0;
+  assign raw_head  = raw_q[0];
+  assign raw_tail  = raw_count - 4'(raw_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,12 +274,16 @@ module mgo_finetime_freq
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < RawDepth; entry++) begin
-      if (raw_push && raw_tail == 4'(entry)) begin
-        raw_q[entry] <= raw_sample;
-      end else if (raw_pop && entry < RawDepth - 1) begin
-        raw_q[entry] <= raw_q[entry+1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_q <= '0;
+    end else begin
+      for (int entry = 0; entry < RawDepth; entry++) begin
+        if (raw_push && raw_tail == 4'(entry)) begin
+          raw_q[entry] <= raw_sample;
+        end else if (raw_pop && entry < RawDepth - 1) begin
+          raw_q[entry] <= raw_q[entry+1];
+        end
       end
     end
   end
@@ -317,9 +321,9 @@ module mgo_finetime_freq
   end
 
   // Read r[k - L], then write r[k] over it
-  assign ram_ce    = raw_pop || coarse_age_q[1];
-  assign ram_we    = coarse_age_q[1];
-  assign ram_addr  = coarse_age_q[1] ? ram_addr_q : slot_q[SlotWidth-1:1];
+  assign ram_ce = raw_pop || coarse_age_q[1];
+  assign ram_we = coarse_age_q[1];
+  assign ram_addr = coarse_age_q[1] ? ram_addr_q : slot_q[SlotWidth-1:1];
   assign ram_wmask = half_q ? {{RamWidth / 2{1'b1}}, {RamWidth / 2{1'b0}}} :
       {{RamWidth / 2{1'b0}}, {RamWidth / 2{1'b1}}};
 
@@ -347,16 +351,25 @@ module mgo_finetime_freq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (raw_pop) begin
-      new_q      <= raw_head;
-      half_q     <= slot_q[0];
-      ram_addr_q <= slot_q[SlotWidth-1:1];
-      lap_use_q  <= lap_q;
-      peak_q     <= res_peak;
-    end
-    if (coarse_age_q[1]) begin
-      old_q <= half_q ? ram_rdata[RamWidth-1:RamWidth/2] : ram_rdata[RamWidth/2-1:0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      new_q <= '0;
+      half_q <= '0;
+      ram_addr_q <= '0;
+      lap_use_q <= '0;
+      peak_q <= '0;
+      old_q <= '0;
+    end else begin
+      if (raw_pop) begin
+        new_q      <= raw_head;
+        half_q     <= slot_q[0];
+        ram_addr_q <= slot_q[SlotWidth-1:1];
+        lap_use_q  <= lap_q;
+        peak_q     <= res_peak;
+      end
+      if (coarse_age_q[1]) begin
+        old_q <= half_q ? ram_rdata[RamWidth-1:RamWidth/2] : ram_rdata[RamWidth/2-1:0];
+      end
     end
   end
 
@@ -395,14 +408,21 @@ module mgo_finetime_freq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (window_valid) begin
-      fine_start_q <= window_start;
-    end
-    if (lts2_sample) begin
-      ft_fft_delay_addr <= bin_t'(sample.index) & bin_t'(size_n - 1'b1);
-      lts2_q            <= sample.value;
-      req_last_q        <= last_d;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_start_q <= '0;
+      ft_fft_delay_addr <= '0;
+      lts2_q <= '0;
+      req_last_q <= '0;
+    end else begin
+      if (window_valid) begin
+        fine_start_q <= window_start;
+      end
+      if (lts2_sample) begin
+        ft_fft_delay_addr <= bin_t'(sample.index) & bin_t'(size_n - 1'b1);
+        lts2_q            <= sample.value;
+        req_last_q        <= last_d;
+      end
     end
   end
 
@@ -417,8 +437,12 @@ module mgo_finetime_freq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fft_ft_delay_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lts1_q <= '0;
+      lts2_hold_q <= '0;
+      fine_last_q <= '0;
+    end else if (fft_ft_delay_valid) begin
       lts1_q      <= fft_ft_delay_data;
       lts2_hold_q <= lts2_q;
       fine_last_q <= read_last_q[FftReadLatency];
@@ -539,20 +563,30 @@ module mgo_finetime_freq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (op_d.valid || op_d.misc != MiscNone) begin
-      op_a_q <= op_a_d;
-      op_b_q <= op_b_d;
-    end
-    if (op_q.valid || op_q.misc != MiscNone) begin
-      prod_q <= op_a_q * op_b_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_a_q <= '0;
+      op_b_q <= '0;
+      prod_q <= '0;
+    end else begin
+      if (op_d.valid || op_d.misc != MiscNone) begin
+        op_a_q <= op_a_d;
+        op_b_q <= op_b_d;
+      end
+      if (op_q.valid || op_q.misc != MiscNone) begin
+        prod_q <= op_a_q * op_b_q;
+      end
     end
   end
 
   // Scale the product in a stage of its own, then accumulate it. Move the segment into the total at a
   // peak, and guard the range.
-  always_ff @(posedge clk) begin
-    if (prod_tag_q.valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addend_q <= '0;
+      add_target_q <= sum_e'('0);
+      add_negate_q <= '0;
+    end else if (prod_tag_q.valid) begin
       addend_q     <= prod_tag_q.scaled ? (sum_t'(prod_q) >>> prod_shift_q) : sum_t'(prod_q);
       add_target_q <= prod_tag_q.target;
       add_negate_q <= prod_tag_q.negate;
@@ -584,8 +618,15 @@ module mgo_finetime_freq
     end
   end
 
-  assign range_shift = coarse_age_q[11] &&
-      (at_limit(sum_q[0]) || at_limit(sum_q[1]) || at_limit(sum_q[2]) || at_limit(sum_q[3]));
+  assign range_shift = coarse_age_q[11] && (at_limit(
+      sum_q[0]
+  ) || at_limit(
+      sum_q[1]
+  ) || at_limit(
+      sum_q[2]
+  ) || at_limit(
+      sum_q[3]
+  ));
 
   // Each sum has its own copy of the clear
   for (genvar index = 0; index < 4; index++) begin : g_sum
@@ -621,8 +662,10 @@ module mgo_finetime_freq
   assign angle_start = (coarse_age_q[11] && peak_late_q && peaks_q == 2'd2) ||
       (fine_age_q[FineOps] && fine_last_q);
 
-  always_ff @(posedge clk) begin
-    if (angle_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      angle_fine_q <= '0;
+    end else if (angle_start) begin
       angle_fine_q <= !coarse_age_q[11];
     end
   end
@@ -658,13 +701,19 @@ module mgo_finetime_freq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (angle_done) begin
-      angle18_q <= operand_t'((angle + VectorAngleWidth'(2)) >>> 2);
-    end
-    if (angle_done_copy) begin
-      mag_q         <= magnitude;
-      noise_shift_q <= norm_shift;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      angle18_q <= '0;
+      mag_q <= '0;
+      noise_shift_q <= '0;
+    end else begin
+      if (angle_done) begin
+        angle18_q <= operand_t'((angle + VectorAngleWidth'(2)) >>> 2);
+      end
+      if (angle_done_copy) begin
+        mag_q         <= magnitude;
+        noise_shift_q <= norm_shift;
+      end
     end
   end
 
@@ -684,14 +733,19 @@ module mgo_finetime_freq
   end
 
   // Fine word, then the magnitude scaled by the inverse gain and the noise
-  always_ff @(posedge clk) begin
-    if (angle_done_copy && angle_fine_q) begin
-      fine_freq <= freq_t'(angle) <<< (FreqWidth - VectorAngleWidth - 7 - int'(size_fine_q));
-    end
-    if (prod_tag_q.misc == MiscGainHigh) begin
-      gain_sum_q <= GainSumWidth'(prod_q) << MagSplit;
-    end else if (prod_tag_q.misc == MiscGainLow) begin
-      gain_sum_q <= gain_sum_q + GainSumWidth'(prod_q);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fine_freq  <= '0;
+      gain_sum_q <= '0;
+    end else begin
+      if (angle_done_copy && angle_fine_q) begin
+        fine_freq <= freq_t'(angle) <<< (FreqWidth - VectorAngleWidth - 7 - int'(size_fine_q));
+      end
+      if (prod_tag_q.misc == MiscGainHigh) begin
+        gain_sum_q <= GainSumWidth'(prod_q) << MagSplit;
+      end else if (prod_tag_q.misc == MiscGainLow) begin
+        gain_sum_q <= gain_sum_q + GainSumWidth'(prod_q);
+      end
     end
   end
 
@@ -726,23 +780,29 @@ module mgo_finetime_freq
 
   assign cross_mag = (MagWidth + 1)'((gain_sum_q + GainSumWidth'(1 << (GainShift - 1))) >> GainShift);
 
-  always_ff @(posedge clk) begin
-    if (noise_stage_q[0]) begin
-      cross_scaled_q <= (NoiseFullWidth'(cross_mag) << noise_shift_q) << 1;
-    end
-    if (noise_stage_q[1]) begin
-      noise_full_q[NoiseFullWidth/2-1:0] <= noise_full_d[NoiseFullWidth/2-1:0];
-    end
-    if (noise_high_q) begin
-      noise_full_q[NoiseFullWidth-1:NoiseFullWidth/2] <= noise_full_d[NoiseFullWidth-1:NoiseFullWidth/2];
-    end
-    if (noise_stage_q[2]) begin
-      if (noise_full_q < 0) begin
-        noise <= '0;
-      end else if (noise_scaled > NoiseFullWidth'({NoiseWidth{1'b1}})) begin
-        noise <= '1;
-      end else begin
-        noise <= NoiseWidth'(noise_scaled);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cross_scaled_q <= '0;
+      noise_full_q <= '0;
+      noise <= '0;
+    end else begin
+      if (noise_stage_q[0]) begin
+        cross_scaled_q <= (NoiseFullWidth'(cross_mag) << noise_shift_q) << 1;
+      end
+      if (noise_stage_q[1]) begin
+        noise_full_q[NoiseFullWidth/2-1:0] <= noise_full_d[NoiseFullWidth/2-1:0];
+      end
+      if (noise_high_q) begin
+        noise_full_q[NoiseFullWidth-1:NoiseFullWidth/2] <= noise_full_d[NoiseFullWidth-1:NoiseFullWidth/2];
+      end
+      if (noise_stage_q[2]) begin
+        if (noise_full_q < 0) begin
+          noise <= '0;
+        end else if (noise_scaled > NoiseFullWidth'({NoiseWidth{1'b1}})) begin
+          noise <= '1;
+        end else begin
+          noise <= NoiseWidth'(noise_scaled);
+        end
       end
     end
   end

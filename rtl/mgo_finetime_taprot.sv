@@ -3,16 +3,16 @@
 module mgo_finetime_taprot
   import mgo_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              start,
-    input  freq_t                             trigger_freq,
-    input  freq_t                             derot_freq,
-    input  logic          [              3:0] groups,
-    input  tap_t          [      NumTaps-1:0] taps,
-    output logic                              done,
-    output tap_t          [      NumTaps-1:0] cand_taps,
-    output logic          [FtEnergyWidth-1:0] cand_energy
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      start,
+    input  freq_t                     trigger_freq,
+    input  freq_t                     derot_freq,
+    input  logic  [              3:0] groups,
+    input  tap_t  [      NumTaps-1:0] taps,
+    output logic                      done,
+    output tap_t  [      NumTaps-1:0] cand_taps,
+    output logic  [FtEnergyWidth-1:0] cand_energy
 );
 
   localparam int TapIndexWidth = $clog2(NumTaps);
@@ -33,7 +33,8 @@ module mgo_finetime_taprot
 
   // Quarter wave of round(256 sin(2 pi r / 512)), r = 0 to 128
   function automatic trig_t quarter_sine(int index);
-    return trig_t'(longint'($floor((2.0 ** TableScale) * $sin(2.0 * Pi * index / (4.0 * QuarterSize)) + 0.5)));
+    return trig_t'(
+        longint'($floor((2.0 ** TableScale) * $sin(2.0 * Pi * index / (4.0 * QuarterSize)) + 0.5)));
   endfunction
 
   // The table covers every value of its index, zero past the quarter
@@ -55,30 +56,30 @@ module mgo_finetime_taprot
     return TapWidth'(rounded);
   endfunction
 
-  logic                       busy_q;
-  logic [1:0]                 begin_q;
-  logic [TapIndexWidth-1:0]   issue_q;
-  logic [ReadCopies-1:0][TapIndexWidth-1:0] read_q;
-  tap_t [RowTaps-1:0]         row_taps;
-  phase_t                     phase_q;
-  freq_t                      trigger_q;
-  freq_t                      derot_q;
-  logic [    TableBits-1:0]   turn;
-  logic [              1:0]   quadrant;
-  logic [  TableBits-3:0]     inside_index;
-  trig_t                      sin_low;
-  trig_t                      sin_high;
-  trig_t                      cos_d;
-  trig_t                      sin_d;
-  logic                       rot_valid_q;
-  logic [TapIndexWidth-1:0]   rot_index_q;
-  tap_t                       rot_tap_q;
-  trig_t                      rot_cos_q;
-  trig_t                      rot_sin_q;
-  logic                       store_valid_q;
-  logic [TapIndexWidth-1:0]   store_index_q;
-  tap_t                       store_tap_q;
-  logic [TapIndexWidth-1:0]   used_taps;
+  logic                                          busy_q;
+  logic   [              1:0]                    begin_q;
+  logic   [TapIndexWidth-1:0]                    issue_q;
+  logic   [   ReadCopies-1:0][TapIndexWidth-1:0] read_q;
+  tap_t   [      RowTaps-1:0]                    row_taps;
+  phase_t                                        phase_q;
+  freq_t                                         trigger_q;
+  freq_t                                         derot_q;
+  logic   [    TableBits-1:0]                    turn;
+  logic   [              1:0]                    quadrant;
+  logic   [    TableBits-3:0]                    inside_index;
+  trig_t                                         sin_low;
+  trig_t                                         sin_high;
+  trig_t                                         cos_d;
+  trig_t                                         sin_d;
+  logic                                          rot_valid_q;
+  logic   [TapIndexWidth-1:0]                    rot_index_q;
+  tap_t                                          rot_tap_q;
+  trig_t                                         rot_cos_q;
+  trig_t                                         rot_sin_q;
+  logic                                          store_valid_q;
+  logic   [TapIndexWidth-1:0]                    store_index_q;
+  tap_t                                          store_tap_q;
+  logic   [TapIndexWidth-1:0]                    used_taps;
 
   // Two copies of the start pulse, one for the frequencies and one for the counters, so that the
   // start input drives few loads. Each copy reads its own state, which keeps synthesis from merging
@@ -131,8 +132,11 @@ module mgo_finetime_taprot
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (begin_q[0]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_q <= '0;
+      derot_q   <= '0;
+    end else if (begin_q[0]) begin
       trigger_q <= trigger_freq;
       derot_q   <= derot_freq;
     end
@@ -185,8 +189,13 @@ module mgo_finetime_taprot
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (busy_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_index_q <= '0;
+      rot_tap_q   <= '0;
+      rot_cos_q   <= '0;
+      rot_sin_q   <= '0;
+    end else if (busy_q) begin
       rot_index_q <= issue_q;
       rot_tap_q   <= row_taps[issue_q[2:0]];
       rot_cos_q   <= cos_d;
@@ -195,13 +204,18 @@ module mgo_finetime_taprot
   end
 
   // Rotate, round and store
-  always_ff @(posedge clk) begin
-    if (rot_valid_q) begin
-      store_index_q  <= rot_index_q;
-      store_tap_q.re <= round_tap(product_t'(rot_tap_q.re * rot_cos_q) -
-                                  product_t'(rot_tap_q.im * rot_sin_q));
-      store_tap_q.im <= round_tap(product_t'(rot_tap_q.re * rot_sin_q) +
-                                  product_t'(rot_tap_q.im * rot_cos_q));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_index_q <= '0;
+      store_tap_q   <= '0;
+    end else if (rot_valid_q) begin
+      store_index_q <= rot_index_q;
+      store_tap_q.re <= round_tap(
+          product_t'(rot_tap_q.re * rot_cos_q) - product_t'(rot_tap_q.im * rot_sin_q)
+      );
+      store_tap_q.im <= round_tap(
+          product_t'(rot_tap_q.re * rot_sin_q) + product_t'(rot_tap_q.im * rot_cos_q)
+      );
     end
   end
 

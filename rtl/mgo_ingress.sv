@@ -82,8 +82,10 @@ module mgo_ingress
       .gclk   (sample_clk)
   );
 
-  always_ff @(posedge sample_clk) begin
-    if (handshake) begin
+  always_ff @(posedge sample_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_det_sample <= '0;
+    end else if (handshake) begin
       ing_det_sample <= s_axis_tdata;
     end
   end
@@ -154,8 +156,12 @@ module mgo_ingress
 
   // Remove the held DC estimate
 
-  always_ff @(posedge gclk) begin
-    if (ing_det_sample_valid) begin
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_derot_sample <= '0;
+      hold_q1 <= '0;
+      restart_q1 <= '0;
+    end else if (ing_det_sample_valid) begin
       ing_derot_sample.re <= saturate(
           (SampleWidth + 2)'(ing_det_sample.re) - (SampleWidth + 2)'(dc_q.re)
       );
@@ -225,8 +231,13 @@ module mgo_ingress
   end
 
   // Square the DC-free sample
-  always_ff @(posedge gclk) begin
-    if (ing_derot_sample_valid) begin
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_re_q2 <= '0;
+      square_im_q2 <= '0;
+      hold_q2 <= '0;
+      restart_q2 <= '0;
+    end else if (ing_derot_sample_valid) begin
       square_re_q2 <= SquareWidth'(ing_derot_sample.re * ing_derot_sample.re);
       square_im_q2 <= SquareWidth'(ing_derot_sample.im * ing_derot_sample.im);
       hold_q2 <= hold_q1;
@@ -234,8 +245,12 @@ module mgo_ingress
     end
   end
 
-  always_ff @(posedge gclk) begin
-    if (square_valid_q2) begin
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      mag_q3 <= '0;
+      hold_q3 <= '0;
+      restart_q3 <= '0;
+    end else if (square_valid_q2) begin
       mag_q3 <= MagWidth'(square_re_q2) + MagWidth'(square_im_q2);
       hold_q3 <= hold_q2;
       restart_q3 <= restart_q2;
@@ -262,8 +277,10 @@ module mgo_ingress
     end
   end
 
-  always_ff @(posedge gclk) begin
-    if (mag_valid_q3 && !hold_q3 && window_end) begin
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_q4 <= '0;
+    end else if (mag_valid_q3 && !hold_q3 && window_end) begin
       total_q4 <= acc_sum;
     end
   end

@@ -89,8 +89,12 @@ module mgo_ingress_agc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (power_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_exp_q1  <= '0;
+      lead_mant_q1 <= '0;
+      lead_zero_q1 <= '0;
+    end else if (power_valid) begin
       lead_exp_q1  <= lead_exp;
       lead_mant_q1 <= lead_mant;
       lead_zero_q1 <= power == '0;
@@ -109,8 +113,10 @@ module mgo_ingress_agc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (lead_valid_q1) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q2 <= '0;
+    end else if (lead_valid_q1) begin
       level_q2 <= lead_zero_q1 ? '0 :
           LevelWidth'(lead_exp_q1 * LevelPerOctave) + mant_table[lead_mant_q1];
     end

@@ -198,8 +198,15 @@ module mgo_pilot
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (eq_pilot_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_c_q1 <= '0;
+      pilot_tone_q1 <= '0;
+      pilot_last_q1 <= '0;
+      pilot_first_q1 <= '0;
+      pilot_second_q1 <= '0;
+      pilot_index_q1 <= '0;
+    end else if (eq_pilot_valid) begin
       pilot_c_q1      <= eq_pilot_c;
       pilot_tone_q1   <= eq_pilot_pass ? -tone_t'(eq_pilot_tone) : tone_t'(eq_pilot_tone);
       pilot_last_q1   <= eq_pilot_last;

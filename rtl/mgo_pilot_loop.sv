@@ -203,8 +203,10 @@ module mgo_pilot_loop
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (mul_b_load) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mul_b_q <= '0;
+    end else if (mul_b_load) begin
       mul_b_q <= mul_b_d;
     end
   end
@@ -226,8 +228,11 @@ module mgo_pilot_loop
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (mul_fire) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_q <= '0;
+      shift_q   <= '0;
+    end else if (mul_fire) begin
       product_q <= mul_loop_product;
       shift_q   <= shift_d;
     end
