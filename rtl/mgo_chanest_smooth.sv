@@ -107,8 +107,11 @@ module mgo_chanest_smooth
   // Five-tone window. The shift lands one cycle after the tone, so that every copy of the enable
   // comes from a register. Only the flags are cleared at the start of a pass, because a part beside
   // a tone that is not a training tone gets a zero weight.
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_in_q <= '0;
+      parts_in_q <= '0;
+    end else if (in_valid) begin
       flags_in_q <= flags_d;
       parts_in_q <= parts_d;
     end
@@ -126,8 +129,10 @@ module mgo_chanest_smooth
         end
       end
 
-      always_ff @(posedge clk) begin
-        if (shift_q[tap]) begin
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_q[tap] <= '0;
+        end else if (shift_q[tap]) begin
           window_q[tap] <= parts_in_q;
         end
       end
@@ -142,8 +147,10 @@ module mgo_chanest_smooth
         end
       end
 
-      always_ff @(posedge clk) begin
-        if (shift_q[tap]) begin
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_q[tap] <= '0;
+        end else if (shift_q[tap]) begin
           window_q[tap] <= window_q[tap-1];
         end
       end
@@ -226,8 +233,13 @@ module mgo_chanest_smooth
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (taps_load_q[0]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_q.weight_center <= '0;
+      taps_q.weight_inner <= '0;
+      taps_q.weight_outer <= '0;
+      taps_q.center <= '0;
+    end else if (taps_load_q[0]) begin
       taps_q.weight_center <= taps_d.weight_center;
       taps_q.weight_inner  <= taps_d.weight_inner;
       taps_q.weight_outer  <= taps_d.weight_outer;
@@ -235,48 +247,64 @@ module mgo_chanest_smooth
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (taps_load_q[1]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_q.inner <= '0;
+      taps_q.outer <= '0;
+    end else if (taps_load_q[1]) begin
       taps_q.inner <= taps_d.inner;
       taps_q.outer <= taps_d.outer;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (center_valid_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      center_train_q <= '0;
+    end else if (center_valid_q) begin
       center_train_q <= flags_q[2].train;
     end
   end
 
   // Weight the taps
-  always_ff @(posedge clk) begin
-    if (products_load_q[0]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      products_q.center <= '0;
+      products_q.inner  <= '0;
+    end else if (products_load_q[0]) begin
       products_q.center <= taps_q.center * $signed({1'b0, taps_q.weight_center});
       products_q.inner  <= taps_q.inner * $signed({1'b0, taps_q.weight_inner});
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (products_load_q[1]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      products_q.outer <= '0;
+    end else if (products_load_q[1]) begin
       products_q.outer <= taps_q.outer * $signed({1'b0, taps_q.weight_outer});
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (taps_first_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_train_q <= '0;
+    end else if (taps_first_q) begin
       taps_train_q <= center_train_q;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (products_first_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      products_train_q <= '0;
+    end else if (products_first_q) begin
       products_train_q <= taps_train_q;
     end
   end
 
   // Add the weighted taps
-  always_ff @(posedge clk) begin
-    if (sum_load_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_q <= '0;
+    end else if (sum_load_q) begin
       sum_q <= smooth_t'(products_q.center) + smooth_t'(products_q.inner) +
           smooth_t'(products_q.outer);
     end
@@ -302,14 +330,18 @@ module mgo_chanest_smooth
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (round_load_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_part <= '0;
+    end else if (round_load_q) begin
       out_part <= round_weight(sum_q);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (sum_first_q) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_train <= '0;
+    end else if (sum_first_q) begin
       out_train <= products_train_q;
     end
   end

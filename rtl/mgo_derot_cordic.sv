@@ -88,8 +88,10 @@ module mgo_derot_cordic
 
   vector_t stage_q[NumStages+1];
 
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q[0] <= '0;
+    end else if (in_valid) begin
       stage_q[0] <= pre_vector;
     end
   end
@@ -122,8 +124,10 @@ module mgo_derot_cordic
     localparam z_t FirstAtan = atan_step(FirstStep);
     localparam z_t SecondAtan = atan_step(FirstStep + 1);
 
-    always_ff @(posedge clk) begin
-      if (valid_q[stage+1]) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_q[stage+1] <= '0;
+      end else if (valid_q[stage+1]) begin
         stage_q[stage+1] <=
             rotate(rotate(stage_q[stage], FirstStep, FirstAtan), FirstStep + 1, SecondAtan);
       end
@@ -142,8 +146,11 @@ module mgo_derot_cordic
   scaled_t scaled_x_q;
   scaled_t scaled_y_q;
 
-  always_ff @(posedge clk) begin
-    if (valid_q[NumStages+1]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scaled_x_q <= '0;
+      scaled_y_q <= '0;
+    end else if (valid_q[NumStages+1]) begin
       scaled_x_q <= scale(stage_q[NumStages].x);
       scaled_y_q <= scale(stage_q[NumStages].y);
     end
@@ -161,8 +168,11 @@ module mgo_derot_cordic
     return part_t'(rounded);
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (valid_q[NumStages+2]) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_value.re <= '0;
+      out_value.im <= '0;
+    end else if (valid_q[NumStages+2]) begin
       out_value.re <= round_saturate(scaled_x_q);
       out_value.im <= round_saturate(scaled_y_q);
     end

@@ -183,8 +183,11 @@ module mgo_egress
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (close_hit) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_close_q[slot]  <= '0;
+        slot_window_q[slot] <= '0;
+      end else if (close_hit) begin
         slot_close_q[slot]  <= seq_egr_close;
         slot_window_q[slot] <= seq_egr_close_window;
       end

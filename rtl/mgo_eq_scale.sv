@@ -185,14 +185,20 @@ module mgo_eq_scale
   end
 
   // Spread the pilot registers over two enable copies
-  always_ff @(posedge clk) begin
-    if (valid_q3[1] && shifted_q3.pilot) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_c.re <= '0;
+    end else if (valid_q3[1] && shifted_q3.pilot) begin
       pilot_c.re <= SampleWidth'(round_saturate(shifted_q3.re, SampleWidth));
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_q3[2] && shifted_q3.pilot) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pilot_c.im <= '0;
+      pilot_tone <= '0;
+      pilot_last <= '0;
+    end else if (valid_q3[2] && shifted_q3.pilot) begin
       pilot_c.im <= SampleWidth'(round_saturate(shifted_q3.im, SampleWidth));
       pilot_tone <= bin_to_tone(shifted_q3.bin, size);
       pilot_last <= shifted_q3.last;

@@ -36,14 +36,18 @@ module mgo_eq_stage #(
     // A stage that carries copies of a select keeps its flops for the same reason.
     if (Low < Width && KeepData) begin : g_kept
       (* keep *)
-      always_ff @(posedge clk) begin
-        if (in_valid[group]) begin
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          out_data[High:Low] <= '0;
+        end else if (in_valid[group]) begin
           out_data[High:Low] <= in_data[High:Low];
         end
       end
     end else if (Low < Width) begin : g_bits
-      always_ff @(posedge clk) begin
-        if (in_valid[group]) begin
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          out_data[High:Low] <= '0;
+        end else if (in_valid[group]) begin
           out_data[High:Low] <= in_data[High:Low];
         end
       end

@@ -220,8 +220,10 @@ module mgo_finetime_taprot
   end
 
   for (genvar index = 0; index < NumTaps; index++) begin : g_store
-    always_ff @(posedge clk) begin
-      if (store_valid_q && store_index_q == TapIndexWidth'(index)) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cand_taps[index] <= '0;
+      end else if (store_valid_q && store_index_q == TapIndexWidth'(index)) begin
         cand_taps[index] <= store_tap_q;
       end
     end

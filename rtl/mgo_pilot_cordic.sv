@@ -77,8 +77,10 @@ module mgo_pilot_cordic
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_item_q <= '0;
+    end else if (in_valid) begin
       entry_item_q <= in_item;
     end
   end
@@ -118,8 +120,10 @@ module mgo_pilot_cordic
         end
       end
 
-      always_ff @(posedge clk) begin
-        if (chain_valid[step]) begin
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          chain_item[step+1] <= '0;
+        end else if (chain_valid[step]) begin
           chain_item[step+1] <= next_item;
         end
       end
