@@ -171,13 +171,15 @@ module mgo_detect
       dcfree_im_q1  <= '0;
       dc_step_re_q1 <= '0;
       dc_step_im_q1 <= '0;
-    end else if (stage[0]) begin
-      dcfree_re_q1 <= remove_dc(ing_det_sample.re, dc_re_q);
-      dcfree_im_q1 <= remove_dc(ing_det_sample.im, dc_im_q);
-      dc_step_re_q1 <= DcWidth'(((diff_t'(ing_det_sample.re) <<< DcFracWidth) -
-          diff_t'(dc_re_q)) >>> cfg_det.dc_shift);
-      dc_step_im_q1 <= DcWidth'(((diff_t'(ing_det_sample.im) <<< DcFracWidth) -
-          diff_t'(dc_im_q)) >>> cfg_det.dc_shift);
+    end else begin
+      if (stage[0]) begin
+        dcfree_re_q1 <= remove_dc(ing_det_sample.re, dc_re_q);
+        dcfree_im_q1 <= remove_dc(ing_det_sample.im, dc_im_q);
+        dc_step_re_q1 <= DcWidth'(((diff_t'(ing_det_sample.re) <<< DcFracWidth) -
+            diff_t'(dc_re_q)) >>> cfg_det.dc_shift);
+        dc_step_im_q1 <= DcWidth'(((diff_t'(ing_det_sample.im) <<< DcFracWidth) -
+            diff_t'(dc_im_q)) >>> cfg_det.dc_shift);
+      end
     end
   end
 
@@ -294,9 +296,11 @@ module mgo_detect
   always_ff @(posedge quant_clk or negedge rst_n) begin
     if (!rst_n) begin
       quant_q2 <= '0;
-    end else if (stage[1]) begin
-      quant_q2.re <= quantize(dcfree_re_q1, quant_shift_d);
-      quant_q2.im <= quantize(dcfree_im_q1, quant_shift_d);
+    end else begin
+      if (stage[1]) begin
+        quant_q2.re <= quantize(dcfree_re_q1, quant_shift_d);
+        quant_q2.im <= quantize(dcfree_im_q1, quant_shift_d);
+      end
     end
   end
 

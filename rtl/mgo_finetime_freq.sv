@@ -442,10 +442,12 @@ module mgo_finetime_freq
       lts1_q <= '0;
       lts2_hold_q <= '0;
       fine_last_q <= '0;
-    end else if (fft_ft_delay_valid) begin
-      lts1_q      <= fft_ft_delay_data;
-      lts2_hold_q <= lts2_q;
-      fine_last_q <= read_last_q[FftReadLatency];
+    end else begin
+      if (fft_ft_delay_valid) begin
+        lts1_q      <= fft_ft_delay_data;
+        lts2_hold_q <= lts2_q;
+        fine_last_q <= read_last_q[FftReadLatency];
+      end
     end
   end
 
