@@ -358,18 +358,20 @@ module mgo_finetime_freq
       ram_addr_q <= '0;
       lap_use_q <= '0;
       peak_q <= '0;
-      old_q <= '0;
-    end else begin
-      if (raw_pop) begin
-        new_q      <= raw_head;
-        half_q     <= slot_q[0];
-        ram_addr_q <= slot_q[SlotWidth-1:1];
-        lap_use_q  <= lap_q;
-        peak_q     <= res_peak;
-      end
-      if (coarse_age_q[1]) begin
-        old_q <= half_q ? ram_rdata[RamWidth-1:RamWidth/2] : ram_rdata[RamWidth/2-1:0];
-      end
+    end else if (raw_pop) begin
+      new_q      <= raw_head;
+      half_q     <= slot_q[0];
+      ram_addr_q <= slot_q[SlotWidth-1:1];
+      lap_use_q  <= lap_q;
+      peak_q     <= res_peak;
+    end
+  end
+
+  // Leave the old sample without a reset. In the first lap it reads words not yet written, and the
+  // products ignore it there because their valid is the lap flag.
+  always_ff @(posedge clk) begin
+    if (coarse_age_q[1]) begin
+      old_q <= half_q ? ram_rdata[RamWidth-1:RamWidth/2] : ram_rdata[RamWidth/2-1:0];
     end
   end
 
