@@ -949,7 +949,7 @@ second metric instance, with \|P\|² at and next to the trigger and re-arm bound
 checks each against the comparisons of the detector specification. Both rows are killed by these tests.
 
 M33 survives the correlator test, and it is waived. It resets the product flag of a fine-timing correlator array
-to 1 instead of 0, so one sum of the unreset product stage enters the accumulator in the second cycle after
+to 1 instead of 0, so the reset value of the product stage enters the accumulator in the second cycle after
 reset. Every correlation clears the accumulator at its first slot, and the correlator captures the accumulator 11
 cycles after each sample but uses the capture only when that sample started a correlation, so no output of the
 correlator can show the fault. This
