@@ -431,9 +431,11 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        the delay spread is below N − 8. At N = 128 this excludes L = 128, and L = 64 with a guard plus spread
        of 56 or more
    * - Fine-timing window placement
-     - The window can start up to D + TIMING_ADVANCE samples before the first path, so D + TIMING_ADVANCE plus
-       the channel's delay spread must not exceed the CP for the data windows to stay free of intersymbol
-       interference
+     - The window can start up to D + TIMING_ADVANCE samples before the sample that holds the first path, and
+       that sample can lie up to one sample before the path itself. D + TIMING_ADVANCE plus the channel's delay
+       spread must therefore not exceed CP − 1 for the data windows to stay free of intersymbol interference. At
+       the shortest CP of 8 a single-path channel allows D + TIMING_ADVANCE = 7, for example HISTORY_DEPTH 3 and
+       TIMING_ADVANCE 4. The reset values (16 and 4) need a CP of at least 21 plus the spread
    * - Level after the trigger
      - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
        by more than about 21 dB clips the correlator input
