@@ -342,6 +342,9 @@ module tb_detect;
   int refused_last = -1;
   int gap_min;
   int gap_range;
+  real burst_re;
+  int burst_period;
+  int burst_length;
 
   initial begin
     string mode;
@@ -366,6 +369,12 @@ module tb_detect;
     if ($value$plusargs("dc_im=%f", dc_im))
       $display("detect: DC offset imaginary part %.0f", dc_im);
     if (!$value$plusargs("dc_bound=%f", dc_bound)) dc_bound = -1.0;
+    if (!$value$plusargs("burst_re=%f", burst_re)) burst_re = 0.0;
+    if (!$value$plusargs("burst_period=%d", burst_period)) burst_period = 700;
+    if (!$value$plusargs("burst_length=%d", burst_length)) burst_length = 12;
+    if (burst_re != 0.0)
+      $display("detect: real-only bursts of %.0f, %0d samples every %0d between packets", burst_re,
+               burst_length, burst_period);
     position = 0;
     num_packets = 0;
     if (!noise_only) begin
@@ -438,6 +447,13 @@ module tb_detect;
           new_preamble();
         end
         make_sample(sample_count, sig_re, sig_im);
+
+        // Add a burst to the real part between packets
+        // Keep the burst shorter than the lag, so it cannot correlate with itself and trigger.
+        if (burst_re != 0.0 && sample_count % burst_period < burst_length &&
+            (packet_index >= packet_start.size() || sample_count < packet_start[packet_index])) begin
+          sig_re += burst_re;
+        end
         if (sample_count == dc_step_at) begin
           dc_re = -520.0;
           dc_im = 260.0;
