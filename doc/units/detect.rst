@@ -384,6 +384,12 @@ estimate at the take only has to bring fine timing within its range.
      - 60,000 samples with L = W = 128 and K = 255, so D = 512, at 20 dB without a DC offset. A newest block is
        trusted only in the sample that stores the next one, so all 8 takes use the older snapshot, with an error
        of at most 14.3 LSB against a limit of 30
+   * - ``detect_loud_re``
+     - 60,000 samples with a burst of +6,000 LSB on the real part only for 12 samples every 700 while no
+       packet is on the air, so that only the real part is loud. The burst is shorter than L, so it cannot
+       trigger. All 9 packets are detected, 43 blocks are loud, and the takes use 1 newest and 8 older blocks.
+       A block that holds fewer than 8 burst samples is not loud and is used, so the largest block error
+       against the true offset is 79.7 LSB, which is reported and not checked
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed
