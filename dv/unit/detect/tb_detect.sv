@@ -373,8 +373,9 @@ module tb_detect;
     if (!$value$plusargs("burst_period=%d", burst_period)) burst_period = 700;
     if (!$value$plusargs("burst_length=%d", burst_length)) burst_length = 12;
     if (burst_re != 0.0)
-      $display("detect: real-only bursts of %.0f, %0d samples every %0d between packets", burst_re,
-               burst_length, burst_period);
+      $display(
+          "detect: real bursts of %.0f, %0d samples every %0d", burst_re, burst_length, burst_period
+      );
     position = 0;
     num_packets = 0;
     if (!noise_only) begin
