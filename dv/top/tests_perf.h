@@ -30,50 +30,6 @@ struct PerfStream {
   int gap = 400;
 };
 
-// RMS delay spread of the exponential profile after the cut at max_delay
-double perf_profile_rms(double spread, int max_delay) {
-  const int count = std::min(max_delay, int(std::ceil(spread * 5.0))) + 1;
-  double total = 0.0, first = 0.0, second = 0.0;
-  for (int i = 0; i < count; ++i) {
-    const double power = spread > 0.0 ? std::exp(-double(i) / spread) : (i == 0 ? 1.0 : 0.0);
-    total += power;
-    first += power * i;
-    second += power * i * i;
-  }
-  return std::sqrt(std::max(0.0, second / total - (first / total) * (first / total)));
-}
-
-// Decay constant of the profile cut at max_delay whose RMS delay spread is rms
-double perf_decay(double rms, int max_delay) {
-  double low = 0.0, high = 64.0 * max_delay;
-  for (int i = 0; i < 60; ++i) {
-    const double mid = 0.5 * (low + high);
-    (perf_profile_rms(mid, max_delay) < rms ? low : high) = mid;
-  }
-  return 0.5 * (low + high);
-}
-
-// Add one packet at its own carrier and sampling offset, without noise, into a stream
-void perf_add_packet(std::vector<cplx>& stream, const std::vector<cplx>& wave, double start, const ChannelConfig& base,
-                     const std::vector<cplx>& taps, double carrier_hz, double ppm, uint64_t seed) {
-  const int offset = std::max(0, int(std::floor(start)) - 64);
-  const int length = std::min(int(stream.size()) - offset, int(wave.size() + taps.size()) + 256);
-  std::vector<cplx> faded(wave.size() + taps.size(), 0.0);
-  for (size_t i = 0; i < wave.size(); ++i)
-    for (size_t t = 0; t < taps.size(); ++t) faded[i + t] += wave[i] * taps[t];
-  ChannelConfig config = base;
-  config.snr_db = 400.0;
-  config.carrier_hz = carrier_hz;
-  config.sample_ppm = ppm;
-  config.profile = 0;
-  config.dc = 0.0;
-  const Received burst = render_stream({{&faded, start - offset}}, length, config, seed);
-
-  // Continue the carrier phase from sample 0 of the stream
-  const cplx turn = std::polar(1.0, std::fmod(2.0 * M_PI * carrier_hz / SampleRate * offset, 2.0 * M_PI));
-  for (int i = 0; i < length; ++i) stream[offset + i] += burst.samples[i] * turn;
-}
-
 // Build the packets and stream of one receiver, each packet with its own carrier
 void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
   RxAgent& a = bench.rx[r];
@@ -93,7 +49,7 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
   a.channel.sample_ppm = std::isnan(plan.ppm) ? plan.carriers.at(0) / 915.0e6 * 1.0e6 : plan.ppm;
   a.channel.profile = plan.profile;
   a.channel.max_delay = plan.cp;
-  if (plan.profile) a.channel.delay_spread = perf_decay(plan.cp / (plan.profile == 1 ? 8.0 : 4.0), plan.cp);
+  if (plan.profile) a.channel.delay_spread = exponential_decay(plan.cp / (plan.profile == 1 ? 8.0 : 4.0), plan.cp);
   a.channel.dc = plan.dc;
 
   // Place the packets at fractional starts
@@ -115,7 +71,7 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
   for (int j = 0; j < plan.packets; ++j) {
     const double carrier = plan.carriers.at(j % plan.carriers.size());
     const double ppm = std::isnan(plan.ppm) ? carrier / 915.0e6 * 1.0e6 : plan.ppm;
-    perf_add_packet(a.received.samples, a.packets[j].wave, a.starts[j], a.channel, a.received.taps, carrier, ppm,
+    add_packet(a.received.samples, a.packets[j].wave, a.starts[j], a.channel, a.received.taps, carrier, ppm,
                     seed * 53 + r * 7 + j);
   }
   const double noise_per_part = std::sqrt(a.received.noise_variance / 2.0);
@@ -134,7 +90,7 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
   if (plan.profile)
     std::printf("%zu-tap exponential profile (decay %.2f samples, RMS delay spread %.2f samples after the cut), ",
                 a.received.taps.size(), a.channel.delay_spread,
-                perf_profile_rms(a.channel.delay_spread, a.channel.max_delay));
+                exponential_rms(a.channel.delay_spread, a.channel.max_delay));
   else
     std::printf("AWGN, ");
   if (plan.carriers.size() == 1)
