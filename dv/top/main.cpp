@@ -120,6 +120,26 @@ void apply_plan(RxAgent& a, const RxPlan& plan) {
   a.channel.amplitude = plan.amplitude;
 }
 
+// Render a receiver's stream of bursts and arm its scoreboard for its planned lengths
+// Returns the noise per part, after putting the listen noise floor at 1 to 2 LSB behind the detector's quantizer.
+double render_and_arm(Bench& bench, int r, const std::vector<Burst>& bursts, int length, uint64_t seed) {
+  RxAgent& a = bench.rx[r];
+  a.received = render_stream(bursts, length, a.channel, seed * 31 + r);
+  const double noise_per_part = std::sqrt(a.received.noise_variance / 2.0);
+  a.quant_shift = std::clamp(int(std::floor(std::log2(noise_per_part))), 0, 15);
+
+  Scoreboard& sb = a.scoreboard;
+  sb.air = &a.air;
+  sb.header_symbols = a.header_symbols;
+  sb.expected.clear();
+  for (int planned : a.lengths) sb.expected.push_back({planned, 0});
+  sb.on_header_done = [&bench, &a](int pkt) {
+    const size_t index = a.scoreboard.results.size();
+    a.replies.push_back({bench.cycle + uint64_t(a.decoder_delay), pkt, a.lengths.at(index)});
+  };
+  return noise_per_part;
+}
+
 // Build the air interface, packets and received stream of one receiver
 void prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed) {
   RxAgent& a = bench.rx[r];
@@ -137,21 +157,7 @@ void prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed) {
   }
   std::vector<Burst> bursts;
   for (size_t j = 0; j < a.packets.size(); ++j) bursts.push_back({&a.packets[j].wave, a.starts[j]});
-  a.received = render_stream(bursts, int(at) + 200, a.channel, seed * 31 + r);
-
-  // Put the listen noise floor at 1 to 2 LSB after the detector's quantizer shift
-  const double noise_per_part = std::sqrt(a.received.noise_variance / 2.0);
-  a.quant_shift = std::clamp(int(std::floor(std::log2(noise_per_part))), 0, 15);
-
-  Scoreboard& sb = a.scoreboard;
-  sb.air = &a.air;
-  sb.header_symbols = a.header_symbols;
-  sb.expected.clear();
-  for (int length : plan.lengths) sb.expected.push_back({length, 0});
-  sb.on_header_done = [&bench, &a](int pkt) {
-    const size_t index = a.scoreboard.results.size();
-    a.replies.push_back({bench.cycle + uint64_t(a.decoder_delay), pkt, a.lengths.at(index)});
-  };
+  const double noise_per_part = render_and_arm(bench, r, bursts, int(at) + 200, seed);
   std::printf("rx%d: N %d, CP %d, %zu data tones, %zu pilots", r, plan.n, plan.cp, a.air.data_bins.size(),
               a.air.pilot_bins.size());
   if (plan.lengths.empty()) {

@@ -60,19 +60,7 @@ std::vector<ModelPacket> cov_prepare(Bench& bench, int r, const RxPlan& plan, co
     at += double(packet.wave.size()) + plan.gap;
   }
   for (size_t j = 0; j < a.packets.size(); ++j) bursts.push_back({&a.packets[j].wave, a.starts[j]});
-  a.received = render_stream(bursts, int(at) + 200, a.channel, seed * 31 + r);
-  const double noise_per_part = std::sqrt(a.received.noise_variance / 2.0);
-  a.quant_shift = std::clamp(int(std::floor(std::log2(noise_per_part))), 0, 15);
-
-  Scoreboard& sb = a.scoreboard;
-  sb.air = &a.air;
-  sb.header_symbols = a.header_symbols;
-  sb.expected.clear();
-  for (int length : plan.lengths) sb.expected.push_back({length, 0});
-  sb.on_header_done = [&bench, &a](int pkt) {
-    const size_t index = a.scoreboard.results.size();
-    a.replies.push_back({bench.cycle + uint64_t(a.decoder_delay), pkt, a.lengths.at(index)});
-  };
+  render_and_arm(bench, r, bursts, int(at) + 200, seed);
 
   // Read every planned packet with the model at the front end's initial gain
   std::vector<cplx> samples;

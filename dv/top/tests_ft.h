@@ -91,19 +91,7 @@ int ft_prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed, const FtR
   }
   for (size_t j = 0; j < a.packets.size(); ++j)
     bursts.push_back({&a.packets[j].wave, a.starts[j], j < stream.paths.size() ? &stream.paths[j] : nullptr});
-  a.received = render_stream(bursts, int(at) + 200, a.channel, seed * 31 + r);
-  const double noise_per_part = std::sqrt(a.received.noise_variance / 2.0);
-  a.quant_shift = std::clamp(int(std::floor(std::log2(noise_per_part))), 0, 15);
-
-  Scoreboard& sb = a.scoreboard;
-  sb.air = &a.air;
-  sb.header_symbols = a.header_symbols;
-  sb.expected.clear();
-  for (int length : plan.lengths) sb.expected.push_back({length, 0});
-  sb.on_header_done = [&bench, &a](int pkt) {
-    const size_t index = a.scoreboard.results.size();
-    a.replies.push_back({bench.cycle + uint64_t(a.decoder_delay), pkt, a.lengths.at(index)});
-  };
+  render_and_arm(bench, r, bursts, int(at) + 200, seed);
   std::printf("rx%d: N %d, CP %d, L %d, SP_TAPS %d, carrier %+.0f Hz, sampling %+.1f ppm, %.1f dB, %s, %zu packets "
               "of %d symbols, QUANT_SHIFT %d, %zu samples\n",
               r, plan.n, plan.cp, a.air.lag, a.air.sp_tap_count, plan.carrier_hz, a.channel.sample_ppm, plan.snr_db,
