@@ -327,10 +327,12 @@ module mgo_chanest
       tone_real_q  <= '0;
       tone_train_q <= '0;
       tone_value_q <= unit_value_e'('0);
-    end else if (tone_valid_q) begin
-      tone_real_q  <= issue_real_q;
-      tone_train_q <= issue_real_q && cfg_ce_tone_rd_data.train;
-      tone_value_q <= cfg_ce_tone_rd_data.train_value;
+    end else begin
+      if (tone_valid_q) begin
+        tone_real_q  <= issue_real_q;
+        tone_train_q <= issue_real_q && cfg_ce_tone_rd_data.train;
+        tone_value_q <= cfg_ce_tone_rd_data.train_value;
+      end
     end
   end
 

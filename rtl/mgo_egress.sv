@@ -187,9 +187,11 @@ module mgo_egress
       if (!rst_n) begin
         slot_close_q[slot]  <= '0;
         slot_window_q[slot] <= '0;
-      end else if (close_hit) begin
-        slot_close_q[slot]  <= seq_egr_close;
-        slot_window_q[slot] <= seq_egr_close_window;
+      end else begin
+        if (close_hit) begin
+          slot_close_q[slot]  <= seq_egr_close;
+          slot_window_q[slot] <= seq_egr_close_window;
+        end
       end
     end
 
