@@ -1598,6 +1598,13 @@ flop with a reset to the correlator's accumulators (cycle 4,801), and the output
 5,326. Whether every such path cancels in silicon has not been shown for the correlator. Either the registers
 on these paths get a reset, or each path is shown to be independent of their initial value.
 
+Since that run, every register whose start value can reach a control decision or an output has a reset, about
+22,500 flops per receiver. The egress tone FIFO, the flop RAMs behind the RAM wrapper and the fine-frequency
+unit's old raw sample stay without a reset, because each is written before it is read. Three runs of
+``gls_packet`` on the RTL from random start values (``+verilator+seed+`` 1, 2 and 3) gave identical port records
+from the first cycle after reset. ``make gls`` has not yet been rerun on this RTL, so the table above is the last
+netlist result.
+
 In a diagnostic run in which every flop, latch and SRAM bit starts at 0 (the Icarus stage of
 ``MGO_GLS_START=zero``, with the same cell and SRAM model copies), every output is known and equal to the RTL's
 on all 19,254 cycles after reset, with 186 of 186 output beats and 559 of 559 APB transfers equal, no flop
