@@ -88,6 +88,7 @@ def main():
         fail("dump has no configuration or samples")
     lag, window, thresh, rearm, hold, dc_shift, delay, quant_shift = cfg
     lag = min(max(lag, LAG_MIN), LAG_MAX)
+    window = min(max(window, 1), WINDOW_MAX)
     hold = max(hold, 1)
     strobe = [s[0] for s in samples]
     q, dc_at = quantize(samples, dc_shift, quant_shift, [c for c, _ in clears])

@@ -16,6 +16,7 @@ module tb_detect;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic test_en = 1'b0;
   det_cfg_t cfg_det;
   logic sample_valid = 1'b0;
   cplx16_t sample = '0;
@@ -32,7 +33,7 @@ module tb_detect;
   mgo_detect u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .test_en             (1'b0),
+      .test_en             (test_en),
       .cfg_det             (cfg_det),
       .ing_det_sample_valid(sample_valid),
       .ing_det_sample      (sample),
@@ -60,6 +61,7 @@ module tb_detect;
   int dc_step_at;
   real noise_rms;
   real dc_bound;
+  real freq_max;
 
   // Sample stream plan: noise gap, then preamble and data, per packet
   int packet_start[$];
@@ -207,7 +209,7 @@ module tb_detect;
   ) u_metric_boundary (
       .clk            (clk),
       .rst_n          (rst_n),
-      .test_en        (1'b0),
+      .test_en        (test_en),
       .in_flush       (1'b0),
       .in_valid       (metric_valid),
       .in_ready       (metric_ready),
@@ -369,6 +371,7 @@ module tb_detect;
     if ($value$plusargs("dc_im=%f", dc_im))
       $display("detect: DC offset imaginary part %.0f", dc_im);
     if (!$value$plusargs("dc_bound=%f", dc_bound)) dc_bound = -1.0;
+    if (!$value$plusargs("freq_max=%f", freq_max)) freq_max = 0.0036;
     if (!$value$plusargs("burst_re=%f", burst_re)) burst_re = 0.0;
     if (!$value$plusargs("burst_period=%d", burst_period)) burst_period = 700;
     if (!$value$plusargs("burst_length=%d", burst_length)) burst_length = 12;
@@ -385,7 +388,7 @@ module tb_detect;
         if (position + gap + lag * PreambleRepeats + DataSamples > num_samples) break;
         position += gap;
         packet_start.push_back(position);
-        packet_freq.push_back((real'($urandom_range(2000)) - 1000.0) / 1000.0 * 0.0036);
+        packet_freq.push_back((real'($urandom_range(2000)) - 1000.0) / 1000.0 * freq_max);
         position += lag * PreambleRepeats + DataSamples;
         num_packets++;
       end
@@ -393,7 +396,9 @@ module tb_detect;
     commit_sample = noise_only ? num_samples / 2 : packet_start[num_packets/2] - 1500;
     watchdog = 14 * num_samples + 1000;
 
-    cfg_det.lag = 8'(lag);
+    // Program a lag outside 16 to 128 over a preamble of the lag it stands for
+    if (!$value$plusargs("cfg_lag=%d", value)) value = lag;
+    cfg_det.lag = 8'(value);
     cfg_det.window = 8'(window);
     if (!$value$plusargs("threshold=%d", value)) value = 19661;
     cfg_det.threshold = 16'(value);
@@ -410,10 +415,16 @@ module tb_detect;
     if (!$value$plusargs("level_shift=%d", value)) value = 0;
     level = 1.0 / real'(1 << value);
 
+    // Hold every clock gate open, as in scan, so that only the register enables hold the state
+    if ($test$plusargs("test_en")) begin
+      test_en = 1'b1;
+      $display("detect: test_en high, clock gates open");
+    end
+
     fd = $fopen("detect_dump.txt", "w");
-    $fdisplay(fd, "CFG %0d %0d %0d %0d %0d %0d %0d %0d", lag, window, cfg_det.threshold,
-              cfg_det.rearm_threshold, cfg_det.hold_count, cfg_det.dc_shift, TriggerDelay,
-              cfg_det.quant_shift);
+    $fdisplay(fd, "CFG %0d %0d %0d %0d %0d %0d %0d %0d", cfg_det.lag, cfg_det.window,
+              cfg_det.threshold, cfg_det.rearm_threshold, cfg_det.hold_count, cfg_det.dc_shift,
+              TriggerDelay, cfg_det.quant_shift);
     for (int packet = 0; packet < num_packets; packet++) begin
       $fdisplay(fd, "P %0d %0d %.9f", packet, packet_start[packet], packet_freq[packet]);
     end
