@@ -94,21 +94,41 @@ COVERAGE_BUILD := $(BUILD)/coverage
 # order statically (UNOPTFLAT). That costs simulation speed only, and make lint checks the design without them.
 # Splitting the generated functions keeps the C++ compile of the coverage tables to minutes.
 COVERAGE_ARGS := -Wno-UNOPTFLAT --output-split-cfuncs 1000
-COVERAGE_TOP_TESTS := top top_macros listen_power
-COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_TOP_TESTS),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
+COVERAGE_ALL_TOP := top top_macros listen_power
+COVERAGE_ALL_UNIT := $(filter-out $(COVERAGE_ALL_TOP),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
+
+# A measurement can be narrowed on the command line: COVERAGE_TESTS names the test directories that are
+# built and run, COVERAGE_RUNS the runs whose data is merged, and COVERAGE_UNITS the units that are printed
+# and held to the target. Left empty, each takes everything, which is what make coverage measures.
+COVERAGE_TESTS :=
+COVERAGE_RUNS :=
+COVERAGE_UNITS :=
+ifeq ($(strip $(COVERAGE_TESTS)),)
+COVERAGE_TOP_TESTS := $(COVERAGE_ALL_TOP)
+COVERAGE_UNIT_TESTS := $(COVERAGE_ALL_UNIT)
+else
+COVERAGE_TOP_TESTS := $(filter $(COVERAGE_ALL_TOP),$(COVERAGE_TESTS))
+COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_ALL_TOP),$(COVERAGE_TESTS))
+endif
+COVERAGE_REPORT_ARGS := $(if $(strip $(COVERAGE_UNITS)),--units "$(strip $(COVERAGE_UNITS))") \
+  $(if $(strip $(COVERAGE_RUNS)),--runs "$(strip $(COVERAGE_RUNS))") $(if $(COVERAGE_TOP_TESTS),,--no-bins)
 
 # Runs built with coverage take about twice as long, so their wall-clock limit is raised.
 coverage: export MGO_TEST_TIMEOUT ?= 2400
 coverage:
 	@rm -rf $(COVERAGE_BUILD)
 	@start=$$(date +%s); status=0; \
-	echo "coverage: unit runs with line, branch and toggle coverage"; \
-	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line --coverage-toggle $(COVERAGE_ARGS)" \
-	  dv/run_tests.sh $(COVERAGE_UNIT_TESTS) || status=1; \
-	echo "coverage: top-level runs with line and branch coverage"; \
-	MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line $(COVERAGE_ARGS)" \
-	  dv/run_tests.sh $(COVERAGE_TOP_TESTS) || status=1; \
-	python3 dv/coverage.py $(COVERAGE_BUILD) || status=1; \
+	if [[ -n "$(strip $(COVERAGE_UNIT_TESTS))" ]]; then \
+	  echo "coverage: unit runs with line, branch and toggle coverage"; \
+	  MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line --coverage-toggle $(COVERAGE_ARGS)" \
+	    dv/run_tests.sh $(COVERAGE_UNIT_TESTS) || status=1; \
+	fi; \
+	if [[ -n "$(strip $(COVERAGE_TOP_TESTS))" ]]; then \
+	  echo "coverage: top-level runs with line and branch coverage"; \
+	  MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line $(COVERAGE_ARGS)" \
+	    dv/run_tests.sh $(COVERAGE_TOP_TESTS) || status=1; \
+	fi; \
+	python3 dv/coverage.py $(COVERAGE_BUILD) $(COVERAGE_REPORT_ARGS) || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s"; \
 	if [[ $$status -ne 0 ]]; then echo "FAIL coverage: a run failed or a target was missed, see above"; fi; \
 	exit $$status

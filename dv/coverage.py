@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Coverage merge and report"""
 
+import argparse
 import collections
 import glob
 import os
@@ -74,22 +75,56 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: coverage.py <coverage build folder>")
-        return 2
-    build = sys.argv[1]
+def parse_args():
+    parser = argparse.ArgumentParser(description="Merge the coverage data of a build and report it per unit")
+    parser.add_argument("build", help="coverage build folder")
+    parser.add_argument("--units", default="",
+                        help="units to print and hold to the target, separated by spaces or commas (all by default)")
+    parser.add_argument("--runs", default="",
+                        help="runs whose data is merged, separated by spaces or commas (all by default)")
+    parser.add_argument("--no-bins", action="store_true",
+                        help="the build holds no top-level runs, so the functional bins are not summed")
+    return parser.parse_args()
 
-    # Merge the data files of every run
+
+def names(text):
+    return [name for name in text.replace(",", " ").split() if name]
+
+
+def main():
+    args = parse_args()
+    build = args.build
+    units_wanted = names(args.units)
+    runs_wanted = names(args.runs)
+    known_units = [u for u, _ in UNITS] + ["other", "packages"]
+    unknown = [u for u in units_wanted if u not in known_units]
+    if unknown:
+        print(f"FAIL coverage: no unit named {', '.join(unknown)} (units: {', '.join(known_units)})")
+        return 1
+
+    # Each run writes its data in its own folder, <build>/<test>/<run>
+    def run_of(path):
+        return os.path.basename(os.path.dirname(path))
+
+    def selected(path):
+        return not runs_wanted or run_of(path) in runs_wanted
+
+    # Merge the data files of every selected run
     files = sorted(glob.glob(os.path.join(build, "**", "coverage*.dat"), recursive=True))
-    files = [f for f in files if os.path.basename(os.path.dirname(f)) != "merged"]
+    files = [f for f in files if run_of(f) != "merged" and selected(f)]
     if not files:
         print("FAIL coverage: no coverage data files under " + build)
         return 1
+    logs = [log for log in sorted(glob.glob(os.path.join(build, "*", "*", "sim.log"))) if selected(log)]
+    missing = sorted(set(runs_wanted) - {run_of(log) for log in logs})
+    for run in missing:
+        print(f"run {run} was not run in {build}")
+    if runs_wanted:
+        print(f"coverage of {len(logs)} selected runs: {', '.join(sorted(run_of(log) for log in logs))}")
 
     # Every run must have written its data, or its test would count as not run
     silent = []
-    for log in sorted(glob.glob(os.path.join(build, "*", "*", "sim.log"))):
+    for log in logs:
         run = os.path.dirname(log)
         if not glob.glob(os.path.join(run, "coverage*.dat")):
             silent.append(os.path.relpath(run, build))
@@ -148,9 +183,11 @@ def main():
     below = []
     print()
     print(f"{'Unit or file':34} {'Lines':>15} {'Branches':>15} {'Toggles (unit runs)':>22}  Target")
-    units = [u for u, _ in UNITS] + ["other", "packages"]
-    for unit in units:
+    for unit in units_wanted or known_units:
         if unit not in stats:
+            if units_wanted:
+                print(f"{unit:34} no points in the selected runs")
+                below.append(unit)
             continue
         s = stats[unit]
         line_pct = percent(s["line_hit"], s["line"])
@@ -169,6 +206,9 @@ def main():
                   f"{f['branch_hit']:4d}/{f['branch']:<4d}")
 
     # List what was not reached
+    if units_wanted:
+        uncovered_lines = [(p, n) for p, n in uncovered_lines if unit_of(p) in units_wanted]
+        uncovered_branches = [(p, n, c) for p, n, c in uncovered_branches if unit_of(p) in units_wanted]
     listing = os.path.join(build, "merged", "uncovered.txt")
     with open(listing, "w") as out:
         for path, line in sorted(uncovered_lines):
@@ -177,9 +217,11 @@ def main():
             out.write(f"{path}:{line} branch {comment}\n")
     print(f"\n{len(uncovered_lines)} lines and {len(uncovered_branches)} branches not reached, listed in {listing}")
 
-    # Sum the functional bins of the top-level runs
+    # Sum the functional bins of the top-level runs, and name the runs that hit each
     bins = collections.OrderedDict()
-    bin_files = sorted(glob.glob(os.path.join(build, "**", "functional_coverage.txt"), recursive=True))
+    hit_by = collections.defaultdict(list)
+    bin_files = [f for f in sorted(glob.glob(os.path.join(build, "**", "functional_coverage.txt"), recursive=True))
+                 if selected(f)]
     for path in bin_files:
         with open(path) as data:
             for raw in data:
@@ -187,17 +229,27 @@ def main():
                     continue
                 name, count = raw.rsplit(None, 1)
                 bins[name] = bins.get(name, 0) + int(count)
-    print(f"\nFunctional bins from {len(bin_files)} top-level runs")
-    if not bin_files:
-        print("FAIL coverage: no functional coverage files")
-        return 1
-    empty = [name for name, count in bins.items() if count == 0]
-    for name, count in bins.items():
-        print(f"  {name:64} {count:10d}{'  EMPTY' if count == 0 else ''}")
-    print(f"{len(bins) - len(empty)} of {len(bins)} functional bins hit")
+                if int(count) > 0:
+                    hit_by[name].append(run_of(path))
+    if args.no_bins:
+        print(f"\nFunctional bins not summed: the measurement holds no top-level runs ({len(bin_files)} files)")
+    else:
+        print(f"\nFunctional bins from {len(bin_files)} top-level runs")
+        if not bin_files:
+            print("FAIL coverage: no functional coverage files")
+            return 1
+        empty = [name for name, count in bins.items() if count == 0]
+        for name, count in bins.items():
+            runs = sorted(set(hit_by[name]))
+            shown = ", ".join(runs[:4]) + (f" and {len(runs) - 4} more" if len(runs) > 4 else "")
+            print(f"  {name:64} {count:10d}  {'EMPTY' if count == 0 else shown}")
+        print(f"{len(bins) - len(empty)} of {len(bins)} functional bins hit")
 
     if silent:
         print(f"FAIL coverage: {len(silent)} runs wrote no coverage data")
+        return 1
+    if missing:
+        print(f"FAIL coverage: {len(missing)} selected runs were not run")
         return 1
     if below:
         print(f"FAIL coverage: below {LINE_TARGET:.0f}% lines or {BRANCH_TARGET:.0f}% branches in {', '.join(below)}")
