@@ -277,11 +277,199 @@ int test_cp_minimum(uint64_t seed) {
   return run_quad(bench, plans, seed, "cp_minimum");
 }
 
+// Closing records that the probes report, with the place of each packet
+struct CloseSeen {
+  int rx;
+  int cause;
+  int place;
+  uint64_t cycle;
+};
+
+void watch_closes(std::vector<CloseSeen>& closes, const Bench& bench) {
+  fcov::coverage().listener = [&closes, &bench](int rx, int kind, int a, int b) {
+    if (kind == fcov::EvClose && a != 0) closes.push_back({rx, a, b >> 16, bench.cycle});
+  };
+}
+
+// Fail unless a receiver closed a packet with a cause at a place
+void require_close(Bench& bench, const std::vector<CloseSeen>& closes, int r, int cause, int place) {
+  for (const CloseSeen& close : closes)
+    if (close.rx == r && close.cause == cause && close.place == place) {
+      std::printf("rx%d: cause %d closed a packet in %s at cycle %llu\n", r, cause, fcov::place_name(place),
+                  (unsigned long long)close.cycle);
+      return;
+    }
+  bench.fail("rx" + std::to_string(r) + " no packet closed with cause " + std::to_string(cause) + " in " +
+             fcov::place_name(place) + ", case not reached");
+}
+
+// A packet that waits behind the front for its header result, closed by a result with hdr_ok low, by a length
+// above MAX_LENGTH or by a host abort. The newer packet B is moved so that it triggers in the capture of A's
+// window 3, after A's header windows. With the host abort, B is aborted in ACQUIRE with A, and a third packet
+// must end normally.
+enum class WaitingClose { Error, Length, Host };
+
+int run_waiting_close(uint64_t seed, WaitingClose kind, const char* name) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  std::vector<CloseSeen> closes;
+  watch_closes(closes, bench);
+  const RxPlan plan{.n = 128, .cp = 32, .carrier_hz = -18000.0, .ready_probability = 0.8, .stall_max = 6,
+                    .lead_in = 610.2};
+  const int h = HeaderSymbols, n = plan.n, symbol = plan.n + plan.cp;
+  const int cause = kind == WaitingClose::Error    ? MGO_CAUSE_HEADER_ERROR
+                    : kind == WaitingClose::Length ? MGO_CAUSE_BAD_LENGTH
+                                                   : MGO_CAUSE_HOST_ABORT;
+  RxAgent& a = bench.rx[0];
+  std::vector<Event> e = {{.length = h, .cause = cause, .answer = {Answer::None}}, {.length = 4, .gap = 200.0}};
+  if (kind == WaitingClose::Host) {
+    e[1].cause = MGO_CAUSE_HOST_ABORT;
+    e[1].trained = false;
+    e.push_back({.length = 5, .gap = 600.0});
+  }
+  prepare_events(bench, 0, plan, e, seed);
+  if (!bench.error.empty()) return finish(bench, name);
+  const ModelPacket first = model_receive(front_end_samples(a.received.samples), std::max(0, int(e[0].start) - 150),
+                                          h, a.air, model_config(a));
+  const int aim = first.data_start + 3 * symbol + n / 2;
+  e[1].gap += aim - e[1].trigger;
+  std::printf("rx0: data window 0 of A at %d, window 3 from %d to %d, B moved to a gap of %.0f samples to trigger "
+              "near %d\n",
+              first.data_start, first.data_start + 3 * symbol, first.data_start + 3 * symbol + n - 1, e[1].gap, aim);
+  prepare_events(bench, 0, plan, e, seed);
+  if (!bench.error.empty()) return finish(bench, name);
+
+  int first_id = -1;
+  uint64_t header_done = 0;
+  const auto decoder = a.scoreboard.on_header_done;
+  a.scoreboard.on_header_done = [&, decoder](int pkt) {
+    decoder(pkt);
+    if (a.scoreboard.results.size() != 0 || first_id >= 0) return;
+    first_id = pkt;
+    header_done = bench.cycle;
+  };
+
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  Corner corner(bench);
+  if (!bring_up(bench, {0})) return finish(bench, name);
+
+  // Once B has been taken, answer A or abort both, while B is still in its short preamble
+  size_t taken = 0;
+  corner.watch(0, [&](uint32_t value) {
+    if (!header_done) return false;
+    const uint32_t state = value & MGO_STATUS_STATE_MASK;
+    if (state != MGO_STATE_ACQUIRE) return false;
+    taken = a.accept_cycle.size();
+    std::printf("[%10llu] rx0 ACQUIRE after A's header, B taken after %zu samples\n", (unsigned long long)bench.cycle,
+                taken);
+    if (kind == WaitingClose::Error) a.replies.push_back({bench.cycle + 16, first_id, h + 3, false});
+    if (kind == WaitingClose::Length) a.replies.push_back({bench.cycle + 16, first_id, MaxLength + 1, true});
+    return true;
+  });
+  if (kind == WaitingClose::Host)
+    corner.at("rx0 CTRL.ABORT while A waits and B is in its short preamble",
+              [&] { return taken && double(a.accept_cycle.size()) >= e[1].sp_end - 100; },
+              [&] { bench.write(0, MGO_CTRL, MGO_CTRL_ENABLE_MASK | MGO_CTRL_ABORT_MASK); });
+  const bool done = corner.traffic();
+  fcov::coverage().listener = nullptr;
+  if (!done) return finish(bench, name);
+  std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+  for (Action& action : corner.actions)
+    if (!action.done) bench.fail("step never reached: " + action.what);
+  if (!taken) bench.fail("rx0 no take seen after A's header, case not reached");
+
+  // A closed behind the front with its cause, B in ACQUIRE with the host abort
+  require_close(bench, closes, 0, cause, fcov::PlaceWaiting);
+  if (kind == WaitingClose::Host) require_close(bench, closes, 0, MGO_CAUSE_HOST_ABORT, fcov::StateAcquire);
+
+  // Every record against the model
+  const std::vector<SeenRecord> records = seen_records(a);
+  if (records.size() != e.size()) {
+    bench.fail("rx0 " + std::to_string(records.size()) + " records for " + std::to_string(e.size()) + " packets");
+    return finish(bench, name);
+  }
+  const ModelPacket model = check_packet_numerics(bench, 0, 0, e[0].packet, std::max(0, int(e[0].start) - 150),
+                                                  plan.carrier_hz, 0.5, false)
+                                .model;
+  RecordExpect want{.cause = cause, .n = n, .carrier_hz = plan.carrier_hz, .fine = true};
+  want.model_noise = model.noise;
+  want.power_low = model.power_low;
+  want.power_high = model.power_high;
+  want.window = model.window_start + 2 * n + plan.cp;
+  check_record(bench, 0, records[0], want, "A");
+  if (kind == WaitingClose::Host) {
+    RecordExpect aborted{.cause = MGO_CAUSE_HOST_ABORT, .n = n, .carrier_hz = plan.carrier_hz};
+    window_power_range(a.fed, e[1].trigger, int(samples_before(a, records[1].cycle)), aborted.power_low,
+                       aborted.power_high);
+    check_record(bench, 0, records[1], aborted, "B");
+  }
+  check_events(bench, 0, e);
+  check_extra(bench);
+  check_record_counters(bench);
+  return finish(bench, name);
+}
+
+// A new trigger confirmed while the front packet is still in ACQUIRE. Packet A is cut after its short preamble,
+// so its search for a long-training peak runs on until SEARCH_TIMEOUT, and packet B follows after a gap that lets
+// the detector re-arm. B is taken as a candidate and confirmed by its own short-preamble peak long before A's
+// search ends, so A closes with PREEMPTED in ACQUIRE and B must end normally.
+int run_preempted_acquire(uint64_t seed, const char* name) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  std::vector<CloseSeen> closes;
+  watch_closes(closes, bench);
+  const RxPlan plan{.n = 1024, .cp = 128, .smooth = 1, .carrier_hz = -24000.0, .ready_probability = 0.8,
+                    .stall_max = 8, .lead_in = 640.7};
+  RxAgent& a = bench.rx[0];
+  std::vector<Event> e = {
+      {.kind = Event::Truncated, .length = 4, .cut = DetLag * 16, .cause = MGO_CAUSE_PREEMPTED, .trained = false},
+      {.length = 4, .gap = 350.0},
+  };
+  prepare_events(bench, 0, plan, e, seed);
+  if (!bench.error.empty()) return finish(bench, name);
+  std::printf("rx0: A's short preamble ends at %d, B starts at %.1f, trigger estimates %d and %d, NO_LTS at the "
+              "latest %d samples after A's last peak\n",
+              e[0].sp_end, e[1].start, e[0].trigger, e[1].trigger, SearchTimeout);
+
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  Corner corner(bench);
+  if (!bring_up(bench, {0})) return finish(bench, name);
+  const bool done = corner.traffic();
+  fcov::coverage().listener = nullptr;
+  if (!done) return finish(bench, name);
+  std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+  require_close(bench, closes, 0, MGO_CAUSE_PREEMPTED, fcov::StateAcquire);
+
+  const std::vector<SeenRecord> records = seen_records(a);
+  if (records.size() != e.size()) {
+    bench.fail("rx0 " + std::to_string(records.size()) + " records for " + std::to_string(e.size()) + " packets");
+    return finish(bench, name);
+  }
+  const int closed = int(samples_before(a, records[0].cycle));
+  std::printf("rx0: A's record after %d samples, %d after its short preamble\n", closed, closed - e[0].sp_end);
+  RecordExpect want{.cause = MGO_CAUSE_PREEMPTED, .n = plan.n, .carrier_hz = plan.carrier_hz};
+  window_power_range(a.fed, e[0].trigger, closed, want.power_low, want.power_high);
+  check_record(bench, 0, records[0], want, "A");
+  check_events(bench, 0, e);
+  check_extra(bench);
+  check_record_counters(bench);
+  return finish(bench, name);
+}
+
 // Abort causes in TRAIN and in the back end, an early header result and a soft reset while listening
 // Receiver 0 is aborted by the host in TRAIN, receiver 1 loses its input in TRAIN, receiver 2 is aborted by the
 // host while its first packet's last symbols wait behind a stalled sink, and receiver 3 gets every header result as
 // soon as the first tone of the packet leaves. Every second packet must end normally.
 int test_abort_places(uint64_t seed) {
+  // Directed closes in places that the run itself does not reach, selected by plusargs
+  const std::string waiting = plusarg("waiting");
+  if (waiting == "error") return run_waiting_close(seed, WaitingClose::Error, "waiting_header_error");
+  if (waiting == "length") return run_waiting_close(seed, WaitingClose::Length, "waiting_bad_length");
+  if (waiting == "host") return run_waiting_close(seed, WaitingClose::Host, "waiting_host_abort");
+  if (has_plusarg("preempt_acquire")) return run_preempted_acquire(seed, "preempted_acquire");
+
   Bench bench(seed);
   bench.watchdog = 2000000;
   const RxPlan plans[NumRx] = {
