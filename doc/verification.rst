@@ -868,8 +868,18 @@ testbench files are left out, and nothing else is excluded. A source line counts
 point of Verilator that spans it was hit. A branch is one arm of an ``if``, ``case`` or ``?:``, including the
 implicit ``else`` of an ``if`` without one. The target is 90 % of the lines and 90 % of the branches of every unit.
 The points that no run reached are written to ``build/coverage/merged/uncovered.txt``, and the functional bins of
-the top-level runs (below) are printed after the figures. ``make coverage`` is not part of ``make test`` and runs
-outside CI. It fails when a run fails, a run writes no coverage data or a unit misses the target.
+the top-level runs (below) are printed after the figures, each with the runs that hit it. ``make coverage`` is not
+part of ``make test`` and runs outside CI. It fails when a run fails, a run writes no coverage data or a unit misses
+the target.
+
+You can narrow a measurement on the command line. ``COVERAGE_TESTS`` names the test directories that are built and
+run, ``COVERAGE_RUNS`` the runs whose data is merged, and ``COVERAGE_UNITS`` the units that are printed and held to
+the target. Left empty, each takes everything. A narrowed report also fails when a named run was not run or a named
+unit has no points. For example, the detector with its unit runs and every top-level run is measured with:
+
+.. code-block:: sh
+
+   make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect COVERAGE_BUILD=build/coverage_detect
 
 You run it with ``make coverage``. The measurement below was taken on the RTL of this release before the rebuilt
 fine timing landed, with MGO_BUILD_JOBS=2 and MGO_TEST_JOBS=3 on 8 cores that other jobs loaded to a load
@@ -954,8 +964,43 @@ so packages are printed apart and not held to the target.
      - None
      - Met
 
-The detector misses the branch target by one branch. Toggle coverage has no target and is printed for the unit
-runs only.
+In that measurement the detector missed the branch target by one branch. Toggle coverage has no target and is
+printed for the unit runs only.
+
+Detector on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector gained the packet DC estimate (``mgo_detect_dc.sv``) after the measurement above. It was measured
+again on the current RTL, first with the runs of ``dv/unit/detect`` alone and then together with every run of
+``dv/top``, each with MGO_BUILD_JOBS=2 and MGO_TEST_JOBS=2. Before the three unit runs of the next section were
+added, the unit runs reached 133 of 156 branches (85.3 %).
+
+.. list-table:: Detector coverage on the current RTL
+   :header-rows: 1
+   :widths: 22 17 17 17 27
+
+   * - Runs
+     - Lines
+     - Branches
+     - Toggles
+     - Measured with
+   * - ``dv/unit/detect``
+     - 98.5 % (389/395)
+     - 98.1 % (153/156)
+     - 96.8 % of 7,802
+     - ``make coverage COVERAGE_TESTS=detect COVERAGE_UNITS=detect``
+   * - ``dv/unit/detect`` and ``dv/top``
+     - 98.5 % (389/395)
+     - 98.1 % (153/156)
+     - 96.8 % of 7,802 (unit runs)
+     - ``make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect``
+
+Both meet the target. Per file, the unit runs reach every line and branch of ``mgo_detect_dc.sv``,
+``mgo_detect_delay.sv`` and ``mgo_detect_metric.sv``, 184 of 190 lines and 72 of 74 branches of ``mgo_detect.sv``,
+and 25 of 26 branches of ``mgo_detect_coarse.sv``. The top-level runs reach no point of the detector that the unit
+runs miss. The unit measurement took 236 s and the one with ``dv/top`` 1,640 s. In the latter, 61 top-level runs
+passed and the 8 runs listed in ``dv/known_fail.txt`` failed with the reasons given there. The points left are
+listed in the next section.
 
 Points not reached
 ~~~~~~~~~~~~~~~~~~
@@ -963,7 +1008,8 @@ Points not reached
 85 lines and 38 branches were not reached. Verilator 5.052 does not count an ``if`` arm whose body is a
 ``return`` inside a function: ``magnitude()`` of ``mgo_fft_capture.sv`` ran 7.0 million times, its ``else`` arm
 3.5 million times and its ``if`` arm, which must have taken the rest, zero times. Arms of that form are therefore
-listed as not measured, and whether a run reaches them is not known from these figures.
+listed as not measured, and whether a run reaches them is not known from these figures. The detector's entries
+are from its measurement on the current RTL (above).
 
 .. list-table::
    :header-rows: 1
@@ -972,31 +1018,32 @@ listed as not measured, and whether a run reaches them is not known from these f
    * - Lines and branches
      - Reason
    * - Arms that end in ``return`` inside a function: ``mgo_chanest_smooth.sv`` 289–292, ``mgo_derot_cordic.sv``
-       156–159, ``mgo_detect.sv`` 159–160 and 186–189, ``mgo_eq_cmul.sv`` 119–122, ``mgo_eq_scale.sv`` 239–242,
+       156–159, ``mgo_eq_cmul.sv`` 119–122, ``mgo_eq_scale.sv`` 239–242,
        ``mgo_fft_bfly.sv`` 110–113, ``mgo_fft_capture.sv`` 96–97, ``mgo_fft_engine.sv`` 136–139 and 364–365,
        ``mgo_finetime.sv`` 160–163, ``mgo_finetime_corr.sv`` 125–128 and 141–144, ``mgo_finetime_taprot.sv``
        50–53, ``mgo_ingress.sv`` 134–137
      - Not measured (see above). Most are the saturation arms of rounding functions and the clamps of a tap
        count outside 8 to 64
+   * - ``mgo_detect.sv`` 162–163 and 237–240
+     - Not measured (see above), and they cannot be reached. Lines 162–163 limit the DC estimate of the
+       detector's filter to 32,767. Every filter step moves the estimate towards the sample by a fraction rounded
+       towards minus infinity, so the estimate never passes the largest input. Lines 237–240 limit a quantized
+       part to ±7, which the shift rule prevents, because the shift is at least the smallest at which both parts
+       fit
    * - Constant functions: ``mgo_derot_cordic.sv`` 41–42, ``mgo_pilot_cordic.sv`` 26–27, ``mgo_finetime_freq.sv``
-       100–106
+       100–106, ``mgo_detect_coarse.sv`` 53
      - Evaluated at elaboration for constant tables, never at run time
    * - ``default`` arms: ``mgo_cfg.sv`` 283 and 505, ``mgo_eq_phasor.sv`` 267–269, ``mgo_fft_bufmgr.sv`` 181,
        ``mgo_fft_engine.sv`` 208, ``mgo_finetime_angle.sv`` 105, ``mgo_ingress_agc.sv`` 196, ``mgo_pilot.sv``
        377, ``mgo_pilot_loop.sv`` 158, ``mgo_recip_seed.sv`` 74, ``mgo_seq.sv`` 414 and 429
      - Cannot be reached. Each case lists every value its selector takes: the constant tables have an entry for
        every index, and the state registers are reset and only loaded with listed states
-   * - Clamps of values outside the configuration rules: ``mgo_detect.sv`` 66 (W = 0) and 423 (HOLD_COUNT = 0),
-       ``mgo_detect_coarse.sv`` 53, ``mgo_finetime.sv`` 195–196 (L outside 16 to 128)
+   * - Clamps of values outside the configuration rules: ``mgo_finetime.sv`` 195–196 (L outside 16 to 128)
      - Reached only by settings outside the configuration rules of the interface specification, which no run
        programs
-   * - Saturating counters: ``mgo_detect.sv`` 424, ``mgo_finetime.sv`` 246
-     - Reached only after 2\ :sup:`n` − 1 counts without a reset of the counter (a trigger run or a search
-       longer than any packet), which no run holds
-   * - Hold arms of enables: ``mgo_detect.sv`` 439, ``mgo_detect_coarse.sv`` 90 and 216,
-       ``mgo_detect_metric.sv`` 49, 147 and 158
-     - Cannot be reached. The implicit ``else`` (hold) of an enable whose flops sit behind a clock gate that
-       opens only with that enable, so the block never runs with the enable low
+   * - Saturating counter: ``mgo_finetime.sv`` 246
+     - Reached only after 2\ :sup:`n` − 1 counts without a reset of the counter (a search longer than any
+       packet), which no run holds
    * - Wait arms: ``mgo_pilot.sv`` 368 and ``mgo_pilot_loop.sv`` 125, 132, 137 and 148
      - A state that waits for the shared CORDIC or multiplier. In every run the resource was free when the state
        was entered. Whether it can be busy there was not analysed
@@ -1058,8 +1105,11 @@ adds them up and prints every bin with its count.
    * - Resets in mid-packet
      - A soft reset is requested with a packet open, or ``rst_n`` is asserted while a receiver has a packet at
        the front
+
 Every run of ``make test-top`` and ``make test-top_macros`` counts these bins. The counts of the measurement above
-are in the table below, with the runs that fill each bin.
+are in the table below, with the runs that fill each bin. Four of the five bins that were empty then, apart from
+the one that must stay empty, are filled by runs added since. For those five, the count in parentheses is from
+every run of ``dv/top`` on the current RTL (``make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect``).
 
 .. list-table:: Functional bins (``make coverage``)
    :header-rows: 1
@@ -1111,8 +1161,8 @@ are in the table below, with the runs that fill each bin.
      - 6
      - ``abort_records``, ``abort_records_stalled``, ``false_alarm_then_packet``, ``multipath_cp4_0db`` and 2 more
    * - Abort PREEMPTED in ACQUIRE
-     - 0
-     - No run. It needs a candidate that confirms while the detection in front of it is still in ACQUIRE, which the preemption runs do not produce
+     - 0 (1)
+     - ``preempted_acquire``
    * - Abort PREEMPTED in TRAIN
      - 2
      - ``abort_records``, ``abort_records_stalled``
@@ -1123,8 +1173,8 @@ are in the table below, with the runs that fill each bin.
      - 3
      - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``
    * - Abort HEADER_ERROR in waiting behind the front
-     - 0
-     - No run. No run answers a waiting packet with ``hdr_ok`` low
+     - 0 (1)
+     - ``waiting_header_error``
    * - Abort HEADER_TIMEOUT in TRACK
      - 6
      - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``, ``late_header_overrun``
@@ -1135,11 +1185,11 @@ are in the table below, with the runs that fill each bin.
      - 8
      - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``
    * - Abort BAD_LENGTH in waiting behind the front
-     - 0
-     - No run. No run answers a waiting packet with a length outside H to MAX_LENGTH
+     - 0 (1)
+     - ``waiting_bad_length``
    * - Abort OVERRUN in ACQUIRE
-     - 0
-     - No run. It needs both FFT buffers held by an older packet when a new detection starts its circular capture
+     - 0 (0)
+     - Cannot be reached (see below)
    * - Abort OVERRUN in TRAIN
      - 1
      - ``perf_loss_128_cp32_cp8_0db``
@@ -1165,8 +1215,8 @@ are in the table below, with the runs that fill each bin.
      - 7
      - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``, ``soft_reset_isolation`` and 1 more
    * - Abort HOST_ABORT in waiting behind the front
-     - 0
-     - No run. No run aborts while a packet waits behind a newer one
+     - 0 (1)
+     - ``waiting_host_abort``
    * - Abort HOST_ABORT in back end after the front
      - 1
      - ``abort_places``
@@ -1231,6 +1281,13 @@ are in the table below, with the runs that fill each bin.
      - 2
      - ``reset_first_cycle``, ``rst_n_mid_packet``
 
+OVERRUN cannot close a packet in ACQUIRE. The FFT reports an overrun of the packet's own capture at the earliest
+in the cycle after the LTS1 decision (no buffer free for the circular capture, or a capture that started after
+the LTS1 window), and the same decision moves the sequencer from ACQUIRE to TRAIN, so the packet closes in TRAIN.
+Overruns of an older packet's capture are not counted before the new packet's circular capture starts, and by
+then that capture has stopped at its window limit or its abort. This was read from the RTL of the sequencer and
+the FFT capture and is not proven.
+
 Runs for points that no other run reaches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1277,6 +1334,52 @@ each also makes the numeric checks of the other top-level runs (loss within 0.5 
        sink is stopped. Receiver 3 is soft reset in LISTEN before its first packet, and its decoder answers
        each packet 5 cycles after the packet's first tone, before the last header symbol. Each first packet must
        close with its cause (END for receiver 3) and each second packet must end within 0.5 dB of the model
+   * - ``waiting_header_error``
+     - Receiver 0 alone at N = 128, CP = 32 with H = 2. Packet A carries its header symbols only, and packet B
+       is placed so that it triggers in the capture of A's window 3, after A's header windows. Once STATUS reads
+       ACQUIRE after A's header (B taken), A's result is given with ``hdr_ok`` low. A must close with HEADER_ERROR
+       while it waits behind the front, as the sequencer probe reports, with its header symbols and record
+       within the bounds of the model. B must end within 0.5 dB of the model, and the counters and IRQ_STATUS
+       must follow the records
+   * - ``waiting_bad_length``
+     - ``waiting_header_error`` with A's result a length of MAX_LENGTH + 1 and ``hdr_ok`` high. A must close
+       with BAD_LENGTH while it waits
+   * - ``waiting_host_abort``
+     - ``waiting_header_error`` without a result for A. CTRL.ABORT is written 100 samples before the end of B's
+       short preamble. A must close with HOST_ABORT while it waits and B with HOST_ABORT in ACQUIRE, and a third
+       packet must end within 0.5 dB of the model
+   * - ``preempted_acquire``
+     - Receiver 0 alone at N = 1,024, CP = 128. Packet A is cut after its short preamble, so its search for the
+       long training runs on for up to SEARCH_TIMEOUT samples, and packet B follows 350 samples later, which lets
+       the detector re-arm. B's trigger is taken as a candidate and confirmed by its own short-preamble peak, and
+       A's record follows 483 samples after the end of A's short preamble. A must close with PREEMPTED in
+       ACQUIRE with its coarse frequency within fs/(2N), and B must end within 0.5 dB of the model
+
+The four runs above are selected by plusargs of ``abort_places`` (``+waiting=error``, ``length`` or ``host``,
+and ``+preempt_acquire``). Each fails when the probes do not report the close at its place.
+
+The detector's unit runs below reach the points of ``dv/unit/detect`` that its other runs miss. ``check.py``
+checks them against its model as it does the other runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Run
+     - Content
+   * - ``detect_test_en``
+     - ``detect_preamble`` with ``test_en`` high, which holds every clock gate open, so that only the enable of
+       each register holds it. It reaches the hold arm of every gated register of the detector. Its dump of
+       inputs, triggers, DC estimates and coarse words was compared once with that of ``detect_preamble`` and was
+       identical, which the run itself does not check
+   * - ``detect_clamp_high``
+     - A preamble with L = 128 while DET_CFG programs L = 200 and W = 200, and a commit to W = 255. The detector
+       must take both as 128. All 8 packets are detected
+   * - ``detect_clamp_low``
+     - A preamble with L = 16 while DET_CFG programs L = 8, W = 0 and K = 0, and a commit to W = 0, so the
+       detector must take L = 16, W = 1 and K = 1. Noise of 20 LSB rms with QUANT_SHIFT = 9, no DC offset and no
+       carrier offset leave silence at zero after the quantizer, so that no trigger comes between packets. All
+       6 packets are detected
 
 Mutants
 -------
