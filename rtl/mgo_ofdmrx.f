@@ -29,6 +29,7 @@ rtl/mgo_fft_engine.sv
 rtl/mgo_fft_readout.sv
 rtl/mgo_fft_twiddle.sv
 rtl/mgo_fifo.sv
+rtl/mgo_fifo_ram.sv
 rtl/mgo_finetime.sv
 rtl/mgo_finetime_angle.sv
 rtl/mgo_finetime_code.sv
@@ -49,3 +50,4 @@ rtl/mgo_reset_sync.sv
 rtl/mgo_rx_core.sv
 rtl/mgo_seq.sv
 rtl/mgo_sram_sp.sv
+rtl/mgo_sram_tp.sv

@@ -7,7 +7,8 @@ set out $::env(SYNTH_OUT)
 set period_ps $::env(SYNTH_PERIOD_PS)
 set libs $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 set cell_lib $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-set macro_libs [lsort [glob $libs/sg13g2_sram/lib/RM_IHPSG13_1P_*_bm_bist_slow_1p08V_125C.lib]]
+set macro_libs [lsort [concat [glob $libs/sg13g2_sram/lib/RM_IHPSG13_1P_*_bm_bist_slow_1p08V_125C.lib] \
+  [glob $libs/sg13g2_sram/lib/RM_IHPSG13_2P_*_slow_1p08V_125C.lib]]]
 set dont_use {-dont_use sg13g2_lgcp_1 -dont_use sg13g2_slgcp_1 -dont_use sg13g2_sighold -dont_use sg13g2_dfrbp_2}
 set receiver mgo_rx_core
 set defines {-D MGO_IHP_MACROS -D MGO_IHP_CELLS}

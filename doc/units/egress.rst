@@ -8,8 +8,8 @@ register keep their contents through a soft reset and an output transfer in prog
 Tone path
 ---------
 
-Tones from the equalizer enter a first-word fall-through FIFO (``mgo_fifo``) of ``EgressToneDepth`` entries. The
-equalizer issues a tone only against a credit, so the FIFO cannot overflow and the egress never drops or repeats a
+Tones from the equalizer enter a first-word fall-through FIFO (``mgo_fifo_ram``) of ``EgressToneDepth`` entries,
+held in a two-port SRAM (see Tone FIFO below). The equalizer issues a tone only against a credit, so the FIFO cannot overflow and the egress never drops or repeats a
 tone. A tone moves from the FIFO into the output register whenever the register is empty or its beat is taken,
 and ``egr_eq_credit`` pulses in the next cycle. The output register holds ``tdata``, ``tuser`` and ``tlast``
 stable while ``tvalid`` is high and ``tready`` is low.
@@ -26,6 +26,37 @@ stable while ``tvalid`` is high and ``tready`` is low.
      - Bin, first tone, last tone, header, first symbol and packet from the equalizer. End and abort flags are 0
    * - ``tlast``
      - 0
+
+Tone FIFO
+---------
+
+The FIFO keeps its entries in a two-port RAM behind the wrapper ``mgo_sram_tp``. Port A only writes. The head of
+the FIFO always sits in the read register of port B, so ``pop_data`` needs no flops of its own. The FIFO
+accesses the RAM as follows:
+
+.. list-table:: RAM accesses of the tone FIFO
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycle
+     - Access
+   * - Pop with two or more entries
+     - Port B reads the entry behind the head, which is the head in the next cycle
+   * - Push while the FIFO is empty, or holds one entry that leaves in the same cycle
+     - Port B writes the tone through, so it is the head in the next cycle
+   * - Any other push
+     - Port A writes the tone at the write pointer
+
+A tone is therefore visible at the head in the cycle after its push, and one push and one pop can be made in every
+cycle at any fill level, exactly as with a flop FIFO. The two ports never access the same word in one cycle: a
+read needs at least two entries, so the word read is never the one being written, and a full FIFO overwrites the
+head's word only when the head leaves in the same cycle. The RAM is enabled only for these accesses, so it is
+off while the receiver listens.
+
+With ``MGO_IHP_MACROS`` defined, the wrapper places two ``RM_IHPSG13_2P_64x32_c2`` macros side by side (bits 31:0
+and 63:32 of ``tone_t``) and uses rows 0 to 31. Without it, the wrapper is a behavioural array with the same read
+register and write-through, which the unit tests and the formal proof use. The pointers and the count are reset,
+and the array and the read register are not, because a word is always written before it is read.
 
 Closing records
 ---------------
@@ -109,6 +140,13 @@ The scoreboard checks every beat against the tones pushed and the records closed
      - 20
    * - Records that waited for an older record
      - 6
+
+``make test-fifo_ram`` runs ``dv/unit/fifo_ram``, which drives the FIFO at 32 x 64, 3 x 5 and 2 x 16 with random
+push and pop rates from 5% to 100%, flushes and an asynchronous reset in mid-traffic. Beside each FIFO, the flop
+FIFO ``mgo_fifo`` takes the same stimulus, and every cycle the count, ``push_ready``, ``pop_valid`` and the head
+of both are compared with each other and with a reference queue. The checker ``mgo_fifo_ram_chk`` asserts no
+overflow or underflow, the count step, the order of the data against its own copy of the queue, the pointer
+distance, and that no word is accessed by both ports in one cycle.
 
 The egress is not reset by a soft reset, so there is no soft-reset case in this test. Its interaction with a
 soft reset of the equalizer is described in the equalizer document.

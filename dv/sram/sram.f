@@ -1,4 +1,5 @@
 dv/sram/tb_sram_macro.sv
+dv/sram/tb_sram_tp_macro.sv
 dv/sram/RM_IHPSG13_1P_1024x16_c2_bm_bist.sv
 dv/sram/RM_IHPSG13_1P_1024x32_c2_bm_bist.sv
 dv/sram/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
@@ -12,3 +13,4 @@ dv/sram/RM_IHPSG13_1P_4096x8_c3_bm_bist.sv
 dv/sram/RM_IHPSG13_1P_512x32_c2_bm_bist.sv
 dv/sram/RM_IHPSG13_1P_512x64_c2_bm_bist.sv
 dv/sram/RM_IHPSG13_1P_64x64_c2_bm_bist.sv
+dv/sram/RM_IHPSG13_2P_64x32_c2.sv

@@ -36,10 +36,11 @@ export SYNTH_KEEP_MODULES = $(if $(MGO_KEEP_UNITS),$(foreach u,$(MGO_UNITS_$(PNR
 
 # List the macros each top holds
 MGO_MACROS_mgo_rx_core = RM_IHPSG13_1P_256x64_c2_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist \
-  RM_IHPSG13_1P_1024x8_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist
+  RM_IHPSG13_1P_1024x8_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist RM_IHPSG13_2P_64x32_c2
 MGO_MACROS_mgo_fft = RM_IHPSG13_1P_256x64_c2_bm_bist
 MGO_MACROS_mgo_cfg = RM_IHPSG13_1P_1024x8_c2_bm_bist
 MGO_MACROS_mgo_finetime = RM_IHPSG13_1P_64x64_c2_bm_bist
+MGO_MACROS_mgo_egress = RM_IHPSG13_2P_64x32_c2
 MGO_MACROS = $(MGO_MACROS_$(PNR_DESIGN))
 
 # Add the macro views

@@ -232,11 +232,15 @@ module mgo_egress_env_chk
   // Credits and FIFO pointers
   logic inv_credits;
   logic inv_fifo_count;
+  logic inv_fifo_head;
 
   assign inv_credits = CreditWidth'(credits_q + CreditWidth'(fifo_count)
       + CreditWidth'(egr_eq_credit)) == CreditWidth'(Depth) && credits_q <= CreditWidth'(Depth);
   assign inv_fifo_count = fifo_count <= CountWidth'(Depth)
       && PtrWidth'(fifo_count) == PtrWidth'(fifo_wr_ptr - fifo_rd_ptr);
+
+  // The head is held in the RAM's read register, apart from the array.
+  assign inv_fifo_head = fifo_count == '0 || fifo_tone == tone_t'(fifo_mem[fifo_rd_ptr]);
 
   // Tones waiting in the FIFO and the output register. The tones of each packet lie in one block,
   // and the blocks follow each other in packet age from the FIFO head. Every held entry is checked
@@ -354,6 +358,7 @@ module mgo_egress_env_chk
       f_model : assert (inv_model);
       f_credits : assert (inv_credits);
       f_fifo_count : assert (inv_fifo_count);
+      f_fifo_head : assert (inv_fifo_head);
       f_tone_order : assert (inv_tone_order);
       f_tone_block : assert (inv_tone_block);
       f_record : assert (inv_record);
@@ -422,6 +427,10 @@ module mgo_egress_env_chk
   a_fifo_count :
   assert property (@(posedge clk) disable iff (!rst_n) inv_fifo_count)
   else $error("mgo_egress_env_chk: FIFO count %0d disagrees with its pointers", fifo_count);
+
+  a_fifo_head :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_fifo_head)
+  else $error("mgo_egress_env_chk: FIFO head differs from the entry at its read pointer");
 
   a_tone_order :
   assert property (@(posedge clk) disable iff (!rst_n) inv_tone_order)

@@ -104,7 +104,7 @@ module mgo_egress_formal
       .record_beat_q      (u_egress.record_beat_q),
       .fifo_pop           (u_egress.fifo_pop),
       .fifo_tone          (u_egress.fifo_tone),
-      .fifo_mem           (u_egress.u_tones.mem_q),
+      .fifo_mem           (u_egress.u_tones.u_ram.mem_q),
       .fifo_wr_ptr        (u_egress.u_tones.wr_ptr_q),
       .fifo_rd_ptr        (u_egress.u_tones.rd_ptr_q),
       .fifo_count         (u_egress.u_tones.count)
