@@ -7,8 +7,8 @@ TOP := mgo_ofdmrx
 DESIGN_LIST := rtl/mgo_ofdmrx.f
 CHECK_LIST := rtl/mgo_chk.f
 COMMON_LIST := rtl/mgo_common.f
-COMMON_TOPS := mgo_sram_sp mgo_sram_tp mgo_clock_gate mgo_reset_sync mgo_fifo mgo_fifo_ram
-CHECKERS := rtl/chk/mgo_handshake_chk.sv rtl/chk/mgo_fifo_chk.sv rtl/chk/mgo_fifo_ram_chk.sv
+COMMON_TOPS := mgo_sram_sp mgo_sram_tp mgo_clock_gate mgo_reset_sync mgo_fifo
+CHECKERS := rtl/chk/mgo_handshake_chk.sv rtl/chk/mgo_fifo_chk.sv
 BUILD := build
 
 VERILATOR_LINT := verilator --lint-only --quiet -Wall

@@ -6,7 +6,6 @@ rtl/chk/mgo_egress_chk.sv
 rtl/chk/mgo_eq_chk.sv
 rtl/chk/mgo_fft_chk.sv
 rtl/chk/mgo_fifo_chk.sv
-rtl/chk/mgo_fifo_ram_chk.sv
 rtl/chk/mgo_finetime_chk.sv
 rtl/chk/mgo_handshake_chk.sv
 rtl/chk/mgo_ingress_chk.sv
@@ -20,7 +19,6 @@ rtl/chk/mgo_egress_bind.sv
 rtl/chk/mgo_eq_bind.sv
 rtl/chk/mgo_fft_bind.sv
 rtl/chk/mgo_fifo_bind.sv
-rtl/chk/mgo_fifo_ram_bind.sv
 rtl/chk/mgo_finetime_bind.sv
 rtl/chk/mgo_ingress_bind.sv
 rtl/chk/mgo_pilot_bind.sv

@@ -5,4 +5,3 @@ rtl/mgo_clock_gate.sv
 rtl/mgo_reset_sync.sv
 rtl/mgo_recip_seed.sv
 rtl/mgo_fifo.sv
-rtl/mgo_fifo_ram.sv

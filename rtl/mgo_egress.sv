@@ -85,7 +85,7 @@ module mgo_egress
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_fifo = ^{fifo_push_ready, fifo_count};
 
-  mgo_fifo_ram #(
+  mgo_fifo #(
       .Width($bits(tone_t)),
       .Depth(EgressToneDepth)
   ) u_tones (

@@ -29,7 +29,6 @@ rtl/mgo_fft_engine.sv
 rtl/mgo_fft_readout.sv
 rtl/mgo_fft_twiddle.sv
 rtl/mgo_fifo.sv
-rtl/mgo_fifo_ram.sv
 rtl/mgo_finetime.sv
 rtl/mgo_finetime_angle.sv
 rtl/mgo_finetime_code.sv

@@ -9,7 +9,8 @@ set receiver mgo_rx_core
 
 # Read cells, macros and netlists
 read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-foreach lib [lsort [glob $libs/sg13g2_sram/lib/RM_IHPSG13_1P_*_bm_bist_slow_1p08V_125C.lib]] {
+foreach lib [lsort [concat [glob $libs/sg13g2_sram/lib/RM_IHPSG13_1P_*_bm_bist_slow_1p08V_125C.lib] \
+    [glob $libs/sg13g2_sram/lib/RM_IHPSG13_2P_*_slow_1p08V_125C.lib]]] {
   read_liberty $lib
 }
 read_verilog $out/$receiver.v

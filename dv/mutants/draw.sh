@@ -26,7 +26,7 @@ declare -A unit_files=(
   [fft]="mgo_fft.sv mgo_fft_bfly.sv mgo_fft_bufmgr.sv mgo_fft_capture.sv mgo_fft_engine.sv
          mgo_fft_readout.sv mgo_fft_twiddle.sv"
   [egress]="mgo_egress.sv"
-  [fifo]="mgo_fifo.sv"
+  [fifo]="mgo_fifo.sv mgo_sram_tp.sv"
   [sram]="mgo_sram_sp.sv"
   [clock_gate]="mgo_clock_gate.sv"
   [reset_sync]="mgo_reset_sync.sv"

@@ -93,12 +93,12 @@ bind RM_IHPSG13_1P_64x64_c2_bm_bist tb_sram_listen_chk u_listen_chk (
     .men      (A_MEN)
 );
 
-// The egress FIFO may still drain tones after the sequencer is back in listen, so its macros are
-// checked only while the egress is idle too.
+// The egress FIFO drains the tones of the last packet after the sequencer is back in listen, so its
+// macros are checked only once the egress is idle and no tone arrives.
 bind RM_IHPSG13_2P_64x32_c2 tb_sram_listen_chk u_listen_chk (
     .clk(mgo_rx_core.clk),
     .rst_n(mgo_rx_core.core_rst_n),
     .listening(mgo_rx_core.seq_cfg_state == mgo_pkg::StListen && !(|mgo_rx_core.u_seq.alive_q)
-               && !mgo_rx_core.egr_x_busy),
+               && !mgo_rx_core.egr_x_busy && !mgo_rx_core.eq_egr_valid),
     .men(A_MEN || B_MEN)
 );

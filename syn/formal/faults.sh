@@ -16,7 +16,7 @@ timeout_s=${FORMAL_TIMEOUT:-1800}
 faults=(
   "head_hold_off|rtl/mgo_egress.sv|121|assign head_other_pkt = fifo_pop_valid && record_pending && fifo_tone.pkt != send_pkt;|assign head_other_pkt = 1'b0;"
   "tone_count_frozen|rtl/mgo_egress.sv|199|slot_tones_q[slot]   <= slot_tones_q[slot] + ToneCountWidth'(1);|slot_tones_q[slot]   <= slot_tones_q[slot];"
-  "fifo_reads_write_entry|rtl/mgo_fifo_ram.sv|52|assign ram_b_addr  = head_write ? wr_ptr_q : rd_ptr_next;|assign ram_b_addr  = wr_ptr_q;"
+  "fifo_reads_write_entry|rtl/mgo_fifo.sv|68|assign ram_b_addr  = head_write ? wr_ptr_q : rd_ptr_next;|assign ram_b_addr  = wr_ptr_q;"
 )
 
 missed=0

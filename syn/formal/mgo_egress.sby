@@ -22,7 +22,7 @@ split: smtbmc bitwuzla
 bmc: smtbmc boolector
 
 [script]
-read_slang -D FORMAL --top mgo_egress_formal mgo_pkg.sv mgo_sram_tp.sv mgo_fifo_ram.sv mgo_egress.sv mgo_egress_env_chk.sv mgo_egress_order_chk.sv mgo_egress_formal.sv
+read_slang -D FORMAL --top mgo_egress_formal mgo_pkg.sv mgo_sram_tp.sv mgo_fifo.sv mgo_egress.sv mgo_egress_env_chk.sv mgo_egress_order_chk.sv mgo_egress_formal.sv
 prep -top mgo_egress_formal
 setundef -undriven -anyseq
 select -assert-count 53 t:$check r:FLAVOR=assert %i
@@ -42,7 +42,7 @@ entries: select -assert-count 53 t:$check r:FLAVOR=assume %i
 [files]
 ../../rtl/mgo_pkg.sv
 ../../rtl/mgo_sram_tp.sv
-../../rtl/mgo_fifo_ram.sv
+../../rtl/mgo_fifo.sv
 ../../rtl/mgo_egress.sv
 mgo_egress_env_chk.sv
 mgo_egress_order_chk.sv

@@ -4,7 +4,7 @@
 // which that checker compares with the head on every cycle.
 bind mgo_egress mgo_egress_env_chk u_env_chk (
 `ifdef MGO_IHP_MACROS
-    .fifo_mem   (u_tones.u_fifo_ram_chk.model_q),
+    .fifo_mem   (u_tones.u_fifo_chk.model_q),
 `else
     .fifo_mem   (u_tones.u_ram.mem_q),
 `endif

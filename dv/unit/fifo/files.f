@@ -1,4 +1,5 @@
 --top-module tb_fifo
+rtl/mgo_sram_tp.sv
 rtl/mgo_fifo.sv
 rtl/chk/mgo_fifo_chk.sv
 rtl/chk/mgo_handshake_chk.sv
