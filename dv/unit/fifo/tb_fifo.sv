@@ -260,6 +260,11 @@ module tb_fifo_lane #(
       if (pop_valid != (model.size() != 0)) mismatch("pop_valid");
       if (push_ready != (model.size() < Depth || pop_ready)) mismatch("push_ready");
       if (pop_valid && pop_data !== model[0]) mismatch("head");
+
+      // The array keeps a copy of the head, as the macro's write-through does. The egress proof
+      // relies on it.
+      if (pop_valid && u_fifo.u_ram.mem_q[u_fifo.rd_ptr_q] !== pop_data)
+        mismatch("array copy of the head");
       if (flush) begin
         model.delete();
         flushes++;
