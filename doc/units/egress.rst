@@ -8,7 +8,7 @@ register keep their contents through a soft reset and an output transfer in prog
 Tone path
 ---------
 
-Tones from the equalizer enter a first-word fall-through FIFO (``mgo_fifo_ram``) of ``EgressToneDepth`` entries,
+Tones from the equalizer enter a first-word fall-through FIFO (``mgo_fifo``) of ``EgressToneDepth`` entries,
 held in a two-port SRAM (see Tone FIFO below). The equalizer issues a tone only against a credit, so the FIFO cannot overflow and the egress never drops or repeats a
 tone. A tone moves from the FIFO into the output register whenever the register is empty or its beat is taken,
 and ``egr_eq_credit`` pulses in the next cycle. The output register holds ``tdata``, ``tuser`` and ``tlast``
@@ -50,8 +50,12 @@ accesses the RAM as follows:
 A tone is therefore visible at the head in the cycle after its push, and one push and one pop can be made in every
 cycle at any fill level, exactly as with a flop FIFO. The two ports never access the same word in one cycle: a
 read needs at least two entries, so the word read is never the one being written, and a full FIFO overwrites the
-head's word only when the head leaves in the same cycle. The RAM is enabled only for these accesses, so it is
-off while the receiver listens.
+head's word only when the head leaves in the same cycle.
+
+The RAM is enabled only for these accesses, so it is off while the receiver listens to noise. Note that it is
+still enabled after the sequencer has returned to LISTEN while the egress drains the tones of the last packet
+under backpressure. The macro listen checker therefore applies to the egress macros only once ``egr_x_busy`` and
+``eq_egr_valid`` are low as well.
 
 With ``MGO_IHP_MACROS`` defined, the wrapper places two ``RM_IHPSG13_2P_64x32_c2`` macros side by side (bits 31:0
 and 63:32 of ``tone_t``) and uses rows 0 to 31. Without it, the wrapper is a behavioural array with the same read
@@ -141,12 +145,27 @@ The scoreboard checks every beat against the tones pushed and the records closed
    * - Records that waited for an older record
      - 6
 
-``make test-fifo_ram`` runs ``dv/unit/fifo_ram``, which drives the FIFO at 32 x 64, 3 x 5 and 2 x 16 with random
-push and pop rates from 5% to 100%, flushes and an asynchronous reset in mid-traffic. Beside each FIFO, the flop
-FIFO ``mgo_fifo`` takes the same stimulus, and every cycle the count, ``push_ready``, ``pop_valid`` and the head
-of both are compared with each other and with a reference queue. The checker ``mgo_fifo_ram_chk`` asserts no
-overflow or underflow, the count step, the order of the data against its own copy of the queue, the pointer
-distance, and that no word is accessed by both ports in one cycle.
+``make test-fifo`` runs ``dv/unit/fifo``, which drives the FIFO at 32 x 64, 8 x 32, 3 x 5 and 2 x 16 with random
+push and pop rates from 5% to 100%, flushes and an asynchronous reset in mid-traffic. Every cycle it compares the
+count, ``push_ready``, ``pop_valid`` and the head with a reference queue, and checks that the array holds a copy
+of the head, which the egress proof relies on. The checker ``mgo_fifo_chk`` asserts no overflow or underflow, the
+count step, fall-through and a stable head under a stall, the order of the data against its own copy of the
+queue, the pointer distance, and that no word is accessed by both ports in one cycle.
+
+.. list-table:: Measured with ``make test-fifo``
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Tones popped, all four FIFOs
+     - 444,367
+   * - Cycles with a push and a pop into a full FIFO
+     - 210,172
+   * - Cycles in which a push replaces the last entry as it leaves
+     - 87,369
+   * - Flushes and resets in mid-traffic
+     - 3,023 and 6
 
 The egress is not reset by a soft reset, so there is no soft-reset case in this test. Its interaction with a
 soft reset of the equalizer is described in the equalizer document.

@@ -37,7 +37,7 @@ its assumptions as well, so a checker that drops out of the model fails the run 
    * - Egress
      - ``mgo_egress.sby prove_state`` and ``prove_entries_0_7`` to ``prove_entries_24_31``
      - smtbmc bitwuzla, induction
-     - Proved for all depths with the 32-entry tone FIFO, 52 assertions under 8 assumptions, split into five
+     - Proved for all depths with the 32-entry tone FIFO, 53 assertions under 8 assumptions, split into five
        tasks of 0.5 to 2.5 minutes
 
 The ``bmc`` task of each script runs a short bounded check (24 cycles for the FFT and the sequencer, 12 for the
@@ -56,6 +56,9 @@ Two wrappers are replaced by formal models in ``syn/formal/``:
   only the control is proved. The FFT data path above the banks stays in the model.
 * ``mgo_clock_gate`` passes the clock through. The sequencer proof asserts that every flop behind the slot clock
   gate holds its value whenever the gate enable is low, so the open gate stores exactly what the gated clock would.
+
+The two-port wrapper ``mgo_sram_tp`` of the egress tone FIFO is not replaced. The proof reads its behavioural
+array and read register, so the tones held in the FIFO are part of the proved state.
 
 FFT
 ---
@@ -189,6 +192,9 @@ assertions are immediate assertions in ``always_comb``, so each one constrains t
    * - Credits (``env``)
      - The credits left, the tones in the FIFO and a credit on its way back add up to ``EgressToneDepth``, and
        the FIFO count matches its pointers
+   * - FIFO head (``env``)
+     - While the FIFO holds a tone, the RAM's read register, which presents the head, equals the array word at
+       the read pointer
    * - Tone blocks (``env``)
      - The model keeps, for every packet with tones in the FIFO, their number and the start and end of their
        block, counted from the FIFO head. A block is as long as its count and ends inside the filled part, the
@@ -220,11 +226,11 @@ differences across all entries. Note that the solver time depends strongly on th
 against the head pointer of every packet, the same induction did not finish within 25 minutes.
 
 ``make formal`` splits the induction step into five tasks, each of which proves a share of the assertions, its
-goals. ``prove_state`` proves the 20 assertions other than the entry checks, and ``prove_entries_0_7`` to
+goals. ``prove_state`` proves the 21 assertions other than the entry checks, and ``prove_entries_0_7`` to
 ``prove_entries_24_31`` prove eight entry checks each. In every task the other assertions become assumptions one
-cycle late (``chformal -delay 1`` and ``-assert2assume``), so the induction step assumes all 52 assertions in its
+cycle late (``chformal -delay 1`` and ``-assert2assume``), so the induction step assumes all 53 assertions in its
 first cycle, as the full step does, and proves the task's goals in the second. The five steps together therefore
-make up the induction step of all 52 assertions. In the reset cycle a delayed assumption constrains only its own
+make up the induction step of all 53 assertions. In the reset cycle a delayed assumption constrains only its own
 delay register, so the base case is unchanged. No task on its own proves anything, and ``make formal`` passes only
 when all five pass. The ``prove`` task runs the same induction as one query, which took 13 minutes under load
 against 2.5 minutes for the slowest of the five.
@@ -244,8 +250,8 @@ tasks of ``mgo_egress.sby`` on the copy at 32 entries, and fails unless both tas
        leaves before the older record
    * - The slot's tone count frozen
      - The induction step and a 3-cycle trace break the scoreboard counts
-   * - The FIFO reads the entry at its write pointer instead of its read pointer
-     - The induction step and a 3-cycle trace break the tone block invariant
+   * - A pop makes the FIFO read the entry at its write pointer instead of the one behind the head
+     - The induction step and a 6-cycle trace break the FIFO head invariant
 
 The monolithic ``prove`` task fails on the first two as well.
 

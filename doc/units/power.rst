@@ -107,7 +107,10 @@ runs give the same figure because no trigger was taken and the gates in listen f
      - 1.75 %
 
 No SRAM macro was enabled, the 64 × 64 raw-sample lines of fine timing included, and the listen checker saw no
-macro enable in 8 × 10\ :sup:`6` listening cycles per receiver. Among the detector stages the metric product stage
+macro enable in 8 × 10\ :sup:`6` listening cycles per receiver. The egress tone FIFO is a two-port macro that may
+still drain the tones of the last packet after the sequencer is back in LISTEN, so the listen checker applies to
+it only while the egress is idle and the equalizer pushes no tone. In a listen run without packets it is never
+enabled. Among the detector stages the metric product stage
 (32 bits, open 7 cycles in 8) and the delay-line read stage (60 bits, open 3 cycles in 8) enable the most bits.
 The block sums of the packet DC estimate (68 bits per receiver, open once per sample) add 34.0 enabled bits per
 cycle, and its snapshots (64 bits, open once in 512 samples) less than 0.1.

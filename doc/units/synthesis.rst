@@ -456,7 +456,8 @@ SRAM macro models
 -----------------
 
 Simulation of the macro path uses the project's own models of the SG13G2 single-port macros in ``dv/sram``, one
-module per macro that ``mgo_sram_sp`` can select, with the port names and widths of the PDK's macro views. They
+module per macro that ``mgo_sram_sp`` can select, and of the two-port macro ``RM_IHPSG13_2P_64x32_c2`` that
+``mgo_sram_tp`` selects, with the port names and widths of the PDK's macro views. They
 are written from the macro datasheets and follow these rules.
 
 .. list-table::
@@ -481,9 +482,16 @@ A bit that was never written reads as X, which Verilator turns into a random val
 unknown, or when ``A_WEN``, ``A_REN``, ``A_ADDR`` or, on a write, ``A_BM`` is unknown in an access. Setup, hold and
 pulse widths are not modelled.
 
+The two-port model applies the same rules to each port, without a bit mask or BIST pins. Both ports are sampled
+on ``A_CLK``, which must equal ``B_CLK``. An access of one word by both ports in the same edge with a write on
+either is an error and leaves X in the word and in the reading port's output, because the macro has no conflict
+handling.
+
 ``dv/top_macros`` builds the top-level harness with ``MGO_IHP_MACROS`` and these models, and
-``dv/sram/tb_sram_listen_bind.sv`` binds a checker into every macro that fails when its ``A_MEN`` is high, sampled
-on the free-running clock, while its receiver is in LISTEN with no packet open. The runs ``e2e_quad_macros`` and
+``dv/sram/tb_sram_listen_bind.sv`` binds a checker into every macro that fails when its ``A_MEN`` (or ``B_MEN``) is
+high, sampled on the free-running clock, while its receiver is in LISTEN with no packet open. For the egress
+macros the egress must also be idle and no tone arriving, because they drain the last packet's tones after
+the sequencer has returned to LISTEN. The runs ``e2e_quad_macros`` and
 ``multipath_quad_macros`` give each receiver one FFT size (128, 256, 512 and 1,024), ``latency_1024_macros``
 runs 1,024 points alone, ``detect_3db_macros`` runs 200 packets at 128 points and ``mode_change_macros`` changes
 one receiver from 128 to 512 points while the others receive at 256 and 1,024. The listen-power test is built
