@@ -31,7 +31,7 @@ add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 # The SRAM supply pins are Metal4 bars along one edge, so Metal5 stripes cross them and
 # reach up to the TopMetal1 stripes of the core grid. A top without macros gets none.
 if { [info exists ::env(ADDITIONAL_LEFS)] && [string trim $::env(ADDITIONAL_LEFS)] ne "" } {
-  define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -cells {RM_IHPSG13_1P_.*} \
+  define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -cells {RM_IHPSG13_[12]P_.*} \
     -halo {2.0 2.0 2.0 2.0}
   add_pdn_stripe -grid {sram} -layer {Metal5} -width {1.8} -spacing {3.2} -pitch {10.0} \
     -offset {2.0}
