@@ -14,8 +14,8 @@ TOP = "mgo_ofdmrx"
 RECEIVER = "mgo_rx_core"
 CELL_LIB = "ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib"
 GATE_CELL_SUFFIX = ".u_cell"
-MACRO_SUFFIX = re.compile(r"\.g_large\.g_\w+\.u_macro$")
-MACRO_SIZE = re.compile(r"^RM_IHPSG13_1P_(\d+)x(\d+)_")
+MACRO_SUFFIX = re.compile(r"\.g_large\.g_\w+\.u_macro$|\.g_64x32\.g_slice\[\d+\]\.u_macro$")
+MACRO_SIZE = re.compile(r"^RM_IHPSG13_[12]P_(\d+)x(\d+)_")
 DEFAULT_OUT = ROOT / "dv" / "unit" / "listen_power" / "domains.txt"
 
 

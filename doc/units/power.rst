@@ -37,9 +37,11 @@ error. To regenerate the file after a design change, run:
 
 **Pulses per gate.** The testbench ``dv/unit/listen_power`` is built with ``MGO_IHP_MACROS``, so the SRAM wrappers
 hold the project's models of the SG13G2 macros (see the Synthesis and timing document, section SRAM macro models).
-It binds a counter into every ``mgo_clock_gate``, every ``mgo_sram_sp`` and every macro model of ``mgo_ofdmrx``,
-and the listen checker into every macro. A wrapper counts as an SRAM when it holds a macro model, which is the
-rule the netlist follows, so the 64 × 64 line is counted although it holds exactly 4,096 bits. The testbench
+It binds a counter into every ``mgo_clock_gate``, every ``mgo_sram_sp`` and ``mgo_sram_tp`` and every macro model
+of ``mgo_ofdmrx``, and the listen checker into every macro. A wrapper counts as an SRAM when it holds a macro model,
+which is the rule the netlist follows, so the 64 × 64 line is counted although it holds exactly 4,096 bits. A
+wrapper with several macros counts the bits of all of them, so the egress tone FIFO counts as 4,096 bits in two
+64 × 32 macros, of which it uses 32 rows. The testbench
 resets the quad in functional mode with ``test_en`` low, sets CTRL.ENABLE in every receiver and waits until all
 four are in LISTEN. It then feeds each receiver its own complex Gaussian noise at one sample every 8 cycles
 (10 MS/s at 80 MHz) for exactly 8 cycles per sample and counts the gated clock pulses in that window. SRAM
@@ -82,29 +84,29 @@ runs give the same figure because no trigger was taken and the gates in listen f
    * - Free-running clock (sequencers, APB, input handshakes, reset synchronizers)
      - 1,114
      - 1,114.0
-     - 1.13 %
+     - 1.23 %
    * - Detector gates and their pipeline stage gates (the coarse-frequency gate among them stays closed), the
        packet DC estimate included
      - 3,104
      - 564.6
-     - 0.57 %
+     - 0.62 %
    * - Detector delay lines, 32 banks each
      - 8,192
      - 32.0
-     - 0.03 %
+     - 0.04 %
    * - Ingress sample registers
      - 128
      - 16.0
      - 0.02 %
    * - Gates closed in listen (ingress datapath, derotator and fine timing, FFT, channel estimator, pilot
        tracking, equalizer, egress, configuration registers and status, sequencer slots)
-     - 86,272
+     - 77,912
      - 0
      - 0
    * - Total
-     - 98,810
+     - 90,450
      - 1,726.6
-     - 1.75 %
+     - 1.91 %
 
 No SRAM macro was enabled, the 64 × 64 raw-sample lines of fine timing included, and the listen checker saw no
 macro enable in 8 × 10\ :sup:`6` listening cycles per receiver. The egress tone FIFO is a two-port macro that may

@@ -12,7 +12,7 @@ LIMIT = 0.05
 PROBE_PREFIX = "tb_listen_power.u_dut."
 PROBE_SUFFIX = ".u_power_probe"
 RECEIVER_PREFIX = re.compile(r"^(g_rx\[\d+\])\.u_rx_core\.")
-MODEL_SUFFIX = re.compile(r"\.g_large\.g_\w+\.u_macro\.u_model$")
+MODEL_SUFFIX = re.compile(r"\.g_large\.g_\w+\.u_macro\.u_model$|\.g_64x32\.g_slice\[\d+\]\.u_macro\.u_model$")
 SUMMARY_KEYS = ("CYCLES", "RECEIVERS", "TAKES", "NOT_LISTEN")
 DOMAINS = Path(__file__).resolve().parent / "domains.txt"
 
@@ -41,7 +41,8 @@ def read_table(path):
         elif fields[0] == "FLOPS" and len(fields) == 3:
             bits[fields[1]] = int(fields[2])
         elif fields[0] == "SRAM" and len(fields) == 4:
-            srams[fields[1]] = int(fields[2]) * int(fields[3])
+            # A wrapper may hold several macros, whose bits add up
+            srams[fields[1]] = srams.get(fields[1], 0) + int(fields[2]) * int(fields[3])
         else:
             fail(f"{path.name} line {number} not understood: {line}")
     if "free" not in bits:
@@ -63,7 +64,11 @@ def read_counts(path):
             model = instance(fields[1])
             if not MODEL_SUFFIX.search(model):
                 fail(f"macro model {model} is not behind an SRAM wrapper")
-            macros[MODEL_SUFFIX.sub("", model)] = tuple(int(v) for v in fields[2:])
+            # Add up the bits of a wrapper's macros, which share their enables
+            wrapper = MODEL_SUFFIX.sub("", model)
+            size, ce_cycles, ce_measured = (int(v) for v in fields[2:])
+            held = macros.get(wrapper, (0, 0, 0))
+            macros[wrapper] = (held[0] + size, max(held[1], ce_cycles), max(held[2], ce_measured))
         elif fields and fields[0] in SUMMARY_KEYS and len(fields) == 2:
             summary[fields[0]] = int(fields[1])
         elif fields and fields[0] == "SAMPLES" and len(fields) == 3:
