@@ -60,8 +60,8 @@ module mgo_fifo_chk #(
 
   // Locate the write pointer from the read pointer and the count
   assign ptr_sum = (PtrWidth + 1)'(rd_ptr_q) + (PtrWidth + 1)'(count);
-  assign expect_wr_ptr = (ptr_sum >= (PtrWidth + 1)'(Depth)) ? PtrWidth'(ptr_sum - (PtrWidth + 1)'(Depth))
-      : PtrWidth'(ptr_sum);
+  assign expect_wr_ptr = (ptr_sum >= (PtrWidth + 1)'(Depth))
+      ? PtrWidth'(ptr_sum - (PtrWidth + 1)'(Depth)) : PtrWidth'(ptr_sum);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,7 +174,8 @@ module mgo_fifo_chk #(
   else $error("mgo_fifo_chk: port B enabled without an access in %m");
 
   a_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ram_a_we && ram_b_ce && wr_ptr_q == ram_b_addr))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ram_a_we && ram_b_ce && wr_ptr_q == ram_b_addr))
   else $error("mgo_fifo_chk: both ports access entry %0d in one cycle in %m", wr_ptr_q);
 
   a_one_write :
