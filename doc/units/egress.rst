@@ -11,8 +11,8 @@ Tone path
 Tones from the equalizer enter a first-word fall-through FIFO (``mgo_fifo``) of ``EgressToneDepth`` entries,
 held in a two-port SRAM (see Tone FIFO below). The equalizer issues a tone only against a credit, so the FIFO
 cannot overflow and the egress never drops or repeats a tone. A tone moves from the FIFO into the output register
-whenever the register is empty or its beat is taken, and ``egr_eq_credit`` pulses in the next cycle. The output register holds ``tdata``, ``tuser`` and ``tlast``
-stable while ``tvalid`` is high and ``tready`` is low.
+whenever the register is empty or its beat is taken, and ``egr_eq_credit`` pulses in the next cycle. The output
+register holds ``tdata``, ``tuser`` and ``tlast`` stable while ``tvalid`` is high and ``tready`` is low.
 
 .. list-table:: Tone beat
    :header-rows: 1
