@@ -49,3 +49,4 @@ rtl/mgo_reset_sync.sv
 rtl/mgo_rx_core.sv
 rtl/mgo_seq.sv
 rtl/mgo_sram_sp.sv
+rtl/mgo_sram_tp.sv
