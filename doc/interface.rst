@@ -306,12 +306,13 @@ data tones are 70 % of N. With AGC_CFG.DC_GAIN set, the estimate is scaled by
 10\ :sup:`S/20` for the sum S of the packet's accepted gain steps, so a front end whose real step differs from the
 requested one leaves a residual (see the Ingress document, section DC removal).
 
-A new estimate needs 1,024 + L + W + K + 1 quiet input samples after a packet's front end closes. After reset or
-enable it needs 512 + L + W + K + 1, or 1,024 + L + W + K + 1 when the DC offset reaches 8·2^QUANT_SHIFT in a part,
-because the samples stay loud while the detector's DC filter settles. A packet that comes sooner after a packet
-uses the last trusted estimate from before. A packet that triggers before the first estimate after reset or enable
-uses a block that may hold a few of its preamble samples or, when no usable block exists, the detector's DC
-filter, which holds part of the preamble.
+A new estimate needs 1,024 + L + W + K + 1 quiet input samples after a packet's front end closes, and
+512 + L + W + K + 1 after reset or enable. The detector's DC filter settles on the first sample after reset and
+keeps its value while the receiver is disabled, so a DC offset that moves by 8·2^QUANT_SHIFT or more in a part
+while the receiver is disabled keeps the first blocks after the enable loud until the filter has followed it. A packet that comes sooner after a
+packet uses the last trusted estimate from before. A packet that triggers before the first estimate after reset
+or enable uses a block that may hold a few of its preamble samples or, when no usable block exists, the
+detector's DC filter, which holds part of the preamble.
 
 Header result
 -------------

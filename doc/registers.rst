@@ -378,7 +378,8 @@ with 1.0 = 256, and UQ1.7 one with 1.0 = 128.
    * - 27:24
      - DC_SHIFT
      - 6
-     - Detector DC filter time constant 2^−DC_SHIFT
+     - Detector DC filter time constant 2^−DC_SHIFT. The filter starts as a running mean after reset and
+       reaches this constant after 2^DC_SHIFT samples
    * - 31:28
      - QUANT_SHIFT
      - 9

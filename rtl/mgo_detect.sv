@@ -165,6 +165,92 @@ module mgo_detect
     return SampleWidth'(rounded);
   endfunction
 
+  // A part of 8 * 2^QUANT_SHIFT or more is far above a noise floor of 1 to 2 LSB after the shift
+  function automatic logic part_loud(dcfree_t value, logic [3:0] shift);
+    logic [DcFreeWidth-2:0] magnitude;
+    magnitude = value[DcFreeWidth-1] ? ~value[DcFreeWidth-2:0] : value[DcFreeWidth-2:0];
+    return (magnitude >> (5'(shift) + 5'd3)) != '0;
+  endfunction
+
+  logic loud_re;
+  logic loud_im;
+  logic block_busy;
+  logic block_guard;
+  logic block_reload;
+
+  assign loud_re = part_loud(remove_dc(ing_det_sample.re, dc_re_q), cfg_det.quant_shift);
+  assign loud_im = part_loud(remove_dc(ing_det_sample.im, dc_im_q), cfg_det.quant_shift);
+
+  // Count the first samples after reset, while the estimate settles as a running mean
+  localparam int SettleWidth = 16;
+
+  logic [SettleWidth-1:0] settle_q;
+  logic settled_q;
+  logic settled;
+  logic [3:0] dc_step_shift;
+
+  assign settled = settled_q || settle_q >= SettleWidth'(1) << cfg_det.dc_shift;
+
+  always_comb begin
+    dc_step_shift = '0;
+    for (int bit_index = 1; bit_index < SettleWidth; bit_index++) begin
+      if (settle_q[bit_index]) begin
+        dc_step_shift = 4'(bit_index);
+      end
+    end
+    if (settled) begin
+      dc_step_shift = cfg_det.dc_shift;
+    end
+  end
+
+  always_ff @(posedge quant_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q  <= SettleWidth'(1);
+      settled_q <= 1'b0;
+    end else if (stage[1] && settled) begin
+      settled_q <= 1'b1;
+    end else if (stage[1]) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  // Step the estimate
+  function automatic dc_t full_step(logic signed [SampleWidth-1:0] sample, dc_t dc,
+                                    logic [3:0] shift);
+    return DcWidth'(((diff_t'(sample) <<< DcFracWidth) - diff_t'(dc)) >>> shift);
+  endfunction
+
+  dcfree_t dcfree_re;
+  dcfree_t dcfree_im;
+  dc_t loud_step;
+  dc_t dc_step_re;
+  dc_t dc_step_im;
+
+  assign dcfree_re = remove_dc(ing_det_sample.re, dc_re_q);
+  assign dcfree_im = remove_dc(ing_det_sample.im, dc_im_q);
+  assign loud_step = DcWidth'(diff_t'(1) <<< (6'(cfg_det.quant_shift) + 6'(DcFracWidth + 3) -
+      6'(cfg_det.dc_shift)));
+
+  // Move a settled estimate by a fixed step towards a loud part during a packet and the guard after it.
+  // A loud part there is signal, and its full step would leave a residue that the metric sees as a
+  // slowly decaying offset once the signal ends.
+  always_comb begin
+    dc_step_re = full_step(ing_det_sample.re, dc_re_q, dc_step_shift);
+    dc_step_im = full_step(ing_det_sample.im, dc_im_q, dc_step_shift);
+    if (settled && (block_busy || block_guard) && loud_re) begin
+      dc_step_re = dcfree_re[DcFreeWidth-1] ? -loud_step : loud_step;
+    end
+    if (settled && (block_busy || block_guard) && loud_im) begin
+      dc_step_im = dcfree_im[DcFreeWidth-1] ? -loud_step : loud_step;
+    end
+
+    // Restore the estimate of listen after a packet, which also undoes a gain step ahead of the DC
+    if (block_reload) begin
+      dc_step_re = (dc_t'(det_ing_dc.re) <<< DcFracWidth) - dc_re_q;
+      dc_step_im = (dc_t'(det_ing_dc.im) <<< DcFracWidth) - dc_im_q;
+    end
+  end
+
   always_ff @(posedge dc_clk or negedge rst_n) begin
     if (!rst_n) begin
       dcfree_re_q1  <= '0;
@@ -173,12 +259,10 @@ module mgo_detect
       dc_step_im_q1 <= '0;
     end else begin
       if (stage[0]) begin
-        dcfree_re_q1 <= remove_dc(ing_det_sample.re, dc_re_q);
-        dcfree_im_q1 <= remove_dc(ing_det_sample.im, dc_im_q);
-        dc_step_re_q1 <= DcWidth'(((diff_t'(ing_det_sample.re) <<< DcFracWidth) -
-            diff_t'(dc_re_q)) >>> cfg_det.dc_shift);
-        dc_step_im_q1 <= DcWidth'(((diff_t'(ing_det_sample.im) <<< DcFracWidth) -
-            diff_t'(dc_im_q)) >>> cfg_det.dc_shift);
+        dcfree_re_q1  <= dcfree_re;
+        dcfree_im_q1  <= dcfree_im;
+        dc_step_re_q1 <= dc_step_re;
+        dc_step_im_q1 <= dc_step_im;
       end
     end
   end
@@ -186,24 +270,12 @@ module mgo_detect
   // Estimate the DC before the packet from block means of quiet samples
   localparam int DcBlockLog2 = 9;
 
-  logic block_busy;
   logic block_loud;
-  logic loud_re;
-  logic loud_im;
   logic [DcBlockLog2:0] block_age_limit;
   logic block_dc_valid;
   cplx16_t block_dc;
 
-  // A part of 8 * 2^QUANT_SHIFT or more is far above a noise floor of 1 to 2 LSB after the shift
-  function automatic logic part_loud(dcfree_t value, logic [3:0] shift);
-    logic [DcFreeWidth-2:0] magnitude;
-    magnitude = value[DcFreeWidth-1] ? ~value[DcFreeWidth-2:0] : value[DcFreeWidth-2:0];
-    return (magnitude >> (5'(shift) + 5'd3)) != '0;
-  endfunction
-
   assign block_busy = seq_x_front_en || det_seq_trigger || seq_det_take;
-  assign loud_re = part_loud(remove_dc(ing_det_sample.re, dc_re_q), cfg_det.quant_shift);
-  assign loud_im = part_loud(remove_dc(ing_det_sample.im, dc_im_q), cfg_det.quant_shift);
   assign block_loud = loud_re || loud_im;
   assign block_age_limit = (DcBlockLog2 + 1)'(lag) + (DcBlockLog2 + 1)'(window) +
       (DcBlockLog2 + 1)'(hold_count) + 1'b1;
@@ -219,7 +291,10 @@ module mgo_detect
       .sample_loud   (block_loud),
       .clear         (seq_det_clear),
       .busy          (block_busy),
+      .take          (seq_det_take),
       .age_limit     (block_age_limit),
+      .guard         (block_guard),
+      .reload        (block_reload),
       .estimate_valid(block_dc_valid),
       .estimate      (block_dc)
   );

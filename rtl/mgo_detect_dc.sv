@@ -13,7 +13,10 @@ module mgo_detect_dc
     input  logic                  sample_loud,
     input  logic                  clear,
     input  logic                  busy,
+    input  logic                  take,
     input  logic    [BlockLog2:0] age_limit,
+    output logic                  guard,
+    output logic                  reload,
     output logic                  estimate_valid,
     output cplx16_t               estimate
 );
@@ -42,6 +45,7 @@ module mgo_detect_dc
   // Block bookkeeping
   logic [CountWidth-1:0] count_q;
   logic guard_q;
+  logic reload_q;
   cplx_acc_t acc_q;
   cplx_acc_t acc_next;
   snap_state_e newest_state_q;
@@ -74,7 +78,7 @@ module mgo_detect_dc
 
   mgo_clock_gate u_block_gate (
       .clk    (clk),
-      .en     (sample_valid || clear),
+      .en     (sample_valid || clear || take),
       .test_en(test_en),
       .gclk   (block_clk)
   );
@@ -118,6 +122,20 @@ module mgo_detect_dc
       end
     end
   end
+
+  // Reload the blocker from the packet estimate at the first quiet sample after a take
+  always_ff @(posedge block_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_q <= 1'b0;
+    end else if (take) begin
+      reload_q <= 1'b1;
+    end else if (quiet) begin
+      reload_q <= 1'b0;
+    end
+  end
+
+  assign guard = guard_q;
+  assign reload = quiet && reload_q;
 
   // Sum the block, starting afresh with its first sample
   assign acc_next.re = (count_q == '0 ? '0 : acc_q.re) + acc_t'(sample.re);

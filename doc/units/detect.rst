@@ -25,6 +25,33 @@ Algorithm
 
 with s = DET_CFG.DC_SHIFT and every division rounding towards minus infinity. d is zero after reset.
 
+Three rules keep the estimate from carrying signal into the metric, where a slowly decaying offset in y
+correlates with itself at every lag and looks like a preamble. They refer to the busy and quiet samples, the
+guard flag and the loud test of the packet DC estimate below.
+
+* *Settling.* A settle count c is 1 after reset and rises by one with every sample that updates d until it
+  reaches 2\ :sup:`s`. From that sample until the next reset the blocker is *settled*, even if DC_SHIFT changes.
+  Before that, a sample uses the shift ⌊log\ :sub:`2` c⌋ in place of s, so d takes the first sample exactly and
+  then follows the running mean of the input with power-of-two weights. A DC offset of any size is removed after
+  the first sample instead of decaying over a few times 2\ :sup:`s` samples, which would otherwise hold the metric
+  near one when the first window fills.
+* *Loud step.* When the blocker is settled and the sample is busy or the guard flag is set, a part of y that is
+  loud (y ≥ 8·2\ :sup:`QUANT_SHIFT` or y < −8·2\ :sup:`QUANT_SHIFT`) moves d by exactly
+  ±2\ :sup:`QUANT_SHIFT+19−s`, which is 8·2\ :sup:`QUANT_SHIFT`/2\ :sup:`s` LSB, with the sign of y. Every
+  other part steps by the equation above. The data of a packet and its tail after the front end closes then move
+  d only by a random walk of small steps instead of their running mean. Listen noise is never loud, and a DC step
+  in listen away from packets sees the plain filter.
+* *Reload.* The first quiet sample after a take sets d = 2\ :sup:`16`·c\ :sub:`p` in place of its step, with
+  c\ :sub:`p` the packet DC estimate that the take handed to the ingress (both parts, the settle count counting
+  the sample as usual). The blocker thus leaves every packet with the estimate of listen from before it, which
+  also undoes the effect of a gain step on a DC that enters ahead of the gain, since the restore returns to the
+  gain of listen before the front end closes.
+
+A loud step never carries the rounded d past x, so d stays within its 32 bits. The settle count and d are kept
+by a clear and while the receiver is disabled. A DC offset that moves while the receiver is disabled is therefore
+removed by the plain filter after the enable, and the metric can trigger on it as it decays. Set CTRL.SOFT_RESET
+after such a change, for example a retune, so that the blocker settles again from the first sample.
+
 **Quantizer.** Each part of y is shifted right by QUANT_SHIFT (DET_CFG) with rounding. If either part then
 exceeds ±7, the sample is shifted further by the smallest number of whole bits at which both parts fit, instead of
 clipping each part, so a loud sample keeps its angle and the coarse frequency is not pulled towards multiples of a
@@ -75,7 +102,7 @@ the counter and the trigger, so a trigger that is not taken leaves the detector 
 **Clear.** ``seq_det_clear`` (enable, soft reset, commit and the end of a gain restore) zeroes P, E, the sample
 count i and the counter, arms the detector and lowers the trigger. Every sample in flight is dropped, so the first
 sample strobed after the clear cycle is i = 0 and no trigger can occur before sample L + W − 1 + K − 1 of the new
-run. The blocker's DC estimate is kept.
+run. The blocker's DC estimate and its settle count are kept.
 
 **Coarse frequency.** Every ``seq_det_take`` launches one coarse estimate from the window sum P as it stands in
 the take cycle. Both 16-bit parts of P are shifted left by the same amount, the smallest leading-sign count of the
@@ -155,14 +182,14 @@ At ``seq_det_take``, ``det_ing_dc`` is loaded with the first of these that exist
 #. the blocker's estimate d, rounded and saturated to 16 bits.
 
 It holds until the next take. ``rst_n`` empties both snapshots and clears c, the loud count and the guard flag,
-so a packet needs 512 + D quiet samples after reset or enable to find a trusted block. The blocker starts from
-d = 0, so with a DC offset of 8·2\ :sup:`QUANT_SHIFT` or more in a part the samples stay loud until d has settled
-(a few times 2\ :sup:`DC_SHIFT` samples, about 100 for 466 LSB at 30 dB with DC_SHIFT = 6). The first block is then loud and the first trusted block needs 1,024 + D
-quiet samples. A DC step of that size later on costs one or two loud blocks in the same way. A packet that
-triggers before the first trusted block gets a young or rejected block, which holds fewer than 8 loud samples of
-its preamble, or, when there is none, the blocker's estimate, which holds part of the preamble (about 90 LSB rms
-at 2,000 LSB rms signal). ``seq_det_clear`` keeps the snapshots, because they were taken at the gain of listen, to which every
-packet's restore returns.
+so a packet needs 512 + D quiet samples after reset or enable to find a trusted block. Because the blocker
+settles on the first sample after reset, only that sample of the first block can be loud, whatever the DC
+offset. A later DC step of 8·2\ :sup:`QUANT_SHIFT` or more keeps the samples loud while d moves towards it by
+the loud step, so the blocks of that time are loud (one or two at DC_SHIFT = 6 for a step of 1,000 LSB at
+QUANT_SHIFT = 5). A packet that triggers before the first trusted block gets a
+young or rejected block, which holds fewer than 8 loud samples of its preamble, or, when there is none, the
+blocker's estimate, which holds part of the preamble. ``seq_det_clear`` keeps the snapshots, because they were
+taken at the gain of listen, to which every packet's restore returns.
 
 The error of a trusted snapshot is the mean of 512 noise samples, with variance σ²/512 for a complex noise
 variance σ², plus at most half an LSB of rounding per part. After a packet, a fresh snapshot needs 1,024 + D quiet
@@ -246,7 +273,7 @@ Ports
 Flops and listen power
 ----------------------
 
-The detector holds 2,826 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
+The detector holds 2,844 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
 
 .. list-table::
    :header-rows: 1
@@ -264,10 +291,10 @@ The detector holds 2,826 flop bits. A flop bit counts as enabled in every cycle 
      - 100
      - 1
      - 12.5
-   * - DC estimate and quantizer
-     - 72
+   * - DC estimate, settle count and quantizer
+     - 89
      - 1
-     - 9.0
+     - 11.1
    * - Write pointer, count and delay-line reads
      - 60
      - 3
@@ -296,18 +323,18 @@ The detector holds 2,826 flop bits. A flop bit counts as enabled in every cycle 
      - 108
      - 0 in listen
      - 0
-   * - Packet DC estimate: count, loud count, guard, states and block sums
-     - 68
+   * - Packet DC estimate: count, loud count, guard, reload, states and block sums
+     - 69
      - 1
-     - 8.5
+     - 8.6
    * - Packet DC estimate: snapshots
      - 64
      - 1 in 512 samples
      - 0
    * - Total
-     - 2,826
+     - 2,844
      -
-     - 153
+     - 155
 
 The widths come from the RTL. The testbench counts the edges of every gated clock and weighs them with these
 widths. On noise at one sample every 8 cycles it measures 149 enabled bits per cycle (``detect_noise``).
@@ -315,7 +342,7 @@ widths. On noise at one sample every 8 cycles it measures 149 enabled bits per c
 Verification
 ------------
 
-``make test-detect`` runs the eleven cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
+``make test-detect`` runs the seventeen cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
 five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
 other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. ``check.py``
@@ -339,7 +366,7 @@ estimate at the take only has to bring fine timing within its range.
    * - ``detect_preamble``
      - 40,000 samples, L = W = 64, T = 0.30, T\ :sub:`r` = 0.15, K = 16, DC_SHIFT = 10, QUANT_SHIFT = 9, and a
        commit that changes W to 32. All 5 packets are detected inside their preamble with no other take. The
-       coarse error at the take is 3.0·10\ :sup:`−4` turns per sample rms (worst 4.1·10\ :sup:`−4`). The smallest
+       coarse error at the take is 2.9·10\ :sup:`−4` turns per sample rms (worst 4.1·10\ :sup:`−4`). The smallest
        preamble metric peak is 0.50 and the largest metric outside the packets 0.21
    * - ``detect_noise``
      - 200,000 samples of noise with the same DC offset and a commit that changes W to 32. No trigger. The
@@ -347,7 +374,7 @@ estimate at the take only has to bring fine timing within its range.
    * - ``detect_reset_cfg``
      - 300,000 samples with the reset values of DET_CFG and DET_THRESH (T = 0.25, T\ :sub:`r` = 0.0625,
        K = 16, W = 64, DC_SHIFT = 6) and a commit that keeps W. All 46 packets are detected inside their
-       preamble with no other take. The smallest preamble metric peak is 0.41 and the largest metric outside
+       preamble with no other take. The smallest preamble metric peak is 0.40 and the largest metric outside
        the packets 0.17. The coarse error at the take is 3.2·10\ :sup:`−4` rms (worst 8.2·10\ :sup:`−4`)
        turns per sample. 29 takes use the newest block and 17 the older one, because the newest was still young
    * - ``detect_lag48``
@@ -368,7 +395,7 @@ estimate at the take only has to bring fine timing within its range.
    * - ``detect_dc_quiet``
      - 60,000 samples at 30 dB (noise 45 LSB rms per part), DC_SHIFT = 6, QUANT_SHIFT = 5, the first packet 400
        samples after reset. The first take comes before any block is stored and uses the blocker's estimate. The
-       other 8 use a trusted block (5 newest, 3 older), whose error against the true offset is at most 4.2 LSB
+       other 8 use a trusted block (5 newest, 3 older), whose error against the true offset is at most 5.0 LSB
        against a limit of 12
    * - ``detect_dc_step``
      - 80,000 samples with the first packet 520 samples after reset, gaps of 600 to 3,600 samples and a DC step
@@ -387,9 +414,20 @@ estimate at the take only has to bring fine timing within its range.
    * - ``detect_loud_re``
      - 60,000 samples with a burst of +6,000 LSB on the real part only for 12 samples every 700 while no
        packet is on the air, so that only the real part is loud. The burst is shorter than L, so it cannot
-       trigger. All 9 packets are detected, 43 blocks are loud, and the takes use 1 newest and 8 older blocks.
+       trigger. All 9 packets are detected, 42 blocks are loud, and the takes use 1 newest and 8 older blocks.
        A block that holds fewer than 8 burst samples is not loud and is used, so the largest block error
-       against the true offset is 79.7 LSB, which is reported and not checked
+       against the true offset is 76.3 LSB, which is reported and not checked
+   * - ``detect_dc_settle``
+     - 40,000 samples at 30 dB (noise 45 LSB rms, QUANT_SHIFT = 5, DC_SHIFT = 6) with a DC offset of
+       (400, −240), the reset thresholds and the first packet 1,500 samples after reset. No take comes before the
+       first packet, and the largest metric outside the packets is 0.24. With a blocker that settles from zero
+       instead, the metric stays above T from the first full window and the detector triggers at sample 142,
+       which keeps the front end busy through the first packet's preamble
+   * - ``detect_tail``
+     - 200,000 samples at 30 dB without a DC offset, gaps of 700 to 1,300 samples, and the front-end gate held
+       for 2,330 samples after each take, so that it closes 86 to 107 samples before the data ends. All 56
+       packets are detected with no other take. With a blocker that takes the full step on loud parts, its
+       offset at the end of the data is 163 LSB rms and 6 takes follow 104 to 160 samples after the data
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed

@@ -3,19 +3,20 @@
 module mgo_detect_chk
   import mgo_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          ing_det_sample_valid,
-    input logic          seq_det_clear,
-    input logic          seq_det_take,
-    input logic          det_seq_trigger,
-    input logic          det_x_coarse_valid,
-    input logic          armed_q,
-    input logic    [8:0] fill_q,
-    input logic    [8:0] lag,
-    input logic    [8:0] window,
-    input cplx16_t       det_ing_dc,
-    input logic          block_dc_valid
+    input logic           clk,
+    input logic           rst_n,
+    input logic           ing_det_sample_valid,
+    input logic           seq_det_clear,
+    input logic           seq_det_take,
+    input logic           det_seq_trigger,
+    input logic           det_x_coarse_valid,
+    input logic           armed_q,
+    input logic    [ 8:0] fill_q,
+    input logic    [ 8:0] lag,
+    input logic    [ 8:0] window,
+    input cplx16_t        det_ing_dc,
+    input logic           block_dc_valid,
+    input logic    [15:0] settle_q
 );
 
   localparam int CoarseLatency = 21;
@@ -80,6 +81,11 @@ module mgo_detect_chk
   a_block_dc_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(block_dc_valid))
   else $error("mgo_detect_chk: block DC validity unknown");
+
+  // The settle count stops at 2^DC_SHIFT, at most 2^15
+  a_settle_range :
+  assert property (@(posedge clk) disable iff (!rst_n) settle_q != '0 && settle_q <= 16'h8000)
+  else $error("mgo_detect_chk: blocker settle count %0d out of range", settle_q);
 
   a_trigger_armed :
   assert property (@(posedge clk) disable iff (!rst_n) det_seq_trigger |-> armed_q)

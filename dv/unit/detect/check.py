@@ -13,6 +13,7 @@ DC_FRAC = 16
 LAG_MIN, LAG_MAX, WINDOW_MAX = 16, 128, 128
 BLOCK_LOG2 = 9
 LOUD_LIMIT = 8
+LOUD_LEVEL = 8
 
 
 def fail(reason):
@@ -55,27 +56,59 @@ def load(path):
     return cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, bound[0], refused
 
 
-def quantize(samples, dc_shift, quant_shift, clear_cycles):
-    """DC blocker and reduced-precision samples, from the equations. A sample strobed in the
-    cycle of a clear is dropped and leaves the DC estimate unchanged."""
-    d = [0, 0]
-    q = []
-    dc_at = []
-    clear_set = set(clear_cycles)
-    for t, xr, xi in samples:
-        dc_at.append(tuple(d))
-        y = []
-        for part, x in enumerate((xr, xi)):
-            y.append(x - ((d[part] + (1 << (DC_FRAC - 1))) >> DC_FRAC))
-            if t not in clear_set:
-                d[part] += ((x << DC_FRAC) - d[part]) >> dc_shift
-        # A loud sample takes the smallest larger shift at which both parts fit
-        shift = quant_shift
-        while shift < 15 and max(abs((v + ((1 << shift) >> 1)) >> shift) for v in y) > QUANT_MAX:
-            shift += 1
-        out = [max(-QUANT_MAX, min(QUANT_MAX, (v + ((1 << shift) >> 1)) >> shift)) for v in y]
-        q.append(complex(*out))
-    return q, dc_at
+def loud_part(y, quant_shift):
+    return y >= LOUD_LEVEL << quant_shift or y < -(LOUD_LEVEL << quant_shift)
+
+
+class Blocker:
+    """DC blocker of the detector, from the equations, with its settle count, loud step and reload."""
+
+    def __init__(self, dc_shift, quant_shift):
+        self.shift, self.quant_shift = dc_shift, quant_shift
+        self.d = [0, 0]
+        self.settle, self.settled = 1, False
+
+    def output(self, x):
+        return [v - ((self.d[part] + (1 << (DC_FRAC - 1))) >> DC_FRAC) for part, v in enumerate(x)]
+
+    def update(self, x, y, limit, reload):
+        """One sample that reaches the blocker. limit: busy or guard; reload: packet estimate or None."""
+        settled = self.settled or self.settle >= 1 << self.shift
+        if reload is not None:
+            self.d = [v << DC_FRAC for v in reload]
+        else:
+            shift = self.shift if settled else self.settle.bit_length() - 1
+            for part in range(2):
+                if settled and limit and loud_part(y[part], self.quant_shift):
+                    step = (LOUD_LEVEL << (self.quant_shift + DC_FRAC)) >> self.shift
+                    self.d[part] += step if y[part] >= 0 else -step
+                else:
+                    self.d[part] += ((x[part] << DC_FRAC) - self.d[part]) >> shift
+        if settled:
+            self.settled = True
+        else:
+            self.settle += 1
+
+
+def quantize(y, quant_shift):
+    """Reduced-precision sample: a loud sample takes the smallest larger shift at which both parts fit."""
+    shift = quant_shift
+    while shift < 15 and max(abs((v + ((1 << shift) >> 1)) >> shift) for v in y) > QUANT_MAX:
+        shift += 1
+    return complex(*[max(-QUANT_MAX, min(QUANT_MAX, (v + ((1 << shift) >> 1)) >> shift)) for v in y])
+
+
+class Level:
+    """Value of a stepwise signal, read at cycles that never decrease."""
+
+    def __init__(self, changes):
+        self.changes, self.index, self.value = changes, 0, 0
+
+    def at(self, cycle_at):
+        while self.index < len(self.changes) and self.changes[self.index][0] <= cycle_at:
+            self.value = self.changes[self.index][1]
+            self.index += 1
+        return self.value
 
 
 def main():
@@ -91,7 +124,6 @@ def main():
     window = min(max(window, 1), WINDOW_MAX)
     hold = max(hold, 1)
     strobe = [s[0] for s in samples]
-    q, dc_at = quantize(samples, dc_shift, quant_shift, [c for c, _ in clears])
     n_samples = len(samples)
     print(f"model: {n_samples} samples, {len(takes)} takes, {len(clears)} clears")
 
@@ -110,19 +142,47 @@ def main():
     def cleared_in(lo, hi):
         return any(lo <= c <= hi for c in clear_cycles)
 
-    # Timeline of register updates: (cycle, order, kind, payload)
+    # Timeline of register updates: (cycle, order, kind, payload). In its cycle, a take chooses the
+    # packet DC estimate first, then the sample strobed in that cycle reaches the blocker, and the
+    # trigger level that sample sees is the one left by the events of earlier cycles.
     events = []
     for n, t in enumerate(strobe):
+        events.append((t, -1, "strobe", n))
         if not cleared_in(t, t + 5):
             events.append((t + 6, 1, "sum", n))
         if not cleared_in(t, t + 15):
             events.append((t + 16, 2, "decide", n))
     for c, n_after in takes:
+        events.append((c, -2, "choose_dc", None))
         events.append((c, 0, "launch_take", None))
         events.append((c, 3, "take", None))
     for c, w in clears:
         events.append((c, 3, "clear", w))
+        events.append((c, -1, "clear_block", w))
     events.sort(key=lambda e: (e[0], e[1]))
+
+    # Blocker, quantizer and block means of quiet samples, from the equations of the specification
+    blocker = Blocker(dc_shift, quant_shift)
+    q = [0j] * n_samples
+    dc_at = []
+    front_level = Level(front)
+    clear_set = set(clear_cycles)
+    take_set = {c for c, _ in takes}
+    strobe_set = set(strobe)
+    block = 1 << BLOCK_LOG2
+    clear_window = {c: min(max(w, 1), WINDOW_MAX) for c, w in clears}
+    window_now = min(max(window, 1), WINDOW_MAX)
+    count, guard, acc, loud = 0, False, [0, 0], 0
+    newest_state, older_valid = "empty", False
+    newest, older = None, None
+    newest_cycle, older_cycle, last_take, reused, loud_blocks = -1, -1, -1, 0, 0
+    expect_dcs, choices = [], {"newest": 0, "older": 0, "untrusted": 0, "detector filter": 0}
+    packet_dc, reload_pending = (0, 0), False
+
+    # Blocker estimate at a take: it includes every sample strobed two or more cycles earlier
+    def iir_at_take(c, done):
+        d = dc_at[done - 1] if done and strobe[done - 1] > c - 2 else tuple(blocker.d)
+        return tuple(min(32767, (v + (1 << (DC_FRAC - 1))) >> DC_FRAC) for v in d)
 
     p_sum, e_sum = 0j, 0
     metric = np.zeros(n_samples)
@@ -130,7 +190,69 @@ def main():
     model_trig = {}
     launches = []
     for cycle, _, kind, payload in events:
-        if kind == "sum":
+        if kind == "choose_dc":
+            if newest_state == "trusted":
+                expect_dcs.append((cycle, newest, "newest"))
+                reused += newest_cycle < last_take
+            elif older_valid:
+                expect_dcs.append((cycle, older, "older"))
+                reused += older_cycle < last_take
+            elif newest_state in ("young", "rejected"):
+                expect_dcs.append((cycle, newest, "untrusted"))
+            else:
+                expect_dcs.append((cycle, iir_at_take(cycle, len(dc_at)), "detector filter"))
+            packet_dc, reload_pending = expect_dcs[-1][1], True
+            last_take = cycle
+        elif kind == "clear_block" and cycle not in strobe_set:
+            window_now = clear_window[cycle]
+            count = 0
+            if newest_state == "young":
+                newest_state = "rejected"
+        elif kind == "strobe":
+            n = payload
+            x = samples[n][1:]
+            if cycle in clear_window:
+                window_now = clear_window[cycle]
+            clear = cycle in clear_set
+            busy = front_level.at(cycle) == 1 or cycle in take_set or trig_state == 1
+            y = blocker.output(x)
+            dc_at.append(tuple(blocker.d))
+            q[n] = quantize(y, quant_shift)
+            sample_loud = any(loud_part(v, quant_shift) for v in y)
+            quiet = not clear and not busy
+            if not clear:
+                blocker.update(x, y, busy or guard, packet_dc if quiet and reload_pending else None)
+            if quiet:
+                reload_pending = False
+            if clear or busy:
+                count = 0
+                if busy:
+                    guard = True
+                if newest_state == "young":
+                    newest_state = "rejected"
+                continue
+            acc = [(0 if count == 0 else acc[k]) + x[k] for k in range(2)]
+            loud = min((0 if count == 0 else loud) + sample_loud, LOUD_LIMIT)
+            age = count + 1
+            trusted_next = newest_state == "trusted" or (
+                newest_state == "young" and age >= lag + window_now + hold + 1)
+            if count == block - 1:
+                if not guard:
+                    if trusted_next:
+                        older, older_valid, older_cycle = newest, True, newest_cycle
+                    newest = tuple((v + block // 2) >> BLOCK_LOG2 for v in acc)
+                    newest_cycle = cycle
+                    newest_state = "loud" if loud >= LOUD_LIMIT else "young"
+                    loud_blocks += loud >= LOUD_LIMIT
+                elif trusted_next:
+                    newest_state = "trusted"
+                guard = False
+                count = 0
+            else:
+                if trusted_next:
+                    newest_state = "trusted"
+                count += 1
+        elif kind == "sum":
             n = payload
             i = n - run_start[n]
             w = run_window[n]
@@ -206,104 +328,6 @@ def main():
         if early:
             fail(f"trigger at sample {early[0]} inside the hold-off after the clear at cycle {c}")
     print(f"model: hold-off held after {len(clears)} clears")
-
-    # Trigger level in each cycle: the model state after every event of an earlier cycle
-    trig_changes = []
-    state = 0
-    for cycle_at, kind, m in timeline:
-        state = decided[m] if kind == 0 else 0
-        trig_changes.append((cycle_at + 1, state))
-
-    class Level:
-        """Value of a stepwise signal, read at cycles that never decrease."""
-
-        def __init__(self, changes):
-            self.changes, self.index, self.value = changes, 0, 0
-
-        def at(self, cycle_at):
-            while self.index < len(self.changes) and self.changes[self.index][0] <= cycle_at:
-                self.value = self.changes[self.index][1]
-                self.index += 1
-            return self.value
-
-    front_level, trig_level = Level(front), Level(trig_changes)
-
-    # IIR estimate at a take: it includes every sample strobed two or more cycles earlier
-    def iir_at_take(c):
-        last = max((n for n, t in enumerate(strobe) if t <= c - 2), default=-1)
-        d = dc_at[last + 1] if last + 1 < n_samples else None
-        if d is None:
-            return None
-        return tuple(min(32767, (v + (1 << (DC_FRAC - 1))) >> DC_FRAC) for v in d)
-
-    # Block means of quiet samples, from the equations of the specification
-    block = 1 << BLOCK_LOG2
-    clear_window = {c: min(max(w, 1), WINDOW_MAX) for c, w in clears}
-    cur_window = min(max(window, 1), WINDOW_MAX)
-    count, guard, acc, loud = 0, False, [0, 0], 0
-    newest_state, older_valid = "empty", False
-    newest, older = None, None
-    newest_cycle, older_cycle, last_take, reused, loud_blocks = -1, -1, -1, 0, 0
-    take_set = {c for c, _ in takes}
-    dc_events = sorted([(t, 1, n) for n, t in enumerate(strobe)] + [(c, 0, None) for c, _ in takes]
-                       + [(c, 1, None) for c, _ in clears if c not in set(strobe)])
-    expect_dcs, choices = [], {"newest": 0, "older": 0, "untrusted": 0, "detector filter": 0}
-
-    def is_loud(n):
-        for part, x in enumerate(samples[n][1:]):
-            y = x - ((dc_at[n][part] + (1 << (DC_FRAC - 1))) >> DC_FRAC)
-            if (y if y >= 0 else -y - 1) >> (quant_shift + 3):
-                return True
-        return False
-
-    for cycle_at, order, n in dc_events:
-        if order == 0:
-            if newest_state == "trusted":
-                expect_dcs.append((cycle_at, newest, "newest"))
-                reused += newest_cycle < last_take
-            elif older_valid:
-                expect_dcs.append((cycle_at, older, "older"))
-                reused += older_cycle < last_take
-            elif newest_state in ("young", "rejected"):
-                expect_dcs.append((cycle_at, newest, "untrusted"))
-            else:
-                expect_dcs.append((cycle_at, iir_at_take(cycle_at), "detector filter"))
-            last_take = cycle_at
-            continue
-        if cycle_at in clear_window:
-            cur_window = clear_window[cycle_at]
-        limit = lag + cur_window + hold + 1
-        clear = cycle_at in clear_window
-        busy = n is not None and (front_level.at(cycle_at) == 1 or cycle_at in take_set or
-                                  trig_level.at(cycle_at) == 1)
-        if clear or busy:
-            count = 0
-            if busy:
-                guard = True
-            if newest_state == "young":
-                newest_state = "rejected"
-            continue
-        x = samples[n][1:]
-        acc = [(0 if count == 0 else acc[k]) + x[k] for k in range(2)]
-        loud = min((0 if count == 0 else loud) + is_loud(n), LOUD_LIMIT)
-        age = count + 1
-        trusted_next = newest_state == "trusted" or (newest_state == "young" and age >= limit)
-        if count == block - 1:
-            if not guard:
-                if trusted_next:
-                    older, older_valid, older_cycle = newest, True, newest_cycle
-                newest = tuple((v + block // 2) >> BLOCK_LOG2 for v in acc)
-                newest_cycle = cycle_at
-                newest_state = "loud" if loud >= LOUD_LIMIT else "young"
-                loud_blocks += loud >= LOUD_LIMIT
-            elif trusted_next:
-                newest_state = "trusted"
-            guard = False
-            count = 0
-        else:
-            if trusted_next:
-                newest_state = "trusted"
-            count += 1
 
     if len(dcs) != len(takes):
         fail(f"{len(dcs)} DC results for {len(takes)} takes")

@@ -173,11 +173,11 @@ module tb_detect;
   // Flop bits behind each gate, from the register widths of the RTL
   function automatic real enabled_bits();
     longint total;
-    total = 7 * listen_cycles + 100 * edges_dc + 72 * edges_quant + 60 * edges_read +
+    total = 7 * listen_cycles + 100 * edges_dc + 89 * edges_quant + 60 * edges_read +
         64 * edges_write + 31 * edges_product + 81 * edges_sum + 10 * edges_decide +
         9 * edges_step + 32 * edges_prod + 32 * edges_corr + 32 * edges_energy +
         34 * edges_thresh + 34 * edges_rearm + 5 * edges_result + 108 * edges_coarse +
-        68 * edges_block + 64 * edges_snap;
+        69 * edges_block + 64 * edges_snap;
     return real'(total) / real'(listen_cycles);
   endfunction
 
@@ -347,6 +347,7 @@ module tb_detect;
   real burst_re;
   int burst_period;
   int burst_length;
+  int busy_samples;
 
   initial begin
     string mode;
@@ -375,6 +376,7 @@ module tb_detect;
     if (!$value$plusargs("burst_re=%f", burst_re)) burst_re = 0.0;
     if (!$value$plusargs("burst_period=%d", burst_period)) burst_period = 700;
     if (!$value$plusargs("burst_length=%d", burst_length)) burst_length = 12;
+    if (!$value$plusargs("busy=%d", busy_samples)) busy_samples = BusySamples;
     if (burst_re != 0.0)
       $display(
           "detect: real bursts of %.0f, %0d samples every %0d", burst_re, burst_length, burst_period
@@ -528,7 +530,7 @@ module tb_detect;
 
       // Back to listen once the packet has passed, closing the front-end gate
       if (!listening && cycle == next_strobe - 3) begin
-        if (sample_count >= take_sample + BusySamples) begin
+        if (sample_count >= take_sample + busy_samples) begin
           listening = 1'b1;
           front_en <= 1'b0;
           $fdisplay(fd, "B %0d 0", cycle);
