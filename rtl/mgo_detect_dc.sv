@@ -123,12 +123,13 @@ module mgo_detect_dc
     end
   end
 
-  // Reload the blocker from the packet estimate at the first quiet sample after a take
+  // Reload the blocker from a block estimate at the first quiet sample after a take. The blocker's own
+  // estimate, handed over when no block exists, holds part of the preamble and is not loaded back.
   always_ff @(posedge block_clk or negedge rst_n) begin
     if (!rst_n) begin
       reload_q <= 1'b0;
     end else if (take) begin
-      reload_q <= 1'b1;
+      reload_q <= estimate_valid;
     end else if (quiet) begin
       reload_q <= 1'b0;
     end

@@ -41,11 +41,13 @@ guard flag and the loud test of the packet DC estimate below.
   other part steps by the equation above. The data of a packet and its tail after the front end closes then move
   d only by a random walk of small steps instead of their running mean. Listen noise is never loud, and a DC step
   in listen away from packets sees the plain filter.
-* *Reload.* The first quiet sample after a take sets d = 2\ :sup:`16`·c\ :sub:`p` in place of its step, with
-  c\ :sub:`p` the packet DC estimate that the take handed to the ingress (both parts, the settle count counting
-  the sample as usual). The blocker thus leaves every packet with the estimate of listen from before it, which
-  also undoes the effect of a gain step on a DC that enters ahead of the gain, since the restore returns to the
-  gain of listen before the front end closes.
+* *Reload.* When a take hands a block mean to the ingress (choices 1 to 3 below), the first quiet sample after
+  it sets d = 2\ :sup:`16`·c\ :sub:`p` in place of its step, with c\ :sub:`p` that block mean (both parts,
+  the settle count counting the sample as usual). The blocker thus leaves the packet with the estimate of listen
+  from before it, which also undoes the effect of a gain step on a DC that enters ahead of the gain, because the
+  restore returns to the gain of listen before the front end closes. When the take hands over the blocker's own
+  estimate, which holds part of the preamble, nothing is loaded. If the DC offset itself changes during a
+  packet, the reload brings back the old value, and the plain filter then follows the change after the guard.
 
 A loud step never carries the rounded d past x, so d stays within its 32 bits. The settle count and d are kept
 by a clear and while the receiver is disabled. A DC offset that moves while the receiver is disabled is therefore
@@ -337,7 +339,7 @@ The detector holds 2,844 flop bits. A flop bit counts as enabled in every cycle 
      - 155
 
 The widths come from the RTL. The testbench counts the edges of every gated clock and weighs them with these
-widths. On noise at one sample every 8 cycles it measures 149 enabled bits per cycle (``detect_noise``).
+widths. On noise at one sample every 8 cycles it measures 152 enabled bits per cycle (``detect_noise``).
 
 Verification
 ------------
@@ -366,11 +368,11 @@ estimate at the take only has to bring fine timing within its range.
    * - ``detect_preamble``
      - 40,000 samples, L = W = 64, T = 0.30, T\ :sub:`r` = 0.15, K = 16, DC_SHIFT = 10, QUANT_SHIFT = 9, and a
        commit that changes W to 32. All 5 packets are detected inside their preamble with no other take. The
-       coarse error at the take is 2.9·10\ :sup:`−4` turns per sample rms (worst 4.1·10\ :sup:`−4`). The smallest
+       coarse error at the take is 3.0·10\ :sup:`−4` turns per sample rms (worst 4.1·10\ :sup:`−4`). The smallest
        preamble metric peak is 0.50 and the largest metric outside the packets 0.21
    * - ``detect_noise``
      - 200,000 samples of noise with the same DC offset and a commit that changes W to 32. No trigger. The
-       largest single-sample metric is 0.29 (reached with W = 32). 149 flop bits are enabled per cycle
+       largest single-sample metric is 0.29 (reached with W = 32). 152 flop bits are enabled per cycle
    * - ``detect_reset_cfg``
      - 300,000 samples with the reset values of DET_CFG and DET_THRESH (T = 0.25, T\ :sub:`r` = 0.0625,
        K = 16, W = 64, DC_SHIFT = 6) and a commit that keeps W. All 46 packets are detected inside their
@@ -395,7 +397,7 @@ estimate at the take only has to bring fine timing within its range.
    * - ``detect_dc_quiet``
      - 60,000 samples at 30 dB (noise 45 LSB rms per part), DC_SHIFT = 6, QUANT_SHIFT = 5, the first packet 400
        samples after reset. The first take comes before any block is stored and uses the blocker's estimate. The
-       other 8 use a trusted block (5 newest, 3 older), whose error against the true offset is at most 5.0 LSB
+       other 8 use a trusted block (5 newest, 3 older), whose error against the true offset is at most 4.2 LSB
        against a limit of 12
    * - ``detect_dc_step``
      - 80,000 samples with the first packet 520 samples after reset, gaps of 600 to 3,600 samples and a DC step
@@ -416,7 +418,7 @@ estimate at the take only has to bring fine timing within its range.
        packet is on the air, so that only the real part is loud. The burst is shorter than L, so it cannot
        trigger. All 9 packets are detected, 42 blocks are loud, and the takes use 1 newest and 8 older blocks.
        A block that holds fewer than 8 burst samples is not loud and is used, so the largest block error
-       against the true offset is 76.3 LSB, which is reported and not checked
+       against the true offset is 79.7 LSB, which is reported and not checked
    * - ``detect_dc_settle``
      - 40,000 samples at 30 dB (noise 45 LSB rms, QUANT_SHIFT = 5, DC_SHIFT = 6) with a DC offset of
        (400, −240), the reset thresholds and the first packet 1,500 samples after reset. No take comes before the

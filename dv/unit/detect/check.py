@@ -201,7 +201,7 @@ def main():
                 expect_dcs.append((cycle, newest, "untrusted"))
             else:
                 expect_dcs.append((cycle, iir_at_take(cycle, len(dc_at)), "detector filter"))
-            packet_dc, reload_pending = expect_dcs[-1][1], True
+            packet_dc, reload_pending = expect_dcs[-1][1], expect_dcs[-1][2] != "detector filter"
             last_take = cycle
         elif kind == "clear_block" and cycle not in strobe_set:
             window_now = clear_window[cycle]
