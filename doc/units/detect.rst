@@ -427,7 +427,7 @@ estimate at the take only has to bring fine timing within its range.
        which keeps the front end busy through the first packet's preamble
    * - ``detect_tail``
      - 200,000 samples at 30 dB without a DC offset, gaps of 700 to 1,300 samples, and the front-end gate held
-       for 2,330 samples after each take, so that it closes 86 to 107 samples before the data ends. All 56
+       for 2,330 samples after each take, so that it closes 87 to 107 samples before the data ends. All 56
        packets are detected with no other take. With a blocker that takes the full step on loud parts, its
        offset at the end of the data is 163 LSB rms and 6 takes follow 104 to 160 samples after the data
 
