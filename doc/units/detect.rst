@@ -344,7 +344,7 @@ widths. On noise at one sample every 8 cycles it measures 152 enabled bits per c
 Verification
 ------------
 
-``make test-detect`` runs the seventeen cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
+``make test-detect`` runs the eighteen cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
 five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
 other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. ``check.py``
@@ -430,6 +430,11 @@ estimate at the take only has to bring fine timing within its range.
        for 2,330 samples after each take, so that it closes 87 to 107 samples before the data ends. All 56
        packets are detected with no other take. With a blocker that takes the full step on loud parts, its
        offset at the end of the data is 163 LSB rms and 6 takes follow 104 to 160 samples after the data
+   * - ``detect_dc_shift_commit``
+     - 80,000 samples as in ``detect_tail`` with DC_SHIFT = 6 at reset and a commit to 10 halfway, after the
+       settle count has stopped at 64. The blocker stays settled, so the commit restarts neither the running mean
+       nor the plain step on loud parts. All 22 packets are detected with no other take. A model in which the
+       commit unsettles the blocker differs from the design at a coarse word
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed

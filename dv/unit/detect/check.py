@@ -25,6 +25,7 @@ def load(path):
     cfg = None
     packets, samples, trig, takes, clears, coarse, dcs = [], [], {}, [], [], [], []
     front, true_dc, bound, refused = [], [], [None], set()
+    shifts = []
     for line in path.read_text().splitlines():
         f = line.split()
         if not f:
@@ -41,6 +42,8 @@ def load(path):
             takes.append((int(f[1]), int(f[2])))
         elif f[0] == "C":
             clears.append((int(f[1]), int(f[2])))
+        elif f[0] == "K":
+            shifts.append((int(f[1]), int(f[2])))
         elif f[0] == "F":
             coarse.append((int(f[1]), int(f[2])))
         elif f[0] == "D":
@@ -53,7 +56,7 @@ def load(path):
             bound[0] = float(f[1])
         elif f[0] == "Q":
             true_dc.append((int(f[1]), complex(float(f[2]), float(f[3]))))
-    return cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, bound[0], refused
+    return cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, bound[0], refused, shifts
 
 
 def loud_part(y, quant_shift):
@@ -116,7 +119,7 @@ def main():
     dump = out_dir / "detect_dump.txt"
     if not dump.exists():
         fail(f"no dump at {dump}")
-    cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, dc_bound, refused = load(dump)
+    cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, dc_bound, refused, shifts = load(dump)
     if cfg is None or not samples:
         fail("dump has no configuration or samples")
     lag, window, thresh, rearm, hold, dc_shift, delay, quant_shift = cfg
@@ -159,6 +162,8 @@ def main():
     for c, w in clears:
         events.append((c, 3, "clear", w))
         events.append((c, -1, "clear_block", w))
+    for c, shift in shifts:
+        events.append((c, -3, "dc_shift", shift))
     events.sort(key=lambda e: (e[0], e[1]))
 
     # Blocker, quantizer and block means of quiet samples, from the equations of the specification
@@ -203,6 +208,8 @@ def main():
                 expect_dcs.append((cycle, iir_at_take(cycle, len(dc_at)), "detector filter"))
             packet_dc, reload_pending = expect_dcs[-1][1], expect_dcs[-1][2] != "detector filter"
             last_take = cycle
+        elif kind == "dc_shift":
+            blocker.shift = payload
         elif kind == "clear_block" and cycle not in strobe_set:
             window_now = clear_window[cycle]
             count = 0

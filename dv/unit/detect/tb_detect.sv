@@ -338,6 +338,7 @@ module tb_detect;
   int clear_at = -1;
   int gap_extra;
   int new_window;
+  int new_dc_shift;
   int first_gap;
   int refuse_every;
   int refused = 0;
@@ -409,6 +410,7 @@ module tb_detect;
     if (!$value$plusargs("hold=%d", value)) value = 16;
     cfg_det.hold_count = 8'(value);
     if (!$value$plusargs("new_window=%d", new_window)) new_window = NewWindow;
+    if (!$value$plusargs("new_dc_shift=%d", new_dc_shift)) new_dc_shift = -1;
     if (!$value$plusargs("gap_extra=%d", gap_extra)) gap_extra = 4;
     if (!$value$plusargs("dc_shift=%d", value)) value = 10;
     cfg_det.dc_shift = 4'(value);
@@ -495,6 +497,11 @@ module tb_detect;
         clear <= 1'b1;
         $fdisplay(fd, "C %0d %0d", cycle, new_window);
         $display("detect: window changed to %0d at sample %0d", new_window, sample_count);
+        if (new_dc_shift >= 0) begin
+          cfg_det.dc_shift <= 4'(new_dc_shift);
+          $fdisplay(fd, "K %0d %0d", cycle, new_dc_shift);
+          $display("detect: DC_SHIFT changed to %0d", new_dc_shift);
+        end
       end
 
       // Record the trigger of every sample
