@@ -432,8 +432,8 @@ estimate at the take only has to bring fine timing within its range.
        offset at the end of the data is 163 LSB rms and 6 takes follow 104 to 160 samples after the data
    * - ``detect_dc_shift_commit``
      - 80,000 samples as in ``detect_tail`` with DC_SHIFT = 6 at reset and a commit to 10 halfway, after the
-       settle count has stopped at 64. The blocker stays settled, so the commit restarts neither the running mean
-       nor the plain step on loud parts. All 22 packets are detected with no other take. A model in which the
+       settle count has stopped at 64. The blocker stays settled, so it neither restarts its running mean nor
+       drops the loud step. All 22 packets are detected with no other take. A model in which the
        commit unsettles the blocker differs from the design at a coarse word
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
