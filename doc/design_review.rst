@@ -7,7 +7,8 @@ review of the plan added findings 15 to 20. Later changes of a unit's structure 
 before their RTL was written: the rebuilt fine timing added findings 21 to 31, pilot tracking 32 and 33, the
 equalizer and channel estimator 34 to 38, and the smaller detector and derotator 39 to 45. The take of a
 trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
-packet DC estimate taken before the trigger added findings 50 to 54. Each row gives
+packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
+macros 55 to 62, and the detector's DC blocker settle and loud step 63 to 68. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -424,3 +425,89 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - low
      - A clear leaves the guard flag as it is, and the detector document says so.
      - Every detector unit run, whose model follows the clears exactly
+   * - 55
+     - The receiver is back in LISTEN while the egress still drains the last packet's tones under backpressure, so
+       the tone FIFO's macros are enabled in listen and the macro listen check fails (``e2e_quad_macros``, ready
+       probability 0.7).
+     - high
+     - The listen rule for the egress macros applies while the egress is idle and no tone arrives. Draining a
+       packet's tones is that packet's output, not listening, and the egress, power and synthesis documents say so.
+     - ``make test-top_macros``, ``make test-listen_power``
+   * - 56
+     - The egress proof's environment bind named the behavioural array, which does not exist in a build with the
+       SG13G2 macros, so the macro builds would not elaborate.
+     - high
+     - In a macro build the bind takes the FIFO checker's copy of the queue.
+     - ``make test-top_macros``
+   * - 57
+     - The plan kept the flop FIFO beside the RAM FIFO with no user and compared the new FIFO against it, a second
+       version of the design as the expected value.
+     - high
+     - The RAM FIFO is the only ``mgo_fifo``, its test compares against a reference queue, mutant row M65 left the
+       table with its line, and rows M71 to M75 were drawn on the new lines.
+     - ``make test-fifo``, ``make mutants``
+   * - 58
+     - Synthesis, timing, the flop-domain table and the listen-power test accepted only single-port macros, so
+       ``make synth`` would not find the two-port Liberty view.
+     - medium
+     - Their globs, patterns and probes take both kinds.
+     - ``make synth``, ``make listen-domains``, ``make test-listen_power``
+   * - 59
+     - A cycle comparison of the FIFO's head while it is empty fails on correct logic.
+     - low
+     - The head is compared only while ``pop_valid`` is high.
+     - ``make test-fifo``
+   * - 60
+     - The third deliberate fault of ``make formal-faults`` still applied to the retired flop FIFO, so it no longer
+       reached the proof.
+     - low
+     - The fault is aimed at the RAM FIFO's read address.
+     - ``make formal-faults``
+   * - 61
+     - The checker rule that the pointer difference equals the count fails at depth 3 and when full.
+     - low
+     - The difference is taken modulo the depth, one bit wider.
+     - ``make test-fifo`` (3-entry lane)
+   * - 62
+     - The macro's address and data pins need 0.28 to 0.38 ns of hold at the fast corner, more than a flop's clock-
+       to-output, which the plan's cell count left out.
+     - low
+     - Left to the layout flow's hold repair (−0.14 ns on the write address before repair in OpenSTA).
+     - None yet, no egress layout has run
+   * - 63
+     - A DC offset that moves by 500 to 4,000 LSB while the receiver is disabled still gives a false take after the
+       enable, because only a reset restarts the settle count.
+     - medium
+     - Stated as a limit. Setting CTRL.SOFT_RESET after a retune restarts the settle. A restart at enable needs a
+       qualifier from the sequencer.
+     - None, listed as a known issue
+   * - 64
+     - A loud-part step limit in listen made a DC step of 4,000 LSB settle linearly (1,852 samples of loud blocks
+       against 1,054), so packets got the old estimate for longer.
+     - medium
+     - The step limit applies only while the receiver is busy and during the guard after a packet.
+     - ``detect_dc_step``, ``detect_tail``
+   * - 65
+     - With the DC ahead of a stepped gain (+10 dB, DC 1,600 − 960j), the gain restore after every packet gives a
+       false take in 20 of 20 runs.
+     - medium
+     - At the first quiet sample after a take, the blocker is loaded with the block estimate that the take handed
+       to the ingress, which was measured at listen gain.
+     - ``detect_tail`` (the reload, without a gain step)
+   * - 66
+     - A packet within 2^DC_SHIFT samples of reset that falls back on the blocker's estimate carries 111 to 159 LSB
+       rms of its preamble, against 77 to 101 before.
+     - low
+     - Stated as a limit.
+     - None, listed as a known issue
+   * - 67
+     - A DC_SHIFT commit from 10 to 6 in listen leaves the settle count above the new end, so the loud step stays
+       off until the next reset.
+     - medium
+     - A sticky settled flag ends the settle.
+     - ``detect_dc_shift_commit``
+   * - 68
+     - A new clock gate for the settle count would be missing from the listen-power flop table.
+     - low
+     - No new gate. The table is regenerated from the netlist with ``make listen-domains``.
+     - ``make test-listen_power``
