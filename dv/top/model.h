@@ -265,16 +265,23 @@ constexpr int ModelTakeDelay = 2;
 constexpr int ModelDcBlock = 512;
 
 // Input samples of one detection during which the front end is open, first to last
+// The take before the span hands dc to the ingress, and the detector's blocker reloads it after the span when it
+// came from a block.
 struct ModelSpan {
   int first;
   int last;
+  cplx dc = 0.0;
+  bool reload = false;
 };
+
+// Shift of the blocker's running-mean start for settle count c, floor(log2(c))
+inline int model_settle_shift(int settle) { return std::ilogb(double(settle)); }
 
 // Packet DC estimate handed over at the take after a trigger on sample trigger
 // Block means of quiet input become trusted once L + W + K + 1 quiet samples have followed them. Samples in a
 // busy span restart the block and discard the next one, and a block with 8 loud samples is never used.
 inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const std::vector<ModelSpan>& busy, int lag,
-                            const ModelConfig& config) {
+                            const ModelConfig& config, bool* from_block = nullptr) {
   enum Snapshot { Empty, Young, Trusted, Rejected, Loud };
   const int trust_age =
       std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) + std::max(config.hold, 1) + 1;
@@ -285,18 +292,49 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
   int64_t sum_re = 0, sum_im = 0, blocker_re = 0, blocker_im = 0;
   int count = 0, louds = 0, age = 0;
   size_t span = 0;
+  const int64_t loud_step = (int64_t(8) << (config.dc_loud_shift + 16)) >> config.dc_shift;
+  int settle = 1;
+  bool settled = false, reload = false;
+  cplx reload_value = 0.0;
   const int last = std::min(trigger + ModelTakeDelay, int(input.size()) - 1);
   for (int i = 0; i <= last; ++i) {
     const int64_t x_re = std::llround(input[i].real()), x_im = std::llround(input[i].imag());
 
+    // Find the busy span and the estimate its take hands back
+    while (span < busy.size() && busy[span].last < i) ++span;
+    const bool is_busy = span < busy.size() && busy[span].first <= i;
+    if (is_busy) {
+      reload = busy[span].reload;
+      reload_value = busy[span].dc;
+    }
+
     // Blocker output before its update, for the loud test
     const int64_t y_re = x_re - ((blocker_re + (1 << 15)) >> 16), y_im = x_im - ((blocker_im + (1 << 15)) >> 16);
-    blocker_re += ((x_re << 16) - blocker_re) >> config.dc_shift;
-    blocker_im += ((x_im << 16) - blocker_im) >> config.dc_shift;
+
+    // Update the blocker: reload, loud step or running mean
+    const bool settled_now = settled || settle >= (1 << config.dc_shift);
+    const int shift = settled_now ? config.dc_shift : model_settle_shift(settle);
+    auto update = [&](int64_t x, int64_t y, int64_t& d) {
+      if (settled_now && (is_busy || guard) && (y >= loud || y < -loud))
+        d += y >= 0 ? loud_step : -loud_step;
+      else
+        d += ((x << 16) - d) >> shift;
+    };
+    if (!is_busy && reload) {
+      blocker_re = std::llround(reload_value.real()) << 16;
+      blocker_im = std::llround(reload_value.imag()) << 16;
+      reload = false;
+    } else {
+      update(x_re, y_re, blocker_re);
+      update(x_im, y_im, blocker_im);
+    }
+    if (settled_now)
+      settled = true;
+    else
+      ++settle;
 
     // Busy samples restart the block and reject a young snapshot
-    while (span < busy.size() && busy[span].last < i) ++span;
-    if (span < busy.size() && busy[span].first <= i) {
+    if (is_busy) {
       count = 0;
       guard = true;
       if (newest == Young) newest = Rejected;
@@ -328,6 +366,7 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
   }
 
   // Choice at the take
+  if (from_block) *from_block = (newest != Empty && newest != Loud) || older_valid;
   if (newest == Trusted) return newest_value;
   if (older_valid) return older_value;
   if (newest == Young || newest == Rejected) return newest_value;
@@ -370,13 +409,44 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   const int lag = air.lag;
   const int length = int(input.size());
 
-  // Remove DC as the detector does
+  // Remove DC as the detector does, around the busy spans known so far
   std::vector<cplx> r(length, 0.0);
-  cplx dc = 0.0;
-  for (int i = 0; i < length; ++i) {
-    r[i] = input[i] - dc;
-    dc += r[i] / double(1 << config.dc_shift);
-  }
+  auto remove_dc = [&](const std::vector<ModelSpan>& spans) {
+    const double loud = std::ldexp(8.0, config.dc_loud_shift);
+    const double loud_step = std::ldexp(loud, -config.dc_shift);
+    cplx dc = 0.0, reload_value = 0.0;
+    bool reload = false;
+    int guard_last = -1;
+    size_t span = 0;
+    for (int i = 0; i < length; ++i) {
+      r[i] = input[i] - dc;
+
+      // Find the busy span, and the last sample of the guard after it
+      while (span < spans.size() && spans[span].last < i) ++span;
+      const bool is_busy = span < spans.size() && spans[span].first <= i;
+      const bool guard = i <= guard_last;
+      if (is_busy) {
+        reload = spans[span].reload;
+        reload_value = spans[span].dc;
+        guard_last = spans[span].last + ModelDcBlock;
+      }
+
+      // Reload after a span, loud step in a span and its guard, running mean from the first sample
+      if (!is_busy && reload) {
+        dc = reload_value;
+        reload = false;
+        continue;
+      }
+      const bool settled = i + 1 >= (1 << config.dc_shift);
+      const double weight = std::ldexp(1.0, -(settled ? config.dc_shift : model_settle_shift(i + 1)));
+      auto update = [&](double y) {
+        if (settled && (is_busy || guard) && (y >= loud || y < -loud)) return y >= 0.0 ? loud_step : -loud_step;
+        return y * weight;
+      };
+      dc += cplx(update(r[i].real()), update(r[i].imag()));
+    }
+  };
+  remove_dc({});
 
   // Detect on the delayed autocorrelation from a starting sample
   auto detect = [&](int origin, double* coarse) {
@@ -404,6 +474,14 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   // Follow the detections before from for their front-end spans, each packet taken with the same length
   std::vector<cplx> d, p;
   std::vector<ModelSpan> busy;
+
+  // Record the take of a detection with its busy span, and remove DC again
+  auto follow = [&](int trigger, int last) {
+    bool from_block = false;
+    const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config, &from_block) : 0.0;
+    busy.push_back({trigger + ModelTakeDelay + 1, last, taken, from_block});
+    remove_dc(busy);
+  };
   for (int search = 0; config.packet_dc && search < from;) {
     ModelPacket earlier;
     double detector_coarse = 0.0;
@@ -414,7 +492,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (outcome == ModelStreamEnd) break;
     const int last = outcome == ModelWindow ? earlier.window_start + 2 * n + symbols * air.symbol_length() - 1
                                             : earlier.ended;
-    busy.push_back({earlier.trigger + ModelTakeDelay + 1, last});
+    follow(earlier.trigger, last);
     search = last + 1;
   }
 
@@ -430,7 +508,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (outcome == ModelStreamEnd) return packet;
     if (outcome == ModelNotConfirmed) ++packet.unconfirmed;
     else ++packet.no_lts;
-    busy.push_back({packet.trigger + ModelTakeDelay + 1, packet.ended});
+    follow(packet.trigger, packet.ended);
     search = packet.ended + 1;
   }
   const int s = packet.window_start;

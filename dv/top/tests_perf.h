@@ -5,8 +5,8 @@ constexpr double PerfLossLimit = 0.5;
 constexpr int PerfMinPackets = 20;
 
 // Listen time before the first packet
-// A DC offset makes the first block of the packet DC estimate loud while the detector's blocker settles from
-// zero, so the first trusted block ends 1,024 + L + W + K + 1 samples after enable.
+// The detector's blocker settles on the first sample whatever the DC offset, so the first block of the packet DC
+// estimate is not loud and the first trusted block ends 512 + L + W + K + 1 samples after enable.
 constexpr double PerfLeadIn = 1500.0;
 
 double perf_arg(const std::string& name, double fallback) {
