@@ -475,11 +475,12 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   std::vector<cplx> d, p;
   std::vector<ModelSpan> busy;
 
-  // Record the take of a detection with its busy span, and remove DC again
-  auto follow = [&](int trigger, int last) {
+  // Record the take before the newest busy span, and remove DC again with it
+  auto follow = [&](int trigger) {
     bool from_block = false;
     const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config, &from_block) : 0.0;
-    busy.push_back({trigger + ModelTakeDelay + 1, last, taken, from_block});
+    busy.back().dc = taken;
+    busy.back().reload = from_block;
     remove_dc(busy);
   };
   for (int search = 0; config.packet_dc && search < from;) {
@@ -492,7 +493,8 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (outcome == ModelStreamEnd) break;
     const int last = outcome == ModelWindow ? earlier.window_start + 2 * n + symbols * air.symbol_length() - 1
                                             : earlier.ended;
-    follow(earlier.trigger, last);
+    busy.push_back({earlier.trigger + ModelTakeDelay + 1, last});
+    follow(earlier.trigger);
     search = last + 1;
   }
 
@@ -508,7 +510,8 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (outcome == ModelStreamEnd) return packet;
     if (outcome == ModelNotConfirmed) ++packet.unconfirmed;
     else ++packet.no_lts;
-    follow(packet.trigger, packet.ended);
+    busy.push_back({packet.trigger + ModelTakeDelay + 1, packet.ended});
+    follow(packet.trigger);
     search = packet.ended + 1;
   }
   const int s = packet.window_start;
