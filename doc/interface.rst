@@ -423,11 +423,12 @@ outside them is undefined, with one guarantee: every detection still ends in exa
      - FT_THRESH fields are the squared normalized correlation ρ² in UQ0.16 of the M samples and taps that are
        correlated. Noise gives about 1/M on average, so the field must lie well above 65,536/M
    * - Fine-timing deadline
-     - M\ :sub:`lts` + 16 + D + TIMING_ADVANCE < N − 16, and ⌊5L/4⌋ + D + TIMING_ADVANCE + 5 ≤ N + G + L −
-       M\ :sub:`sp`, with D = HISTORY_DEPTH and G the guard, at the configured N
+     - M\ :sub:`lts` + 16 + D' + TIMING_ADVANCE < N − 16, and with FT_SPAN.TRACK clear ⌊5L/4⌋ + D' +
+       TIMING_ADVANCE + 5 ≤ N + G + L − M\ :sub:`sp`, at the configured N. D' is HISTORY_DEPTH when
+       FT_SPAN.LTS_SPAN is 0 and W − 1 otherwise, and G is the guard
    * - Fine-timing guard
-     - G ≥ 11 + D + TIMING_ADVANCE + M\ :sub:`sp` − L − 1, so that the last coarse refresh is in place before
-       the LTS1 window. A packet stays receivable after one missed last short-preamble peak only when G + L plus
+     - G ≥ 11 + D' + TIMING_ADVANCE + M\ :sub:`sp` + W\ :sub:`sp` − 1 − L − 1, so that the last coarse refresh
+       is in place before the LTS1 window. A packet stays receivable after one missed last short-preamble peak only when G + L plus
        the delay spread is below N − 8. At N = 128 this excludes L = 128, and L = 64 with a guard plus spread
        of 56 or more
    * - Fine-timing window placement
@@ -435,7 +436,19 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        that sample can lie up to one sample before the path itself. D + TIMING_ADVANCE plus the channel's delay
        spread must therefore not exceed CP − 1 for the data windows to stay free of intersymbol interference. At
        the shortest CP of 8 a single-path channel allows D + TIMING_ADVANCE = 7, for example HISTORY_DEPTH 3 and
-       TIMING_ADVANCE 4. The reset values (16 and 4) need a CP of at least 21 plus the spread
+       TIMING_ADVANCE 4. The reset values (16 and 4) need a CP of at least 21 plus the spread. With an LTS
+       span of W the window starts up to W − 1 + TIMING_ADVANCE samples before the first path, so W +
+       TIMING_ADVANCE must not exceed the CP
+   * - Fine-timing configuration for dispersive channels
+     - Program FT_SPAN and the fine-timing registers from the CP. Below a CP of 32 keep the fine-timing reset
+       values with D and TIMING_ADVANCE as the window-placement rule gives (TIMING_ADVANCE = min(4, CP/2),
+       HISTORY_DEPTH = min(16, CP − TIMING_ADVANCE − 1)) and set TRACK. From a CP of 32 on, W is the largest
+       power of two up to CP/4 (at most 64), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00,
+       LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`) and TIMING_ADVANCE = min(CP/2, CP − W,
+       G − W − 12). The LTS threshold is then 3.5 standard deviations of a W-result noise mean above the noise
+       floor 1/M\ :sub:`lts`. For M\ :sub:`lts` = 32 and W = 8 it is 0x11E6, and for M\ :sub:`lts` = 64 it is
+       0x08F3, 0x0780, 0x067A and 0x05C0 at W = 8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives
+       W = 8 and TIMING_ADVANCE 12
    * - Level after the trigger
      - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
        by more than about 21 dB clips the correlator input

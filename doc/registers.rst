@@ -36,7 +36,7 @@ Reserved bits read zero and ignore writes. An access to an address that is not l
 ``rst_n`` rises therefore waits until the block's reset synchronizer has released (2 cycles) and then completes
 normally. A soft reset does not affect the APB interface, the registers or the tables.
 
-Configuration registers (FFT_CFG to PILOT_LOOP) are shadow registers. A read returns the shadow value, which is
+Configuration registers (FFT_CFG to FT_SPAN) are shadow registers. A read returns the shadow value, which is
 the last value written. The receiver runs on active copies, which are loaded from the shadows by a commit
 (CTRL.COMMIT). A commit is applied at the first cycle in which the receiver is in LISTEN or DISABLED with an
 idle back end. Until then STATUS.COMMIT_PENDING is set. In the cycle of the copy IRQ_STATUS.COMMIT_DONE is set,
@@ -135,6 +135,10 @@ Register map
      - PILOT_LOOP
      - RW
      - Tracking loop gains
+   * - 0x04C
+     - FT_SPAN
+     - RW
+     - Fine-timing correlation spans and preamble tracking
    * - 0x080
      - MEAS_COARSE
      - RO
@@ -525,6 +529,35 @@ holding a signal and does not trust it.
      - 1024
      - Samples after the last short-preamble peak within which an LTS peak must be found. The search also
        ends when the LTS position passes L + N − 8 samples after the start of that peak's period
+
+.. list-table:: FT_SPAN (0x04C)
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Bits
+     - Field
+     - Reset
+     - Function
+   * - 2:0
+     - LTS_SPAN
+     - 0
+     - The LTS test sums W = 2\ :sup:`LTS_SPAN` consecutive results, 1 to 64. Values above 6 act as 6. With 0 the
+       LTS peak and the leading-edge search work on single results
+   * - 5:4
+     - SP_SPAN
+     - 0
+     - The short-preamble test sums W\ :sub:`sp` = 2\ :sup:`SP_SPAN` consecutive results, 1 to 8
+   * - 8
+     - TRACK
+     - 0
+     - Preamble tracking for dispersive channels: a later short-preamble peak is measured against the largest
+       accepted level, quiet is counted from the last strong short-preamble result at any alignment, and the
+       window is released at its deadline
+
+With the reset value the search works exactly as the other fine-timing fields describe. With a span above one,
+LTS_THRESHOLD and SP_THRESHOLD give the mean ρ² over the span. The Fine timing document (section Spans and
+preamble tracking) defines the tests, and the interface specification gives the settings for dispersive
+channels.
 
 .. list-table:: CE_CFG (0x030)
    :header-rows: 1

@@ -7,7 +7,8 @@ tables, the short-preamble period and the head of the long training symbol (LTS)
 confirms the trigger. Later peaks on the period refresh the coarse frequency, which is measured at full precision
 on the raw ingress stream between the packet's own peaks. The LTS peak and a leading-edge search before it place
 the window, and the LTS1 and LTS2 samples give the fine frequency. Short-preamble taps rotated by the offset of a
-new trigger answer preemption candidates.
+new trigger answer preemption candidates. On dispersive channels both tests can sum the results of several
+consecutive samples, so that they collect the energy of every path (FT_SPAN).
 
 Each sample is reduced once to 12 bits per part with a shift that is fixed early in the packet, and every
 threshold is normalized by the energy of the samples actually correlated, so thresholds follow clipping, gain
@@ -29,6 +30,8 @@ steps and a second, stronger packet without any power measurement from the ingre
      - Monotonic 16-bit code of a magnitude
    * - ``mgo_finetime_edge``
      - History of LTS results and the parallel leading-edge search
+   * - ``mgo_finetime_span``
+     - Span sums of the short-preamble and LTS results
    * - ``mgo_finetime_freq``
      - Raw delay line, coarse products and sums, LTS1 delay reads, fine sums, shared multiplier
    * - ``mgo_finetime_angle``
@@ -130,6 +133,18 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 1
      - Short-preamble result above T\ :sub:`sp` and above 2T\ :sub:`sp`
+   * - ``sp_code``
+     - out
+     - 16
+     - code(\|c\ :sub:`sp`\|\ :sup:`2`), zero when not valid
+   * - ``sp_trunc``, ``lts_trunc``
+     - out
+     - 43
+     - t(\|c\|\ :sup:`2`) of the short-preamble and LTS correlations, zero when not valid
+   * - ``lts_limit``
+     - out
+     - 43
+     - Threshold T\ :sub:`lts` of the LTS test, zero when not valid
    * - ``lts_above``, ``lts_strong``
      - out
      - 1
@@ -319,6 +334,73 @@ symbol.
 **NO_LTS.** While no LTS result is held, ``ft_seq_abort`` pulses with ``CauseNoLts`` at the result for which r
 reaches SEARCH_TIMEOUT or n − n\ :sub:`last` reaches L + N − 8, whichever comes first.
 
+Spans and preamble tracking
+---------------------------
+
+On a dispersive channel a single result carries one path, which can hold a small part of the channel energy.
+FT_SPAN lets both tests sum consecutive results and changes three rules of the short-preamble chain. With its
+reset value the search is exactly the one described above.
+
+**Spans.** Each term of a span is the value of the code of \|c\|\ :sup:`2`, which keeps the 11 leading bits:
+
+.. math::
+
+   t(v) = v \ \text{ for } v < 2^{10}, \qquad
+   t(v) = \left\lfloor v / 2^{b-10} \right\rfloor \cdot 2^{b-10} \ \text{ otherwise}
+
+with b the index of the highest set bit of v. With W\ :sub:`sp` = 2\ :sup:`SP_SPAN` and W =
+2\ :sup:`min(6, LTS_SPAN)`, the sums at result k are
+
+.. math::
+
+   S_{sp}(k) = \sum_{j=0}^{W_{sp}-1} t\left(|c_{sp}(k-j)|^2\right), \qquad
+   S_{lts}(k) = \sum_{j=0}^{W-1} t\left(|c_{lts}(k-j)|^2\right)
+
+where k − j counts every result since ``seq_ft_start``, scale samples included. A result that does not exist,
+for example a candidate result of array A, counts as zero, and so does a result before the start.
+
+**Short-preamble span.** With W\ :sub:`sp` > 1 a short-preamble result is above when it is valid, S\ :sub:`sp`
+> 0 and S\ :sub:`sp` ≥ W\ :sub:`sp` T\ :sub:`sp`, with T\ :sub:`sp` of result k, and its level is
+
+.. math::
+
+   v = \mathrm{code}(S_{sp}) - \mathrm{code}(W_{sp} T_{sp})
+
+This test and level replace the single result in the confirmation and in the later peaks. The candidate keeps
+the single-result test, and so does the rule that a short-preamble result above T\ :sub:`sp` before the
+confirmation takes precedence over a candidate.
+
+**LTS span.** With W > 1 an LTS result is above when it is valid, S\ :sub:`lts` > 0 and S\ :sub:`lts` ≥ W
+T\ :sub:`lts`. The result of position n stands for the positions n − W + 1 to n and is eligible when
+
+.. math::
+
+   L \le n - W + 1 - n_{last}, \qquad n - n_{last} < L + N - 8
+
+The unit keeps the largest eligible S\ :sub:`lts` that is above, and H = 16 results without a larger one keep it
+at position n\ :sub:`p`. A later eligible result with a larger S\ :sub:`lts` replaces it, also after it has
+been kept, because every span carries a noise floor of about W/M that the ratio of 2.25 would have to overcome.
+No leading-edge search is made, and the window starts at
+
+.. math::
+
+   s = n_p - W + 1 - \mathrm{TIMING\_ADVANCE} \pmod{2^{20}}
+
+On a single path at t\ :sub:`0` every span that contains the path has nearly the same sum, so s lies from t\
+:sub:`0` − W + 1 − TIMING_ADVANCE to t\ :sub:`0` − TIMING_ADVANCE. The NO_LTS rule is unchanged.
+
+**Preamble tracking.** With TRACK set:
+
+* A later short-preamble peak needs v ≥ v\ :sub:`max` − 1024 in place of v ≥ v\ :sub:`prev` − 2048, where v\
+  :sub:`max` is the largest level of the confirming result and of the peaks accepted since. A weak crossing on
+  the period after the preamble then does not move the LTS search.
+* The preamble is quiet when q ≥ ⌊5L/4⌋, which replaces r ≥ ⌊5L/4⌋ in the later-peak rule. Here q = k − k\
+  :sub:`q`, and k\ :sub:`q` is the last result, from the confirming one on, that is above with v ≥ v\
+  :sub:`max` − 1024 at any alignment (v\ :sub:`max` as it stood before that result). A preamble whose peaks
+  wander off the period on a spread channel therefore does not look quiet.
+* The window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a
+  crossing after the preamble never holds it past its deadline.
+
 Coarse frequency
 ----------------
 
@@ -419,18 +501,21 @@ Timing rules
 ------------
 
 The window must be decided before sample s + N − 1 leaves the derotator, and the last coarse refresh must be in
-place before the first window sample is derotated. With G the guard length, these hold when
+place before the first window sample is derotated. With G the guard length, D' = HISTORY_DEPTH when W = 1 and
+D' = W − 1 otherwise, these hold when the following hold at every FFT size in use:
 
 .. math::
 
-   M_{lts} + H + D + \mathrm{TIMING\_ADVANCE} < N - 16, \qquad
-   \lfloor 5L/4 \rfloor + D + \mathrm{TIMING\_ADVANCE} + 5 \le N + G + L - M_{sp}
+   M_{lts} + H + D' + \mathrm{TIMING\_ADVANCE} < N - 16, \qquad
+   G \ge R + D' + \mathrm{TIMING\_ADVANCE} + M_{sp} + W_{sp} - 1 - L - 1, \qquad R = 11
+
+and, with TRACK clear, because the window then waits for quiet,
 
 .. math::
 
-   G \ge R + D + \mathrm{TIMING\_ADVANCE} + M_{sp} - L - 1, \qquad R = 11
+   \lfloor 5L/4 \rfloor + D' + \mathrm{TIMING\_ADVANCE} + 5 \le N + G + L - M_{sp}
 
-hold at every FFT size in use. The LTS1 peak stays eligible after one missed last short-preamble peak when
+The LTS1 peak stays eligible after one missed last short-preamble peak when
 G + L plus the delay spread of the channel is below N − 8.
 
 Limitations
