@@ -428,8 +428,8 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        FT_SPAN.LTS_SPAN is 0 and W − 1 otherwise, and G is the guard
    * - Fine-timing guard
      - G ≥ 11 + D' + TIMING_ADVANCE + M\ :sub:`sp` + W\ :sub:`sp` − 1 − L − 1, so that the last coarse refresh
-       is in place before the LTS1 window. A packet stays receivable after one missed last short-preamble peak only when G + L plus
-       the delay spread is below N − 8. At N = 128 this excludes L = 128, and L = 64 with a guard plus spread
+       is in place before the LTS1 window. W\ :sub:`sp` is 2\ :sup:`SP_SPAN`. A packet stays receivable after
+       one missed last short-preamble peak only when G + L plus the delay spread is below N − 8. At N = 128 this excludes L = 128, and L = 64 with a guard plus spread
        of 56 or more
    * - Fine-timing window placement
      - The window can start up to D + TIMING_ADVANCE samples before the sample that holds the first path, and
@@ -445,7 +445,7 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        HISTORY_DEPTH = min(16, CP − TIMING_ADVANCE − 1)) and set TRACK. From a CP of 32 on, W is the largest
        power of two up to CP/4 (at most 64), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00,
        LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`) and TIMING_ADVANCE = min(CP/2, CP − W,
-       G − W − 12). The LTS threshold is then 3.5 standard deviations of a W-result noise mean above the noise
+       G − W − 12, 63). The LTS threshold is then 3.5 standard deviations of a W-result noise mean above the noise
        floor 1/M\ :sub:`lts`. For M\ :sub:`lts` = 32 and W = 8 it is 0x11E6, and for M\ :sub:`lts` = 64 it is
        0x08F3, 0x0780, 0x067A and 0x05C0 at W = 8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives
        W = 8 and TIMING_ADVANCE 12

@@ -40,10 +40,11 @@ module mgo_cfg
     output logic                             irq
 );
 
-  // Shadowed configuration words, FFT_CFG to PILOT_LOOP
-  localparam int NumCfgWords = 15;
+  // Shadowed configuration words, FFT_CFG to FT_SPAN
+  localparam int NumCfgWords = 16;
   localparam int CfgIndexWidth = $clog2(NumCfgWords);
   localparam logic [NumCfgWords-1:0][ApbDataWidth-1:0] CfgMask = {
+    32'h0000_0137,  // FT_SPAN
     32'hFFFF_FFFF,  // PILOT_LOOP
     32'h00FF_FFFF,  // CE_WEIGHTS
     32'h0000_FFFF,  // STALL_TIMEOUT
@@ -61,6 +62,7 @@ module mgo_cfg
     32'h01FF_0003  // FFT_CFG
   };
   localparam logic [NumCfgWords-1:0][ApbDataWidth-1:0] CfgReset = {
+    32'h0000_0000,  // FT_SPAN
     32'h0000_0000,  // PILOT_LOOP
     32'h0008_2030,  // CE_WEIGHTS
     32'h0000_1000,  // STALL_TIMEOUT
@@ -92,6 +94,7 @@ module mgo_cfg
   localparam int IdxStall = (int'(RegStallTimeout) - int'(RegFftCfg)) / 4;
   localparam int IdxCeWeights = (int'(RegCeWeights) - int'(RegFftCfg)) / 4;
   localparam int IdxPilotLoop = (int'(RegPilotLoop) - int'(RegFftCfg)) / 4;
+  localparam int IdxFtSpan = (int'(RegFtSpan) - int'(RegFftCfg)) / 4;
 
   // Soft reset hold, not counting the core reset synchronizer
   localparam int SoftHoldCycles = 16;
@@ -181,7 +184,7 @@ module mgo_cfg
   assign hit_status = hit_page0 && (paddr[7:2] == RegStatus[7:2]);
   assign hit_irq_status = hit_page0 && (paddr[7:2] == RegIrqStatus[7:2]);
   assign hit_irq_mask = hit_page0 && (paddr[7:2] == RegIrqMask[7:2]);
-  assign hit_cfg = hit_page0 && (paddr[7:2] >= RegFftCfg[7:2]) && (paddr[7:2] <= RegPilotLoop[7:2]);
+  assign hit_cfg = hit_page0 && (paddr[7:2] >= RegFftCfg[7:2]) && (paddr[7:2] <= RegFtSpan[7:2]);
   assign hit_meas = hit_page0 && (paddr[7:2] >= RegMeasCoarse[7:2]) &&
       (paddr[7:2] <= RegMeasTones[7:2]);
   assign hit_id = hit_page0 && (paddr[7:2] == RegId[7:2]);
@@ -356,6 +359,9 @@ module mgo_cfg
     cfg_x_active.ft.history_depth = active_q[IdxFtTiming][5:0];
     cfg_x_active.ft.timing_advance = active_q[IdxFtTiming][13:8];
     cfg_x_active.ft.search_timeout = active_q[IdxFtTiming][31:16];
+    cfg_x_active.ft.lts_span = active_q[IdxFtSpan][2:0];
+    cfg_x_active.ft.sp_span = active_q[IdxFtSpan][5:4];
+    cfg_x_active.ft.track = active_q[IdxFtSpan][8];
 
     cfg_x_active.ce.smooth_taps = active_q[IdxCe][1:0];
     cfg_x_active.ce.w3_center = active_q[IdxCe][15:8];

@@ -50,6 +50,8 @@ module mgo_finetime
   localparam int LagMax = 128;
   localparam int DistWidth = CountWidth + 2;
   localparam int HalfMagnitude = 2048;
+  localparam int TrackDrop = 1024;
+  localparam int MaxSpanLog2 = 6;
 
   typedef enum logic [2:0] {
     FtIdle,
@@ -69,6 +71,7 @@ module mgo_finetime
 
   typedef logic signed [DistWidth-1:0] dist_t;
   typedef logic signed [FtLevelWidth-1:0] level_t;
+  typedef logic [FtSpanWidth-1:0] span_t;
 
   // Configuration latched at start
   logic          [     LagWidth-1:0] lag_q;
@@ -85,6 +88,10 @@ module mgo_finetime
   dist_t                             tap_skew_q;
   dist_t                             eligible_end_q;
   logic          [       Log2NMax:0] size_n;
+  logic          [              2:0] lts_log2_q;
+  logic          [              1:0] sp_log2_q;
+  logic                              track_q;
+  logic          [              5:0] span_back_q;
 
   // Correlator results
   logic                              res_valid;
@@ -95,6 +102,22 @@ module mgo_finetime
   logic          [ FtPowerWidth-1:0] sp_limit;
   level_t                            sp_level;
   level_t                            peak_level_q;
+  level_t                            peak_max_q;
+  logic          [  FtCodeWidth-1:0] sp_code;
+  logic          [ FtPowerWidth-1:0] sp_trunc;
+  logic          [ FtPowerWidth-1:0] lts_trunc;
+  logic          [ FtPowerWidth-1:0] lts_limit;
+  logic          [  FtCodeWidth-1:0] lts_leave_code;
+  logic                              span_sp_above;
+  level_t                            span_sp_level;
+  logic                              span_lts_above;
+  span_t                             span_lts_sum;
+  logic                              sp_hit;
+  level_t                            sp_hit_level;
+  logic                              lts_hit;
+  span_t                             lts_value;
+  logic                              level_kept;
+  logic                              strong_cross;
   logic                              sp_above;
   logic                              sp_strong;
   logic                              lts_valid;
@@ -114,12 +137,18 @@ module mgo_finetime
   logic          [     LagWidth-1:0] phase_next;
   logic                              on_period;
   logic                              quiet;
+  logic                              peak_quiet;
+  logic          [   CountWidth-1:0] track_since_q;
+  logic          [   CountWidth-1:0] track_next;
+  logic          [   CountWidth-1:0] track_prev_q;
+  logic          [   CountWidth-1:0] track_prev_next;
+  logic                              track_new_burst;
   logic                              sp_peak_d;
   dist_t                             lts_dist;
   logic                              eligible;
   logic                              best_valid_q;
   logic                              best_kept_q;
-  logic          [ FtPowerWidth-1:0] best_power_q;
+  span_t                             best_power_q;
   sample_index_t                     best_index_q;
   logic          [    HoldWidth-1:0] hold_q;
   logic                              lts_replaces;
@@ -128,6 +157,7 @@ module mgo_finetime
   logic          [              1:0] keep_q;
   logic                              edge_done;
   logic          [              5:0] edge_offset;
+  logic          [              5:0] window_back;
   logic                              pending_q;
   sample_index_t                     pending_start_q;
   sample_index_t                     deadline_q;
@@ -191,6 +221,10 @@ module mgo_finetime
       tap_skew_q      <= '0;
       eligible_end_q  <= '0;
       size_n_q        <= '0;
+      lts_log2_q      <= '0;
+      sp_log2_q       <= '0;
+      track_q         <= 1'b0;
+      span_back_q     <= '0;
     end else if (start_late_q) begin
       lag_q <= (cfg_ft_lag < LagWidth'(LagMin)) ? LagWidth'(LagMin) :
           (cfg_ft_lag > LagWidth'(LagMax)) ? LagWidth'(LagMax) : cfg_ft_lag;
@@ -203,6 +237,11 @@ module mgo_finetime
       tap_skew_q <= dist_t'({sp_groups, 3'b000}) - dist_t'({lts_groups, 3'b000});
       eligible_end_q <= dist_t'(cfg_ft_lag) + dist_t'(size_n) - dist_t'(EligibleMargin);
       size_n_q <= size_n;
+      lts_log2_q <= (cfg_ft.lts_span > 3'(MaxSpanLog2)) ? 3'(MaxSpanLog2) : cfg_ft.lts_span;
+      sp_log2_q <= cfg_ft.sp_span;
+      track_q <= cfg_ft.track;
+      span_back_q <= 6'((7'd1 << ((cfg_ft.lts_span > 3'(MaxSpanLog2)) ? 3'(MaxSpanLog2) :
+                                   cfg_ft.lts_span)) - 7'd1);
     end
   end
 
@@ -234,13 +273,45 @@ module mgo_finetime
       .sp_level     (sp_level),
       .sp_above     (sp_above),
       .sp_strong    (sp_strong),
+      .sp_code      (sp_code),
+      .sp_trunc     (sp_trunc),
       .lts_valid    (lts_valid),
       .lts_power    (lts_power),
+      .lts_trunc    (lts_trunc),
+      .lts_limit    (lts_limit),
       .lts_above    (lts_above),
       .lts_strong   (lts_strong),
       .cand_valid   (cand_valid),
       .cand_above   (cand_above)
   );
+
+  // Span sums of both tests
+  mgo_finetime_span u_span (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (seq_ft_start),
+      .res_valid     (res_valid),
+      .sp_log2       (sp_log2_q),
+      .lts_log2      (lts_log2_q),
+      .sp_valid      (sp_valid),
+      .sp_code       (sp_code),
+      .sp_trunc      (sp_trunc),
+      .sp_limit      (sp_limit),
+      .lts_valid     (lts_valid),
+      .lts_trunc     (lts_trunc),
+      .lts_limit     (lts_limit),
+      .lts_leave_code(lts_leave_code),
+      .sp_above      (span_sp_above),
+      .sp_level      (span_sp_level),
+      .lts_above     (span_lts_above),
+      .lts_sum       (span_lts_sum)
+  );
+
+  // Single results at a span of one, else the span tests
+  assign sp_hit = (sp_log2_q != '0) ? span_sp_above : sp_above;
+  assign sp_hit_level = (sp_log2_q != '0) ? span_sp_level : sp_level;
+  assign lts_hit = (lts_log2_q != '0) ? span_lts_above : lts_above;
+  assign lts_value = (lts_log2_q != '0) ? span_lts_sum : span_t'(lts_power);
 
   // Results since the last short-preamble peak and their phase in the period
   assign since_next = (since_q == '1) ? since_q : since_q + 1'b1;
@@ -249,22 +320,37 @@ module mgo_finetime
       phase_next >= lag_q - LagWidth'(PeriodSlack);
   assign quiet = since_next >= quiet_len_q;
 
+  // With tracking, quiet counts from the last strong result at any alignment
+  assign track_next = (track_since_q == '1) ? track_since_q : track_since_q + 1'b1;
+  assign track_prev_next = (track_prev_q == '1) ? track_prev_q : track_prev_q + 1'b1;
+  assign track_new_burst = track_next >= blank_len_q;
+
+  // Strong results less than L/2 apart form one burst, which never keeps itself from being quiet
+  assign peak_quiet = !track_q ? quiet :
+      (track_new_burst ? track_next : track_prev_next) >= quiet_len_q;
+  assign strong_cross = sp_hit && sp_hit_level >= peak_max_q - level_t'(TrackDrop);
+
   // A later peak lies on the period, reaches half the level of the previous one (two octaves of
-  // |c|^2) and comes before the preamble has gone quiet behind a kept LTS peak.
-  assign sp_peak_d = res_valid && sp_above &&
+  // |c|^2), or with tracking half the largest level in magnitude, and comes before the preamble
+  // has gone quiet behind a kept LTS peak.
+  assign level_kept = track_q ? strong_cross :
+      sp_hit_level >= peak_level_q - level_t'(HalfMagnitude);
+  assign sp_peak_d = res_valid && sp_hit &&
       (state_q == FtConfirm ||
-       (state_q == FtSearch && since_next >= blank_len_q && on_period &&
-        sp_level >= peak_level_q - level_t'(HalfMagnitude) && !(best_kept_q && quiet)));
+       (state_q == FtSearch && since_next >= blank_len_q && on_period && level_kept &&
+        !(best_kept_q && peak_quiet)));
 
   // An LTS position counts from the start of the last peak's period
   assign lts_dist = dist_t'(since_next) + tap_skew_q;
-  assign eligible = lts_dist >= dist_t'(lag_q) && lts_dist < eligible_end_q;
+  assign eligible = lts_dist >= dist_t'(lag_q) + dist_t'(span_back_q) && lts_dist < eligible_end_q;
 
-  // A kept peak is replaced only by a result 2.25 times larger in |c|^2
-  assign lts_replaces = best_kept_q ? ({1'b0, lts_power, 2'b00} > ({3'b000, best_power_q} << 3) +
-                                                                  {3'b000, best_power_q}) :
-      lts_power > best_power_q;
-  assign lts_new_best = res_valid && state_q == FtSearch && !sp_peak_d && eligible && lts_above &&
+  // A kept peak is replaced only by a result 2.25 times larger in |c|^2. A kept span is replaced by
+  // any larger one, because its noise floor would make that ratio out of reach.
+  assign lts_replaces = (best_kept_q && lts_log2_q == '0) ?
+      ({1'b0, lts_power, 2'b00} > ({3'b000, best_power_q[FtPowerWidth-1:0]} << 3) +
+                                  {3'b000, best_power_q[FtPowerWidth-1:0]}) :
+      lts_value > best_power_q;
+  assign lts_new_best = res_valid && state_q == FtSearch && !sp_peak_d && eligible && lts_hit &&
       (!best_valid_q || lts_replaces);
   assign lts_keep = res_valid && state_q == FtSearch && !sp_peak_d && !lts_new_best &&
       best_valid_q && !best_kept_q && hold_q == HoldWidth'(PeakHold - 1);
@@ -272,7 +358,7 @@ module mgo_finetime
   // The window waits for the latest result that meets its deadline
   assign deadline_diff = res_index - deadline_q;
   assign release_d = res_valid && state_q == FtSearch && !sp_peak_d && !lts_new_best && pending_q &&
-      !deadline_diff[SampleIndexWidth-1] && quiet;
+      !deadline_diff[SampleIndexWidth-1] && (quiet || track_q);
   assign no_lts_d = res_valid && state_q == FtSearch && !sp_peak_d && !best_valid_q &&
       !lts_new_best && (since_next >= cfg_ft.search_timeout || lts_dist >= eligible_end_q);
 
@@ -371,10 +457,28 @@ module mgo_finetime
     end
   end
 
+  // Results since the last strong short-preamble result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_since_q <= '0;
+      track_prev_q  <= '0;
+    end else if (seq_ft_start || (sp_peak_d && state_q == FtConfirm)) begin
+      track_since_q <= '0;
+      track_prev_q  <= '0;
+    end else if (res_valid && state_q == FtSearch) begin
+      track_since_q <= strong_cross ? '0 : track_next;
+      track_prev_q  <= (strong_cross && track_new_burst) ? track_next : track_prev_next;
+    end
+  end
+
   // Peak values and positions
+  // A span starts W - 1 positions before the kept result and needs no edge search
+  assign window_back = (lts_log2_q != '0) ? span_back_q : edge_offset;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak_level_q <= '0;
+      peak_max_q <= '0;
       best_power_q <= '0;
       best_index_q <= '0;
       pending_start_q <= '0;
@@ -382,17 +486,20 @@ module mgo_finetime
       ft_x_window_start <= '0;
     end else begin
       if (sp_peak_d) begin
-        peak_level_q <= sp_level;
+        peak_level_q <= sp_hit_level;
+      end
+      if (sp_peak_d && (state_q == FtConfirm || sp_hit_level > peak_max_q)) begin
+        peak_max_q <= sp_hit_level;
       end
       if (lts_new_best) begin
-        best_power_q <= lts_power;
+        best_power_q <= lts_value;
         best_index_q <= res_index;
       end
       if (edge_done && best_kept_q) begin
         pending_start_q <= best_index_q - SampleIndexWidth'({lts_groups_q, 3'b000}) + 1'b1 -
-            SampleIndexWidth'(edge_offset) - SampleIndexWidth'(advance_q);
+            SampleIndexWidth'(window_back) - SampleIndexWidth'(advance_q);
         deadline_q <= best_index_q - SampleIndexWidth'({lts_groups_q, 3'b000}) + 1'b1 -
-            SampleIndexWidth'(edge_offset) - SampleIndexWidth'(advance_q) + SampleIndexWidth'(size_n_q) -
+            SampleIndexWidth'(window_back) - SampleIndexWidth'(advance_q) + SampleIndexWidth'(size_n_q) -
             SampleIndexWidth'(DeadlineMargin);
       end
       if (release_d) begin
@@ -423,8 +530,10 @@ module mgo_finetime
       .fraction   (cfg_ft.edge_fraction),
       .search     (keep_q[1]),
       .depth      (cfg_ft.history_depth),
+      .span_log2  (lts_log2_q),
       .done       (edge_done),
-      .offset     (edge_offset)
+      .offset     (edge_offset),
+      .span_code  (lts_leave_code)
   );
 
   // Assign the arrays at each strobe. After the confirmation, array A forms the short-preamble

@@ -29,8 +29,12 @@ module mgo_finetime_corr
     output logic signed   [ FtLevelWidth-1:0] sp_level,
     output logic                              sp_above,
     output logic                              sp_strong,
+    output logic          [  FtCodeWidth-1:0] sp_code,
+    output logic          [ FtPowerWidth-1:0] sp_trunc,
     output logic                              lts_valid,
     output logic          [ FtPowerWidth-1:0] lts_power,
+    output logic          [ FtPowerWidth-1:0] lts_trunc,
+    output logic          [ FtPowerWidth-1:0] lts_limit,
     output logic                              lts_above,
     output logic                              lts_strong,
     output logic                              cand_valid,
@@ -168,22 +172,32 @@ module mgo_finetime_corr
   endfunction
 
   // Configuration
-  logic        [                    3:0]                            sp_groups;
-  logic        [                    3:0]                            lts_groups;
-  logic        [          FillWidth-1:0]                            sp_length;
-  logic        [          FillWidth-1:0]                            lts_length;
+  logic [           3:0] sp_groups;
+  logic [           3:0] lts_groups;
+  logic [ FillWidth-1:0] sp_length;
+  logic [ FillWidth-1:0] lts_length;
 
   // Strobe age, bit n set n cycles after a strobe
-  logic        [          ResultStage:1]                            age_q;
-  logic                                                             strobe;
+  logic [ ResultStage:1] age_q;
+  logic                  strobe;
 
   // Scale
-  logic        [         CountWidth-1:0]                            count_q;
-  logic                                                             line_now;
-  logic        [          FillWidth-1:0]                            fill_q;
-  logic        [          FillWidth-1:0]                            fill_next;
-  logic        [         ScaleWidth-1:0]                            scale_sum_q;
-  logic        [         ShiftWidth-1:0]                            shift_q;
+  logic [CountWidth-1:0] count_q;
+  logic                  line_now;
+  logic [ FillWidth-1:0] fill_q;
+  logic [ FillWidth-1:0] fill_next;
+  logic [ScaleWidth-1:0] scale_sum_q;
+  logic [ShiftWidth-1:0] shift_q;
+
+  // Keep the 11 leading bits of a magnitude, which is the value of its code
+  function automatic logic [FtPowerWidth-1:0] leading_bits(logic [FtPowerWidth-1:0] value);
+    logic [FtPowerWidth-1:0] smear;
+    smear = value;
+    for (int step = 1; step < FtPowerWidth; step = step * 2) begin
+      smear = smear | (smear >> step);
+    end
+    return value & ~(smear >> 11);
+  endfunction
 
   // Sample stage
   tag_t                                                             tag_d;
@@ -904,8 +918,12 @@ module mgo_finetime_corr
       sp_level   <= '0;
       sp_above   <= 1'b0;
       sp_strong  <= 1'b0;
+      sp_code    <= '0;
+      sp_trunc   <= '0;
       lts_valid  <= 1'b0;
       lts_power  <= '0;
+      lts_trunc  <= '0;
+      lts_limit  <= '0;
       lts_above  <= 1'b0;
       lts_strong <= 1'b0;
       cand_valid <= 1'b0;
@@ -920,8 +938,12 @@ module mgo_finetime_corr
           FtLevelWidth'(power_code_a) - FtLevelWidth'(limit_code_a) : '0;
       sp_above <= !tag_res_q.a_cand && tag_res_q.sp_full && above_a_q;
       sp_strong <= !tag_res_q.a_cand && tag_res_q.sp_full && strong_a_q;
+      sp_code <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? power_code_a : '0;
+      sp_trunc <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? leading_bits(power_a_q) : '0;
       lts_valid <= !tag_res_q.b_cand && tag_res_q.lts_full;
       lts_power <= (!tag_res_q.b_cand && tag_res_q.lts_full) ? power_b_q : '0;
+      lts_trunc <= (!tag_res_q.b_cand && tag_res_q.lts_full) ? leading_bits(power_b_q) : '0;
+      lts_limit <= (!tag_res_q.b_cand && tag_res_q.lts_full) ? limit_now : '0;
       lts_above <= !tag_res_q.b_cand && tag_res_q.lts_full && above_b;
       lts_strong <= !tag_res_q.b_cand && tag_res_q.lts_full && strong_b;
       cand_valid <= (tag_res_q.a_cand || tag_res_q.b_cand) && tag_res_q.sp_full;

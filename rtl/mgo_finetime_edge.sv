@@ -15,8 +15,10 @@ module mgo_finetime_edge
     input  logic [             7:0] fraction,
     input  logic                    search,
     input  logic [             5:0] depth,
+    input  logic [             2:0] span_log2,
     output logic                    done,
-    output logic [             5:0] offset
+    output logic [             5:0] offset,
+    output logic [ FtCodeWidth-1:0] span_code
 );
 
   localparam int HistLength = PeakHold + MaxDepth + 1;
@@ -74,6 +76,16 @@ module mgo_finetime_edge
         if (push_copy_q[entry/4]) begin
           hist_q[entry] <= (entry == 0) ? push_code : hist_q[entry-1];
         end
+      end
+    end
+  end
+
+  // Select the code that leaves a span of 2^span_log2 results at the next push
+  always_comb begin
+    span_code = hist_q[0];
+    for (int step = 1; step <= 6; step++) begin
+      if (int'(span_log2) == step) begin
+        span_code = hist_q[(1<<step)-1];
       end
     end
   end

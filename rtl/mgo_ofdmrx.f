@@ -35,6 +35,7 @@ rtl/mgo_finetime_code.sv
 rtl/mgo_finetime_array.sv
 rtl/mgo_finetime_corr.sv
 rtl/mgo_finetime_edge.sv
+rtl/mgo_finetime_span.sv
 rtl/mgo_finetime_freq.sv
 rtl/mgo_finetime_taprot.sv
 rtl/mgo_ingress.sv

@@ -172,6 +172,7 @@ package mgo_pkg;
   localparam int FtEnergyWidth = 14;
   localparam int FtCodeWidth = 16;
   localparam int FtLevelWidth = FtCodeWidth + 2;
+  localparam int FtSpanWidth = FtPowerWidth + 6;
 
   typedef struct packed {
     logic [6:0]  sp_taps;
@@ -183,6 +184,9 @@ package mgo_pkg;
     logic [5:0]  history_depth;
     logic [5:0]  timing_advance;
     logic [15:0] search_timeout;
+    logic [2:0]  lts_span;
+    logic [1:0]  sp_span;
+    logic        track;
   } ft_cfg_t;
 
   typedef struct packed {
@@ -309,6 +313,7 @@ package mgo_pkg;
   localparam logic [RxWindowWidth-1:0] RegStallTimeout = 13'h040;
   localparam logic [RxWindowWidth-1:0] RegCeWeights = 13'h044;
   localparam logic [RxWindowWidth-1:0] RegPilotLoop = 13'h048;
+  localparam logic [RxWindowWidth-1:0] RegFtSpan = 13'h04C;
   localparam logic [RxWindowWidth-1:0] RegMeasCoarse = 13'h080;
   localparam logic [RxWindowWidth-1:0] RegMeasFine = 13'h084;
   localparam logic [RxWindowWidth-1:0] RegMeasPower = 13'h088;

@@ -394,10 +394,13 @@ On a single path at t\ :sub:`0` every span that contains the path has nearly the
 * A later short-preamble peak needs v ≥ v\ :sub:`max` − 1024 in place of v ≥ v\ :sub:`prev` − 2048, where v\
   :sub:`max` is the largest level of the confirming result and of the peaks accepted since. A weak crossing on
   the period after the preamble then does not move the LTS search.
-* The preamble is quiet when q ≥ ⌊5L/4⌋, which replaces r ≥ ⌊5L/4⌋ in the later-peak rule. Here q = k − k\
-  :sub:`q`, and k\ :sub:`q` is the last result, from the confirming one on, that is above with v ≥ v\
-  :sub:`max` − 1024 at any alignment (v\ :sub:`max` as it stood before that result). A preamble whose peaks
-  wander off the period on a spread channel therefore does not look quiet.
+* The preamble is quiet when q ≥ ⌊5L/4⌋, which replaces r ≥ ⌊5L/4⌋ in the later-peak rule. A result is
+  strong when it is above with v ≥ v\ :sub:`max` − 1024 at any alignment, v\ :sub:`max` as it stood before
+  that result. The unit keeps k\ :sub:`1`, the last strong result, and k\ :sub:`0`. The confirming result sets
+  both. A later strong result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then
+  k\ :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0`
+  otherwise, both taken before k updates them. A preamble whose peaks wander off the period on a spread channel
+  therefore does not look quiet, while a burst of strong results after the preamble does not keep itself alive.
 * The window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a
   crossing after the preamble never holds it past its deadline.
 

@@ -32,5 +32,14 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .angle_busy              (u_freq.u_angle.state_q != 2'd0),
     .coarse_stages           (u_freq.coarse_age_q[5:2]),
     .fine_stages             (u_freq.fine_age_q),
-    .corr_stages             (u_corr.age_q[6:1])
+    .corr_stages             (u_corr.age_q[6:1]),
+    .span_rebase             (u_span.stage_q[1]),
+    .span_sp_sum             (u_span.sp_sum_q),
+    .span_sp_leave           (u_span.sp_leave),
+    .span_lts_sum            (u_span.lts_sum_q),
+    .span_lts_leave          (u_span.lts_leave),
+    .track                   (track_q),
+    .release_now             (release_d),
+    .release_index           (res_index),
+    .release_start           (pending_start_q)
 );

@@ -3,41 +3,50 @@
 module mgo_finetime_chk
   import mgo_pkg::*;
 (
-    input logic            clk,
+    input logic                             clk,
     // The reset clears the checker flops and disables the properties, so it is used both ways.
     /* verilator lint_off SYNCASYNCNET */
-    input logic            rst_n,
+    input logic                             rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic            derot_ft_sample_valid,
-    input logic            ing_ft_sample_valid,
-    input logic            seq_ft_start,
-    input logic            seq_ft_stop,
-    input logic            seq_ft_candidate,
-    input logic            ft_seq_candidate_confirm,
-    input logic            ft_seq_candidate_fail,
-    input logic            ft_x_sp_peak,
-    input logic            ft_seq_confirm,
-    input logic            ft_seq_abort,
-    input cause_e          ft_seq_abort_cause,
-    input logic            ft_x_coarse_valid,
-    input logic            ft_x_window_valid,
-    input logic            ft_fft_delay_req,
-    input logic            ft_x_fine_valid,
-    input fft_size_e       cfg_ft_size,
-    input logic            res_valid,
-    input logic            coarse_run,
-    input logic      [3:0] raw_count,
-    input logic            raw_have,
-    input logic            slot_run,
-    input logic      [2:0] slot,
-    input logic            line_shift,
-    input logic            a_cand,
-    input logic            b_cand,
-    input logic            angle_start,
-    input logic            angle_busy,
-    input logic      [3:0] coarse_stages,
-    input logic      [7:0] fine_stages,
-    input logic      [5:0] corr_stages
+    input logic                             derot_ft_sample_valid,
+    input logic                             ing_ft_sample_valid,
+    input logic                             seq_ft_start,
+    input logic                             seq_ft_stop,
+    input logic                             seq_ft_candidate,
+    input logic                             ft_seq_candidate_confirm,
+    input logic                             ft_seq_candidate_fail,
+    input logic                             ft_x_sp_peak,
+    input logic                             ft_seq_confirm,
+    input logic                             ft_seq_abort,
+    input cause_e                           ft_seq_abort_cause,
+    input logic                             ft_x_coarse_valid,
+    input logic                             ft_x_window_valid,
+    input logic                             ft_fft_delay_req,
+    input logic                             ft_x_fine_valid,
+    input fft_size_e                        cfg_ft_size,
+    input logic                             res_valid,
+    input logic                             coarse_run,
+    input logic          [             3:0] raw_count,
+    input logic                             raw_have,
+    input logic                             slot_run,
+    input logic          [             2:0] slot,
+    input logic                             line_shift,
+    input logic                             a_cand,
+    input logic                             b_cand,
+    input logic                             angle_start,
+    input logic                             angle_busy,
+    input logic          [             3:0] coarse_stages,
+    input logic          [             7:0] fine_stages,
+    input logic          [             5:0] corr_stages,
+    input logic                             span_rebase,
+    input logic          [FtPowerWidth+2:0] span_sp_sum,
+    input logic          [FtPowerWidth+2:0] span_sp_leave,
+    input logic          [ FtSpanWidth-1:0] span_lts_sum,
+    input logic          [ FtSpanWidth-1:0] span_lts_leave,
+    input logic                             track,
+    input logic                             release_now,
+    input sample_index_t                    release_index,
+    input sample_index_t                    release_start
 );
 
   localparam int SampleSlot = 8;
@@ -218,6 +227,22 @@ module mgo_finetime_chk
   a_coarse_after_peaks :
   assert property (@(posedge clk) disable iff (!rst_n) ft_x_coarse_valid |-> peaks_q >= 2'd2 && !window_seen_q)
   else $error("mgo_finetime_chk: coarse refresh after %0d peaks", peaks_q);
+
+  // A span sum always holds the value that leaves it
+  a_span_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    span_rebase |-> span_sp_leave <= span_sp_sum && span_lts_leave <= span_lts_sum)
+  else $error("mgo_finetime_chk: span sum below the result that leaves it");
+
+  // With tracking the window is released before its deadline
+  a_track_deadline :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_now && track |-> 32'(sample_index_t'(release_index - release_start)) < 32'(size_n) - 1)
+  else
+    $error(
+        "mgo_finetime_chk: window released %0d samples after its start",
+        sample_index_t'(release_index - release_start)
+    );
 
   a_angle_free :
   assert property (@(posedge clk) disable iff (!rst_n) angle_start |-> !angle_busy)

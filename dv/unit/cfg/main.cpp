@@ -67,6 +67,8 @@ const std::vector<Reg> kConfigRegs = {
      MGO_PILOT_LOOP_CARRIER_KP_MASK | MGO_PILOT_LOOP_CARRIER_KI_MASK | MGO_PILOT_LOOP_TIMING_KP_MASK |
          MGO_PILOT_LOOP_TIMING_KI_MASK,
      true},
+    {"FT_SPAN", MGO_FT_SPAN, MGO_FT_SPAN_RESET,
+     MGO_FT_SPAN_LTS_SPAN_MASK | MGO_FT_SPAN_SP_SPAN_MASK | MGO_FT_SPAN_TRACK_MASK, true},
 };
 
 // Read-only registers
@@ -85,7 +87,7 @@ const std::vector<Reg> kReadOnlyRegs = {
     {"ID", MGO_ID, MGO_ID_RESET, 0, false},
 };
 
-const std::vector<uint32_t> kUnmapped = {0x04C, 0x050, 0x07C, 0x0A8, 0x0F8, 0x100, 0x1FC, 0x600, 0x800, 0xFFC};
+const std::vector<uint32_t> kUnmapped = {0x050, 0x054, 0x07C, 0x0A8, 0x0F8, 0x100, 0x1FC, 0x600, 0x800, 0xFFC};
 
 struct Resp {
   uint32_t data;

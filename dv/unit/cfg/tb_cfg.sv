@@ -32,7 +32,7 @@ module tb_cfg
     input  logic [           NoiseWidth-1:0]                   record_noise,
     input  logic [        SymCountWidth-1:0]                   egr_cfg_symbols,
     input  logic [       ToneCountWidth-1:0]                   egr_cfg_tones,
-    output logic [                   15-1:0][ApbDataWidth-1:0] active_word,
+    output logic [                   16-1:0][ApbDataWidth-1:0] active_word,
     output logic [ NumTaps*$bits(tap_t)-1:0]                   sp_taps,
     output logic [ NumTaps*$bits(tap_t)-1:0]                   lts_taps,
     output logic [NumPilotsMax*BinWidth-1:0]                   pilots,
@@ -150,6 +150,9 @@ module tb_cfg
     active_word[14][15:8] = active.pilot.carrier_ki;
     active_word[14][23:16] = active.pilot.timing_kp;
     active_word[14][31:24] = active.pilot.timing_ki;
+    active_word[15][2:0] = active.ft.lts_span;
+    active_word[15][5:4] = active.ft.sp_span;
+    active_word[15][8] = active.ft.track;
   end
 
 endmodule

@@ -13,6 +13,7 @@ module tb_finetime;
   localparam int PeakHold = 16;
   localparam int ScaleSamples = 16;
   localparam int RefreshSamples = 11;
+  localparam int MaxPaths = 257;
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
@@ -112,6 +113,10 @@ module tb_finetime;
   real           applied_freq    [MaxSamples];
   int            raw_cycle       [MaxSamples];
   int            derot_cycle     [MaxSamples];
+  real           path_re         [MaxPaths];
+  real           path_im         [MaxPaths];
+  int            path_count;
+  int            path_edge;
   int            stream_len;
   int            raw_sent;
   int            derot_sent;
@@ -225,6 +230,15 @@ module tb_finetime;
         peak_index.push_back(index);
         last_peak_sample = derot_sent;
         if ($test$plusargs("trace")) $display("finetime: peak at sample %0d", index);
+      end
+      if ($test$plusargs("trace") && dut.lts_new_best) begin
+        $display("finetime: LTS best at result %0d, value %0d", dut.res_index, dut.lts_value);
+      end
+      if ($test$plusargs("trace") && dut.lts_keep) begin
+        $display("finetime: LTS kept at result %0d", dut.res_index);
+      end
+      if ($test$plusargs("trace") && ft_seq_abort) begin
+        $display("finetime: abort cause %0d at sample %0d", ft_seq_abort_cause, derot_sent);
       end
       if (ft_x_coarse_valid) begin
         real model;
@@ -392,6 +406,13 @@ module tb_finetime;
     end
   endfunction
 
+  // Channel of a packet
+  typedef enum {
+    ChannelTwoPath,
+    ChannelThreePath,
+    ChannelExponential
+  } channel_e;
+
   // One packet of a case
   typedef enum {
     JobTiming,
@@ -425,6 +446,12 @@ module tb_finetime;
     int        lts_threshold;
     bit        with_packet;
     bit        rotate;
+    int        span_log2;
+    int        sp_span_log2;
+    bit        track;
+    channel_e  channel;
+    real       decay;
+    int        cp;
     string     label;
   } job_t;
 
@@ -457,8 +484,19 @@ module tb_finetime;
     job.lts_threshold = 16384;
     job.with_packet   = 1'b1;
     job.rotate        = 1'b1;
+    job.span_log2     = 0;
+    job.sp_span_log2  = 0;
+    job.track         = 1'b0;
+    job.channel       = ChannelTwoPath;
+    job.decay         = 0.0;
+    job.cp            = (128 << size) / 4;
     job.label         = label;
     return job;
+  endfunction
+
+  // Positions a window can start before the kept result: the edge depth, or the span less one
+  function automatic int span_back(job_t job);
+    return (job.span_log2 == 0) ? job.depth : (1 << job.span_log2) - 1;
   endfunction
 
   // Configure one job
@@ -478,13 +516,66 @@ module tb_finetime;
     cfg_ft.search_timeout = 16'(size_n / 2 + size_n + 2 * job.lag);
     cfg_ft.sp_threshold = 16'(job.sp_threshold);
     cfg_ft.lts_threshold = 16'(job.lts_threshold);
-    if (job.lts_taps + PeakHold + job.depth + job.advance >= size_n - 16) begin
+    cfg_ft.lts_span = 3'(job.span_log2);
+    cfg_ft.sp_span = 2'(job.sp_span_log2);
+    cfg_ft.track = job.track;
+    if (job.lts_taps + PeakHold + span_back(job) + job.advance >= size_n - 16) begin
       $display("FAIL finetime: %s breaks the deadline rule", job.label);
       $fatal(1);
     end
   endfunction
 
-  // Build a packet through a channel of two paths, the second four samples later
+  // Draw the channel of a job, one tap per sample delay, and find the first tap within half the
+  // magnitude of the strongest
+  function automatic void make_channel(job_t job);
+    real strongest;
+    real energy;
+    for (int tap = 0; tap < MaxPaths; tap++) begin
+      path_re[tap] = 0.0;
+      path_im[tap] = 0.0;
+    end
+    case (job.channel)
+      ChannelThreePath: begin
+        path_count = job.cp * 11 / 32 + 1;
+        path_re[0] = 0.6;
+        path_re[job.cp*5/32] = 1.0;
+        path_im[path_count-1] = 0.5;
+      end
+      ChannelExponential: begin
+        path_count = int'($ceil(job.decay * 5.0)) + 1;
+        if (path_count > job.cp + 1) path_count = job.cp + 1;
+        energy = 0.0;
+        for (int tap = 0; tap < path_count; tap++) begin
+          path_re[tap] = gauss() * $sqrt(0.5 * $exp(-real'(tap) / job.decay));
+          path_im[tap] = gauss() * $sqrt(0.5 * $exp(-real'(tap) / job.decay));
+          energy += path_re[tap] * path_re[tap] + path_im[tap] * path_im[tap];
+        end
+        for (int tap = 0; tap < path_count; tap++) begin
+          path_re[tap] = path_re[tap] * $sqrt(1.64 / energy);
+          path_im[tap] = path_im[tap] * $sqrt(1.64 / energy);
+        end
+      end
+      default: begin
+        path_count = 5;
+        path_re[0] = job.first_gain;
+        path_re[4] = job.late_gain;
+      end
+    endcase
+    strongest = 0.0;
+    for (int tap = 0; tap < path_count; tap++) begin
+      if (path_re[tap] * path_re[tap] + path_im[tap] * path_im[tap] > strongest) begin
+        strongest = path_re[tap] * path_re[tap] + path_im[tap] * path_im[tap];
+      end
+    end
+    path_edge = 0;
+    for (int tap = path_count - 1; tap >= 0; tap--) begin
+      if (path_re[tap] * path_re[tap] + path_im[tap] * path_im[tap] >= 0.25 * strongest) begin
+        path_edge = tap;
+      end
+    end
+  endfunction
+
+  // Build a packet through the channel of the job
   // A negative pre starts the stream that many samples into the short preamble, as a trigger does.
   function automatic void build_stream(job_t job, int pre, bit with_sp, bit with_lts, bit lts1_missing,
                                        int total, int second_sp = -1);
@@ -533,8 +624,12 @@ module tb_finetime;
         tx_im[second_sp+index] = sp_im[index%lag];
       end
     end
+    make_channel(job);
     noise_rms = $sqrt((job.first_gain * job.first_gain + job.late_gain * job.late_gain) /
                       $pow(10.0, job.snr_db / 10.0) / 2.0);
+    if (job.channel != ChannelTwoPath) begin
+      noise_rms = $sqrt(1.64 / $pow(10.0, job.snr_db / 10.0) / 2.0);
+    end
     if (!with_sp && !with_lts) begin
       noise_rms = $sqrt(0.5);
     end
@@ -549,6 +644,14 @@ module tb_finetime;
       if (index >= 4) begin
         y_re += job.late_gain * tx_re[index-4];
         y_im += job.late_gain * tx_im[index-4];
+      end
+      if (job.channel != ChannelTwoPath) begin
+        y_re = 0.0;
+        y_im = 0.0;
+        for (int tap = 0; tap < path_count && tap <= index; tap++) begin
+          y_re += path_re[tap] * tx_re[index-tap] - path_im[tap] * tx_im[index-tap];
+          y_im += path_re[tap] * tx_im[index-tap] + path_im[tap] * tx_re[index-tap];
+        end
       end
       rot_re = y_re * $cos(2.0 * Pi * job.offset * index) - y_im * $sin(2.0 * Pi * job.offset * index);
       rot_im = y_re * $sin(2.0 * Pi * job.offset * index) + y_im * $cos(2.0 * Pi * job.offset * index);
@@ -773,8 +876,18 @@ module tb_finetime;
         check(confirm_count == 1, $sformatf("%s: %0d confirms", job.label, confirm_count));
         check(abort_count == 0, $sformatf("%s: %0d aborts", job.label, abort_count));
         check(window_count == 1, $sformatf("%s: %0d windows", job.label, window_count));
-        check(int'(window_start) == job_lts1 - job.advance, $sformatf(
-              "%s: window start %0d, expected %0d", job.label, window_start, job_lts1 - job.advance));
+        if (job.span_log2 == 0) begin
+          check(int'(window_start) == job_lts1 - job.advance, $sformatf(
+                "%s: window start %0d, expected %0d", job.label, window_start,
+                job_lts1 - job.advance));
+        end else begin
+          $display("finetime: %s window %0d from the first path, allowed %0d to %0d", job.label,
+                   int'(window_start) - job_lts1, -job.cp, path_edge);
+          check(int'(window_start) >= job_lts1 - job.cp &&
+                    int'(window_start) <= job_lts1 + path_edge, $sformatf(
+                "%s: window start %0d from the first path, allowed %0d to %0d", job.label,
+                int'(window_start) - job_lts1, -job.cp, path_edge));
+        end
         check(window_count == 1 && window_sample <= int'(window_start) + size_n - 1, $sformatf(
               "%s: window decided after %0d samples, deadline %0d", job.label, window_sample,
               int'(window_start) + size_n - 1));
@@ -850,6 +963,31 @@ module tb_finetime;
     endcase
   endfunction
 
+  // A packet with the dispersive-channel settings of the interface specification at N = 128, CP 32
+  // or N = 1,024, CP 256
+  function automatic job_t span_job(fft_size_e size, channel_e channel, real decay, real snr_db,
+                                    string label);
+    job_t job;
+    job = new_job(JobTiming, size, label);
+    job.channel = channel;
+    job.decay = decay;
+    job.snr_db = snr_db;
+    job.sp_span_log2 = 2;
+    job.track = 1'b1;
+    job.sp_threshold = 'h0C00;
+    if (size == Fft128) begin
+      job.lts_taps = 32;
+      job.span_log2 = 3;
+      job.lts_threshold = 'h11E6;
+      job.advance = 12;
+    end else begin
+      job.span_log2 = 6;
+      job.lts_threshold = 'h05C0;
+      job.advance = 63;
+    end
+    return job;
+  endfunction
+
   // Add the jobs of a case
   task automatic add_case(string name);
     job_t job;
@@ -870,6 +1008,25 @@ module tb_finetime;
         job.lts_taps = 32;
         job.lts_threshold = 3277;
         jobs.push_back(job);
+      end
+      "span128": begin
+        jobs.push_back(span_job(Fft128, ChannelTwoPath, 0.0, 20.0, "N=128 span two-path"));
+        jobs.push_back(span_job(Fft128, ChannelThreePath, 0.0, 20.0, "N=128 span three-path"));
+        jobs.push_back(span_job(Fft128, ChannelExponential, 4.3244, 10.0, "N=128 span RMS CP/8 10 dB"));
+        jobs.push_back(span_job(Fft128, ChannelExponential, 11.8607, 20.0, "N=128 span RMS CP/4"));
+        job = span_job(Fft128, ChannelExponential, 11.8607, 10.0, "N=128 span RMS CP/4 10 dB offset");
+        job.offset = 0.2 / 128.0;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft128, "N=128 tracking only");
+        job.lts_taps = 32;
+        job.track = 1'b1;
+        jobs.push_back(job);
+      end
+      "span1024": begin
+        jobs.push_back(span_job(Fft1024, ChannelTwoPath, 0.0, 20.0, "N=1024 span two-path"));
+        jobs.push_back(span_job(Fft1024, ChannelThreePath, 0.0, 20.0, "N=1024 span three-path"));
+        jobs.push_back(span_job(Fft1024, ChannelExponential, 35.0251, 20.0, "N=1024 span RMS CP/8"));
+        jobs.push_back(span_job(Fft1024, ChannelExponential, 101.0753, 20.0, "N=1024 span RMS CP/4"));
       end
       "timing1024": begin
         job = new_job(JobTiming, Fft1024, "N=1024 two-path");
