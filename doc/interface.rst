@@ -421,11 +421,13 @@ outside them is undefined, with one guarantee: every detection still ends in exa
      - FT_CFG.SP_TAPS and LTS_TAPS are whole groups of 8, M = 8 to 64
    * - Fine-timing thresholds
      - FT_THRESH fields are the squared normalized correlation ρ² in UQ0.16 of the M samples and taps that are
-       correlated. Noise gives about 1/M on average, so the field must lie well above 65,536/M
+       correlated. Noise gives about 1/M on average, so the field must lie well above 65,536/M. With a span
+       above one (FT_SPAN) the field is the mean ρ² over the span, whose noise spread is 1/√W of that of a
+       single result, so it can lie closer to 65,536/M
    * - Fine-timing deadline
      - M\ :sub:`lts` + 16 + D' + TIMING_ADVANCE < N − 16, and with FT_SPAN.TRACK clear ⌊5L/4⌋ + D' +
        TIMING_ADVANCE + 5 ≤ N + G + L − M\ :sub:`sp`, at the configured N. D' is HISTORY_DEPTH when
-       FT_SPAN.LTS_SPAN is 0 and W − 1 otherwise, and G is the guard
+       FT_SPAN.LTS_SPAN is 0 and min(63, W − 1 + HISTORY_DEPTH) otherwise, and G is the guard
    * - Fine-timing guard
      - G ≥ 11 + D' + TIMING_ADVANCE + M\ :sub:`sp` + W\ :sub:`sp` − 1 − L − 1, so that the last coarse refresh
        is in place before the LTS1 window. W\ :sub:`sp` is 2\ :sup:`SP_SPAN`. A packet stays receivable after
@@ -437,18 +439,19 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        spread must therefore not exceed CP − 1 for the data windows to stay free of intersymbol interference. At
        the shortest CP of 8 a single-path channel allows D + TIMING_ADVANCE = 7, for example HISTORY_DEPTH 3 and
        TIMING_ADVANCE 4. The reset values (16 and 4) need a CP of at least 21 plus the spread. With an LTS
-       span of W the window starts up to W − 1 + TIMING_ADVANCE samples before the first path, so W +
-       TIMING_ADVANCE must not exceed the CP
+       span of W the search reaches D' = W − 1 + D positions, so D' + TIMING_ADVANCE must not exceed CP − 1
    * - Fine-timing configuration for dispersive channels
      - Program FT_SPAN and the fine-timing registers from the CP. Below a CP of 32 keep the fine-timing reset
        values with D and TIMING_ADVANCE as the window-placement rule gives (TIMING_ADVANCE = min(4, CP/2),
        HISTORY_DEPTH = min(16, CP − TIMING_ADVANCE − 1)) and set TRACK. From a CP of 32 on, W is the largest
-       power of two up to CP/4 (at most 64), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00,
-       LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`) and TIMING_ADVANCE = min(CP/2, CP − W,
-       G − W − 12, 63). The LTS threshold is then 3.5 standard deviations of a W-result noise mean above the noise
-       floor 1/M\ :sub:`lts`. For M\ :sub:`lts` = 32 and W = 8 it is 0x11E6, and for M\ :sub:`lts` = 64 it is
-       0x08F3, 0x0780, 0x067A and 0x05C0 at W = 8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives
-       W = 8 and TIMING_ADVANCE 12
+       power of two up to CP/4 (at most 64), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00 and
+       LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`), which is 3.5 standard deviations of a
+       W-result noise mean above the noise floor 1/M\ :sub:`lts`. HISTORY_DEPTH D = max(0, min(CP − W − 4,
+       64 − W, G − W − 16)) and TIMING_ADVANCE = max(4, min(63, CP − D' − 1, G − D' − 13)) with D' = W − 1 + D
+       keep the deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8
+       the LTS threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780, 0x067A and 0x05C0 at W =
+       8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at
+       N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63
    * - Level after the trigger
      - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
        by more than about 21 dB clips the correlator input

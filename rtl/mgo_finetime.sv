@@ -52,6 +52,7 @@ module mgo_finetime
   localparam int HalfMagnitude = 2048;
   localparam int TrackDrop = 1024;
   localparam int MaxSpanLog2 = 6;
+  localparam int MaxEdgeDepth = 63;
 
   typedef enum logic [2:0] {
     FtIdle,
@@ -118,6 +119,8 @@ module mgo_finetime
   span_t                             lts_value;
   logic                              level_kept;
   logic                              strong_cross;
+  logic                              sp_single;
+  logic          [             15:0] cand_threshold;
   logic                              sp_above;
   logic                              sp_strong;
   logic                              lts_valid;
@@ -157,7 +160,7 @@ module mgo_finetime
   logic          [              1:0] keep_q;
   logic                              edge_done;
   logic          [              5:0] edge_offset;
-  logic          [              5:0] window_back;
+  logic          [              5:0] edge_depth;
   logic                              pending_q;
   sample_index_t                     pending_start_q;
   sample_index_t                     deadline_q;
@@ -247,42 +250,43 @@ module mgo_finetime
 
   // Correlators
   mgo_finetime_corr u_corr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (seq_ft_start),
-      .sample_valid (derot_ft_sample_valid),
-      .sample       (derot_ft_sample),
-      .a_cand       (a_cand),
-      .b_cand       (b_cand),
-      .sp_count     (cfg_ft.sp_taps),
-      .lts_count    (cfg_ft.lts_taps),
-      .sp_threshold (cfg_ft.sp_threshold),
-      .lts_threshold(cfg_ft.lts_threshold),
-      .sp_taps      (cfg_ft_sp_taps),
-      .lts_taps     (cfg_ft_lts_taps),
-      .cand_taps    (cand_taps),
-      .cand_energy  (cand_energy),
-      .cand_load    (rotate_done),
-      .cand_ready   (cand_ready),
-      .res_valid    (res_valid),
-      .res_index    (res_index),
-      .res_line     (res_line),
-      .sp_valid     (sp_valid),
-      .sp_power     (sp_power),
-      .sp_limit     (sp_limit),
-      .sp_level     (sp_level),
-      .sp_above     (sp_above),
-      .sp_strong    (sp_strong),
-      .sp_code      (sp_code),
-      .sp_trunc     (sp_trunc),
-      .lts_valid    (lts_valid),
-      .lts_power    (lts_power),
-      .lts_trunc    (lts_trunc),
-      .lts_limit    (lts_limit),
-      .lts_above    (lts_above),
-      .lts_strong   (lts_strong),
-      .cand_valid   (cand_valid),
-      .cand_above   (cand_above)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (seq_ft_start),
+      .sample_valid  (derot_ft_sample_valid),
+      .sample        (derot_ft_sample),
+      .a_cand        (a_cand),
+      .b_cand        (b_cand),
+      .sp_count      (cfg_ft.sp_taps),
+      .lts_count     (cfg_ft.lts_taps),
+      .sp_threshold  (cfg_ft.sp_threshold),
+      .cand_threshold(cand_threshold),
+      .lts_threshold (cfg_ft.lts_threshold),
+      .sp_taps       (cfg_ft_sp_taps),
+      .lts_taps      (cfg_ft_lts_taps),
+      .cand_taps     (cand_taps),
+      .cand_energy   (cand_energy),
+      .cand_load     (rotate_done),
+      .cand_ready    (cand_ready),
+      .res_valid     (res_valid),
+      .res_index     (res_index),
+      .res_line      (res_line),
+      .sp_valid      (sp_valid),
+      .sp_power      (sp_power),
+      .sp_limit      (sp_limit),
+      .sp_level      (sp_level),
+      .sp_above      (sp_above),
+      .sp_strong     (sp_strong),
+      .sp_code       (sp_code),
+      .sp_trunc      (sp_trunc),
+      .lts_valid     (lts_valid),
+      .lts_power     (lts_power),
+      .lts_trunc     (lts_trunc),
+      .lts_limit     (lts_limit),
+      .lts_above     (lts_above),
+      .lts_strong    (lts_strong),
+      .cand_valid    (cand_valid),
+      .cand_above    (cand_above)
   );
 
   // Span sums of both tests
@@ -307,6 +311,12 @@ module mgo_finetime
       .lts_sum       (span_lts_sum)
   );
 
+  // The candidate and its exception take a single result against W_sp times the threshold
+  assign sp_single = (sp_log2_q == '0) ? sp_above :
+      sp_valid && sp_power != '0 && {3'b000, sp_power} >= ({3'b000, sp_limit} << sp_log2_q);
+  assign cand_threshold = ({2'b00, cfg_ft.sp_threshold} << sp_log2_q) > 18'h0FFFF ? 16'hFFFF :
+      16'({2'b00, cfg_ft.sp_threshold} << sp_log2_q);
+
   // Single results at a span of one, else the span tests
   assign sp_hit = (sp_log2_q != '0) ? span_sp_above : sp_above;
   assign sp_hit_level = (sp_log2_q != '0) ? span_sp_level : sp_level;
@@ -320,15 +330,15 @@ module mgo_finetime
       phase_next >= lag_q - LagWidth'(PeriodSlack);
   assign quiet = since_next >= quiet_len_q;
 
-  // With tracking, quiet counts from the last strong result at any alignment
+  // With tracking, quiet counts from the last result above at any alignment
   assign track_next = (track_since_q == '1) ? track_since_q : track_since_q + 1'b1;
   assign track_prev_next = (track_prev_q == '1) ? track_prev_q : track_prev_q + 1'b1;
   assign track_new_burst = track_next >= blank_len_q;
 
-  // Strong results less than L/2 apart form one burst, which never keeps itself from being quiet
+  // Results above less than L/2 apart form one burst, which never keeps itself from being quiet
   assign peak_quiet = !track_q ? quiet :
       (track_new_burst ? track_next : track_prev_next) >= quiet_len_q;
-  assign strong_cross = sp_hit && sp_hit_level >= peak_max_q - level_t'(TrackDrop);
+  assign strong_cross = sp_hit_level >= peak_max_q - level_t'(TrackDrop);
 
   // A later peak lies on the period, reaches half the level of the previous one (two octaves of
   // |c|^2), or with tracking half the largest level in magnitude, and comes before the preamble
@@ -457,7 +467,7 @@ module mgo_finetime
     end
   end
 
-  // Results since the last strong short-preamble result
+  // Results since the last short-preamble result above
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       track_since_q <= '0;
@@ -466,14 +476,16 @@ module mgo_finetime
       track_since_q <= '0;
       track_prev_q  <= '0;
     end else if (res_valid && state_q == FtSearch) begin
-      track_since_q <= strong_cross ? '0 : track_next;
-      track_prev_q  <= (strong_cross && track_new_burst) ? track_next : track_prev_next;
+      track_since_q <= sp_hit ? '0 : track_next;
+      track_prev_q  <= (sp_hit && track_new_burst) ? track_next : track_prev_next;
     end
   end
 
   // Peak values and positions
-  // A span starts W - 1 positions before the kept result and needs no edge search
-  assign window_back = (lts_log2_q != '0) ? span_back_q : edge_offset;
+  // The edge of a span is searched over its own W - 1 positions and the D before them
+  assign edge_depth = (lts_log2_q == '0) ? cfg_ft.history_depth :
+      (7'(span_back_q) + 7'(cfg_ft.history_depth) > 7'(MaxEdgeDepth)) ? 6'(MaxEdgeDepth) :
+      span_back_q + cfg_ft.history_depth;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,9 +509,9 @@ module mgo_finetime
       end
       if (edge_done && best_kept_q) begin
         pending_start_q <= best_index_q - SampleIndexWidth'({lts_groups_q, 3'b000}) + 1'b1 -
-            SampleIndexWidth'(window_back) - SampleIndexWidth'(advance_q);
+            SampleIndexWidth'(edge_offset) - SampleIndexWidth'(advance_q);
         deadline_q <= best_index_q - SampleIndexWidth'({lts_groups_q, 3'b000}) + 1'b1 -
-            SampleIndexWidth'(window_back) - SampleIndexWidth'(advance_q) + SampleIndexWidth'(size_n_q) -
+            SampleIndexWidth'(edge_offset) - SampleIndexWidth'(advance_q) + SampleIndexWidth'(size_n_q) -
             SampleIndexWidth'(DeadlineMargin);
       end
       if (release_d) begin
@@ -529,7 +541,7 @@ module mgo_finetime
       .peak_power (lts_power),
       .fraction   (cfg_ft.edge_fraction),
       .search     (keep_q[1]),
-      .depth      (cfg_ft.history_depth),
+      .depth      (edge_depth),
       .span_log2  (lts_log2_q),
       .done       (edge_done),
       .offset     (edge_offset),
@@ -566,7 +578,7 @@ module mgo_finetime
   // Candidate: rotate the taps, then search
   assign coarse_run = state_q == FtConfirm || state_q == FtSearch;
   assign cand_peak_d = res_valid && cand_state_q == CandSearch && cand_valid && cand_above &&
-      !(state_q == FtConfirm && sp_above);
+      !(state_q == FtConfirm && sp_single);
 
   mgo_finetime_taprot u_taprot (
       .clk         (clk),

@@ -14,6 +14,7 @@ module mgo_finetime_corr
     input  logic          [              6:0] lts_count,
     input  logic          [             15:0] sp_threshold,
     input  logic          [             15:0] lts_threshold,
+    input  logic          [             15:0] cand_threshold,
     input  tap_t          [      NumTaps-1:0] sp_taps,
     input  tap_t          [      NumTaps-1:0] lts_taps,
     input  tap_t          [      NumTaps-1:0] cand_taps,
@@ -722,7 +723,7 @@ module mgo_finetime_corr
       op_b_d = operand_t'(energy_lts_q);
     end else if (te_cand_pending_q) begin
       op_d   = OpTeCand;
-      op_a_d = operand_t'(sp_threshold);
+      op_a_d = operand_t'(cand_threshold);
       op_b_d = operand_t'(energy_cand_q);
     end
   end

@@ -29,25 +29,33 @@ module mgo_finetime_edge
   typedef logic [FtCodeWidth-1:0] code_t;
 
   localparam int PushCopies = HistLength / 4;
+  localparam int SpanLeaves = 64;
+  localparam int MantWidth = 10;
   localparam int CompareSplit = 32;
 
-  code_t [   HistLength-1:0] hist_q;
-  logic  [   PushCopies-1:0] push_copy_q;
-  logic  [              1:0] busy_scaled_q;
-  logic                      busy_square_q;
-  logic  [    StepWidth-1:0] limit_step_q;
-  logic                      limit_ready_q;
-  logic                      limit_late_q;
-  logic  [ FtPowerWidth-1:0] peak_q;
-  logic  [FractionWidth-1:0] square_q;
-  logic  [  ScaledWidth-1:0] scaled_q;
-  logic  [  ScaledWidth-1:0] scaled_next;
-  code_t                     limit_code_q;
-  code_t                     limit_code_late_q;
-  code_t                     push_code;
-  code_t                     scaled_code;
-  logic                      flags_valid_q;
-  logic  [       MaxDepth:1] flags_q;
+  code_t [   HistLength-1:0]                  hist_q;
+  logic  [   PushCopies-1:0]                  push_copy_q;
+  logic  [              1:0]                  busy_scaled_q;
+  logic                                       busy_square_q;
+  logic  [    StepWidth-1:0]                  limit_step_q;
+  logic                                       limit_ready_q;
+  logic                                       limit_late_q;
+  logic  [ FtPowerWidth-1:0]                  peak_q;
+  logic  [FractionWidth-1:0]                  square_q;
+  logic  [  ScaledWidth-1:0]                  scaled_q;
+  logic  [  ScaledWidth-1:0]                  scaled_next;
+  code_t                                      limit_code_q;
+  code_t                                      limit_code_late_q;
+  code_t                                      push_code;
+  code_t                                      scaled_code;
+  logic                                       flags_valid_q;
+  logic  [       MaxDepth:1]                  flags_q;
+  logic                                       span_mode;
+  logic  [              1:0]                  limit_delay_q;
+  logic                                       limit_go;
+  logic  [ SpanLeaves*2-1:1][FtCodeWidth-1:0] max_node;
+  code_t                                      span_max_q;
+  logic  [ FtPowerWidth-1:0]                  peak_value;
 
   // Keep the latest codes, newest at 0. The shift follows each push by one cycle, through one enable
   // copy per four entries, each of which reads its own state so that synthesis keeps it.
@@ -90,6 +98,52 @@ module mgo_finetime_edge
     end
   end
 
+  // Value of a code, the 11 leading bits of the magnitude it stands for
+  function automatic logic [FtPowerWidth-1:0] code_value(code_t code);
+    if (code < FtCodeWidth'(1 << MantWidth)) begin
+      return FtPowerWidth'(code);
+    end
+    return FtPowerWidth'({1'b1, code[MantWidth-1:0]}) << (code[FtCodeWidth-1:MantWidth] - 1'b1);
+  endfunction
+
+  // Largest single result of a span, the new one and the W - 1 before it, one cycle after the new
+  // best while the history still holds the results before it
+  assign span_mode = span_log2 != '0;
+
+  always_comb begin
+    for (int leaf = 0; leaf < SpanLeaves; leaf++) begin
+      if (leaf == 0) begin
+        max_node[SpanLeaves+leaf] = push_code;
+      end else if (leaf < (1 << span_log2)) begin
+        max_node[SpanLeaves+leaf] = hist_q[leaf-1];
+      end else begin
+        max_node[SpanLeaves+leaf] = '0;
+      end
+    end
+    for (int node = SpanLeaves - 1; node >= 1; node--) begin
+      max_node[node] = (max_node[2*node] > max_node[2*node+1]) ? max_node[2*node] : max_node[2*node+1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_delay_q <= '0;
+    end else if (limit_start || limit_delay_q != '0) begin
+      limit_delay_q <= {limit_delay_q[0], limit_start && span_mode};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_max_q <= '0;
+    end else if (limit_delay_q[0]) begin
+      span_max_q <= max_node[1];
+    end
+  end
+
+  assign limit_go   = span_mode ? limit_delay_q[1] : limit_start;
+  assign peak_value = span_mode ? code_value(span_max_q) : peak_power;
+
   // Scale the peak by the squared fraction, most significant bit of the square first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,7 +152,7 @@ module mgo_finetime_edge
       limit_step_q  <= '0;
       limit_ready_q <= 1'b0;
       limit_late_q  <= 1'b0;
-    end else if (limit_start) begin
+    end else if (limit_go) begin
       busy_scaled_q <= '1;
       busy_square_q <= 1'b1;
       limit_step_q  <= '0;
@@ -128,13 +182,13 @@ module mgo_finetime_edge
       square_q <= '0;
       scaled_q <= '0;
     end else begin
-      if (limit_start) begin
-        peak_q   <= peak_power;
+      if (limit_go) begin
+        peak_q   <= peak_value;
         square_q <= FractionWidth'(fraction * fraction);
       end else if (busy_square_q) begin
         square_q <= square_q << 1;
       end
-      if (limit_start) begin
+      if (limit_go) begin
         scaled_q <= '0;
       end else begin
         if (busy_scaled_q[0]) begin

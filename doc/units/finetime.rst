@@ -81,6 +81,11 @@ integer arithmetic and is specified here bit for bit.
      - in
      - 16
      - FT_THRESH.SP_THRESHOLD and FT_THRESH.LTS_THRESHOLD
+   * - ``cand_threshold``
+     - in
+     - 16
+     - θ\ :sub:`cand`, the candidate threshold: SP_THRESHOLD, or the value that section Spans and preamble
+       tracking gives
    * - ``sp_taps``, ``lts_taps``
      - in
      - 64 × ``tap_t``
@@ -230,7 +235,7 @@ from the tables, and ``cand_load`` takes E\ :sub:`cand` = ``cand_energy``. The t
 
    TE_{sp} = \mathrm{SP\_THRESHOLD} \cdot E_{sp}, \qquad
    TE_{lts} = \mathrm{LTS\_THRESHOLD} \cdot E_{lts}, \qquad
-   TE_{cand} = \mathrm{SP\_THRESHOLD} \cdot E_{cand}
+   TE_{cand} = \theta_{cand} \cdot E_{cand}
 
 The tables and thresholds must be stable from ``start`` on, and the candidate taps from ``cand_load`` on. TE\
 :sub:`sp` and TE\ :sub:`lts` are in place before the first result with a full window.
@@ -367,8 +372,10 @@ for example a candidate result of array A, counts as zero, and so does a result 
    v = \mathrm{code}(S_{sp}) - \mathrm{code}(W_{sp} T_{sp})
 
 This test and level replace the single result in the confirmation and in the later peaks. The candidate keeps
-the single-result test, and so does the rule that a short-preamble result above T\ :sub:`sp` before the
-confirmation takes precedence over a candidate.
+a single-result test with the threshold product TE\ :sub:`cand` = min(65,535, W\ :sub:`sp` SP_THRESHOLD) E\
+:sub:`cand`, and the rule that a short-preamble result takes precedence over a candidate before the confirmation
+then needs \|c\ :sub:`sp`\|\ :sup:`2` ≥ W\ :sub:`sp` T\ :sub:`sp` and \|c\ :sub:`sp`\|\ :sup:`2` > 0. A
+lower SP_THRESHOLD for the span therefore leaves the candidate's noise rate as it was.
 
 **LTS span.** With W > 1 an LTS result is above when it is valid, S\ :sub:`lts` > 0 and S\ :sub:`lts` ≥ W
 T\ :sub:`lts`. The result of position n stands for the positions n − W + 1 to n and is eligible when
@@ -378,29 +385,33 @@ T\ :sub:`lts`. The result of position n stands for the positions n − W + 1 to 
    L \le n - W + 1 - n_{last}, \qquad n - n_{last} < L + N - 8
 
 The unit keeps the largest eligible S\ :sub:`lts` that is above, and H = 16 results without a larger one keep it
-at position n\ :sub:`p`. A later eligible result with a larger S\ :sub:`lts` replaces it, also after it has
-been kept, because every span carries a noise floor of about W/M that the ratio of 2.25 would have to overcome.
-No leading-edge search is made, and the window starts at
+at position n\ :sub:`p`, the newest position of the span. A later eligible result with a larger S\ :sub:`lts`
+replaces it, also after it has been kept, because every span carries a noise floor of about W/M that the ratio
+of 2.25 would have to overcome. The span decides presence and the peak, and the leading edge places the window.
+The edge search works as for a single result with n\ :sub:`p`, but it compares D' = min(63, W − 1 +
+HISTORY_DEPTH) positions and takes the limit from the largest single result of the span:
 
 .. math::
 
-   s = n_p - W + 1 - \mathrm{TIMING\_ADVANCE} \pmod{2^{20}}
+   \lambda = \left\lfloor \frac{t(|c|^2_{max}) \cdot \mathrm{EDGE\_FRACTION}^2}{2^{16}} \right\rfloor, \qquad
+   |c|^2_{max} = \max_{0 \le j < W} |c_{lts}(n_p - j)|^2
 
-On a single path at t\ :sub:`0` every span that contains the path has nearly the same sum, so s lies from t\
-:sub:`0` − W + 1 − TIMING_ADVANCE to t\ :sub:`0` − TIMING_ADVANCE. The NO_LTS rule is unchanged.
+The window then starts at s = n\ :sub:`p` − k − TIMING_ADVANCE as above. Because the strongest result of the
+span reaches its own limit, k is at least the distance from n\ :sub:`p` back to it, and a weaker first path up
+to D' positions before n\ :sub:`p` is found even when a later path is stronger. The NO_LTS rule is unchanged.
 
 **Preamble tracking.** With TRACK set:
 
 * A later short-preamble peak needs v ≥ v\ :sub:`max` − 1024 in place of v ≥ v\ :sub:`prev` − 2048, where v\
   :sub:`max` is the largest level of the confirming result and of the peaks accepted since. A weak crossing on
   the period after the preamble then does not move the LTS search.
-* The preamble is quiet when q ≥ ⌊5L/4⌋, which replaces r ≥ ⌊5L/4⌋ in the later-peak rule. A result is
-  strong when it is above with v ≥ v\ :sub:`max` − 1024 at any alignment, v\ :sub:`max` as it stood before
-  that result. The unit keeps k\ :sub:`1`, the last strong result, and k\ :sub:`0`. The confirming result sets
-  both. A later strong result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then
-  k\ :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0`
-  otherwise, both taken before k updates them. A preamble whose peaks wander off the period on a spread channel
-  therefore does not look quiet, while a burst of strong results after the preamble does not keep itself alive.
+* The preamble is quiet when q ≥ ⌊5L/4⌋, which replaces r ≥ ⌊5L/4⌋ in the later-peak rule. The unit keeps
+  k\ :sub:`1`, the last short-preamble result that is above at any alignment, and k\ :sub:`0`. The confirming
+  result sets both. A later result above at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥
+  ⌊L/2⌋, and then k\ :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k −
+  k\ :sub:`0` otherwise, both taken before k updates them. A preamble whose peaks wander off the period, or
+  drop in level across a gain step, therefore does not look quiet, while a burst of results above after the
+  preamble does not keep itself alive.
 * The window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a
   crossing after the preamble never holds it past its deadline.
 
@@ -505,7 +516,7 @@ Timing rules
 
 The window must be decided before sample s + N − 1 leaves the derotator, and the last coarse refresh must be in
 place before the first window sample is derotated. With G the guard length, D' = HISTORY_DEPTH when W = 1 and
-D' = W − 1 otherwise, these hold when the following hold at every FFT size in use:
+D' = min(63, W − 1 + HISTORY_DEPTH) otherwise, these hold when the following hold at every FFT size in use:
 
 .. math::
 
@@ -541,6 +552,11 @@ Limitations
   after L + N − 8 results. The packet is received only through a new trigger on the rest of its preamble. The
   top-level run ``false_alarm_then_packet`` (receiver 1, N = 256, an interferer 60 samples before the packet)
   shows this case.
+* On a channel whose delay spread is several periods L long, a short-preamble result carries a small part of
+  the energy even with a span, so the chain of peaks can stop inside the preamble and the LTS range end before
+  LTS1.
+* At N = 128 with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, so a first path
+  more than 15 samples before a stronger one is not reached by the edge search.
 * In the synthesis of ``make synth`` the unit maps to about 129,000 cells, of which about 69,000 are buffers,
   against a budget of 40,000. Its logic area puts it in the largest wire-load class that abc selects, which
   buffers almost every net with more than three loads. With each submodule mapped on its own it is about
@@ -559,6 +575,8 @@ the next raw sample on, as the sequencer and derotator do. The testbench also mo
 port.
 
 Every window must start at the first path's LTS1 position minus the advance and be decided before its deadline.
+With an LTS span the window must start no earlier than the first path minus the CP and no later than the first
+path whose magnitude reaches half that of the strongest.
 Every coarse refresh is compared with angle(A)/(2πL) in double precision over the raw samples between the
 observed peaks, within 2\ :sup:`14`/L + 1,100 words. The coarse term must end within a quarter bin of the true
 offset, the derotator frequency must be the same over LTS1 and LTS2, and the fine frequency and noise are compared
@@ -593,6 +611,15 @@ samples.
    * - ``finetime_no_lts``
      - A short preamble with no training field, and a packet whose LTS1 is replaced by data. Both end in
        NO_LTS, the second without a window from the LTS2 peak
+   * - ``finetime_span128``
+     - The N = 128, CP = 32 setting for dispersive channels (W = 8, D = 8, TIMING_ADVANCE 4): two and three
+       paths, a path 6 samples before a stronger one, exponential profiles of RMS CP/8 at 10 dB and CP/4 at 20
+       and 10 dB (+0.2 bin), and TRACK alone on the two-path channel with the exact window check
+   * - ``finetime_span1024``
+     - The N = 1,024, CP = 256 setting (W = 64, D = 0, TIMING_ADVANCE 63): two and three paths, a path 48
+       samples before a stronger one, and RMS CP/8 at 20 dB
+   * - ``finetime_span1024_cp4``
+     - The same setting with RMS CP/4 (64 samples) at 20 dB
    * - ``finetime_candidate``
      - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm within
        70 samples of the preamble. A candidate on noise, one whose Δ is forced to zero at +0.012, and one on the

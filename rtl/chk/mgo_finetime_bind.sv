@@ -39,6 +39,11 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .span_lts_sum            (u_span.lts_sum_q),
     .span_lts_leave          (u_span.lts_leave),
     .track                   (track_q),
+    .span_fill               (u_span.fill_q),
+    .span_sp_log2            (sp_log2_q),
+    .span_lts_log2           (lts_log2_q),
+    .span_sp_hist            (u_span.sp_hist_q),
+    .span_lts_hist           (u_edge.hist_q[63:0]),
     .release_now             (release_d),
     .release_index           (res_index),
     .release_start           (pending_start_q)

@@ -3,50 +3,55 @@
 module mgo_finetime_chk
   import mgo_pkg::*;
 (
-    input logic                             clk,
+    input logic                                              clk,
     // The reset clears the checker flops and disables the properties, so it is used both ways.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                             rst_n,
+    input logic                                              rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                             derot_ft_sample_valid,
-    input logic                             ing_ft_sample_valid,
-    input logic                             seq_ft_start,
-    input logic                             seq_ft_stop,
-    input logic                             seq_ft_candidate,
-    input logic                             ft_seq_candidate_confirm,
-    input logic                             ft_seq_candidate_fail,
-    input logic                             ft_x_sp_peak,
-    input logic                             ft_seq_confirm,
-    input logic                             ft_seq_abort,
-    input cause_e                           ft_seq_abort_cause,
-    input logic                             ft_x_coarse_valid,
-    input logic                             ft_x_window_valid,
-    input logic                             ft_fft_delay_req,
-    input logic                             ft_x_fine_valid,
-    input fft_size_e                        cfg_ft_size,
-    input logic                             res_valid,
-    input logic                             coarse_run,
-    input logic          [             3:0] raw_count,
-    input logic                             raw_have,
-    input logic                             slot_run,
-    input logic          [             2:0] slot,
-    input logic                             line_shift,
-    input logic                             a_cand,
-    input logic                             b_cand,
-    input logic                             angle_start,
-    input logic                             angle_busy,
-    input logic          [             3:0] coarse_stages,
-    input logic          [             7:0] fine_stages,
-    input logic          [             5:0] corr_stages,
-    input logic                             span_rebase,
-    input logic          [FtPowerWidth+2:0] span_sp_sum,
-    input logic          [FtPowerWidth+2:0] span_sp_leave,
-    input logic          [ FtSpanWidth-1:0] span_lts_sum,
-    input logic          [ FtSpanWidth-1:0] span_lts_leave,
-    input logic                             track,
-    input logic                             release_now,
-    input sample_index_t                    release_index,
-    input sample_index_t                    release_start
+    input logic                                              derot_ft_sample_valid,
+    input logic                                              ing_ft_sample_valid,
+    input logic                                              seq_ft_start,
+    input logic                                              seq_ft_stop,
+    input logic                                              seq_ft_candidate,
+    input logic                                              ft_seq_candidate_confirm,
+    input logic                                              ft_seq_candidate_fail,
+    input logic                                              ft_x_sp_peak,
+    input logic                                              ft_seq_confirm,
+    input logic                                              ft_seq_abort,
+    input cause_e                                            ft_seq_abort_cause,
+    input logic                                              ft_x_coarse_valid,
+    input logic                                              ft_x_window_valid,
+    input logic                                              ft_fft_delay_req,
+    input logic                                              ft_x_fine_valid,
+    input fft_size_e                                         cfg_ft_size,
+    input logic                                              res_valid,
+    input logic                                              coarse_run,
+    input logic          [             3:0]                  raw_count,
+    input logic                                              raw_have,
+    input logic                                              slot_run,
+    input logic          [             2:0]                  slot,
+    input logic                                              line_shift,
+    input logic                                              a_cand,
+    input logic                                              b_cand,
+    input logic                                              angle_start,
+    input logic                                              angle_busy,
+    input logic          [             3:0]                  coarse_stages,
+    input logic          [             7:0]                  fine_stages,
+    input logic          [             5:0]                  corr_stages,
+    input logic                                              span_rebase,
+    input logic          [FtPowerWidth+2:0]                  span_sp_sum,
+    input logic          [FtPowerWidth+2:0]                  span_sp_leave,
+    input logic          [ FtSpanWidth-1:0]                  span_lts_sum,
+    input logic          [ FtSpanWidth-1:0]                  span_lts_leave,
+    input logic                                              track,
+    input logic          [             6:0]                  span_fill,
+    input logic          [             1:0]                  span_sp_log2,
+    input logic          [             2:0]                  span_lts_log2,
+    input logic          [             7:0][FtCodeWidth-1:0] span_sp_hist,
+    input logic          [            63:0][FtCodeWidth-1:0] span_lts_hist,
+    input logic                                              release_now,
+    input sample_index_t                                     release_index,
+    input sample_index_t                                     release_start
 );
 
   localparam int SampleSlot = 8;
@@ -227,6 +232,44 @@ module mgo_finetime_chk
   a_coarse_after_peaks :
   assert property (@(posedge clk) disable iff (!rst_n) ft_x_coarse_valid |-> peaks_q >= 2'd2 && !window_seen_q)
   else $error("mgo_finetime_chk: coarse refresh after %0d peaks", peaks_q);
+
+  // Each span sum equals the values of the codes in its history since the start
+  function automatic logic [FtPowerWidth-1:0] code_value(logic [FtCodeWidth-1:0] code);
+    if (code < FtCodeWidth'(1024)) begin
+      return FtPowerWidth'(code);
+    end
+    return FtPowerWidth'({1'b1, code[9:0]}) << (code[FtCodeWidth-1:10] - 1'b1);
+  endfunction
+
+  logic [FtPowerWidth+2:0] span_sp_expected;
+  logic [ FtSpanWidth-1:0] span_lts_expected;
+
+  always_comb begin
+    span_sp_expected  = '0;
+    span_lts_expected = '0;
+    for (int entry = 0; entry < 8; entry++) begin
+      if (entry < (1 << span_sp_log2) && 7'(entry) < span_fill) begin
+        span_sp_expected = span_sp_expected + (FtPowerWidth + 3)'(code_value(span_sp_hist[entry]));
+      end
+    end
+    for (int entry = 0; entry < 64; entry++) begin
+      if (entry < (1 << span_lts_log2) && 7'(entry) < span_fill) begin
+        span_lts_expected = span_lts_expected + FtSpanWidth'(code_value(span_lts_hist[entry]));
+      end
+    end
+  end
+
+  a_span_sums :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    span_rebase |-> span_sp_sum == span_sp_expected && span_lts_sum == span_lts_expected)
+  else
+    $error(
+        "mgo_finetime_chk: span sums %0d and %0d, history gives %0d and %0d",
+        span_sp_sum,
+        span_lts_sum,
+        span_sp_expected,
+        span_lts_expected
+    );
 
   // A span sum always holds the value that leaves it
   a_span_leave :

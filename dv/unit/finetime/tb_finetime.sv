@@ -410,7 +410,8 @@ module tb_finetime;
   typedef enum {
     ChannelTwoPath,
     ChannelThreePath,
-    ChannelExponential
+    ChannelExponential,
+    ChannelLateStrong
   } channel_e;
 
   // One packet of a case
@@ -540,6 +541,11 @@ module tb_finetime;
         path_re[0] = 0.6;
         path_re[job.cp*5/32] = 1.0;
         path_im[path_count-1] = 0.5;
+      end
+      ChannelLateStrong: begin
+        path_count = job.cp * 3 / 16 + 1;
+        path_re[0] = $sqrt(0.3);
+        path_re[path_count-1] = 1.0;
       end
       ChannelExponential: begin
         path_count = int'($ceil(job.decay * 5.0)) + 1;
@@ -979,10 +985,12 @@ module tb_finetime;
       job.lts_taps = 32;
       job.span_log2 = 3;
       job.lts_threshold = 'h11E6;
-      job.advance = 12;
+      job.depth = 8;
+      job.advance = 4;
     end else begin
       job.span_log2 = 6;
       job.lts_threshold = 'h05C0;
+      job.depth = 0;
       job.advance = 63;
     end
     return job;
@@ -1012,6 +1020,7 @@ module tb_finetime;
       "span128": begin
         jobs.push_back(span_job(Fft128, ChannelTwoPath, 0.0, 20.0, "N=128 span two-path"));
         jobs.push_back(span_job(Fft128, ChannelThreePath, 0.0, 20.0, "N=128 span three-path"));
+        jobs.push_back(span_job(Fft128, ChannelLateStrong, 0.0, 20.0, "N=128 span stronger path 6 later"));
         jobs.push_back(span_job(Fft128, ChannelExponential, 4.3244, 10.0, "N=128 span RMS CP/8 10 dB"));
         jobs.push_back(span_job(Fft128, ChannelExponential, 11.8607, 20.0, "N=128 span RMS CP/4"));
         job = span_job(Fft128, ChannelExponential, 11.8607, 10.0, "N=128 span RMS CP/4 10 dB offset");
@@ -1025,7 +1034,10 @@ module tb_finetime;
       "span1024": begin
         jobs.push_back(span_job(Fft1024, ChannelTwoPath, 0.0, 20.0, "N=1024 span two-path"));
         jobs.push_back(span_job(Fft1024, ChannelThreePath, 0.0, 20.0, "N=1024 span three-path"));
+        jobs.push_back(span_job(Fft1024, ChannelLateStrong, 0.0, 20.0, "N=1024 span stronger path 48 later"));
         jobs.push_back(span_job(Fft1024, ChannelExponential, 35.0251, 20.0, "N=1024 span RMS CP/8"));
+      end
+      "span1024_cp4": begin
         jobs.push_back(span_job(Fft1024, ChannelExponential, 101.0753, 20.0, "N=1024 span RMS CP/4"));
       end
       "timing1024": begin

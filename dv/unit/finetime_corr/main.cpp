@@ -339,6 +339,7 @@ class Bench {
     top_->sp_count = settings.sp_field;
     top_->lts_count = settings.lts_field;
     top_->sp_threshold = settings.sp_threshold;
+    top_->cand_threshold = settings.sp_threshold;
     top_->lts_threshold = settings.lts_threshold;
     set_taps(top_->sp_taps, settings.sp);
     set_taps(top_->lts_taps, settings.lts);
