@@ -50,7 +50,7 @@ module mgo_finetime
   localparam int LagMax = 128;
   localparam int DistWidth = CountWidth + 2;
   localparam int HalfMagnitude = 2048;
-  localparam int TrackDrop = 1024;
+  localparam int TrackDrop = 1536;
   localparam int MaxSpanLog2 = 6;
   localparam int MaxEdgeDepth = 63;
 
@@ -119,6 +119,7 @@ module mgo_finetime
   span_t                             lts_value;
   logic                              level_kept;
   logic                              strong_cross;
+  logic                              track_cross;
   logic                              sp_single;
   logic          [             15:0] cand_threshold;
   logic                              sp_above;
@@ -330,7 +331,7 @@ module mgo_finetime
       phase_next >= lag_q - LagWidth'(PeriodSlack);
   assign quiet = since_next >= quiet_len_q;
 
-  // With tracking, quiet counts from the last result above at any alignment
+  // With tracking, quiet counts from the last result above near the period
   assign track_next = (track_since_q == '1) ? track_since_q : track_since_q + 1'b1;
   assign track_prev_next = (track_prev_q == '1) ? track_prev_q : track_prev_q + 1'b1;
   assign track_new_burst = track_next >= blank_len_q;
@@ -340,9 +341,14 @@ module mgo_finetime
       (track_new_burst ? track_next : track_prev_next) >= quiet_len_q;
   assign strong_cross = sp_hit_level >= peak_max_q - level_t'(TrackDrop);
 
+  // Only results above near the period of the last peak, in the window that array A serves around
+  // it, keep the preamble alive
+  assign track_cross = sp_hit &&
+      (phase_next >= lag_q - LagWidth'(PeriodSlack) || phase_next <= cand_guard_q);
+
   // A later peak lies on the period, reaches half the level of the previous one (two octaves of
-  // |c|^2), or with tracking half the largest level in magnitude, and comes before the preamble
-  // has gone quiet behind a kept LTS peak.
+  // |c|^2), or with tracking 1.5 octaves of |c|^2 below the largest level, and comes before the
+  // preamble has gone quiet behind a kept LTS peak.
   assign level_kept = track_q ? strong_cross :
       sp_hit_level >= peak_level_q - level_t'(HalfMagnitude);
   assign sp_peak_d = res_valid && sp_hit &&
@@ -476,8 +482,8 @@ module mgo_finetime
       track_since_q <= '0;
       track_prev_q  <= '0;
     end else if (res_valid && state_q == FtSearch) begin
-      track_since_q <= sp_hit ? '0 : track_next;
-      track_prev_q  <= (sp_hit && track_new_burst) ? track_next : track_prev_next;
+      track_since_q <= track_cross ? '0 : track_next;
+      track_prev_q  <= (track_cross && track_new_burst) ? track_next : track_prev_next;
     end
   end
 

@@ -402,16 +402,17 @@ to D' positions before n\ :sub:`p` is found even when a later path is stronger. 
 
 **Preamble tracking.** With TRACK set:
 
-* A later short-preamble peak needs v ≥ v\ :sub:`max` − 1024 in place of v ≥ v\ :sub:`prev` − 2048, where v\
+* A later short-preamble peak needs v ≥ v\ :sub:`max` − 1536 in place of v ≥ v\ :sub:`prev` − 2048, where v\
   :sub:`max` is the largest level of the confirming result and of the peaks accepted since. A weak crossing on
   the period after the preamble then does not move the LTS search.
-* The preamble is quiet when q ≥ ⌊5L/4⌋, which replaces r ≥ ⌊5L/4⌋ in the later-peak rule. The unit keeps
-  k\ :sub:`1`, the last short-preamble result that is above at any alignment, and k\ :sub:`0`. The confirming
-  result sets both. A later result above at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥
-  ⌊L/2⌋, and then k\ :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k −
-  k\ :sub:`0` otherwise, both taken before k updates them. A preamble whose peaks wander off the period, or
-  drop in level across a gain step, therefore does not look quiet, while a burst of results above after the
-  preamble does not keep itself alive.
+* The preamble is quiet when q ≥ ⌊5L/4⌋, which replaces r ≥ ⌊5L/4⌋ in the later-peak rule. A result counts
+  for q when it is above and r mod L lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last accepted peak as
+  above. The unit keeps k\ :sub:`1`, the last such result, and k\ :sub:`0`. The confirming result sets both. A
+  later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\
+  :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0`
+  otherwise, both taken before k updates them. A preamble whose peaks wander a few samples off the period, or
+  drop in level across a gain step, therefore does not look quiet, while crossings elsewhere in the LTS and a
+  burst of them near the period do not keep it alive.
 * The window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a
   crossing after the preamble never holds it past its deadline.
 
