@@ -105,9 +105,9 @@ module mgo_finetime
   level_t                            peak_level_q;
   level_t                            peak_max_q;
   logic          [  FtCodeWidth-1:0] sp_code;
-  logic          [ FtPowerWidth-1:0] sp_trunc;
-  logic          [ FtPowerWidth-1:0] lts_trunc;
-  logic          [ FtPowerWidth-1:0] lts_limit;
+  logic          [ FtPowerWidth+2:0] sp_span_base;
+  logic          [ FtPowerWidth+2:0] sp_span_sum;
+  span_t                             lts_span_base;
   logic          [  FtCodeWidth-1:0] lts_leave_code;
   logic                              span_sp_above;
   level_t                            span_sp_level;
@@ -118,7 +118,7 @@ module mgo_finetime
   logic                              lts_hit;
   span_t                             lts_value;
   logic                              level_kept;
-  logic                              strong_cross;
+  logic                              near_max;
   logic                              track_cross;
   logic                              sp_single;
   logic          [             15:0] cand_threshold;
@@ -279,18 +279,25 @@ module mgo_finetime
       .sp_above      (sp_above),
       .sp_strong     (sp_strong),
       .sp_code       (sp_code),
-      .sp_trunc      (sp_trunc),
       .lts_valid     (lts_valid),
       .lts_power     (lts_power),
-      .lts_trunc     (lts_trunc),
-      .lts_limit     (lts_limit),
+
       .lts_above     (lts_above),
       .lts_strong    (lts_strong),
       .cand_valid    (cand_valid),
-      .cand_above    (cand_above)
+      .cand_above    (cand_above),
+      .sp_span_log2  (sp_log2_q),
+      .lts_span_log2 (lts_log2_q),
+      .sp_span_base  (sp_span_base),
+      .lts_span_base (lts_span_base),
+      .sp_span_sum   (sp_span_sum),
+      .sp_span_above (span_sp_above),
+      .sp_span_level (span_sp_level),
+      .lts_span_sum  (span_lts_sum),
+      .lts_span_above(span_lts_above)
   );
 
-  // Span sums of both tests
+  // Bases of both span sums
   mgo_finetime_span u_span (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -298,18 +305,12 @@ module mgo_finetime
       .res_valid     (res_valid),
       .sp_log2       (sp_log2_q),
       .lts_log2      (lts_log2_q),
-      .sp_valid      (sp_valid),
       .sp_code       (sp_code),
-      .sp_trunc      (sp_trunc),
-      .sp_limit      (sp_limit),
-      .lts_valid     (lts_valid),
-      .lts_trunc     (lts_trunc),
-      .lts_limit     (lts_limit),
+      .sp_sum        (sp_span_sum),
+      .lts_sum       (span_lts_sum),
       .lts_leave_code(lts_leave_code),
-      .sp_above      (span_sp_above),
-      .sp_level      (span_sp_level),
-      .lts_above     (span_lts_above),
-      .lts_sum       (span_lts_sum)
+      .sp_base       (sp_span_base),
+      .lts_base      (lts_span_base)
   );
 
   // The candidate and its exception take a single result against W_sp times the threshold
@@ -339,7 +340,7 @@ module mgo_finetime
   // Results above less than L/2 apart form one burst, which never keeps itself from being quiet
   assign peak_quiet = !track_q ? quiet :
       (track_new_burst ? track_next : track_prev_next) >= quiet_len_q;
-  assign strong_cross = sp_hit_level >= peak_max_q - level_t'(TrackDrop);
+  assign near_max = sp_hit_level >= peak_max_q - level_t'(TrackDrop);
 
   // Only results above near the period of the last peak, in the window that array A serves around
   // it, keep the preamble alive
@@ -349,8 +350,7 @@ module mgo_finetime
   // A later peak lies on the period, reaches half the level of the previous one (two octaves of
   // |c|^2), or with tracking 1.5 octaves of |c|^2 below the largest level, and comes before the
   // preamble has gone quiet behind a kept LTS peak.
-  assign level_kept = track_q ? strong_cross :
-      sp_hit_level >= peak_level_q - level_t'(HalfMagnitude);
+  assign level_kept = track_q ? near_max : sp_hit_level >= peak_level_q - level_t'(HalfMagnitude);
   assign sp_peak_d = res_valid && sp_hit &&
       (state_q == FtConfirm ||
        (state_q == FtSearch && since_next >= blank_len_q && on_period && level_kept &&

@@ -31,15 +31,22 @@ module mgo_finetime_corr
     output logic                              sp_above,
     output logic                              sp_strong,
     output logic          [  FtCodeWidth-1:0] sp_code,
-    output logic          [ FtPowerWidth-1:0] sp_trunc,
     output logic                              lts_valid,
     output logic          [ FtPowerWidth-1:0] lts_power,
-    output logic          [ FtPowerWidth-1:0] lts_trunc,
-    output logic          [ FtPowerWidth-1:0] lts_limit,
-    output logic                              lts_above,
-    output logic                              lts_strong,
-    output logic                              cand_valid,
-    output logic                              cand_above
+
+    output logic                           lts_above,
+    output logic                           lts_strong,
+    output logic                           cand_valid,
+    output logic                           cand_above,
+    input  logic        [             1:0] sp_span_log2,
+    input  logic        [             2:0] lts_span_log2,
+    input  logic        [FtPowerWidth+2:0] sp_span_base,
+    input  logic        [ FtSpanWidth-1:0] lts_span_base,
+    output logic        [FtPowerWidth+2:0] sp_span_sum,
+    output logic                           sp_span_above,
+    output logic signed [FtLevelWidth-1:0] sp_span_level,
+    output logic        [ FtSpanWidth-1:0] lts_span_sum,
+    output logic                           lts_span_above
 );
 
   localparam int QWidth = 12;
@@ -64,6 +71,7 @@ module mgo_finetime_corr
   localparam int NumParts = (OperandWidth + SplitWidth - 1) / SplitWidth;
   localparam int PartWidth = OperandWidth + SplitWidth + 1;
   localparam int ThresholdShift = 16;
+  localparam int SpanSpWidth = FtPowerWidth + 3;
   localparam int ResultStage = 19;
   localparam int TapSquareWidth = 2 * TapWidth;
   localparam int ShiftCopies = NumTaps / 2;
@@ -173,22 +181,33 @@ module mgo_finetime_corr
   endfunction
 
   // Configuration
-  logic [           3:0] sp_groups;
-  logic [           3:0] lts_groups;
-  logic [ FillWidth-1:0] sp_length;
-  logic [ FillWidth-1:0] lts_length;
+  logic [            3:0] sp_groups;
+  logic [            3:0] lts_groups;
+  logic [  FillWidth-1:0] sp_length;
+  logic [  FillWidth-1:0] lts_length;
 
   // Strobe age, bit n set n cycles after a strobe
-  logic [ ResultStage:1] age_q;
-  logic                  strobe;
+  logic [  ResultStage:1] age_q;
+  logic                   strobe;
 
   // Scale
-  logic [CountWidth-1:0] count_q;
-  logic                  line_now;
-  logic [ FillWidth-1:0] fill_q;
-  logic [ FillWidth-1:0] fill_next;
-  logic [ScaleWidth-1:0] scale_sum_q;
-  logic [ShiftWidth-1:0] shift_q;
+  logic [ CountWidth-1:0] count_q;
+  logic                   line_now;
+  logic [  FillWidth-1:0] fill_q;
+  logic [  FillWidth-1:0] fill_next;
+  logic [ ScaleWidth-1:0] scale_sum_q;
+  logic [ ShiftWidth-1:0] shift_q;
+
+  // Span stages
+  logic                   span_a_ok;
+  logic                   span_b_ok;
+  logic [SpanSpWidth-1:0] span_sp_limit;
+  logic [FtSpanWidth-1:0] span_lts_limit;
+  logic [SpanSpWidth-1:0] span_sp_pre_q;
+  logic [FtCodeWidth-1:0] span_sum_code;
+  logic [FtCodeWidth-1:0] span_sum_code_q;
+  logic [FtCodeWidth-1:0] span_limit_code;
+  logic [FtSpanWidth-1:0] span_lts_pre_q;
 
   // Keep the 11 leading bits of a magnitude, which is the value of its code
   function automatic logic [FtPowerWidth-1:0] leading_bits(logic [FtPowerWidth-1:0] value);
@@ -898,6 +917,61 @@ module mgo_finetime_corr
   );
   assign strong_b = {1'b0, power_b_q} >= {limit_now, 1'b0} && power_b_q != '0;
 
+  // Span sums, formed while the result moves to the output stage: the short-preamble sum two
+  // stages before it, its code one stage before it, the LTS sum one stage before it, and both tests
+  // in the output stage, so that the search sees registered flags only
+  assign span_a_ok = !tag_res_q.a_cand && tag_res_q.sp_full;
+  assign span_b_ok = !tag_res_q.b_cand && tag_res_q.lts_full;
+  assign span_sp_limit = SpanSpWidth'(limit_a_q) << sp_span_log2;
+  assign span_lts_limit = FtSpanWidth'(limit_now) << lts_span_log2;
+
+  mgo_finetime_code #(
+      .ValueWidth(SpanSpWidth)
+  ) u_span_sum_code (
+      .value(span_sp_pre_q),
+      .code (span_sum_code)
+  );
+
+  mgo_finetime_code #(
+      .ValueWidth(SpanSpWidth)
+  ) u_span_limit_code (
+      .value(span_sp_limit),
+      .code (span_limit_code)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_sp_pre_q   <= '0;
+      span_sum_code_q <= '0;
+      span_lts_pre_q  <= '0;
+    end else begin
+      if (age_q[ResultStage-2]) begin
+        span_sp_pre_q <= sp_span_base + (span_a_ok ? SpanSpWidth'(leading_bits(power_a_q)) : '0);
+      end
+      if (age_q[ResultStage-1]) begin
+        span_sum_code_q <= span_sum_code;
+        span_lts_pre_q  <= lts_span_base + (span_b_ok ? FtSpanWidth'(leading_bits(power_b_q)) : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_span_sum    <= '0;
+      sp_span_above  <= 1'b0;
+      sp_span_level  <= '0;
+      lts_span_sum   <= '0;
+      lts_span_above <= 1'b0;
+    end else if (age_q[ResultStage]) begin
+      sp_span_sum <= span_sp_pre_q;
+      sp_span_above <= span_a_ok && span_sp_pre_q != '0 && span_sp_pre_q >= span_sp_limit;
+      sp_span_level  <= span_a_ok ?
+          FtLevelWidth'(span_sum_code_q) - FtLevelWidth'(span_limit_code) : '0;
+      lts_span_sum <= span_lts_pre_q;
+      lts_span_above <= span_b_ok && span_lts_pre_q != '0 && span_lts_pre_q >= span_lts_limit;
+    end
+  end
+
   // Results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -920,11 +994,9 @@ module mgo_finetime_corr
       sp_above   <= 1'b0;
       sp_strong  <= 1'b0;
       sp_code    <= '0;
-      sp_trunc   <= '0;
       lts_valid  <= 1'b0;
       lts_power  <= '0;
-      lts_trunc  <= '0;
-      lts_limit  <= '0;
+
       lts_above  <= 1'b0;
       lts_strong <= 1'b0;
       cand_valid <= 1'b0;
@@ -940,11 +1012,9 @@ module mgo_finetime_corr
       sp_above <= !tag_res_q.a_cand && tag_res_q.sp_full && above_a_q;
       sp_strong <= !tag_res_q.a_cand && tag_res_q.sp_full && strong_a_q;
       sp_code <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? power_code_a : '0;
-      sp_trunc <= (!tag_res_q.a_cand && tag_res_q.sp_full) ? leading_bits(power_a_q) : '0;
       lts_valid <= !tag_res_q.b_cand && tag_res_q.lts_full;
       lts_power <= (!tag_res_q.b_cand && tag_res_q.lts_full) ? power_b_q : '0;
-      lts_trunc <= (!tag_res_q.b_cand && tag_res_q.lts_full) ? leading_bits(power_b_q) : '0;
-      lts_limit <= (!tag_res_q.b_cand && tag_res_q.lts_full) ? limit_now : '0;
+
       lts_above <= !tag_res_q.b_cand && tag_res_q.lts_full && above_b;
       lts_strong <= !tag_res_q.b_cand && tag_res_q.lts_full && strong_b;
       cand_valid <= (tag_res_q.a_cand || tag_res_q.b_cand) && tag_res_q.sp_full;

@@ -30,6 +30,7 @@ module mgo_finetime_edge
 
   localparam int PushCopies = HistLength / 4;
   localparam int SpanLeaves = 64;
+  localparam int SpanGroups = 8;
   localparam int MantWidth = 10;
   localparam int CompareSplit = 32;
 
@@ -51,7 +52,9 @@ module mgo_finetime_edge
   logic                                       flags_valid_q;
   logic  [       MaxDepth:1]                  flags_q;
   logic                                       span_mode;
-  logic  [              1:0]                  limit_delay_q;
+  logic  [              2:0]                  limit_delay_q;
+  code_t [   SpanGroups-1:0]                  group_max_q;
+  logic  [ SpanGroups*2-1:1][FtCodeWidth-1:0] group_node;
   logic                                       limit_go;
   logic  [ SpanLeaves*2-1:1][FtCodeWidth-1:0] max_node;
   code_t                                      span_max_q;
@@ -106,8 +109,8 @@ module mgo_finetime_edge
     return FtPowerWidth'({1'b1, code[MantWidth-1:0]}) << (code[FtCodeWidth-1:MantWidth] - 1'b1);
   endfunction
 
-  // Largest single result of a span, the new one and the W - 1 before it, one cycle after the new
-  // best while the history still holds the results before it
+  // Largest single result of a span, the new one and the W - 1 before it. The tree runs over two
+  // cycles from the one after the new best, while the history still holds the results before it.
   assign span_mode = span_log2 != '0;
 
   always_comb begin
@@ -120,8 +123,22 @@ module mgo_finetime_edge
         max_node[SpanLeaves+leaf] = '0;
       end
     end
-    for (int node = SpanLeaves - 1; node >= 1; node--) begin
+    for (int node = SpanLeaves - 1; node >= SpanGroups; node--) begin
       max_node[node] = (max_node[2*node] > max_node[2*node+1]) ? max_node[2*node] : max_node[2*node+1];
+    end
+    for (int node = 1; node < SpanGroups; node++) begin
+      max_node[node] = '0;
+    end
+  end
+
+  always_comb begin
+    group_node = '0;
+    for (int group = 0; group < SpanGroups; group++) begin
+      group_node[SpanGroups+group] = group_max_q[group];
+    end
+    for (int node = SpanGroups - 1; node >= 1; node--) begin
+      group_node[node] = (group_node[2*node] > group_node[2*node+1]) ? group_node[2*node] :
+          group_node[2*node+1];
     end
   end
 
@@ -129,19 +146,27 @@ module mgo_finetime_edge
     if (!rst_n) begin
       limit_delay_q <= '0;
     end else if (limit_start || limit_delay_q != '0) begin
-      limit_delay_q <= {limit_delay_q[0], limit_start && span_mode};
+      limit_delay_q <= {limit_delay_q[1:0], limit_start && span_mode};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      span_max_q <= '0;
-    end else if (limit_delay_q[0]) begin
-      span_max_q <= max_node[1];
+      group_max_q <= '0;
+      span_max_q  <= '0;
+    end else begin
+      if (limit_delay_q[0]) begin
+        for (int group = 0; group < SpanGroups; group++) begin
+          group_max_q[group] <= max_node[SpanGroups+group];
+        end
+      end
+      if (limit_delay_q[1]) begin
+        span_max_q <= group_node[1];
+      end
     end
   end
 
-  assign limit_go   = span_mode ? limit_delay_q[1] : limit_start;
+  assign limit_go   = span_mode ? limit_delay_q[2] : limit_start;
   assign peak_value = span_mode ? code_value(span_max_q) : peak_power;
 
   // Scale the peak by the squared fraction, most significant bit of the square first

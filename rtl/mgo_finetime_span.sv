@@ -1,26 +1,20 @@
-// Fine timing span sums
+// Fine timing span bases
 
 module mgo_finetime_span
   import mgo_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           start,
-    input  logic                           res_valid,
-    input  logic        [             1:0] sp_log2,
-    input  logic        [             2:0] lts_log2,
-    input  logic                           sp_valid,
-    input  logic        [ FtCodeWidth-1:0] sp_code,
-    input  logic        [FtPowerWidth-1:0] sp_trunc,
-    input  logic        [FtPowerWidth-1:0] sp_limit,
-    input  logic                           lts_valid,
-    input  logic        [FtPowerWidth-1:0] lts_trunc,
-    input  logic        [FtPowerWidth-1:0] lts_limit,
-    input  logic        [ FtCodeWidth-1:0] lts_leave_code,
-    output logic                           sp_above,
-    output logic signed [FtLevelWidth-1:0] sp_level,
-    output logic                           lts_above,
-    output logic        [ FtSpanWidth-1:0] lts_sum
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    start,
+    input  logic                    res_valid,
+    input  logic [             1:0] sp_log2,
+    input  logic [             2:0] lts_log2,
+    input  logic [ FtCodeWidth-1:0] sp_code,
+    input  logic [FtPowerWidth+2:0] sp_sum,
+    input  logic [ FtSpanWidth-1:0] lts_sum,
+    input  logic [ FtCodeWidth-1:0] lts_leave_code,
+    output logic [FtPowerWidth+2:0] sp_base,
+    output logic [ FtSpanWidth-1:0] lts_base
 );
 
   localparam int SpHistLength = 8;
@@ -36,17 +30,9 @@ module mgo_finetime_span
   logic     [   FillWidth-1:0]                  fill_q;
   logic     [             1:0]                  stage_q;
   sp_sum_t                                      sp_sum_q;
-  sp_sum_t                                      sp_base_q;
-  sp_sum_t                                      sp_sum_now;
-  sp_sum_t                                      sp_limit_span;
   sp_sum_t                                      sp_leave;
   lts_sum_t                                     lts_sum_q;
-  lts_sum_t                                     lts_base_q;
-  lts_sum_t                                     lts_sum_now;
-  lts_sum_t                                     lts_limit_span;
   lts_sum_t                                     lts_leave;
-  logic     [ FtCodeWidth-1:0]                  sum_code;
-  logic     [ FtCodeWidth-1:0]                  limit_code;
   logic     [ FtCodeWidth-1:0]                  sp_leave_code;
   logic     [   FillWidth-1:0]                  sp_width;
   logic     [   FillWidth-1:0]                  lts_width;
@@ -59,33 +45,6 @@ module mgo_finetime_span
     end
     return FtPowerWidth'({1'b1, code[MantWidth-1:0]}) << (code[FtCodeWidth-1:MantWidth] - 1'b1);
   endfunction
-
-  // Sums of the result in hand, which is the only addition on the result path
-  assign sp_sum_now = sp_base_q + SpSumWidth'(sp_trunc);
-  assign lts_sum_now = lts_base_q + FtSpanWidth'(lts_trunc);
-  assign sp_limit_span = SpSumWidth'(sp_limit) << sp_log2;
-  assign lts_limit_span = FtSpanWidth'(lts_limit) << lts_log2;
-
-  assign sp_above = sp_valid && sp_sum_now != '0 && sp_sum_now >= sp_limit_span;
-  assign lts_above = lts_valid && lts_sum_now != '0 && lts_sum_now >= lts_limit_span;
-  assign lts_sum = lts_sum_now;
-
-  // Level of the short-preamble span against its threshold
-  mgo_finetime_code #(
-      .ValueWidth(SpSumWidth)
-  ) u_sum_code (
-      .value(sp_sum_now),
-      .code (sum_code)
-  );
-
-  mgo_finetime_code #(
-      .ValueWidth(SpSumWidth)
-  ) u_limit_code (
-      .value(sp_limit_span),
-      .code (limit_code)
-  );
-
-  assign sp_level = sp_valid ? FtLevelWidth'(sum_code) - FtLevelWidth'(limit_code) : '0;
 
   // Keep the short-preamble codes, newest at 0
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,7 +66,8 @@ module mgo_finetime_span
     end
   end
 
-  // Form the next bases two cycles after a result, once the edge history has taken it
+  // Form the next bases two cycles after a result, once the edge history has taken it. The
+  // correlator adds the next result to them at least six cycles later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_q <= '0;
@@ -128,23 +88,23 @@ module mgo_finetime_span
   // The sums hold no result from before the start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sp_sum_q   <= '0;
-      sp_base_q  <= '0;
-      lts_sum_q  <= '0;
-      lts_base_q <= '0;
+      sp_sum_q  <= '0;
+      sp_base   <= '0;
+      lts_sum_q <= '0;
+      lts_base  <= '0;
     end else if (start) begin
-      sp_sum_q   <= '0;
-      sp_base_q  <= '0;
-      lts_sum_q  <= '0;
-      lts_base_q <= '0;
+      sp_sum_q  <= '0;
+      sp_base   <= '0;
+      lts_sum_q <= '0;
+      lts_base  <= '0;
     end else begin
       if (res_valid) begin
-        sp_sum_q  <= sp_sum_now;
-        lts_sum_q <= lts_sum_now;
+        sp_sum_q  <= sp_sum;
+        lts_sum_q <= lts_sum;
       end
       if (stage_q[1]) begin
-        sp_base_q  <= sp_sum_q - sp_leave;
-        lts_base_q <= lts_sum_q - lts_leave;
+        sp_base  <= sp_sum_q - sp_leave;
+        lts_base <= lts_sum_q - lts_leave;
       end
     end
   end

@@ -31,7 +31,7 @@ steps and a second, stronger packet without any power measurement from the ingre
    * - ``mgo_finetime_edge``
      - History of LTS results and the parallel leading-edge search
    * - ``mgo_finetime_span``
-     - Span sums of the short-preamble and LTS results
+     - Bases of the span sums, from the short-preamble codes and the LTS history
    * - ``mgo_finetime_freq``
      - Raw delay line, coarse products and sums, LTS1 delay reads, fine sums, shared multiplier
    * - ``mgo_finetime_angle``
@@ -142,14 +142,26 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 16
      - code(\|c\ :sub:`sp`\|\ :sup:`2`), zero when not valid
-   * - ``sp_trunc``, ``lts_trunc``
+   * - ``sp_span_log2``, ``lts_span_log2``
+     - in
+     - 2, 3
+     - log2 of the spans W\ :sub:`sp` and W (at most 6)
+   * - ``sp_span_base``, ``lts_span_base``
+     - in
+     - 46, 49
+     - Sum of the terms of the last W\ :sub:`sp` − 1 (W − 1) results, stable from 3 cycles after a result
+   * - ``sp_span_sum``, ``lts_span_sum``
      - out
-     - 43
-     - t(\|c\|\ :sup:`2`) of the short-preamble and LTS correlations, zero when not valid
-   * - ``lts_limit``
+     - 46, 49
+     - S\ :sub:`sp` and S\ :sub:`lts` of the result
+   * - ``sp_span_above``, ``lts_span_above``
      - out
-     - 43
-     - Threshold T\ :sub:`lts` of the LTS test, zero when not valid
+     - 1
+     - Span tests of the result
+   * - ``sp_span_level``
+     - out
+     - 18
+     - Signed level of the short-preamble span, zero when not valid
    * - ``lts_above``, ``lts_strong``
      - out
      - 1
@@ -362,7 +374,9 @@ with b the index of the highest set bit of v. With W\ :sub:`sp` = 2\ :sup:`SP_SP
    S_{lts}(k) = \sum_{j=0}^{W-1} t\left(|c_{lts}(k-j)|^2\right)
 
 where k − j counts every result since ``seq_ft_start``, scale samples included. A result that does not exist,
-for example a candidate result of array A, counts as zero, and so does a result before the start.
+for example a candidate result of array A, counts as zero, and so does a result before the start. The correlator
+adds the new term to a base that ``mgo_finetime_span`` forms from the code histories after the previous result,
+and tests the sums while the result moves to its output, so the search sees registered span flags.
 
 **Short-preamble span.** With W\ :sub:`sp` > 1 a short-preamble result is above when it is valid, S\ :sub:`sp`
 > 0 and S\ :sub:`sp` ≥ W\ :sub:`sp` T\ :sub:`sp`, with T\ :sub:`sp` of result k, and its level is
