@@ -109,9 +109,6 @@ module mgo_finetime
   logic          [ FtPowerWidth+2:0] sp_span_sum;
   span_t                             lts_span_base;
   logic          [  FtCodeWidth-1:0] lts_leave_code;
-  logic                              span_sp_above;
-  level_t                            span_sp_level;
-  logic                              span_lts_above;
   span_t                             span_lts_sum;
   logic                              sp_hit;
   level_t                            sp_hit_level;
@@ -291,10 +288,11 @@ module mgo_finetime
       .sp_span_base  (sp_span_base),
       .lts_span_base (lts_span_base),
       .sp_span_sum   (sp_span_sum),
-      .sp_span_above (span_sp_above),
-      .sp_span_level (span_sp_level),
+      .sp_test_above (sp_hit),
+      .sp_test_level (sp_hit_level),
       .lts_span_sum  (span_lts_sum),
-      .lts_span_above(span_lts_above)
+      .lts_test_above(lts_hit),
+      .lts_test_value(lts_value)
   );
 
   // Bases of both span sums
@@ -318,12 +316,6 @@ module mgo_finetime
       sp_valid && sp_power != '0 && {3'b000, sp_power} >= ({3'b000, sp_limit} << sp_log2_q);
   assign cand_threshold = ({2'b00, cfg_ft.sp_threshold} << sp_log2_q) > 18'h0FFFF ? 16'hFFFF :
       16'({2'b00, cfg_ft.sp_threshold} << sp_log2_q);
-
-  // Single results at a span of one, else the span tests
-  assign sp_hit = (sp_log2_q != '0) ? span_sp_above : sp_above;
-  assign sp_hit_level = (sp_log2_q != '0) ? span_sp_level : sp_level;
-  assign lts_hit = (lts_log2_q != '0) ? span_lts_above : lts_above;
-  assign lts_value = (lts_log2_q != '0) ? span_lts_sum : span_t'(lts_power);
 
   // Results since the last short-preamble peak and their phase in the period
   assign since_next = (since_q == '1) ? since_q : since_q + 1'b1;
@@ -664,6 +656,8 @@ module mgo_finetime
 
   // Read by the checker
   logic unused_result_bits;
-  assign unused_result_bits = ^{sp_valid, sp_power, sp_strong, lts_valid, lts_strong, raw_count, sp_limit};
+  assign unused_result_bits = ^{
+      sp_valid, sp_power, sp_strong, lts_valid, lts_strong, raw_count, sp_limit, sp_level, lts_above
+  };
 
 endmodule

@@ -43,10 +43,11 @@ module mgo_finetime_corr
     input  logic        [FtPowerWidth+2:0] sp_span_base,
     input  logic        [ FtSpanWidth-1:0] lts_span_base,
     output logic        [FtPowerWidth+2:0] sp_span_sum,
-    output logic                           sp_span_above,
-    output logic signed [FtLevelWidth-1:0] sp_span_level,
+    output logic                           sp_test_above,
+    output logic signed [FtLevelWidth-1:0] sp_test_level,
     output logic        [ FtSpanWidth-1:0] lts_span_sum,
-    output logic                           lts_span_above
+    output logic                           lts_test_above,
+    output logic        [ FtSpanWidth-1:0] lts_test_value
 );
 
   localparam int QWidth = 12;
@@ -919,7 +920,8 @@ module mgo_finetime_corr
 
   // Span sums, formed while the result moves to the output stage: the short-preamble sum two
   // stages before it, its code one stage before it, the LTS sum one stage before it, and both tests
-  // in the output stage, so that the search sees registered flags only
+  // in the output stage. The test outputs carry the single result at a span of one, so that the
+  // search sees registered flags only.
   assign span_a_ok = !tag_res_q.a_cand && tag_res_q.sp_full;
   assign span_b_ok = !tag_res_q.b_cand && tag_res_q.lts_full;
   assign span_sp_limit = SpanSpWidth'(limit_a_q) << sp_span_log2;
@@ -958,17 +960,29 @@ module mgo_finetime_corr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sp_span_sum    <= '0;
-      sp_span_above  <= 1'b0;
-      sp_span_level  <= '0;
+      sp_test_above  <= 1'b0;
+      sp_test_level  <= '0;
       lts_span_sum   <= '0;
-      lts_span_above <= 1'b0;
+      lts_test_above <= 1'b0;
+      lts_test_value <= '0;
     end else if (age_q[ResultStage]) begin
-      sp_span_sum <= span_sp_pre_q;
-      sp_span_above <= span_a_ok && span_sp_pre_q != '0 && span_sp_pre_q >= span_sp_limit;
-      sp_span_level  <= span_a_ok ?
-          FtLevelWidth'(span_sum_code_q) - FtLevelWidth'(span_limit_code) : '0;
+      sp_span_sum  <= span_sp_pre_q;
       lts_span_sum <= span_lts_pre_q;
-      lts_span_above <= span_b_ok && span_lts_pre_q != '0 && span_lts_pre_q >= span_lts_limit;
+      if (sp_span_log2 != '0) begin
+        sp_test_above <= span_a_ok && span_sp_pre_q != '0 && span_sp_pre_q >= span_sp_limit;
+        sp_test_level <= span_a_ok ?
+            FtLevelWidth'(span_sum_code_q) - FtLevelWidth'(span_limit_code) : '0;
+      end else begin
+        sp_test_above <= span_a_ok && above_a_q;
+        sp_test_level <= span_a_ok ? FtLevelWidth'(power_code_a) - FtLevelWidth'(limit_code_a) : '0;
+      end
+      if (lts_span_log2 != '0) begin
+        lts_test_above <= span_b_ok && span_lts_pre_q != '0 && span_lts_pre_q >= span_lts_limit;
+        lts_test_value <= span_lts_pre_q;
+      end else begin
+        lts_test_above <= span_b_ok && above_b;
+        lts_test_value <= span_b_ok ? FtSpanWidth'(power_b_q) : '0;
+      end
     end
   end
 

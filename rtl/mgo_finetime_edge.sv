@@ -53,6 +53,10 @@ module mgo_finetime_edge
   logic  [       MaxDepth:1]                  flags_q;
   logic                                       span_mode;
   logic  [              2:0]                  limit_delay_q;
+  logic                                       limit_single_q;
+  code_t                                      push_code_q;
+  logic  [   SpanLeaves-1:1]                  leaf_on_d;
+  logic  [   SpanLeaves-1:1]                  leaf_on_q;
   code_t [   SpanGroups-1:0]                  group_max_q;
   logic  [ SpanGroups*2-1:1][FtCodeWidth-1:0] group_node;
   logic                                       limit_go;
@@ -113,11 +117,34 @@ module mgo_finetime_edge
   // cycles from the one after the new best, while the history still holds the results before it.
   assign span_mode = span_log2 != '0;
 
+  // Keep the code of the newest result and the leaves a span covers in flops, off the tree's path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_code_q <= '0;
+    end else if (push) begin
+      push_code_q <= push_code;
+    end
+  end
+
+  always_comb begin
+    for (int leaf = 1; leaf < SpanLeaves; leaf++) begin
+      leaf_on_d[leaf] = leaf < (1 << span_log2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_on_q <= '0;
+    end else if (leaf_on_q != leaf_on_d) begin
+      leaf_on_q <= leaf_on_d;
+    end
+  end
+
   always_comb begin
     for (int leaf = 0; leaf < SpanLeaves; leaf++) begin
       if (leaf == 0) begin
-        max_node[SpanLeaves+leaf] = push_code;
-      end else if (leaf < (1 << span_log2)) begin
+        max_node[SpanLeaves+leaf] = push_code_q;
+      end else if (leaf_on_q[leaf]) begin
         max_node[SpanLeaves+leaf] = hist_q[leaf-1];
       end else begin
         max_node[SpanLeaves+leaf] = '0;
@@ -166,7 +193,16 @@ module mgo_finetime_edge
     end
   end
 
-  assign limit_go   = span_mode ? limit_delay_q[2] : limit_start;
+  // A single result starts its limit one cycle after it is found, which the search allows by far
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_single_q <= 1'b0;
+    end else if (limit_start || limit_single_q) begin
+      limit_single_q <= limit_start && !span_mode;
+    end
+  end
+
+  assign limit_go   = span_mode ? limit_delay_q[2] : limit_single_q;
   assign peak_value = span_mode ? code_value(span_max_q) : peak_power;
 
   // Scale the peak by the squared fraction, most significant bit of the square first

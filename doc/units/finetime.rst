@@ -154,14 +154,18 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 46, 49
      - S\ :sub:`sp` and S\ :sub:`lts` of the result
-   * - ``sp_span_above``, ``lts_span_above``
+   * - ``sp_test_above``, ``lts_test_above``
      - out
      - 1
-     - Span tests of the result
-   * - ``sp_span_level``
+     - The test in use: the span test, or ``sp_above`` and ``lts_above`` at a span of one
+   * - ``sp_test_level``
      - out
      - 18
-     - Signed level of the short-preamble span, zero when not valid
+     - Level of the short-preamble test in use, zero when not valid
+   * - ``lts_test_value``
+     - out
+     - 49
+     - S\ :sub:`lts`, or \|c\ :sub:`lts`\|\ :sup:`2` at a span of one, zero when not valid
    * - ``lts_above``, ``lts_strong``
      - out
      - 1
@@ -570,8 +574,9 @@ Limitations
 * On a channel whose delay spread is several periods L long, a short-preamble result carries a small part of
   the energy even with a span, so the chain of peaks can stop inside the preamble and the LTS range end before
   LTS1.
-* At N = 128 with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, so a first path
-  more than 15 samples before a stronger one is not reached by the edge search.
+* The edge search of a span reaches D' positions back from n\ :sub:`p`, which can lie W − 1 positions after the
+  strongest result, so a first path more than D' − W + 1 samples before a stronger one can be missed. At N = 128
+  with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, which is 8 samples.
 * In the synthesis of ``make synth`` the unit maps to about 129,000 cells, of which about 69,000 are buffers,
   against a budget of 40,000. Its logic area puts it in the largest wire-load class that abc selects, which
   buffers almost every net with more than three loads. With each submodule mapped on its own it is about
