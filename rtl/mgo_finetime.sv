@@ -115,7 +115,8 @@ module mgo_finetime
   logic                              lts_hit;
   span_t                             lts_value;
   logic                              level_kept;
-  logic                              near_max;
+  level_t                            level_floor_q;
+  logic                              floor_due_q;
   logic                              track_cross;
   logic                              sp_single;
   logic          [             15:0] cand_threshold;
@@ -332,7 +333,23 @@ module mgo_finetime
   // Results above less than L/2 apart form one burst, which never keeps itself from being quiet
   assign peak_quiet = !track_q ? quiet :
       (track_new_burst ? track_next : track_prev_next) >= quiet_len_q;
-  assign near_max = sp_hit_level >= peak_max_q - level_t'(TrackDrop);
+  // Lowest level a later peak may have, formed after each peak from the registered levels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_floor_q <= '0;
+    end else if (floor_due_q) begin
+      level_floor_q <= track_q ? peak_max_q - level_t'(TrackDrop) :
+          peak_level_q - level_t'(HalfMagnitude);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_due_q <= 1'b0;
+    end else if (sp_peak_d || floor_due_q) begin
+      floor_due_q <= sp_peak_d;
+    end
+  end
 
   // Only results above near the period of the last peak, in the window that array A serves around
   // it, keep the preamble alive
@@ -342,7 +359,7 @@ module mgo_finetime
   // A later peak lies on the period, reaches half the level of the previous one (two octaves of
   // |c|^2), or with tracking 1.5 octaves of |c|^2 below the largest level, and comes before the
   // preamble has gone quiet behind a kept LTS peak.
-  assign level_kept = track_q ? near_max : sp_hit_level >= peak_level_q - level_t'(HalfMagnitude);
+  assign level_kept = sp_hit_level >= level_floor_q;
   assign sp_peak_d = res_valid && sp_hit &&
       (state_q == FtConfirm ||
        (state_q == FtSearch && since_next >= blank_len_q && on_period && level_kept &&

@@ -73,6 +73,7 @@ module mgo_finetime_corr
   localparam int PartWidth = OperandWidth + SplitWidth + 1;
   localparam int ThresholdShift = 16;
   localparam int SpanSpWidth = FtPowerWidth + 3;
+  localparam int SpanSmallWidth = 13;
   localparam int ResultStage = 19;
   localparam int TapSquareWidth = 2 * TapWidth;
   localparam int ShiftCopies = NumTaps / 2;
@@ -208,6 +209,7 @@ module mgo_finetime_corr
   logic [FtCodeWidth-1:0] span_sum_code;
   logic [FtCodeWidth-1:0] span_sum_code_q;
   logic [FtCodeWidth-1:0] span_limit_code;
+  logic [FtCodeWidth-1:0] span_small_code;
   logic [FtSpanWidth-1:0] span_lts_pre_q;
 
   // Keep the 11 leading bits of a magnitude, which is the value of its code
@@ -934,12 +936,16 @@ module mgo_finetime_corr
       .code (span_sum_code)
   );
 
+  // The code of W T is the code of T plus log2 W octaves once T has 11 bits, else a short code
   mgo_finetime_code #(
-      .ValueWidth(SpanSpWidth)
+      .ValueWidth(SpanSmallWidth)
   ) u_span_limit_code (
-      .value(span_sp_limit),
-      .code (span_limit_code)
+      .value(SpanSmallWidth'(limit_a_q[9:0]) << sp_span_log2),
+      .code (span_small_code)
   );
+
+  assign span_limit_code = (limit_a_q >= FtPowerWidth'(1 << 10)) ?
+      limit_code_a + FtCodeWidth'({sp_span_log2, 10'd0}) : span_small_code;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -28,7 +28,9 @@ module mgo_finetime_span
 
   logic     [SpHistLength-1:0][FtCodeWidth-1:0] sp_hist_q;
   logic     [   FillWidth-1:0]                  fill_q;
-  logic     [             1:0]                  stage_q;
+  logic     [             2:0]                  stage_q;
+  sp_sum_t                                      sp_leave_q;
+  lts_sum_t                                     lts_leave_q;
   sp_sum_t                                      sp_sum_q;
   sp_sum_t                                      sp_leave;
   lts_sum_t                                     lts_sum_q;
@@ -66,15 +68,15 @@ module mgo_finetime_span
     end
   end
 
-  // Form the next bases two cycles after a result, once the edge history has taken it. The
-  // correlator adds the next result to them at least six cycles later.
+  // Read the leaving values two cycles after a result, once the edge history has taken it, and form
+  // the next bases in the cycle after. The correlator adds the next result at least five cycles later.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_q <= '0;
     end else if (start) begin
       stage_q <= '0;
     end else if (res_valid || stage_q != '0) begin
-      stage_q <= {stage_q[0], res_valid};
+      stage_q <= {stage_q[1:0], res_valid};
     end
   end
 
@@ -88,23 +90,31 @@ module mgo_finetime_span
   // The sums hold no result from before the start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sp_sum_q  <= '0;
-      sp_base   <= '0;
-      lts_sum_q <= '0;
-      lts_base  <= '0;
+      sp_sum_q    <= '0;
+      sp_base     <= '0;
+      lts_sum_q   <= '0;
+      lts_base    <= '0;
+      sp_leave_q  <= '0;
+      lts_leave_q <= '0;
     end else if (start) begin
-      sp_sum_q  <= '0;
-      sp_base   <= '0;
-      lts_sum_q <= '0;
-      lts_base  <= '0;
+      sp_sum_q    <= '0;
+      sp_base     <= '0;
+      lts_sum_q   <= '0;
+      lts_base    <= '0;
+      sp_leave_q  <= '0;
+      lts_leave_q <= '0;
     end else begin
       if (res_valid) begin
         sp_sum_q  <= sp_sum;
         lts_sum_q <= lts_sum;
       end
       if (stage_q[1]) begin
-        sp_base  <= sp_sum_q - sp_leave;
-        lts_base <= lts_sum_q - lts_leave;
+        sp_leave_q  <= sp_leave;
+        lts_leave_q <= lts_leave;
+      end
+      if (stage_q[2]) begin
+        sp_base  <= sp_sum_q - sp_leave_q;
+        lts_base <= lts_sum_q - lts_leave_q;
       end
     end
   end

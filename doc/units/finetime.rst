@@ -149,7 +149,7 @@ integer arithmetic and is specified here bit for bit.
    * - ``sp_span_base``, ``lts_span_base``
      - in
      - 46, 49
-     - Sum of the terms of the last W\ :sub:`sp` − 1 (W − 1) results, stable from 3 cycles after a result
+     - Sum of the terms of the last W\ :sub:`sp` − 1 (W − 1) results, stable from 4 cycles after a result
    * - ``sp_span_sum``, ``lts_span_sum``
      - out
      - 46, 49
@@ -165,7 +165,7 @@ integer arithmetic and is specified here bit for bit.
    * - ``lts_test_value``
      - out
      - 49
-     - S\ :sub:`lts`, or \|c\ :sub:`lts`\|\ :sup:`2` at a span of one, zero when not valid
+     - S\ :sub:`lts`, or at a span of one \|c\ :sub:`lts`\|\ :sup:`2` (zero when not valid)
    * - ``lts_above``, ``lts_strong``
      - out
      - 1
