@@ -115,6 +115,9 @@ module mgo_finetime
   logic                              lts_hit;
   span_t                             lts_value;
   logic                              level_kept;
+  logic                              span_sp_above;
+  level_t                            span_sp_level;
+  logic                              span_lts_above;
   level_t                            level_floor_q;
   logic                              floor_due_q;
   logic                              track_cross;
@@ -289,6 +292,9 @@ module mgo_finetime
       .sp_span_base  (sp_span_base),
       .lts_span_base (lts_span_base),
       .sp_span_sum   (sp_span_sum),
+      .sp_span_above (span_sp_above),
+      .sp_span_level (span_sp_level),
+      .lts_span_above(span_lts_above),
       .sp_test_above (sp_hit),
       .sp_test_level (sp_hit_level),
       .lts_span_sum  (span_lts_sum),
@@ -674,7 +680,18 @@ module mgo_finetime
   // Read by the checker
   logic unused_result_bits;
   assign unused_result_bits = ^{
-      sp_valid, sp_power, sp_strong, lts_valid, lts_strong, raw_count, sp_limit, sp_level, lts_above
+      sp_valid,
+      sp_power,
+      sp_strong,
+      lts_valid,
+      lts_strong,
+      raw_count,
+      sp_limit,
+      sp_level,
+      lts_above,
+      span_sp_above,
+      span_sp_level,
+      span_lts_above
   };
 
 endmodule

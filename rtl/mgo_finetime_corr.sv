@@ -43,6 +43,9 @@ module mgo_finetime_corr
     input  logic        [FtPowerWidth+2:0] sp_span_base,
     input  logic        [ FtSpanWidth-1:0] lts_span_base,
     output logic        [FtPowerWidth+2:0] sp_span_sum,
+    output logic                           sp_span_above,
+    output logic signed [FtLevelWidth-1:0] sp_span_level,
+    output logic                           lts_span_above,
     output logic                           sp_test_above,
     output logic signed [FtLevelWidth-1:0] sp_test_level,
     output logic        [ FtSpanWidth-1:0] lts_span_sum,
@@ -183,34 +186,37 @@ module mgo_finetime_corr
   endfunction
 
   // Configuration
-  logic [            3:0] sp_groups;
-  logic [            3:0] lts_groups;
-  logic [  FillWidth-1:0] sp_length;
-  logic [  FillWidth-1:0] lts_length;
+  logic        [             3:0] sp_groups;
+  logic        [             3:0] lts_groups;
+  logic        [   FillWidth-1:0] sp_length;
+  logic        [   FillWidth-1:0] lts_length;
 
   // Strobe age, bit n set n cycles after a strobe
-  logic [  ResultStage:1] age_q;
-  logic                   strobe;
+  logic        [   ResultStage:1] age_q;
+  logic                           strobe;
 
   // Scale
-  logic [ CountWidth-1:0] count_q;
-  logic                   line_now;
-  logic [  FillWidth-1:0] fill_q;
-  logic [  FillWidth-1:0] fill_next;
-  logic [ ScaleWidth-1:0] scale_sum_q;
-  logic [ ShiftWidth-1:0] shift_q;
+  logic        [  CountWidth-1:0] count_q;
+  logic                           line_now;
+  logic        [   FillWidth-1:0] fill_q;
+  logic        [   FillWidth-1:0] fill_next;
+  logic        [  ScaleWidth-1:0] scale_sum_q;
+  logic        [  ShiftWidth-1:0] shift_q;
 
   // Span stages
-  logic                   span_a_ok;
-  logic                   span_b_ok;
-  logic [SpanSpWidth-1:0] span_sp_limit;
-  logic [FtSpanWidth-1:0] span_lts_limit;
-  logic [SpanSpWidth-1:0] span_sp_pre_q;
-  logic [FtCodeWidth-1:0] span_sum_code;
-  logic [FtCodeWidth-1:0] span_sum_code_q;
-  logic [FtCodeWidth-1:0] span_limit_code;
-  logic [FtCodeWidth-1:0] span_small_code;
-  logic [FtSpanWidth-1:0] span_lts_pre_q;
+  logic                           span_a_ok;
+  logic                           span_b_ok;
+  logic        [ SpanSpWidth-1:0] span_sp_limit;
+  logic        [ FtSpanWidth-1:0] span_lts_limit;
+  logic        [ SpanSpWidth-1:0] span_sp_pre_q;
+  logic        [ FtCodeWidth-1:0] span_sum_code;
+  logic        [ FtCodeWidth-1:0] span_sum_code_q;
+  logic        [ FtCodeWidth-1:0] span_limit_code;
+  logic        [ FtCodeWidth-1:0] span_small_code;
+  logic                           span_sp_above;
+  logic signed [FtLevelWidth-1:0] span_sp_level;
+  logic                           span_lts_above;
+  logic        [ FtSpanWidth-1:0] span_lts_pre_q;
 
   // Keep the 11 leading bits of a magnitude, which is the value of its code
   function automatic logic [FtPowerWidth-1:0] leading_bits(logic [FtPowerWidth-1:0] value);
@@ -963,27 +969,37 @@ module mgo_finetime_corr
     end
   end
 
+  assign span_sp_above = span_a_ok && span_sp_pre_q != '0 && span_sp_pre_q >= span_sp_limit;
+  assign span_sp_level = span_a_ok ?
+      FtLevelWidth'(span_sum_code_q) - FtLevelWidth'(span_limit_code) : '0;
+  assign span_lts_above = span_b_ok && span_lts_pre_q != '0 && span_lts_pre_q >= span_lts_limit;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sp_span_sum    <= '0;
+      sp_span_above  <= 1'b0;
+      sp_span_level  <= '0;
+      lts_span_above <= 1'b0;
       sp_test_above  <= 1'b0;
       sp_test_level  <= '0;
       lts_span_sum   <= '0;
       lts_test_above <= 1'b0;
       lts_test_value <= '0;
     end else if (age_q[ResultStage]) begin
-      sp_span_sum  <= span_sp_pre_q;
-      lts_span_sum <= span_lts_pre_q;
+      sp_span_sum    <= span_sp_pre_q;
+      lts_span_sum   <= span_lts_pre_q;
+      sp_span_above  <= span_sp_above;
+      sp_span_level  <= span_sp_level;
+      lts_span_above <= span_lts_above;
       if (sp_span_log2 != '0) begin
-        sp_test_above <= span_a_ok && span_sp_pre_q != '0 && span_sp_pre_q >= span_sp_limit;
-        sp_test_level <= span_a_ok ?
-            FtLevelWidth'(span_sum_code_q) - FtLevelWidth'(span_limit_code) : '0;
+        sp_test_above <= span_sp_above;
+        sp_test_level <= span_sp_level;
       end else begin
         sp_test_above <= span_a_ok && above_a_q;
         sp_test_level <= span_a_ok ? FtLevelWidth'(power_code_a) - FtLevelWidth'(limit_code_a) : '0;
       end
       if (lts_span_log2 != '0) begin
-        lts_test_above <= span_b_ok && span_lts_pre_q != '0 && span_lts_pre_q >= span_lts_limit;
+        lts_test_above <= span_lts_above;
         lts_test_value <= span_lts_pre_q;
       end else begin
         lts_test_above <= span_b_ok && above_b;

@@ -154,6 +154,14 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 46, 49
      - S\ :sub:`sp` and S\ :sub:`lts` of the result
+   * - ``sp_span_above``, ``lts_span_above``
+     - out
+     - 1
+     - Span tests of the result
+   * - ``sp_span_level``
+     - out
+     - 18
+     - Level of the short-preamble span, zero when not valid
    * - ``sp_test_above``, ``lts_test_above``
      - out
      - 1
