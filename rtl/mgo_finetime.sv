@@ -50,6 +50,9 @@ module mgo_finetime
   localparam int LagMax = 128;
   localparam int DistWidth = CountWidth + 2;
   localparam int HalfMagnitude = 2048;
+  localparam int TrackDrop = 1536;
+  localparam int MaxSpanLog2 = 6;
+  localparam int MaxEdgeDepth = 63;
 
   typedef enum logic [2:0] {
     FtIdle,
@@ -69,6 +72,7 @@ module mgo_finetime
 
   typedef logic signed [DistWidth-1:0] dist_t;
   typedef logic signed [FtLevelWidth-1:0] level_t;
+  typedef logic [FtSpanWidth-1:0] span_t;
 
   // Configuration latched at start
   logic          [     LagWidth-1:0] lag_q;
@@ -85,6 +89,10 @@ module mgo_finetime
   dist_t                             tap_skew_q;
   dist_t                             eligible_end_q;
   logic          [       Log2NMax:0] size_n;
+  logic          [              2:0] lts_log2_q;
+  logic          [              1:0] sp_log2_q;
+  logic                              track_q;
+  logic          [              5:0] span_back_q;
 
   // Correlator results
   logic                              res_valid;
@@ -95,6 +103,26 @@ module mgo_finetime
   logic          [ FtPowerWidth-1:0] sp_limit;
   level_t                            sp_level;
   level_t                            peak_level_q;
+  level_t                            peak_max_q;
+  logic          [  FtCodeWidth-1:0] sp_code;
+  logic          [ FtPowerWidth+2:0] sp_span_base;
+  logic          [ FtPowerWidth+2:0] sp_span_sum;
+  span_t                             lts_span_base;
+  logic          [  FtCodeWidth-1:0] lts_leave_code;
+  span_t                             span_lts_sum;
+  logic                              sp_hit;
+  level_t                            sp_hit_level;
+  logic                              lts_hit;
+  span_t                             lts_value;
+  logic                              level_kept;
+  logic                              span_sp_above;
+  level_t                            span_sp_level;
+  logic                              span_lts_above;
+  level_t                            level_floor_q;
+  logic                              floor_due_q;
+  logic                              track_cross;
+  logic                              sp_single;
+  logic          [             15:0] cand_threshold;
   logic                              sp_above;
   logic                              sp_strong;
   logic                              lts_valid;
@@ -114,12 +142,18 @@ module mgo_finetime
   logic          [     LagWidth-1:0] phase_next;
   logic                              on_period;
   logic                              quiet;
+  logic                              peak_quiet;
+  logic          [   CountWidth-1:0] track_since_q;
+  logic          [   CountWidth-1:0] track_next;
+  logic          [   CountWidth-1:0] track_prev_q;
+  logic          [   CountWidth-1:0] track_prev_next;
+  logic                              track_new_burst;
   logic                              sp_peak_d;
   dist_t                             lts_dist;
   logic                              eligible;
   logic                              best_valid_q;
   logic                              best_kept_q;
-  logic          [ FtPowerWidth-1:0] best_power_q;
+  span_t                             best_power_q;
   sample_index_t                     best_index_q;
   logic          [    HoldWidth-1:0] hold_q;
   logic                              lts_replaces;
@@ -128,6 +162,7 @@ module mgo_finetime
   logic          [              1:0] keep_q;
   logic                              edge_done;
   logic          [              5:0] edge_offset;
+  logic          [              5:0] edge_depth;
   logic                              pending_q;
   sample_index_t                     pending_start_q;
   sample_index_t                     deadline_q;
@@ -191,6 +226,10 @@ module mgo_finetime
       tap_skew_q      <= '0;
       eligible_end_q  <= '0;
       size_n_q        <= '0;
+      lts_log2_q      <= '0;
+      sp_log2_q       <= '0;
+      track_q         <= 1'b0;
+      span_back_q     <= '0;
     end else if (start_late_q) begin
       lag_q <= (cfg_ft_lag < LagWidth'(LagMin)) ? LagWidth'(LagMin) :
           (cfg_ft_lag > LagWidth'(LagMax)) ? LagWidth'(LagMax) : cfg_ft_lag;
@@ -203,44 +242,87 @@ module mgo_finetime
       tap_skew_q <= dist_t'({sp_groups, 3'b000}) - dist_t'({lts_groups, 3'b000});
       eligible_end_q <= dist_t'(cfg_ft_lag) + dist_t'(size_n) - dist_t'(EligibleMargin);
       size_n_q <= size_n;
+      lts_log2_q <= (cfg_ft.lts_span > 3'(MaxSpanLog2)) ? 3'(MaxSpanLog2) : cfg_ft.lts_span;
+      sp_log2_q <= cfg_ft.sp_span;
+      track_q <= cfg_ft.track;
+      span_back_q <= 6'((7'd1 << ((cfg_ft.lts_span > 3'(MaxSpanLog2)) ? 3'(MaxSpanLog2) :
+                                   cfg_ft.lts_span)) - 7'd1);
     end
   end
 
   // Correlators
   mgo_finetime_corr u_corr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (seq_ft_start),
-      .sample_valid (derot_ft_sample_valid),
-      .sample       (derot_ft_sample),
-      .a_cand       (a_cand),
-      .b_cand       (b_cand),
-      .sp_count     (cfg_ft.sp_taps),
-      .lts_count    (cfg_ft.lts_taps),
-      .sp_threshold (cfg_ft.sp_threshold),
-      .lts_threshold(cfg_ft.lts_threshold),
-      .sp_taps      (cfg_ft_sp_taps),
-      .lts_taps     (cfg_ft_lts_taps),
-      .cand_taps    (cand_taps),
-      .cand_energy  (cand_energy),
-      .cand_load    (rotate_done),
-      .cand_ready   (cand_ready),
-      .res_valid    (res_valid),
-      .res_index    (res_index),
-      .res_line     (res_line),
-      .sp_valid     (sp_valid),
-      .sp_power     (sp_power),
-      .sp_limit     (sp_limit),
-      .sp_level     (sp_level),
-      .sp_above     (sp_above),
-      .sp_strong    (sp_strong),
-      .lts_valid    (lts_valid),
-      .lts_power    (lts_power),
-      .lts_above    (lts_above),
-      .lts_strong   (lts_strong),
-      .cand_valid   (cand_valid),
-      .cand_above   (cand_above)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (seq_ft_start),
+      .sample_valid  (derot_ft_sample_valid),
+      .sample        (derot_ft_sample),
+      .a_cand        (a_cand),
+      .b_cand        (b_cand),
+      .sp_count      (cfg_ft.sp_taps),
+      .lts_count     (cfg_ft.lts_taps),
+      .sp_threshold  (cfg_ft.sp_threshold),
+      .cand_threshold(cand_threshold),
+      .lts_threshold (cfg_ft.lts_threshold),
+      .sp_taps       (cfg_ft_sp_taps),
+      .lts_taps      (cfg_ft_lts_taps),
+      .cand_taps     (cand_taps),
+      .cand_energy   (cand_energy),
+      .cand_load     (rotate_done),
+      .cand_ready    (cand_ready),
+      .res_valid     (res_valid),
+      .res_index     (res_index),
+      .res_line      (res_line),
+      .sp_valid      (sp_valid),
+      .sp_power      (sp_power),
+      .sp_limit      (sp_limit),
+      .sp_level      (sp_level),
+      .sp_above      (sp_above),
+      .sp_strong     (sp_strong),
+      .sp_code       (sp_code),
+      .lts_valid     (lts_valid),
+      .lts_power     (lts_power),
+
+      .lts_above     (lts_above),
+      .lts_strong    (lts_strong),
+      .cand_valid    (cand_valid),
+      .cand_above    (cand_above),
+      .sp_span_log2  (sp_log2_q),
+      .lts_span_log2 (lts_log2_q),
+      .sp_span_base  (sp_span_base),
+      .lts_span_base (lts_span_base),
+      .sp_span_sum   (sp_span_sum),
+      .sp_span_above (span_sp_above),
+      .sp_span_level (span_sp_level),
+      .lts_span_above(span_lts_above),
+      .sp_test_above (sp_hit),
+      .sp_test_level (sp_hit_level),
+      .lts_span_sum  (span_lts_sum),
+      .lts_test_above(lts_hit),
+      .lts_test_value(lts_value)
   );
+
+  // Bases of both span sums
+  mgo_finetime_span u_span (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (seq_ft_start),
+      .res_valid     (res_valid),
+      .sp_log2       (sp_log2_q),
+      .lts_log2      (lts_log2_q),
+      .sp_code       (sp_code),
+      .sp_sum        (sp_span_sum),
+      .lts_sum       (span_lts_sum),
+      .lts_leave_code(lts_leave_code),
+      .sp_base       (sp_span_base),
+      .lts_base      (lts_span_base)
+  );
+
+  // The candidate and its exception take a single result against W_sp times the threshold
+  assign sp_single = (sp_log2_q == '0) ? sp_above :
+      sp_valid && sp_power != '0 && {3'b000, sp_power} >= ({3'b000, sp_limit} << sp_log2_q);
+  assign cand_threshold = ({2'b00, cfg_ft.sp_threshold} << sp_log2_q) > 18'h0FFFF ? 16'hFFFF :
+      16'({2'b00, cfg_ft.sp_threshold} << sp_log2_q);
 
   // Results since the last short-preamble peak and their phase in the period
   assign since_next = (since_q == '1) ? since_q : since_q + 1'b1;
@@ -249,22 +331,57 @@ module mgo_finetime
       phase_next >= lag_q - LagWidth'(PeriodSlack);
   assign quiet = since_next >= quiet_len_q;
 
+  // With tracking, quiet counts from the last result above near the period
+  assign track_next = (track_since_q == '1) ? track_since_q : track_since_q + 1'b1;
+  assign track_prev_next = (track_prev_q == '1) ? track_prev_q : track_prev_q + 1'b1;
+  assign track_new_burst = track_next >= blank_len_q;
+
+  // Results above less than L/2 apart form one burst, which never keeps itself from being quiet
+  assign peak_quiet = !track_q ? quiet :
+      (track_new_burst ? track_next : track_prev_next) >= quiet_len_q;
+  // Lowest level a later peak may have, formed after each peak from the registered levels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_floor_q <= '0;
+    end else if (floor_due_q) begin
+      level_floor_q <= track_q ? peak_max_q - level_t'(TrackDrop) :
+          peak_level_q - level_t'(HalfMagnitude);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_due_q <= 1'b0;
+    end else if (sp_peak_d || floor_due_q) begin
+      floor_due_q <= sp_peak_d;
+    end
+  end
+
+  // Only results above near the period of the last peak, in the window that array A serves around
+  // it, keep the preamble alive
+  assign track_cross = sp_hit &&
+      (phase_next >= lag_q - LagWidth'(PeriodSlack) || phase_next <= cand_guard_q);
+
   // A later peak lies on the period, reaches half the level of the previous one (two octaves of
-  // |c|^2) and comes before the preamble has gone quiet behind a kept LTS peak.
-  assign sp_peak_d = res_valid && sp_above &&
+  // |c|^2), or with tracking 1.5 octaves of |c|^2 below the largest level, and comes before the
+  // preamble has gone quiet behind a kept LTS peak.
+  assign level_kept = sp_hit_level >= level_floor_q;
+  assign sp_peak_d = res_valid && sp_hit &&
       (state_q == FtConfirm ||
-       (state_q == FtSearch && since_next >= blank_len_q && on_period &&
-        sp_level >= peak_level_q - level_t'(HalfMagnitude) && !(best_kept_q && quiet)));
+       (state_q == FtSearch && since_next >= blank_len_q && on_period && level_kept &&
+        !(best_kept_q && peak_quiet)));
 
   // An LTS position counts from the start of the last peak's period
   assign lts_dist = dist_t'(since_next) + tap_skew_q;
-  assign eligible = lts_dist >= dist_t'(lag_q) && lts_dist < eligible_end_q;
+  assign eligible = lts_dist >= dist_t'(lag_q) + dist_t'(span_back_q) && lts_dist < eligible_end_q;
 
-  // A kept peak is replaced only by a result 2.25 times larger in |c|^2
-  assign lts_replaces = best_kept_q ? ({1'b0, lts_power, 2'b00} > ({3'b000, best_power_q} << 3) +
-                                                                  {3'b000, best_power_q}) :
-      lts_power > best_power_q;
-  assign lts_new_best = res_valid && state_q == FtSearch && !sp_peak_d && eligible && lts_above &&
+  // A kept peak is replaced only by a result 2.25 times larger in |c|^2. A kept span is replaced by
+  // any larger one, because its noise floor would make that ratio out of reach.
+  assign lts_replaces = (best_kept_q && lts_log2_q == '0) ?
+      ({1'b0, lts_power, 2'b00} > ({3'b000, best_power_q[FtPowerWidth-1:0]} << 3) +
+                                  {3'b000, best_power_q[FtPowerWidth-1:0]}) :
+      lts_value > best_power_q;
+  assign lts_new_best = res_valid && state_q == FtSearch && !sp_peak_d && eligible && lts_hit &&
       (!best_valid_q || lts_replaces);
   assign lts_keep = res_valid && state_q == FtSearch && !sp_peak_d && !lts_new_best &&
       best_valid_q && !best_kept_q && hold_q == HoldWidth'(PeakHold - 1);
@@ -272,7 +389,7 @@ module mgo_finetime
   // The window waits for the latest result that meets its deadline
   assign deadline_diff = res_index - deadline_q;
   assign release_d = res_valid && state_q == FtSearch && !sp_peak_d && !lts_new_best && pending_q &&
-      !deadline_diff[SampleIndexWidth-1] && quiet;
+      !deadline_diff[SampleIndexWidth-1] && (quiet || track_q);
   assign no_lts_d = res_valid && state_q == FtSearch && !sp_peak_d && !best_valid_q &&
       !lts_new_best && (since_next >= cfg_ft.search_timeout || lts_dist >= eligible_end_q);
 
@@ -371,10 +488,30 @@ module mgo_finetime
     end
   end
 
+  // Results since the last short-preamble result above
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_since_q <= '0;
+      track_prev_q  <= '0;
+    end else if (seq_ft_start || (sp_peak_d && state_q == FtConfirm)) begin
+      track_since_q <= '0;
+      track_prev_q  <= '0;
+    end else if (res_valid && state_q == FtSearch) begin
+      track_since_q <= track_cross ? '0 : track_next;
+      track_prev_q  <= (track_cross && track_new_burst) ? track_next : track_prev_next;
+    end
+  end
+
   // Peak values and positions
+  // The edge of a span is searched over its own W - 1 positions and the D before them
+  assign edge_depth = (lts_log2_q == '0) ? cfg_ft.history_depth :
+      (7'(span_back_q) + 7'(cfg_ft.history_depth) > 7'(MaxEdgeDepth)) ? 6'(MaxEdgeDepth) :
+      span_back_q + cfg_ft.history_depth;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak_level_q <= '0;
+      peak_max_q <= '0;
       best_power_q <= '0;
       best_index_q <= '0;
       pending_start_q <= '0;
@@ -382,10 +519,13 @@ module mgo_finetime
       ft_x_window_start <= '0;
     end else begin
       if (sp_peak_d) begin
-        peak_level_q <= sp_level;
+        peak_level_q <= sp_hit_level;
+      end
+      if (sp_peak_d && (state_q == FtConfirm || sp_hit_level > peak_max_q)) begin
+        peak_max_q <= sp_hit_level;
       end
       if (lts_new_best) begin
-        best_power_q <= lts_power;
+        best_power_q <= lts_value;
         best_index_q <= res_index;
       end
       if (edge_done && best_kept_q) begin
@@ -422,9 +562,11 @@ module mgo_finetime
       .peak_power (lts_power),
       .fraction   (cfg_ft.edge_fraction),
       .search     (keep_q[1]),
-      .depth      (cfg_ft.history_depth),
+      .depth      (edge_depth),
+      .span_log2  (lts_log2_q),
       .done       (edge_done),
-      .offset     (edge_offset)
+      .offset     (edge_offset),
+      .span_code  (lts_leave_code)
   );
 
   // Assign the arrays at each strobe. After the confirmation, array A forms the short-preamble
@@ -457,7 +599,7 @@ module mgo_finetime
   // Candidate: rotate the taps, then search
   assign coarse_run = state_q == FtConfirm || state_q == FtSearch;
   assign cand_peak_d = res_valid && cand_state_q == CandSearch && cand_valid && cand_above &&
-      !(state_q == FtConfirm && sp_above);
+      !(state_q == FtConfirm && sp_single);
 
   mgo_finetime_taprot u_taprot (
       .clk         (clk),
@@ -537,6 +679,19 @@ module mgo_finetime
 
   // Read by the checker
   logic unused_result_bits;
-  assign unused_result_bits = ^{sp_valid, sp_power, sp_strong, lts_valid, lts_strong, raw_count, sp_limit};
+  assign unused_result_bits = ^{
+      sp_valid,
+      sp_power,
+      sp_strong,
+      lts_valid,
+      lts_strong,
+      raw_count,
+      sp_limit,
+      sp_level,
+      lts_above,
+      span_sp_above,
+      span_sp_level,
+      span_lts_above
+  };
 
 endmodule
