@@ -39,15 +39,28 @@ constexpr double ModelReplaceRatio = 2.25;   // |c|^2 ratio by which a later LTS
 constexpr int ModelDeadlineMargin = 6;       // the window is decided with the result of sample s + N - 6
 constexpr int ModelRefreshDelay = 11;        // R, first sample derotated with a coarse refresh after its peak
 
+// Detection that ended without a window: trigger, the sample whose result ended it, and its largest
+// short-preamble rho^2
+struct ModelAttempt {
+  int trigger;
+  int ended;
+  bool confirmed;
+  double sp_best_rho2;
+};
+
 struct ModelPacket {
   bool found = false;
   int trigger = -1;
   int unconfirmed = 0;  // triggers skipped before this packet for want of a short-preamble peak
   int no_lts = 0;       // confirmed detections skipped for want of a long-training peak
+  std::vector<ModelAttempt> attempts;  // the detections skipped
   int scale_point = -1;
   std::vector<int> sp_peaks;  // newest sample of every accepted short-preamble peak
+  std::vector<std::pair<int, char>> sp_refused;  // later crossings past the blanking not taken
   int last_sp_peak = -1;
   int lts_peak = -1;  // position (first sample) of the kept long-training result
+  double lts_rho2 = 0.0;  // its squared normalized correlation
+  double sp_best_rho2 = 0.0;  // largest short-preamble rho^2 of the last detection
   int edge = -1;      // position of the leading edge
   int window_start = -1;
   int data_start = -1;  // first data window
@@ -129,6 +142,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.detector_coarse = detector_coarse;
   packet.coarse = detector_coarse;
   packet.sp_peaks.clear();
+  packet.sp_refused.clear();
+  packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
   packet.scale_point = line_first;
 
@@ -144,6 +159,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     bool kept = false;
     int position = -1;
     double power = 0.0;
+    double rho2 = 0.0;
     int age = 0;
     int start = 0;
   } pending;
@@ -168,6 +184,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       lts_history[k - lts_count + 1] = lts.power;
     }
     const bool sp_above = fill >= sp_count && model_above(sp, sp_rho2);
+    if (fill >= sp_count && sp.sample_energy > 0.0)
+      packet.sp_best_rho2 = std::max(packet.sp_best_rho2, sp.power / (sp.tap_energy * sp.sample_energy));
     const bool lts_above = fill >= lts_count && model_above(lts, lts_rho2);
     const double level = model_code(sp.power) - model_code(sp_rho2 * sp.tap_energy * sp.sample_energy);
 
@@ -190,8 +208,11 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     // Later short-preamble peaks on the period, at least half the previous normalized magnitude
     const int since = k - e_last;
     const int phase_in_period = since % lag;
-    const bool peak = sp_above && since >= blanking && (phase_in_period <= 2 || phase_in_period >= lag - 2) &&
-                      level >= last_level - 2048.0 && !(pending.kept && since >= quiet);
+    const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
+    const bool peak = sp_above && since >= blanking && on_period && level >= last_level - 2048.0 &&
+                      !(pending.kept && since >= quiet);
+    if (sp_above && !peak && since >= blanking)
+      packet.sp_refused.push_back({k, !on_period ? 'p' : level < last_level - 2048.0 ? 'l' : 'q'});
     if (peak) {
       accumulated += segment;
       segment = 0.0;
@@ -220,6 +241,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
         pending.valid = true;
         pending.position = position;
         pending.power = lts.power;
+        pending.rho2 = lts.power / (lts.tap_energy * lts.sample_energy);
         fresh = true;
       }
     }
@@ -233,6 +255,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
           break;
         }
       packet.lts_peak = pending.position;
+      packet.lts_rho2 = pending.rho2;
       packet.edge = pending.position - offset;
       pending.start = pending.position - offset - config.timing_advance;
     }
@@ -430,6 +453,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (outcome == ModelStreamEnd) return packet;
     if (outcome == ModelNotConfirmed) ++packet.unconfirmed;
     else ++packet.no_lts;
+    packet.attempts.push_back({packet.trigger, packet.ended, outcome == ModelNoLts, packet.sp_best_rho2});
     busy.push_back({packet.trigger + ModelTakeDelay + 1, packet.ended});
     search = packet.ended + 1;
   }

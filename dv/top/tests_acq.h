@@ -7,6 +7,17 @@ struct AcqRegisters {
   int timing_advance = TimingAdvance;
 };
 
+// Registers of a run, each field replaced by a plusarg of its name when one is given (+lts_threshold=0x1000)
+AcqRegisters acq_registers(AcqRegisters regs) {
+  regs.ft.det_threshold = int(perf_arg("det_threshold", regs.ft.det_threshold));
+  regs.ft.sp_threshold = int(perf_arg("sp_threshold", regs.ft.sp_threshold));
+  regs.ft.lts_threshold = int(perf_arg("lts_threshold", regs.ft.lts_threshold));
+  regs.ft.edge_fraction = int(perf_arg("edge_fraction", regs.ft.edge_fraction));
+  regs.history_depth = int(perf_arg("depth", regs.history_depth));
+  regs.timing_advance = int(perf_arg("advance", regs.timing_advance));
+  return regs;
+}
+
 ModelConfig acq_model_config(const RxAgent& a, const AcqRegisters& regs) {
   ModelConfig config = ft_model_config(a, regs.ft);
   config.history_depth = regs.history_depth;
@@ -58,6 +69,7 @@ int acq_score(Bench& bench, int r, const ModelConfig& config) {
   for (size_t j = 0; j < a.starts.size(); ++j) {
     bool receives = false;
     const ModelPacket model = ft_model_packet(a, j, a.fed, config, &receives);
+    ft_trace_model(a, j, model, config.edge_fraction);
     bool placed = receives;
     if (receives && j < limits.size()) {
       const double window = double(model.data_start);
@@ -88,7 +100,7 @@ int test_acq_spread(uint64_t seed, int n, int cp, double snr_db, int packets, in
   Bench bench(seed);
   const double decay = exponential_decay(cp / 4.0, cp);
   const double carriers[NumRx] = {36600.0, -36600.0, 20000.0, -9000.0};
-  const AcqRegisters regs;
+  const AcqRegisters regs = acq_registers(AcqRegisters());
   int missed = 0;
   size_t samples = 0;
   for (int r = 0; r < NumRx; ++r) {
@@ -114,7 +126,11 @@ int test_acq_spread(uint64_t seed, int n, int cp, double snr_db, int packets, in
   bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
-  if (!acq_bring_up(bench, {0, 1, 2, 3}, regs) || !ft_run_to_end(bench)) return finish(bench, name);
+  if (!acq_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, [&](const RxAgent& a) { return acq_model_config(a, regs); });
+    return finish(bench, name);
+  }
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
 
   int unscored = 0;
@@ -228,16 +244,9 @@ AcqCrossing acq_largest_correlation(const RxAgent& a, const std::vector<Tap>& ta
   return out;
 }
 
-// Print the model's peaks and window of the kept packet, as samples from the end of its short preamble
+// Print the model's peaks and window of the kept packet
 void acq_print_model(const RxAgent& a, const ModelConfig& config) {
-  const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
-  const double preamble_end = a.starts[0] + a.air.sp_length() / ratio;
-  const ModelPacket model = model_receive(a.fed, 0, a.lengths[0], a.air, config);
-  std::printf("rx%d model: trigger %+.1f, short-preamble peaks", a.index, model.trigger - preamble_end);
-  for (int peak : model.sp_peaks) std::printf(" %+.1f", peak - preamble_end);
-  std::printf(", LTS peak %+.1f, window %+.1f samples from the end of the short preamble (LTS1 at %+.1f)\n",
-              model.lts_peak - preamble_end, model.window_start - preamble_end,
-              a.starts[0] + a.packets[0].lts1_start / ratio - preamble_end);
+  ft_trace_model(a, 0, model_receive(a.fed, 0, a.lengths[0], a.air, config), config.edge_fraction);
 }
 
 // Close the kept packet of a sweep slice: an end record, its first data window where the taps allow and its SNR
@@ -292,6 +301,7 @@ int test_acq_false_crossing(uint64_t seed) {
   // Registers within the window-placement rule at this CP
   AcqRegisters regs;
   regs.history_depth = 8;
+  regs = acq_registers(regs);
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!acq_bring_up(bench, {Rx}, regs)) return finish(bench, "acq_false_crossing_128");
@@ -326,7 +336,7 @@ int test_acq_overrun(uint64_t seed) {
   plan.carriers = {-36600.0};
   plan.ppm = -40.0;
   acq_sweep_packet(bench, Rx, plan, seed, Keep);
-  AcqRegisters regs;
+  const AcqRegisters regs = acq_registers(AcqRegisters());
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!acq_bring_up(bench, {Rx}, regs)) return finish(bench, "acq_overrun_128_0db");

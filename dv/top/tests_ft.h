@@ -68,6 +68,61 @@ ModelPacket ft_model_packet(const RxAgent& a, size_t j, const std::vector<cplx>&
   return model;
 }
 
+// Print how the model acquired packet j: the trigger and the short-preamble peaks from the end of the short
+// preamble, the kept LTS result, its edge and the LTS1 window from the first path's LTS1, and the first data window
+// against the range that the packet's taps allow
+void ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double edge_fraction) {
+  const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
+  const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
+  const double lts1 = a.starts[j] + a.packets[j].lts1_start / ratio;
+  std::printf("rx%d packet %zu model: ", a.index, j);
+  for (const ModelAttempt& attempt : model.attempts)
+    if (attempt.trigger < lts1 + a.air.n)
+      std::printf("trigger %+.1f %s at %+.1f (largest short-preamble rho^2 %.3f), ", attempt.trigger - preamble_end,
+                  attempt.confirmed ? "without an LTS peak" : "not confirmed", attempt.ended - preamble_end,
+                  attempt.sp_best_rho2);
+  if (model.trigger < 0) {
+    std::printf("no further trigger\n");
+    return;
+  }
+  std::printf("trigger %+.1f, largest short-preamble rho^2 %.3f, peaks", model.trigger - preamble_end,
+              model.sp_best_rho2);
+  for (int peak : model.sp_peaks) std::printf(" %+.1f", peak - preamble_end);
+  std::printf(" from the preamble end");
+  if (!model.sp_refused.empty()) {
+    std::printf(", crossings refused (p off the period, l level, q quiet)");
+    for (size_t i = 0; i < model.sp_refused.size() && i < 24; ++i)
+      std::printf(" %+.1f%c", model.sp_refused[i].first - preamble_end, model.sp_refused[i].second);
+    if (model.sp_refused.size() > 24) std::printf(" and %zu more", model.sp_refused.size() - 24);
+  }
+  std::printf("; ");
+  if (model.window_start < 0) {
+    std::printf("no window\n");
+    return;
+  }
+  const std::vector<cplx>& taps = j < a.received.burst_taps.size() ? a.received.burst_taps[j] : a.received.taps;
+  const WindowRange range = window_range(taps, edge_fraction, a.air.cp);
+  const double symbol = a.starts[j] + double(a.packets[j].data_start + a.air.cp) / ratio;
+  const double window = double(model.window_start + 2 * a.air.n + a.air.cp) - symbol;
+  std::printf("LTS result kept at %+.1f (rho^2 %.3f), edge %+.1f, LTS1 window %+.1f from the first path's LTS1, "
+              "first data window %+.2f, allowed %+.2f to %+.2f (edge path %d of %zu taps)%s\n",
+              model.lts_peak - lts1, model.lts_rho2, model.edge - lts1, model.window_start - lts1, window,
+              range.earliest / ratio, range.latest / ratio, range.edge_path, taps.size(),
+              window < range.earliest / ratio || window > range.latest / ratio ? ", outside" : "");
+}
+
+// Print the model's acquisition of every planned packet of the active receivers, over the samples fed so far
+void ft_trace_all(const Bench& bench, const std::function<ModelConfig(const RxAgent&)>& config_of) {
+  for (const RxAgent& a : bench.rx) {
+    if (!a.active) continue;
+    const ModelConfig config = config_of(a);
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      bool receives = false;
+      ft_trace_model(a, j, ft_model_packet(a, j, a.fed, config, &receives), config.edge_fraction);
+    }
+  }
+}
+
 // Set up one receiver like prepare(), with per-packet offsets and paths
 // The model with the run's registers must receive every packet, searching from 200 samples before its start.
 // Returns the number of planned packets that the model misses.
@@ -493,7 +548,11 @@ int test_multipath_spread(uint64_t seed, double snr_db) {
   }
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
-  if (!ft_bring_up(bench, {0, 1, 2, 3}, regs) || !ft_run_to_end(bench)) return finish(bench, name);
+  if (!ft_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, [&](const RxAgent& a) { return ft_model_config(a, regs); });
+    return finish(bench, name);
+  }
   int lost = 0;
   for (int r = 0; r < NumRx; ++r) {
     RxAgent& a = bench.rx[r];
@@ -504,7 +563,8 @@ int test_multipath_spread(uint64_t seed, double snr_db) {
     for (int j = 0; j < Packets; ++j) {
       const bool received = owner[j] >= 0;
       bool model_receives = false;
-      ft_model_packet(a, size_t(j), a.fed, config, &model_receives);
+      ft_trace_model(a, size_t(j), ft_model_packet(a, size_t(j), a.fed, config, &model_receives),
+                     config.edge_fraction);
       if (!received || !model_receives) {
         std::printf("rx%d packet %d: %s by the RTL, %s by the model\n", r, j, received ? "received" : "not received",
                     model_receives ? "received" : "not received");

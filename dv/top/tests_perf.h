@@ -244,6 +244,7 @@ PerfScore perf_score(Bench& bench, const PerfStream& plan, int tone = 0) {
       const ModelPacket ideal = model_receive(clean, from, plan.length, a.air, ideal_config);
       const ModelPacket model = model_receive(a.fed, from, plan.length, a.air, perf_model_config(a));
       const bool model_ok = model.found && model.window_start < int(a.starts[j] + a.packets[j].data_start);
+      ft_trace_model(a, j, model, perf_model_config(a).edge_fraction);
       if (!model_ok) ++score.model_missed;
       if (owner[j] < 0) {
         ++score.rtl_missed;
@@ -328,7 +329,11 @@ int test_perf_loss(uint64_t seed) {
   }
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
-  if (!perf_bring_up(bench, {0, 1, 2, 3}) || !perf_run_to_end(bench)) return finish(bench, "perf_loss");
+  if (!perf_bring_up(bench, {0, 1, 2, 3})) return finish(bench, "perf_loss");
+  if (!perf_run_to_end(bench)) {
+    ft_trace_all(bench, perf_model_config);
+    return finish(bench, "perf_loss");
+  }
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
 
   const PerfScore score = perf_score(bench, plan);
