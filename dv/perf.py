@@ -186,7 +186,9 @@ def report(results):
             entry = detect.setdefault((int(f["n"]), int(f["cp"])), [0, 0])
             entry[0] += int(f["placed"])
             entry[1] += int(f["packets"])
-            detect_timing[(int(f["n"]), int(f["cp"]))] = int(f["depth"]) + int(f["advance"])
+            span = 2 ** min(6, int(f.get("lts_span", 0)))
+            reach = span - 1 if span > 1 else int(f["depth"])
+            detect_timing[(int(f["n"]), int(f["cp"]))] = (reach + int(f["advance"]), span, int(f.get("track", 0)))
         elif summary.startswith("perf false_alarm"):
             alarms[0] += int(f["alarms"])
             alarms[1] += int(f["samples"])
@@ -213,14 +215,17 @@ def report(results):
               f"{float(w.get('ideal_loss', 'nan')):>+8.2f}")
     print()
     print("Detection at 3 dB, AWGN, window placed in the ISI-free part of the CP (target: at least 99 % per FFT size")
-    print(" over at least 1,000 packets; D + TIMING_ADVANCE: edge search depth and advance programmed for the CP)")
+    print(" over at least 1,000 packets; fine timing programmed for the CP as the interface specification gives it for")
+    print(" dispersive channels; D' + TIMING_ADVANCE: edge search depth, or LTS span W - 1, plus the advance)")
     sizes = {}
     for n, cp in sorted(detect):
         placed, total = detect[(n, cp)]
         size = sizes.setdefault(n, [0, 0])
         size[0] += placed
         size[1] += total
-        print(f"  N = {n:>4}, CP = {cp:>3}, D + TIMING_ADVANCE = {detect_timing[(n, cp)]:>2}: {placed} of {total} "
+        reach, span, track = detect_timing[(n, cp)]
+        print(f"  N = {n:>4}, CP = {cp:>3}, W = {span:>2}, TRACK {track}, D' + TIMING_ADVANCE = {reach:>3}: "
+              f"{placed} of {total} "
               f"({100.0 * placed / max(total, 1):.2f} %), one-sided 95 % lower bound "
               f"{100.0 * lower_bound(placed, total):.2f} %")
     for n in sorted(sizes):

@@ -22,6 +22,9 @@ struct ModelConfig {
   double edge_fraction = 0.5;
   int history_depth = 16;
   int timing_advance = 4;
+  int lts_span = 0;    // FT_SPAN.LTS_SPAN, W = 2^min(6, LTS_SPAN) results in the LTS test
+  int sp_span = 0;     // FT_SPAN.SP_SPAN, 2^SP_SPAN results in the short-preamble test
+  bool track = false;  // FT_SPAN.TRACK
   int confirm_periods = 4;
   int search_timeout = 4096;
   int power_window = 32;
@@ -137,6 +140,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   const double edge_rho2 = config.edge_fraction * config.edge_fraction;
   const int blanking = lag / 2;
   const int quiet = 5 * lag / 4;
+  const int span = 1 << std::min(6, config.lts_span);
+  const int sp_span = 1 << std::clamp(config.sp_span, 0, 3);
 
   d.assign(length, 0.0);
   packet.detector_coarse = detector_coarse;
@@ -151,9 +156,10 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   int refresh_at = -1;
   cplx segment = 0.0, accumulated = 0.0;
   std::vector<double> lts_history(length, 0.0);
+  std::vector<double> sp_results(length, 0.0), lts_results(length, 0.0);
   bool confirmed = false, decided = false;
-  int e_last = -1;
-  double last_level = 0.0;
+  int e_last = -1, strong_last = -1;
+  double last_level = 0.0, max_level = 0.0;
   struct Pending {
     bool valid = false;
     bool kept = false;
@@ -183,18 +189,29 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       lts = model_correlate(d, k, air.lts_taps, lts_count);
       lts_history[k - lts_count + 1] = lts.power;
     }
-    const bool sp_above = fill >= sp_count && model_above(sp, sp_rho2);
     if (fill >= sp_count && sp.sample_energy > 0.0)
       packet.sp_best_rho2 = std::max(packet.sp_best_rho2, sp.power / (sp.tap_energy * sp.sample_energy));
-    const bool lts_above = fill >= lts_count && model_above(lts, lts_rho2);
-    const double level = model_code(sp.power) - model_code(sp_rho2 * sp.tap_energy * sp.sample_energy);
+
+    // Span sums over the last results, zero for results that do not exist
+    sp_results[k] = sp.power;
+    lts_results[k] = lts.power;
+    double sp_sum = 0.0, lts_sum = 0.0;
+    for (int j = 0; j < sp_span && k - j >= 0; ++j) sp_sum += sp_results[k - j];
+    for (int j = 0; j < span && k - j >= 0; ++j) lts_sum += lts_results[k - j];
+    const double sp_limit = sp_span * sp_rho2 * sp.tap_energy * sp.sample_energy;
+    const bool sp_above = fill >= sp_count && sp_sum > 0.0 && sp_sum >= sp_limit;
+    const bool lts_above =
+        fill >= lts_count && lts_sum > 0.0 && lts_sum >= span * lts_rho2 * lts.tap_energy * lts.sample_energy;
+    const double level = model_code(sp_sum) - model_code(sp_limit);
 
     // Confirmation by the first short-preamble result above its threshold
     if (!confirmed) {
       if (sp_above) {
         confirmed = true;
         e_last = k;
+        strong_last = k;
         last_level = level;
+        max_level = level;
         segment = 0.0;
         packet.sp_peaks.push_back(k);
         packet.last_sp_peak = k;
@@ -205,14 +222,17 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       continue;
     }
 
-    // Later short-preamble peaks on the period, at least half the previous normalized magnitude
+    // Later short-preamble peaks on the period, at least half the previous normalized magnitude, or with TRACK
+    // within one octave of the largest accepted level and with quiet counted from the last strong result
     const int since = k - e_last;
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
-    const bool peak = sp_above && since >= blanking && on_period && level >= last_level - 2048.0 &&
-                      !(pending.kept && since >= quiet);
+    const bool level_held = config.track ? level >= max_level - 1024.0 : level >= last_level - 2048.0;
+    const bool quiet_now = config.track ? k - strong_last >= quiet : since >= quiet;
+    const bool peak = sp_above && since >= blanking && on_period && level_held && !(pending.kept && quiet_now);
     if (sp_above && !peak && since >= blanking)
-      packet.sp_refused.push_back({k, !on_period ? 'p' : level < last_level - 2048.0 ? 'l' : 'q'});
+      packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : 'q'});
+    if (sp_above && level >= max_level - 1024.0) strong_last = k;
     if (peak) {
       accumulated += segment;
       segment = 0.0;
@@ -225,43 +245,48 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       }
       e_last = k;
       last_level = level;
+      max_level = std::max(max_level, level);
       pending = Pending();
       continue;
     }
 
-    // Largest eligible LTS result, kept once H results pass without a larger one
+    // Largest eligible LTS result or span, kept once H results pass without a larger one
+    // A span stands for the W positions that end at its own, and a larger span replaces a kept one.
     const int n_last = e_last - sp_count + 1;
     const int position = k - lts_count + 1;
-    const bool eligible = fill >= lts_count && position - n_last >= lag && position - n_last < lag + n - 8;
+    const bool eligible =
+        fill >= lts_count && position - span + 1 - n_last >= lag && position - n_last < lag + n - 8;
+    const double metric = span > 1 ? lts_sum : lts.power;
     bool fresh = false;
     if (eligible && lts_above) {
-      const double ratio = pending.kept ? ModelReplaceRatio : 1.0;
-      if (!pending.valid || lts.power > ratio * pending.power) {
+      const double ratio = pending.kept && span == 1 ? ModelReplaceRatio : 1.0;
+      if (!pending.valid || metric > ratio * pending.power) {
         pending = Pending();
         pending.valid = true;
         pending.position = position;
-        pending.power = lts.power;
-        pending.rho2 = lts.power / (lts.tap_energy * lts.sample_energy);
+        pending.power = metric;
+        pending.rho2 = metric / (span * lts.tap_energy * lts.sample_energy);
         fresh = true;
       }
     }
     if (pending.valid && !fresh && !pending.kept && ++pending.age >= ModelPeakDelay) {
-      // Leading edge, the earliest of the D positions before the peak that reaches the limit
+      // Leading edge, the earliest of the D positions before the peak that reaches the limit, or the span's start
       pending.kept = true;
-      int offset = 0;
-      for (int j = config.history_depth; j >= 1; --j)
-        if (pending.position - j >= 0 && lts_history[pending.position - j] >= edge_rho2 * pending.power) {
-          offset = j;
-          break;
-        }
+      int offset = span - 1;
+      if (span == 1)
+        for (int j = config.history_depth; j >= 1; --j)
+          if (pending.position - j >= 0 && lts_history[pending.position - j] >= edge_rho2 * pending.power) {
+            offset = j;
+            break;
+          }
       packet.lts_peak = pending.position;
       packet.lts_rho2 = pending.rho2;
       packet.edge = pending.position - offset;
       pending.start = pending.position - offset - config.timing_advance;
     }
 
-    // Window released at its deadline once the preamble has gone quiet
-    if (pending.kept && k >= pending.start + n - ModelDeadlineMargin && since >= quiet) {
+    // Window released at its deadline once the preamble has gone quiet, or with TRACK at the deadline
+    if (pending.kept && k >= pending.start + n - ModelDeadlineMargin && (config.track || since >= quiet)) {
       decided = true;
       packet.window_start = pending.start;
       packet.decided = k;

@@ -1,38 +1,35 @@
 // Acquisition runs on dispersive channels and directed fine-timing cases
 
-// Registers of an acquisition run on top of the common settings
+// Registers of an acquisition run on top of the common settings: the detector threshold and edge fraction, and the
+// fine-timing configuration for dispersive channels at the run's CP
 struct AcqRegisters {
   FtRegisters ft;
-  int history_depth = HistoryDepth;
-  int timing_advance = TimingAdvance;
+  FtDispersive fine;
 };
 
-// Registers of a run, each field replaced by a plusarg of its name when one is given (+lts_threshold=0x1000)
-AcqRegisters acq_registers(AcqRegisters regs) {
+// Registers of a run at N and CP, each field replaced by a plusarg of its name when one is given
+// (+lts_threshold=0x1000 +lts_span=3)
+AcqRegisters acq_registers(int n, int cp) {
+  AcqRegisters regs;
+  regs.fine = ft_dispersive_args(ft_dispersive(cp, n / 4, model_tap_count(std::min(64, n / 4))));
   regs.ft.det_threshold = int(perf_arg("det_threshold", regs.ft.det_threshold));
-  regs.ft.sp_threshold = int(perf_arg("sp_threshold", regs.ft.sp_threshold));
-  regs.ft.lts_threshold = int(perf_arg("lts_threshold", regs.ft.lts_threshold));
   regs.ft.edge_fraction = int(perf_arg("edge_fraction", regs.ft.edge_fraction));
-  regs.history_depth = int(perf_arg("depth", regs.history_depth));
-  regs.timing_advance = int(perf_arg("advance", regs.timing_advance));
+  regs.ft.sp_threshold = regs.fine.sp_threshold;
+  regs.ft.lts_threshold = regs.fine.lts_threshold;
   return regs;
 }
 
 ModelConfig acq_model_config(const RxAgent& a, const AcqRegisters& regs) {
   ModelConfig config = ft_model_config(a, regs.ft);
-  config.history_depth = regs.history_depth;
-  config.timing_advance = regs.timing_advance;
+  ft_dispersive_model(config, regs.fine);
   return config;
 }
 
 // Configure the listed receivers with the run's registers in place of the common ones
 bool acq_bring_up(Bench& bench, const std::vector<int>& receivers, const AcqRegisters& regs) {
-  char note[200];
-  std::snprintf(note, sizeof note,
-                " with SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, EDGE_FRACTION %d, HISTORY_DEPTH %d, "
-                "TIMING_ADVANCE %d",
-                regs.ft.sp_threshold, regs.ft.lts_threshold, regs.ft.edge_fraction, regs.history_depth,
-                regs.timing_advance);
+  char note[240];
+  std::snprintf(note, sizeof note, " with DET_THRESH.THRESHOLD 0x%04x, EDGE_FRACTION %d, %s", regs.ft.det_threshold,
+                regs.ft.edge_fraction, ft_dispersive_text(regs.fine).c_str());
   return bring_up(
       bench, receivers,
       [&](int r) {
@@ -45,14 +42,8 @@ bool acq_bring_up(Bench& bench, const std::vector<int>& receivers, const AcqRegi
           if (op.addr == base + MGO_FT_CFG)
             op.data = (op.data & ~MGO_FT_CFG_EDGE_FRACTION_MASK) |
                       MGO_FIELD_SET(MGO_FT_CFG_EDGE_FRACTION, regs.ft.edge_fraction);
-          if (op.addr == base + MGO_FT_THRESH)
-            op.data = MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, regs.ft.sp_threshold) |
-                      MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, regs.ft.lts_threshold);
-          if (op.addr == base + MGO_FT_TIMING)
-            op.data = (op.data & MGO_FT_TIMING_SEARCH_TIMEOUT_MASK) |
-                      MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, regs.history_depth) |
-                      MGO_FIELD_SET(MGO_FT_TIMING_TIMING_ADVANCE, regs.timing_advance);
         }
+        ft_dispersive_writes(bench, r, regs.fine);
       },
       note);
 }
@@ -100,7 +91,7 @@ int test_acq_spread(uint64_t seed, int n, int cp, double snr_db, int packets, in
   Bench bench(seed);
   const double decay = exponential_decay(cp / 4.0, cp);
   const double carriers[NumRx] = {36600.0, -36600.0, 20000.0, -9000.0};
-  const AcqRegisters regs = acq_registers(AcqRegisters());
+  const AcqRegisters regs = acq_registers(n, cp);
   int missed = 0;
   size_t samples = 0;
   for (int r = 0; r < NumRx; ++r) {
@@ -117,13 +108,14 @@ int test_acq_spread(uint64_t seed, int n, int cp, double snr_db, int packets, in
                          {.n = n, .cp = cp, .smooth = r % 3, .carrier_hz = carriers[r], .snr_db = snr_db,
                           .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(packets, length),
                           .lead_in = 600.0 + 17.3 * r, .loop_gain = 64},
-                         seed, regs.ft, stream);
+                         seed, regs.ft, stream, [&](ModelConfig& config) { ft_dispersive_model(config, regs.fine); });
     samples = std::max(samples, bench.rx[r].received.samples.size());
 
     // Let failed detections of a packet close without ending the run, so that every packet is scored
     bench.rx[r].scoreboard.max_extra_records = 1000000;
   }
   bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
+  if (ft_model_only(bench, [&](const RxAgent& a) { return acq_model_config(a, regs); })) return finish(bench, name);
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!acq_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
@@ -298,10 +290,9 @@ int test_acq_false_crossing(uint64_t seed) {
   std::shuffle(plan.carriers.begin(), plan.carriers.end(), rng);
   acq_sweep_packet(bench, Rx, plan, seed, Keep);
 
-  // Registers within the window-placement rule at this CP
-  AcqRegisters regs;
-  regs.history_depth = 8;
-  regs = acq_registers(regs);
+  const AcqRegisters regs = acq_registers(plan.n, plan.cp);
+  if (ft_model_only(bench, [&](const RxAgent& a) { return acq_model_config(a, regs); }))
+    return finish(bench, "acq_false_crossing_128");
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!acq_bring_up(bench, {Rx}, regs)) return finish(bench, "acq_false_crossing_128");
@@ -314,16 +305,16 @@ int test_acq_false_crossing(uint64_t seed) {
   const AcqCrossing crossing = acq_largest_correlation(a, a.air.sp_taps, model_tap_count(a.air.sp_tap_count),
                                                        preamble_end + a.air.lag - 3, preamble_end + a.air.lag + 3);
   std::printf("rx%d: short-preamble correlation after the preamble, rho^2 %.3f at %+d samples from its end, "
-              "SP_THRESHOLD %.3f\n",
-              Rx, crossing.rho2, crossing.newest - preamble_end, regs.ft.sp_threshold / 65536.0);
-  if (crossing.rho2 < regs.ft.sp_threshold / 65536.0)
+              "reset SP_THRESHOLD %.3f\n",
+              Rx, crossing.rho2, crossing.newest - preamble_end, SpThreshold / 65536.0);
+  if (crossing.rho2 < SpThreshold / 65536.0)
     bench.fail("the stimulus no longer holds a short-preamble crossing one period after the preamble");
   acq_check_slice(bench, Rx, regs);
   return finish(bench, "acq_false_crossing_128");
 }
 
 // Packet 2 of rx1 in perf_loss_128_cp32_cp8_0db: at 0 dB on the exponential profile the LTS correlation crosses
-// LTS_THRESHOLD inside the short preamble, and the packet must still end with its window on LTS1
+// the reset LTS_THRESHOLD inside the short preamble, and the packet must still end with its window on LTS1
 int test_acq_overrun(uint64_t seed) {
   constexpr int Rx = 1, Keep = 2;
   Bench bench(seed);
@@ -336,7 +327,9 @@ int test_acq_overrun(uint64_t seed) {
   plan.carriers = {-36600.0};
   plan.ppm = -40.0;
   acq_sweep_packet(bench, Rx, plan, seed, Keep);
-  const AcqRegisters regs = acq_registers(AcqRegisters());
+  const AcqRegisters regs = acq_registers(plan.n, plan.cp);
+  if (ft_model_only(bench, [&](const RxAgent& a) { return acq_model_config(a, regs); }))
+    return finish(bench, "acq_overrun_128_0db");
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!acq_bring_up(bench, {Rx}, regs)) return finish(bench, "acq_overrun_128_0db");
@@ -350,10 +343,9 @@ int test_acq_overrun(uint64_t seed) {
   const int last = int(std::floor(a.starts[0] + a.air.sp_length() / ratio));
   const AcqCrossing crossing = acq_largest_correlation(a, a.air.lts_taps, lts_count, first, last);
   std::printf("rx%d: largest LTS correlation inside the short preamble rho^2 %.3f at %+.0f samples from its end, "
-              "LTS_THRESHOLD %.3f\n",
-              Rx, crossing.rho2, crossing.newest - (a.starts[0] + a.air.sp_length() / ratio),
-              regs.ft.lts_threshold / 65536.0);
-  if (crossing.rho2 < regs.ft.lts_threshold / 65536.0)
+              "reset LTS_THRESHOLD %.3f\n",
+              Rx, crossing.rho2, crossing.newest - (a.starts[0] + a.air.sp_length() / ratio), LtsThreshold / 65536.0);
+  if (crossing.rho2 < LtsThreshold / 65536.0)
     bench.fail("the stimulus no longer holds an LTS crossing inside the short preamble");
   acq_check_slice(bench, Rx, regs);
   return finish(bench, "acq_overrun_128_0db");

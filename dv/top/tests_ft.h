@@ -1,5 +1,112 @@
 // Fine-timing top-level runs
 
+// FT_SPAN fields, for a register header that does not list them yet
+#ifndef MGO_FT_SPAN
+#define MGO_FT_SPAN 0x04Cu
+#define MGO_FT_SPAN_LTS_SPAN_SHIFT 0u
+#define MGO_FT_SPAN_LTS_SPAN_MASK 0x00000007u
+#define MGO_FT_SPAN_SP_SPAN_SHIFT 4u
+#define MGO_FT_SPAN_SP_SPAN_MASK 0x00000030u
+#define MGO_FT_SPAN_TRACK_SHIFT 8u
+#define MGO_FT_SPAN_TRACK_MASK 0x00000100u
+#endif
+
+// Fine-timing registers for dispersive channels at one CP, as the interface specification gives them
+// Below a CP of 32 the reset values with the window-placement D and TIMING_ADVANCE, and TRACK. From 32 on a span of
+// W results, the largest power of two up to CP/4. TIMING_ADVANCE is limited to its 6-bit field.
+struct FtDispersive {
+  int sp_threshold = SpThreshold;
+  int lts_threshold = LtsThreshold;
+  int history_depth = HistoryDepth;
+  int timing_advance = TimingAdvance;
+  int lts_span = 0;
+  int sp_span = 0;
+  bool track = true;
+};
+
+constexpr int FtAdvanceLimit = 63;
+
+FtDispersive ft_dispersive(int cp, int guard, int lts_count) {
+  FtDispersive regs;
+  if (cp < 32) {
+    regs.timing_advance = std::min(TimingAdvance, cp / 2);
+    regs.history_depth = std::clamp(cp - regs.timing_advance - 1, 1, HistoryDepth);
+    return regs;
+  }
+  int span = 1;
+  while (span * 2 <= std::min(cp / 4, 64)) span *= 2;
+  while ((1 << regs.lts_span) < span) ++regs.lts_span;
+  regs.sp_span = 2;
+  regs.sp_threshold = 0x0C00;
+  regs.lts_threshold = int(std::lround(65536.0 * (1.0 + 3.5 / std::sqrt(double(span))) / lts_count));
+  regs.timing_advance = std::min({cp / 2, cp - span, guard - span - 12, FtAdvanceLimit});
+  regs.history_depth = std::clamp(cp - regs.timing_advance - 1, 1, HistoryDepth);
+  return regs;
+}
+
+FtDispersive ft_dispersive(const AirInterface& air) {
+  return ft_dispersive(air.cp, air.guard, model_tap_count(air.lts_tap_count));
+}
+
+// Replace fields of a configuration by the plusargs of their names (+lts_span=3 +track=0 +advance=8)
+FtDispersive ft_dispersive_args(FtDispersive regs) {
+  auto arg = [](const std::string& name, int value) {
+    const std::string text = plusarg(name);
+    return text.empty() ? value : int(std::stod(text));
+  };
+  regs.sp_threshold = arg("sp_threshold", regs.sp_threshold);
+  regs.lts_threshold = arg("lts_threshold", regs.lts_threshold);
+  regs.history_depth = arg("depth", regs.history_depth);
+  regs.timing_advance = arg("advance", regs.timing_advance);
+  regs.lts_span = arg("lts_span", regs.lts_span);
+  regs.sp_span = arg("sp_span", regs.sp_span);
+  regs.track = arg("track", regs.track) != 0;
+  return regs;
+}
+
+// Model settings of a dispersive configuration
+void ft_dispersive_model(ModelConfig& config, const FtDispersive& regs) {
+  config.sp_threshold = std::sqrt(regs.sp_threshold / 65536.0);
+  config.lts_threshold = std::sqrt(regs.lts_threshold / 65536.0);
+  config.history_depth = regs.history_depth;
+  config.timing_advance = regs.timing_advance;
+  config.lts_span = regs.lts_span;
+  config.sp_span = regs.sp_span;
+  config.track = regs.track;
+}
+
+// Edit the queued configuration writes of receiver r to a dispersive configuration, then write FT_SPAN, read it
+// back and commit again
+void ft_dispersive_writes(Bench& bench, int r, const FtDispersive& regs) {
+  const uint32_t base = uint32_t(r) * MGO_RX_STRIDE;
+  for (ApbOp& op : bench.apb_queue) {
+    if (!op.write) continue;
+    if (op.addr == base + MGO_FT_THRESH)
+      op.data = MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, regs.sp_threshold) |
+                MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, regs.lts_threshold);
+    if (op.addr == base + MGO_FT_TIMING)
+      op.data = (op.data & MGO_FT_TIMING_SEARCH_TIMEOUT_MASK) |
+                MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, regs.history_depth) |
+                MGO_FIELD_SET(MGO_FT_TIMING_TIMING_ADVANCE, regs.timing_advance);
+  }
+  const uint32_t span = MGO_FIELD_SET(MGO_FT_SPAN_LTS_SPAN, regs.lts_span) |
+                        MGO_FIELD_SET(MGO_FT_SPAN_SP_SPAN, regs.sp_span) | MGO_FIELD_SET(MGO_FT_SPAN_TRACK, regs.track);
+  bench.write(r, MGO_FT_SPAN, span);
+  bench.check(r, MGO_FT_SPAN, span);
+  bench.write(r, MGO_CTRL, MGO_CTRL_COMMIT_MASK);
+}
+
+// Text of a dispersive configuration for the run log
+std::string ft_dispersive_text(const FtDispersive& regs) {
+  char text[160];
+  std::snprintf(text, sizeof text,
+                "SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, HISTORY_DEPTH %d, TIMING_ADVANCE %d, LTS_SPAN %d, "
+                "SP_SPAN %d, TRACK %d",
+                regs.sp_threshold, regs.lts_threshold, regs.history_depth, regs.timing_advance, regs.lts_span,
+                regs.sp_span, int(regs.track));
+  return text;
+}
+
 // Detector and fine-timing registers of a run, on top of the common settings
 struct FtRegisters {
   int det_threshold = DetThreshold;
@@ -70,8 +177,8 @@ ModelPacket ft_model_packet(const RxAgent& a, size_t j, const std::vector<cplx>&
 
 // Print how the model acquired packet j: the trigger and the short-preamble peaks from the end of the short
 // preamble, the kept LTS result, its edge and the LTS1 window from the first path's LTS1, and the first data window
-// against the range that the packet's taps allow
-void ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double edge_fraction) {
+// against the range that the packet's taps allow. Returns whether that window lies in the range.
+bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double edge_fraction) {
   const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
   const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
   const double lts1 = a.starts[j] + a.packets[j].lts1_start / ratio;
@@ -83,7 +190,7 @@ void ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
                   attempt.sp_best_rho2);
   if (model.trigger < 0) {
     std::printf("no further trigger\n");
-    return;
+    return false;
   }
   std::printf("trigger %+.1f, largest short-preamble rho^2 %.3f, peaks", model.trigger - preamble_end,
               model.sp_best_rho2);
@@ -98,17 +205,19 @@ void ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
   std::printf("; ");
   if (model.window_start < 0) {
     std::printf("no window\n");
-    return;
+    return false;
   }
   const std::vector<cplx>& taps = j < a.received.burst_taps.size() ? a.received.burst_taps[j] : a.received.taps;
   const WindowRange range = window_range(taps, edge_fraction, a.air.cp);
   const double symbol = a.starts[j] + double(a.packets[j].data_start + a.air.cp) / ratio;
   const double window = double(model.window_start + 2 * a.air.n + a.air.cp) - symbol;
+  const bool inside = window >= range.earliest / ratio && window <= range.latest / ratio;
   std::printf("LTS result kept at %+.1f (rho^2 %.3f), edge %+.1f, LTS1 window %+.1f from the first path's LTS1, "
               "first data window %+.2f, allowed %+.2f to %+.2f (edge path %d of %zu taps)%s\n",
               model.lts_peak - lts1, model.lts_rho2, model.edge - lts1, model.window_start - lts1, window,
               range.earliest / ratio, range.latest / ratio, range.edge_path, taps.size(),
-              window < range.earliest / ratio || window > range.latest / ratio ? ", outside" : "");
+              inside ? "" : ", outside");
+  return inside;
 }
 
 // Print the model's acquisition of every planned packet of the active receivers, over the samples fed so far
@@ -123,11 +232,37 @@ void ft_trace_all(const Bench& bench, const std::function<ModelConfig(const RxAg
   }
 }
 
+// With +model_only, print the model's acquisition of every planned packet of the stream as the front end passes it
+// at its initial gain, and fail the run without running the block
+bool ft_model_only(Bench& bench, const std::function<ModelConfig(const RxAgent&)>& config_of) {
+  if (!has_plusarg("model_only")) return false;
+  int placed = 0, planned = 0;
+  for (RxAgent& a : bench.rx) {
+    if (!a.active) continue;
+    FrontEnd front_end;
+    a.fed.clear();
+    for (const cplx& value : a.received.samples) {
+      const uint32_t word = front_end.sample(value);
+      a.fed.push_back(cplx(int16_t(word & 0xFFFF), int16_t(word >> 16)));
+    }
+    const ModelConfig config = config_of(a);
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      bool receives = false;
+      const ModelPacket model = ft_model_packet(a, j, a.fed, config, &receives);
+      placed += ft_trace_model(a, j, model, config.edge_fraction) && receives;
+      ++planned;
+    }
+  }
+  std::printf("model only: %d of %d planned packets placed in the range that their taps allow\n", placed, planned);
+  bench.fail("model only, the block was not run");
+  return true;
+}
+
 // Set up one receiver like prepare(), with per-packet offsets and paths
 // The model with the run's registers must receive every packet, searching from 200 samples before its start.
 // Returns the number of planned packets that the model misses.
 int ft_prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed, const FtRegisters& regs,
-               const FtStream& stream) {
+               const FtStream& stream, const std::function<void(ModelConfig&)>& adjust = {}) {
   RxAgent& a = bench.rx[r];
   a.active = true;
   a.air = make_air_interface(plan.n, plan.cp, plan.n / 4, seed * 7 + r, stream.lag);
@@ -167,7 +302,8 @@ int ft_prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed, const FtR
     samples.push_back(cplx(int16_t(word & 0xFFFF), int16_t(word >> 16)));
   }
   int missed = 0;
-  const ModelConfig config = ft_model_config(a, regs);
+  ModelConfig config = ft_model_config(a, regs);
+  if (adjust) adjust(config);
   for (size_t j = 0; j < plan.lengths.size(); ++j) {
     bool receives = false;
     const ModelPacket model = ft_model_packet(a, j, samples, config, &receives);
@@ -546,6 +682,7 @@ int test_multipath_spread(uint64_t seed, double snr_db) {
                          seed, regs, FtStream());
     bench.rx[r].scoreboard.max_extra_records = 2 * Packets;
   }
+  if (ft_model_only(bench, [&](const RxAgent& a) { return ft_model_config(a, regs); })) return finish(bench, name);
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!ft_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);

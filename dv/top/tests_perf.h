@@ -102,50 +102,25 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
               a.received.samples.size());
 }
 
-// Edge search depth D and timing advance of a CP
-// The window can start up to D + TIMING_ADVANCE samples before the sample that holds the first path, which itself
-// lies up to one sample before the path, so their sum is kept one sample inside the CP.
-struct PerfTiming {
-  int depth = HistoryDepth;
-  int advance = TimingAdvance;
-};
-
-PerfTiming perf_timing(int cp) {
-  PerfTiming timing;
-  timing.advance = int(perf_arg("advance", std::min(TimingAdvance, cp / 2)));
-  timing.depth = int(perf_arg("depth", std::clamp(cp - timing.advance - 1, 1, HistoryDepth)));
-  return timing;
-}
+// Fine-timing registers of a sweep receiver: the configuration for dispersive channels at its CP, which the
+// plusargs of the fields can replace
+FtDispersive perf_registers(const AirInterface& air) { return ft_dispersive_args(ft_dispersive(air)); }
 
 // Model settings of a sweep receiver
 ModelConfig perf_model_config(const RxAgent& a) {
   ModelConfig config = model_config(a);
-  config.history_depth = perf_timing(a.air.cp).depth;
-  config.timing_advance = perf_timing(a.air.cp).advance;
+  ft_dispersive_model(config, perf_registers(a.air));
   return config;
 }
 
-// Configure like bring_up() with the timing of each CP, after checking that AGC_CFG leaves reset as specified
+// Configure like bring_up() with the fine-timing registers of each CP, after checking that AGC_CFG leaves reset as
+// specified
 bool perf_bring_up(Bench& bench, const std::vector<int>& receivers) {
   for (int r : receivers) bench.check(r, MGO_AGC_CFG, MGO_AGC_CFG_RESET);
-  std::string note = " with FT_TIMING";
-  for (int r : receivers) {
-    const PerfTiming timing = perf_timing(bench.rx[r].air.cp);
-    note += " rx" + std::to_string(r) + " D " + std::to_string(timing.depth) + " advance " +
-            std::to_string(timing.advance);
-  }
+  std::string note = " with";
+  for (int r : receivers) note += " rx" + std::to_string(r) + " " + ft_dispersive_text(perf_registers(bench.rx[r].air));
   return bring_up(
-      bench, receivers,
-      [&](int r) {
-        const PerfTiming timing = perf_timing(bench.rx[r].air.cp);
-        for (ApbOp& op : bench.apb_queue) {
-          if (op.write && op.addr == uint32_t(r) * MGO_RX_STRIDE + MGO_FT_TIMING)
-            op.data = (op.data & ~(MGO_FT_TIMING_HISTORY_DEPTH_MASK | MGO_FT_TIMING_TIMING_ADVANCE_MASK)) |
-                      MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, timing.depth) |
-                      MGO_FIELD_SET(MGO_FT_TIMING_TIMING_ADVANCE, timing.advance);
-        }
-      },
-      note);
+      bench, receivers, [&](int r) { ft_dispersive_writes(bench, r, perf_registers(bench.rx[r].air)); }, note);
 }
 
 // Run until every stream has ended and the output has been quiet for 20,000 cycles
@@ -327,6 +302,7 @@ int test_perf_loss(uint64_t seed) {
     plan.smooth = r % 3;
     perf_prepare(bench, r, plan, seed);
   }
+  if (ft_model_only(bench, perf_model_config)) return finish(bench, "perf_loss");
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!perf_bring_up(bench, {0, 1, 2, 3})) return finish(bench, "perf_loss");
@@ -403,6 +379,7 @@ int test_perf_detect(uint64_t seed) {
     perf_prepare(bench, r, plan, seed);
     carriers[r] = plan.carriers;
   }
+  if (ft_model_only(bench, perf_model_config)) return finish(bench, "perf_detect");
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!perf_bring_up(bench, {0, 1, 2, 3}) || !perf_run_to_end(bench)) return finish(bench, "perf_detect");
@@ -445,10 +422,11 @@ int test_perf_detect(uint64_t seed) {
   if (!bench.error.empty()) return finish(bench, "perf_detect");
   const double rate = double(placed) / total;
   const double bound = perf_lower_bound(placed, total);
-  const PerfTiming timing = perf_timing(plan.cp);
-  std::printf("perf detect: n %d cp %d depth %d advance %d snr %.1f packets %d closed %d placed %d extra %d rate %.4f "
-              "lower95 %.4f\n",
-              plan.n, plan.cp, timing.depth, timing.advance, plan.snr_db, total, closed, placed, extra, rate, bound);
+  const FtDispersive timing = perf_registers(bench.rx[0].air);
+  std::printf("perf detect: n %d cp %d depth %d advance %d lts_span %d sp_span %d track %d snr %.1f packets %d "
+              "closed %d placed %d extra %d rate %.4f lower95 %.4f\n",
+              plan.n, plan.cp, timing.history_depth, timing.timing_advance, timing.lts_span, timing.sp_span,
+              int(timing.track), plan.snr_db, total, closed, placed, extra, rate, bound);
   if (rate < 0.99)
     bench.fail(std::to_string(placed) + " of " + std::to_string(total) +
                " packets detected with a correctly placed window, below 99 %");
