@@ -1269,6 +1269,8 @@ int main(int argc, char** argv) {
   if (test == "window_position") return test_window_position(seed);
   if (test == "leading_edge_128") return test_leading_edge(seed, 128);
   if (test == "leading_edge_1024") return test_leading_edge(seed, 1024);
+  if (test == "leading_edge_span_128") return test_leading_edge(seed, 128, true);
+  if (test == "leading_edge_span_1024") return test_leading_edge(seed, 1024, true);
   if (test == "fine_freq_128") return test_fine_freq(seed, 128);
   if (test == "fine_freq_256") return test_fine_freq(seed, 256);
   if (test == "fine_freq_512") return test_fine_freq(seed, 512);

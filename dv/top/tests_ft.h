@@ -124,12 +124,15 @@ ModelConfig ft_model_config(const RxAgent& a, const FtRegisters& regs) {
   return config;
 }
 
-// Configure the listed receivers with the run's registers, then enable them and start their streams
-bool ft_bring_up(Bench& bench, const std::vector<int>& receivers, const FtRegisters& regs) {
-  char note[160];
+// Configure the listed receivers with the run's registers, and a dispersive configuration when one is given, then
+// enable them and start their streams
+bool ft_bring_up(Bench& bench, const std::vector<int>& receivers, const FtRegisters& regs,
+                 const FtDispersive* fine = nullptr) {
+  char note[320];
   std::snprintf(note, sizeof note,
-                " with DET_THRESH.THRESHOLD 0x%04x, SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, EDGE_FRACTION %d",
-                regs.det_threshold, regs.sp_threshold, regs.lts_threshold, regs.edge_fraction);
+                " with DET_THRESH.THRESHOLD 0x%04x, SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, EDGE_FRACTION %d%s%s",
+                regs.det_threshold, regs.sp_threshold, regs.lts_threshold, regs.edge_fraction, fine ? ", then " : "",
+                fine ? ft_dispersive_text(*fine).c_str() : "");
   return bring_up(
       bench, receivers,
       [&](int r) {
@@ -146,6 +149,7 @@ bool ft_bring_up(Bench& bench, const std::vector<int>& receivers, const FtRegist
                     MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, regs.sp_threshold) |
                         MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, regs.lts_threshold));
         bench.write(r, MGO_CTRL, MGO_CTRL_COMMIT_MASK);
+        if (fine) ft_dispersive_writes(bench, r, *fine);
       },
       note);
 }
@@ -527,8 +531,17 @@ struct FtPath {
 };
 
 // Two and three paths with a later path up to 10 dB stronger than the first, at one FFT size
-int test_leading_edge(uint64_t seed, int n) {
-  const std::string name = "leading_edge_" + std::to_string(n);
+// With dispersive set, fine timing runs in the configuration for dispersive channels at the run's CP, and the first
+// data windows are checked against the range that the taps allow instead of the ISI-free part of the CP.
+int test_leading_edge(uint64_t seed, int n, bool dispersive = false) {
+  const std::string name = std::string(dispersive ? "leading_edge_span_" : "leading_edge_") + std::to_string(n);
+  const int cp = n == 128 ? 32 : 64;
+  const FtDispersive fine = ft_dispersive_args(ft_dispersive(cp, n / 4, model_tap_count(std::min(64, n / 4))));
+  auto config_of = [&](const RxAgent& a, const FtRegisters& regs) {
+    ModelConfig config = ft_model_config(a, regs);
+    if (dispersive) ft_dispersive_model(config, fine);
+    return config;
+  };
   Bench bench(seed);
   bench.watchdog = 1500000;
   const std::vector<std::vector<FtPath>> sets = {
@@ -565,20 +578,24 @@ int test_leading_edge(uint64_t seed, int n) {
       std::printf("\n");
     }
     missed += ft_prepare(bench, r,
-                         {.n = n, .cp = n == 128 ? 32 : 64, .smooth = 1, .carrier_hz = carriers[r],
-                          .ready_probability = 0.8, .stall_max = 8, .lengths = std::vector<int>(per_rx, 3),
-                          .lead_in = 600.0 + 0.31 * r, .drift = false},
-                         seed, regs, stream);
+                         {.n = n, .cp = cp, .smooth = 1, .carrier_hz = carriers[r], .ready_probability = 0.8,
+                          .stall_max = 8, .lengths = std::vector<int>(per_rx, 3), .lead_in = 600.0 + 0.31 * r,
+                          .drift = false},
+                         seed, regs, stream, [&](ModelConfig& config) {
+                           if (dispersive) ft_dispersive_model(config, fine);
+                         });
   }
+  if (ft_model_only(bench, [&](const RxAgent& a) { return config_of(a, regs); })) return finish(bench, name);
   if (missed) bench.fail("the model misses " + std::to_string(missed) + " planned packets");
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
-  if (bench.error.empty() && ft_bring_up(bench, {0, 1, 2, 3}, regs) && run_traffic(bench)) {
+  if (bench.error.empty() && ft_bring_up(bench, {0, 1, 2, 3}, regs, dispersive ? &fine : nullptr) &&
+      run_traffic(bench)) {
     std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
     std::vector<FtPacket> all;
     for (int r = 0; r < NumRx; ++r) {
       const std::vector<FtPacket> packets =
-          ft_check_all(bench, r, ft_model_config(bench.rx[r], regs), last_delays[r], true);
+          ft_check_all(bench, r, config_of(bench.rx[r], regs), last_delays[r], !dispersive);
       all.insert(all.end(), packets.begin(), packets.end());
     }
     ft_window_spread(name, all);
