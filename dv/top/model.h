@@ -158,7 +158,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   std::vector<double> lts_history(length, 0.0);
   std::vector<double> sp_results(length, 0.0), lts_results(length, 0.0);
   bool confirmed = false, decided = false;
-  int e_last = -1, strong_last = -1;
+  int e_last = -1, strong_last = -1, strong_before = -1;
   double last_level = 0.0, max_level = 0.0;
   struct Pending {
     bool valid = false;
@@ -210,6 +210,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
         confirmed = true;
         e_last = k;
         strong_last = k;
+        strong_before = k;
         last_level = level;
         max_level = level;
         segment = 0.0;
@@ -223,16 +224,21 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     }
 
     // Later short-preamble peaks on the period, at least half the previous normalized magnitude, or with TRACK
-    // within one octave of the largest accepted level and with quiet counted from the last strong result
+    // within one octave of the largest accepted level and with quiet counted from strong results at any alignment
+    // A burst of strong results closer than L/2 counts quiet from the strong result before the burst.
     const int since = k - e_last;
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
     const bool level_held = config.track ? level >= max_level - 1024.0 : level >= last_level - 2048.0;
-    const bool quiet_now = config.track ? k - strong_last >= quiet : since >= quiet;
+    const int quiet_count = k - strong_last >= blanking ? k - strong_last : k - strong_before;
+    const bool quiet_now = config.track ? quiet_count >= quiet : since >= quiet;
     const bool peak = sp_above && since >= blanking && on_period && level_held && !(pending.kept && quiet_now);
     if (sp_above && !peak && since >= blanking)
       packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : 'q'});
-    if (sp_above && level >= max_level - 1024.0) strong_last = k;
+    if (sp_above && level >= max_level - 1024.0) {
+      if (k - strong_last >= blanking) strong_before = strong_last;
+      strong_last = k;
+    }
     if (peak) {
       accumulated += segment;
       segment = 0.0;
