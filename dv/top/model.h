@@ -59,6 +59,7 @@ struct ModelPacket {
   std::vector<ModelAttempt> attempts;  // the detections skipped
   int scale_point = -1;
   std::vector<int> sp_peaks;  // newest sample of every accepted short-preamble peak
+  std::vector<double> sp_levels;  // their levels, code(S) - code(W T)
   std::vector<std::pair<int, char>> sp_refused;  // later crossings past the blanking not taken
   int last_sp_peak = -1;
   int lts_peak = -1;  // position (first sample) of the kept long-training result
@@ -147,6 +148,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.detector_coarse = detector_coarse;
   packet.coarse = detector_coarse;
   packet.sp_peaks.clear();
+  packet.sp_levels.clear();
   packet.sp_refused.clear();
   packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
@@ -215,6 +217,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
         max_level = level;
         segment = 0.0;
         packet.sp_peaks.push_back(k);
+        packet.sp_levels.push_back(level);
         packet.last_sp_peak = k;
       } else if (results >= config.confirm_periods * lag) {
         packet.ended = k;
@@ -243,6 +246,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       accumulated += segment;
       segment = 0.0;
       packet.sp_peaks.push_back(k);
+      packet.sp_levels.push_back(level);
       packet.last_sp_peak = k;
       if (packet.sp_peaks.size() >= 2) {
         next_freq = turns(accumulated) / double(lag);

@@ -196,9 +196,10 @@ bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
     std::printf("no further trigger\n");
     return false;
   }
-  std::printf("trigger %+.1f, largest short-preamble rho^2 %.3f, peaks", model.trigger - preamble_end,
+  std::printf("trigger %+.1f, largest short-preamble rho^2 %.3f, peaks (level)", model.trigger - preamble_end,
               model.sp_best_rho2);
-  for (int peak : model.sp_peaks) std::printf(" %+.1f", peak - preamble_end);
+  for (size_t i = 0; i < model.sp_peaks.size(); ++i)
+    std::printf(" %+.1f (%.0f)", model.sp_peaks[i] - preamble_end, model.sp_levels[i]);
   std::printf(" from the preamble end");
   if (!model.sp_refused.empty()) {
     std::printf(", crossings refused (p off the period, l level, q quiet)");
