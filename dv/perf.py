@@ -187,7 +187,7 @@ def report(results):
             entry[0] += int(f["placed"])
             entry[1] += int(f["packets"])
             span = 2 ** min(6, int(f.get("lts_span", 0)))
-            reach = span - 1 if span > 1 else int(f["depth"])
+            reach = min(63, span - 1 + int(f["depth"])) if span > 1 else int(f["depth"])
             detect_timing[(int(f["n"]), int(f["cp"]))] = (reach + int(f["advance"]), span, int(f.get("track", 0)))
         elif summary.startswith("perf false_alarm"):
             alarms[0] += int(f["alarms"])
@@ -216,7 +216,7 @@ def report(results):
     print()
     print("Detection at 3 dB, AWGN, window placed in the ISI-free part of the CP (target: at least 99 % per FFT size")
     print(" over at least 1,000 packets; fine timing programmed for the CP as the interface specification gives it for")
-    print(" dispersive channels; D' + TIMING_ADVANCE: edge search depth, or LTS span W - 1, plus the advance)")
+    print(" dispersive channels; D' + TIMING_ADVANCE: edge search depth, W - 1 more with an LTS span W, plus the advance)")
     sizes = {}
     for n, cp in sorted(detect):
         placed, total = detect[(n, cp)]

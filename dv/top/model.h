@@ -227,8 +227,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     }
 
     // Later short-preamble peaks on the period, at least half the previous normalized magnitude, or with TRACK
-    // within one octave of the largest accepted level and with quiet counted from strong results at any alignment
-    // A burst of strong results closer than L/2 counts quiet from the strong result before the burst.
+    // within one octave of the largest accepted level and with quiet counted from results above at any alignment
+    // A burst of results above closer than L/2 counts quiet from the one before the burst.
     const int since = k - e_last;
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
@@ -238,7 +238,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     const bool peak = sp_above && since >= blanking && on_period && level_held && !(pending.kept && quiet_now);
     if (sp_above && !peak && since >= blanking)
       packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : 'q'});
-    if (sp_above && level >= max_level - 1024.0) {
+    if (sp_above) {
       if (k - strong_last >= blanking) strong_before = strong_last;
       strong_last = k;
     }
@@ -280,15 +280,23 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       }
     }
     if (pending.valid && !fresh && !pending.kept && ++pending.age >= ModelPeakDelay) {
-      // Leading edge, the earliest of the D positions before the peak that reaches the limit, or the span's start
+      // Leading edge, the earliest of the D' positions before the peak that reaches the limit
+      // A span takes its limit from its largest single result and searches W - 1 positions further back.
       pending.kept = true;
-      int offset = span - 1;
-      if (span == 1)
-        for (int j = config.history_depth; j >= 1; --j)
-          if (pending.position - j >= 0 && lts_history[pending.position - j] >= edge_rho2 * pending.power) {
-            offset = j;
-            break;
-          }
+      double strongest = pending.power;
+      int depth = config.history_depth;
+      if (span > 1) {
+        strongest = 0.0;
+        for (int j = 0; j < span && pending.position - j >= 0; ++j)
+          strongest = std::max(strongest, lts_history[pending.position - j]);
+        depth = std::min(63, span - 1 + config.history_depth);
+      }
+      int offset = 0;
+      for (int j = depth; j >= 1; --j)
+        if (pending.position - j >= 0 && lts_history[pending.position - j] >= edge_rho2 * strongest) {
+          offset = j;
+          break;
+        }
       packet.lts_peak = pending.position;
       packet.lts_rho2 = pending.rho2;
       packet.edge = pending.position - offset;

@@ -13,7 +13,8 @@
 
 // Fine-timing registers for dispersive channels at one CP, as the interface specification gives them
 // Below a CP of 32 the reset values with the window-placement D and TIMING_ADVANCE, and TRACK. From 32 on a span of
-// W results, the largest power of two up to CP/4. TIMING_ADVANCE is limited to its 6-bit field.
+// W results, the largest power of two up to CP/4, with D and TIMING_ADVANCE from the deadline, guard and placement
+// rules.
 struct FtDispersive {
   int sp_threshold = SpThreshold;
   int lts_threshold = LtsThreshold;
@@ -23,8 +24,6 @@ struct FtDispersive {
   int sp_span = 0;
   bool track = true;
 };
-
-constexpr int FtAdvanceLimit = 63;
 
 FtDispersive ft_dispersive(int cp, int guard, int lts_count) {
   FtDispersive regs;
@@ -39,8 +38,9 @@ FtDispersive ft_dispersive(int cp, int guard, int lts_count) {
   regs.sp_span = 2;
   regs.sp_threshold = 0x0C00;
   regs.lts_threshold = int(std::lround(65536.0 * (1.0 + 3.5 / std::sqrt(double(span))) / lts_count));
-  regs.timing_advance = std::min({cp / 2, cp - span, guard - span - 12, FtAdvanceLimit});
-  regs.history_depth = std::clamp(cp - regs.timing_advance - 1, 1, HistoryDepth);
+  regs.history_depth = std::max(0, std::min({cp - span - 4, 64 - span, guard - span - 16}));
+  const int reach = span - 1 + regs.history_depth;
+  regs.timing_advance = std::max(4, std::min({63, cp - reach - 1, guard - reach - 13}));
   return regs;
 }
 
