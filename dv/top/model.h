@@ -227,18 +227,18 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     }
 
     // Later short-preamble peaks on the period, at least half the previous normalized magnitude, or with TRACK
-    // within one octave of the largest accepted level and with quiet counted from results above at any alignment
-    // A burst of results above closer than L/2 counts quiet from the one before the burst.
+    // within 1.5 octaves of the largest accepted level and with quiet counted from results above near the period
+    // A burst of such results closer than L/2 counts quiet from the one before the burst.
     const int since = k - e_last;
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
-    const bool level_held = config.track ? level >= max_level - 1024.0 : level >= last_level - 2048.0;
+    const bool level_held = config.track ? level >= max_level - 1536.0 : level >= last_level - 2048.0;
     const int quiet_count = k - strong_last >= blanking ? k - strong_last : k - strong_before;
     const bool quiet_now = config.track ? quiet_count >= quiet : since >= quiet;
     const bool peak = sp_above && since >= blanking && on_period && level_held && !(pending.kept && quiet_now);
     if (sp_above && !peak && since >= blanking)
       packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : 'q'});
-    if (sp_above) {
+    if (sp_above && (phase_in_period >= lag - 2 || phase_in_period <= lag / 8 + 2)) {
       if (k - strong_last >= blanking) strong_before = strong_last;
       strong_last = k;
     }
