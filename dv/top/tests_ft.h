@@ -1,16 +1,5 @@
 // Fine-timing top-level runs
 
-// FT_SPAN fields, for a register header that does not list them yet
-#ifndef MGO_FT_SPAN
-#define MGO_FT_SPAN 0x04Cu
-#define MGO_FT_SPAN_LTS_SPAN_SHIFT 0u
-#define MGO_FT_SPAN_LTS_SPAN_MASK 0x00000007u
-#define MGO_FT_SPAN_SP_SPAN_SHIFT 4u
-#define MGO_FT_SPAN_SP_SPAN_MASK 0x00000030u
-#define MGO_FT_SPAN_TRACK_SHIFT 8u
-#define MGO_FT_SPAN_TRACK_MASK 0x00000100u
-#endif
-
 // Fine-timing registers for dispersive channels at one CP, as the interface specification gives them
 // Below a CP of 32 the reset values with the window-placement D and TIMING_ADVANCE, and TRACK. From 32 on a span of
 // W results, the largest power of two up to CP/4, with D and TIMING_ADVANCE from the deadline, guard and placement
