@@ -1,0 +1,601 @@
+// Fine-timing span metric terms of the correlator
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmgo_finetime_corr.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace {
+
+constexpr int NumTaps = 64;
+constexpr int LineLength = 64;
+constexpr int ScaleSamples = 16;
+constexpr int ResultLatency = 20;
+constexpr int64_t ReducedLimit = 2047;
+constexpr uint64_t WatchdogCycles = 4000000;
+
+struct Tap {
+  int re = 0;
+  int im = 0;
+};
+using TapTable = std::array<Tap, NumTaps>;
+
+// Highest set bit, -1 for zero
+int top_bit(uint64_t value) {
+  int top = -1;
+  for (int bit = 63; bit >= 0; --bit)
+    if (value >> bit & 1) {
+      top = bit;
+      break;
+    }
+  return top;
+}
+
+// Monotonic code of a magnitude and the value it stands for, which keeps the 11 leading bits
+int64_t code(uint64_t value) {
+  if (value < 1024) return int64_t(value);
+  const int top = top_bit(value);
+  return 1024 * int64_t(top - 9) + int64_t((value >> (top - 10)) & 1023);
+}
+
+uint64_t trunc(uint64_t value) {
+  if (value < 1024) return value;
+  const int shift = top_bit(value) - 10;
+  return (value >> shift) << shift;
+}
+
+int tap_count(int field) { return 8 * std::min(8, std::max(1, field / 8)); }
+
+uint64_t tap_energy(const TapTable& taps, int count) {
+  uint64_t energy = 0;
+  for (int i = 0; i < count; ++i) energy += uint64_t(taps[i].re * taps[i].re + taps[i].im * taps[i].im);
+  return energy;
+}
+
+// Settings of one packet
+struct Settings {
+  int sp_field = 64;
+  int lts_field = 64;
+  uint32_t sp_threshold = 0x2000;
+  uint32_t lts_threshold = 0x2000;
+  uint32_t cand_threshold = 0x2000;
+  TapTable sp{};
+  TapTable lts{};
+};
+
+// One result as the correlator presents it
+struct Result {
+  uint32_t index = 0;
+  bool line = false;
+  bool sp_valid = false, lts_valid = false, cand_valid = false;
+  uint64_t sp_power = 0, lts_power = 0, sp_limit = 0, lts_limit = 0;
+  int64_t sp_level = 0;
+  uint64_t sp_code = 0, sp_trunc = 0, lts_trunc = 0;
+  bool sp_above = false, sp_strong = false, lts_above = false, lts_strong = false, cand_above = false;
+
+  bool operator==(const Result&) const = default;
+};
+
+std::string describe(const Result& r) {
+  char text[400];
+  std::snprintf(text, sizeof text,
+                "index %u line %d valid %d%d%d sp power %llu limit %llu level %lld code %llu trunc %llu above %d "
+                "strong %d; lts power %llu limit %llu trunc %llu above %d strong %d; cand above %d",
+                r.index, r.line, r.sp_valid, r.lts_valid, r.cand_valid, (unsigned long long)r.sp_power,
+                (unsigned long long)r.sp_limit, (long long)r.sp_level, (unsigned long long)r.sp_code,
+                (unsigned long long)r.sp_trunc, r.sp_above, r.sp_strong, (unsigned long long)r.lts_power,
+                (unsigned long long)r.lts_limit, (unsigned long long)r.lts_trunc, r.lts_above, r.lts_strong,
+                r.cand_above);
+  return text;
+}
+
+// Integer arithmetic of the correlator as the unit document specifies it
+class Reference {
+ public:
+  void start(const Settings& settings) {
+    settings_ = settings;
+    strobes_ = 0;
+    scale_energy_ = 0;
+    shift_ = 0;
+    fill_ = 0;
+    sp_count_ = tap_count(settings.sp_field);
+    lts_count_ = tap_count(settings.lts_field);
+    sp_product_ = uint64_t(settings.sp_threshold) * tap_energy(settings.sp, sp_count_);
+    lts_product_ = uint64_t(settings.lts_threshold) * tap_energy(settings.lts, lts_count_);
+    cand_product_ = uint64_t(settings.cand_threshold) * cand_energy_;
+  }
+
+  void load_candidate(const TapTable& taps, uint32_t energy) {
+    cand_ = taps;
+    cand_energy_ = energy;
+    cand_product_ = uint64_t(settings_.cand_threshold) * cand_energy_;
+  }
+
+  Result push(uint32_t index, int x_re, int x_im, bool a_cand, bool b_cand) {
+    Result out;
+    out.index = index;
+
+    // Fix the shift
+    if (strobes_ < ScaleSamples) {
+      scale_energy_ += uint64_t(int64_t(x_re) * x_re + int64_t(x_im) * x_im);
+      if (++strobes_ == ScaleSamples)
+        shift_ = scale_energy_ < (1ull << 18) ? 0 : std::max(0, (top_bit(scale_energy_) - 18) / 2);
+      return out;
+    }
+    out.line = true;
+
+    // Shift into the line
+    for (int j = 0; j < LineLength - 1; ++j) line_[j] = line_[j + 1];
+    line_[LineLength - 1] = {reduce(x_re), reduce(x_im)};
+    fill_ = std::min(fill_ + 1, LineLength);
+
+    // Results of both arrays
+    const uint64_t sp_energy = window_energy(sp_count_);
+    const uint64_t lts_energy = window_energy(lts_count_);
+    out.sp_valid = !a_cand && fill_ >= sp_count_;
+    out.lts_valid = !b_cand && fill_ >= lts_count_;
+    out.cand_valid = (a_cand || b_cand) && fill_ >= sp_count_;
+    if (out.sp_valid) {
+      out.sp_power = power(correlate(settings_.sp, sp_count_));
+      out.sp_limit = limit(sp_product_, sp_energy);
+      out.sp_level = code(out.sp_power) - code(out.sp_limit);
+      out.sp_code = uint64_t(code(out.sp_power));
+      out.sp_trunc = trunc(out.sp_power);
+      out.sp_above = out.sp_power > 0 && out.sp_power >= out.sp_limit;
+      out.sp_strong = out.sp_power > 0 && out.sp_power >= 2 * out.sp_limit;
+    }
+    if (out.lts_valid) {
+      out.lts_power = power(correlate(settings_.lts, lts_count_));
+      out.lts_limit = limit(lts_product_, lts_energy);
+      out.lts_trunc = trunc(out.lts_power);
+      out.lts_above = out.lts_power > 0 && out.lts_power >= out.lts_limit;
+      out.lts_strong = out.lts_power > 0 && out.lts_power >= 2 * out.lts_limit;
+    }
+    if (out.cand_valid) {
+      const uint64_t value = power(correlate(cand_, sp_count_));
+      out.cand_above = value > 0 && value >= limit(cand_product_, sp_energy);
+    }
+    return out;
+  }
+
+  int shift() const { return shift_; }
+  int sp_count() const { return sp_count_; }
+  int lts_count() const { return lts_count_; }
+
+ private:
+  struct Part {
+    int64_t re = 0;
+    int64_t im = 0;
+  };
+
+  Settings settings_;
+  TapTable cand_{};
+  uint64_t cand_energy_ = 0;
+  int strobes_ = 0;
+  uint64_t scale_energy_ = 0;
+  int shift_ = 0;
+  int fill_ = 0;
+  int sp_count_ = 64, lts_count_ = 64;
+  uint64_t sp_product_ = 0, lts_product_ = 0, cand_product_ = 0;
+  std::array<Part, LineLength> line_{};
+
+  int64_t reduce(int x) const {
+    const int64_t rounded = shift_ == 0 ? int64_t(x) : (int64_t(x) + (int64_t(1) << (shift_ - 1))) >> shift_;
+    return std::clamp<int64_t>(rounded, -ReducedLimit, ReducedLimit);
+  }
+
+  uint64_t window_energy(int count) const {
+    uint64_t energy = 0;
+    for (int j = LineLength - std::min(fill_, count); j < LineLength; ++j)
+      energy += uint64_t(line_[j].re * line_[j].re + line_[j].im * line_[j].im);
+    return energy;
+  }
+
+  Part correlate(const TapTable& taps, int count) const {
+    Part c;
+    for (int i = 0; i < count; ++i) {
+      const Part& v = line_[LineLength - count + i];
+      c.re += v.re * taps[i].re + v.im * taps[i].im;
+      c.im += v.im * taps[i].re - v.re * taps[i].im;
+    }
+    return c;
+  }
+
+  static uint64_t power(const Part& c) { return uint64_t(c.re * c.re) + uint64_t(c.im * c.im); }
+
+  static uint64_t limit(uint64_t product, uint64_t energy) {
+    return uint64_t(((unsigned __int128)product * energy) >> 16);
+  }
+};
+
+// Span sums of the truncated results and their tests, kept from the reference results of one packet
+// A result that does not exist counts as zero in every span that covers it.
+struct SpanSums {
+  std::vector<uint64_t> sp, lts;
+  uint64_t sp_above[4] = {}, lts_above[7] = {};
+  uint64_t largest_sp = 0, largest_lts = 0;
+
+  void add(const Result& r) {
+    sp.push_back(r.sp_valid ? r.sp_trunc : 0);
+    lts.push_back(r.lts_valid ? r.lts_trunc : 0);
+    for (int field = 0; field < 4; ++field) {
+      const uint64_t sum = sum_of(sp, 1 << field);
+      largest_sp = std::max(largest_sp, sum);
+      sp_above[field] += r.sp_valid && sum > 0 && sum >= (uint64_t(1) << field) * r.sp_limit;
+    }
+    for (int field = 0; field < 7; ++field) {
+      const uint64_t sum = sum_of(lts, 1 << field);
+      largest_lts = std::max(largest_lts, sum);
+      lts_above[field] += r.lts_valid && sum > 0 && sum >= (uint64_t(1) << field) * r.lts_limit;
+    }
+  }
+
+  static uint64_t sum_of(const std::vector<uint64_t>& terms, int span) {
+    uint64_t sum = 0;
+    for (int j = 0; j < span && j < int(terms.size()); ++j) sum += terms[terms.size() - 1 - j];
+    return sum;
+  }
+};
+
+template <std::size_t Words>
+void set_taps(VlWide<Words>& port, const TapTable& taps) {
+  for (std::size_t w = 0; w < Words; ++w) port[w] = 0;
+  for (int i = 0; i < NumTaps; ++i) {
+    const uint32_t byte = uint32_t(taps[i].re & 0xF) | uint32_t(taps[i].im & 0xF) << 4;
+    port[(8 * i) / 32] |= byte << ((8 * i) % 32);
+  }
+}
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context) : top_(new Vmgo_finetime_corr{context}), rng_(20261221) {
+    top_->clk = 0;
+    top_->rst_n = 1;
+    top_->start = 0;
+    top_->sample_valid = 0;
+    top_->sample = 0;
+    top_->a_cand = 0;
+    top_->b_cand = 0;
+    top_->cand_load = 0;
+    top_->cand_energy = 0;
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+    for (int i = 0; i < 4; ++i) tick();
+    top_->rst_n = 1;
+    tick();
+  }
+
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    top_->contextp()->coveragep()->write();
+#endif
+  }
+
+  int errors = 0;
+  uint64_t compared = 0, sp_results = 0, lts_results = 0, cand_results = 0, cand_above = 0;
+  uint64_t wide_sp = 0, wide_lts = 0;  // results at or above 2^10, where the truncation acts
+  SpanSums spans;
+
+  void check(bool ok, const std::string& what) {
+    if (ok) return;
+    if (++errors <= 20) std::printf("  error at cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+  }
+
+  void tick() {
+    top_->clk = 0;
+    top_->eval();
+    observe();
+    top_->clk = 1;
+    top_->eval();
+    if (++cycle_ > WatchdogCycles) {
+      std::printf("FAIL finetime_metric: watchdog after %llu cycles\n", (unsigned long long)cycle_);
+      std::exit(1);
+    }
+    top_->start = 0;
+    top_->sample_valid = 0;
+    top_->cand_load = 0;
+  }
+
+  void idle(int cycles) {
+    for (int i = 0; i < cycles; ++i) tick();
+  }
+
+  void start(const Settings& settings) {
+    top_->sp_count = settings.sp_field;
+    top_->lts_count = settings.lts_field;
+    top_->sp_threshold = settings.sp_threshold;
+    top_->lts_threshold = settings.lts_threshold;
+    top_->cand_threshold = settings.cand_threshold;
+    set_taps(top_->sp_taps, settings.sp);
+    set_taps(top_->lts_taps, settings.lts);
+    top_->start = 1;
+    reference_.start(settings);
+    pending_.clear();
+    held_ = false;
+    tick();
+    idle(2);
+  }
+
+  void load_candidate(const TapTable& taps) {
+    const uint32_t energy = uint32_t(tap_energy(taps, reference_.sp_count()));
+    set_taps(top_->cand_taps, taps);
+    top_->cand_energy = energy;
+    top_->cand_load = 1;
+    reference_.load_candidate(taps, energy);
+    tick();
+    for (int waited = 0; !top_->cand_ready && waited < 200; ++waited) tick();
+    check(top_->cand_ready, "cand_ready not high 200 cycles after cand_load");
+  }
+
+  void sample(uint32_t index, int re, int im, bool a_cand, bool b_cand, int gap) {
+    top_->sample_valid = 1;
+    top_->sample = uint64_t(index & 0xFFFFF) << 32 | uint64_t(uint16_t(int16_t(im))) << 16 | uint16_t(int16_t(re));
+    top_->a_cand = a_cand;
+    top_->b_cand = b_cand;
+    const Result want = reference_.push(index, re, im, a_cand, b_cand);
+    if (want.line) spans.add(want);
+    pending_.push_back({cycle_ + ResultLatency, want});
+    tick();
+    idle(gap - 1);
+  }
+
+  int shift() const { return reference_.shift(); }
+  int sp_count() const { return reference_.sp_count(); }
+  int lts_count() const { return reference_.lts_count(); }
+  std::mt19937_64& rng() { return rng_; }
+
+ private:
+  struct Expected {
+    uint64_t cycle;
+    Result result;
+  };
+
+  std::unique_ptr<Vmgo_finetime_corr> top_;
+  std::mt19937_64 rng_;
+  Reference reference_;
+  std::deque<Expected> pending_;
+  uint64_t cycle_ = 0;
+  bool held_ = false;
+  Result last_{};
+
+  Result seen() const {
+    Result r;
+    r.index = top_->res_index;
+    r.line = top_->res_line;
+    r.sp_valid = top_->sp_valid;
+    r.lts_valid = top_->lts_valid;
+    r.cand_valid = top_->cand_valid;
+    r.sp_power = top_->sp_power;
+    r.lts_power = top_->lts_power;
+    r.sp_limit = top_->sp_limit;
+    r.lts_limit = top_->lts_limit;
+    r.sp_level = int64_t(uint64_t(top_->sp_level) << 46) >> 46;
+    r.sp_code = top_->sp_code;
+    r.sp_trunc = top_->sp_trunc;
+    r.lts_trunc = top_->lts_trunc;
+    r.sp_above = top_->sp_above;
+    r.sp_strong = top_->sp_strong;
+    r.lts_above = top_->lts_above;
+    r.lts_strong = top_->lts_strong;
+    r.cand_above = top_->cand_above;
+    return r;
+  }
+
+  // Compare the result presented in this cycle with the reference
+  void observe() {
+    const Result now = seen();
+    if (!top_->res_valid) {
+      if (!pending_.empty() && pending_.front().cycle == cycle_)
+        check(false, "no result for sample " + std::to_string(pending_.front().result.index));
+      if (held_) check(now == last_, "outputs changed between results: " + describe(now));
+      return;
+    }
+    if (pending_.empty() || pending_.front().cycle != cycle_) {
+      check(false, "result without a sample " + std::to_string(ResultLatency) + " cycles before: " + describe(now));
+      return;
+    }
+    const Result want = pending_.front().result;
+    pending_.pop_front();
+    ++compared;
+    check(now == want, "result mismatch\n    seen     " + describe(now) + "\n    expected " + describe(want));
+    sp_results += want.sp_valid;
+    lts_results += want.lts_valid;
+    cand_results += want.cand_valid;
+    cand_above += want.cand_above;
+    wide_sp += want.sp_valid && want.sp_power >= 1024;
+    wide_lts += want.lts_valid && want.lts_power >= 1024;
+    held_ = true;
+    last_ = now;
+  }
+};
+
+// Periodic complex signal of unit rms with random tones of a period-point grid
+std::vector<std::complex<double>> periodic_wave(int period, std::mt19937_64& rng) {
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  std::vector<std::complex<double>> wave(period, 0.0);
+  const int tones = period * 7 / 16;
+  for (int t = -tones; t <= tones; ++t) {
+    if (t == 0) continue;
+    const double p = phase(rng);
+    for (int k = 0; k < period; ++k) wave[k] += std::polar(1.0, p + 2.0 * M_PI * t * k / period);
+  }
+  double energy = 0.0;
+  for (const auto& v : wave) energy += std::norm(v);
+  for (auto& v : wave) v /= std::sqrt(energy / period);
+  return wave;
+}
+
+// Quantize 64 samples of a periodic waveform to 4-bit taps, full scale on the largest part
+TapTable quantize(const std::vector<std::complex<double>>& wave) {
+  auto at = [&](int i) { return wave[size_t(i) % wave.size()]; };
+  double peak = 0.0;
+  for (int i = 0; i < NumTaps; ++i) peak = std::max({peak, std::abs(at(i).real()), std::abs(at(i).imag())});
+  TapTable taps;
+  for (int i = 0; i < NumTaps; ++i) {
+    taps[i].re = std::clamp(int(std::lround(at(i).real() * 7.0 / peak)), -8, 7);
+    taps[i].im = std::clamp(int(std::lround(at(i).imag() * 7.0 / peak)), -8, 7);
+  }
+  return taps;
+}
+
+// Candidate threshold of a short-preamble span: SP_THRESHOLD times W_sp, limited to 16 bits
+uint32_t span_threshold(uint32_t threshold, int sp_span) { return std::min(65535u, threshold << sp_span); }
+
+// Single samples of chosen value between zeros, so that |c|^2 = |x|^2 |t|^2 walks across octave edges
+void run_edges(Bench& bench) {
+  Settings settings;
+  settings.sp_field = 8;
+  settings.lts_field = 8;
+  settings.sp_threshold = 0x0C00;
+  settings.lts_threshold = 0x0001;
+  settings.cand_threshold = span_threshold(0x0C00, 2);
+  for (Tap& tap : settings.sp) tap = {1, 0};
+  for (Tap& tap : settings.lts) tap = {1, -1};
+  bench.start(settings);
+
+  // Scale samples of zero keep the shift at 0
+  uint32_t index = 0;
+  for (int i = 0; i < ScaleSamples; ++i) bench.sample(index++, 0, 0, false, false, 8);
+  const std::vector<std::pair<int, int>> values = {
+      {0, 0},     {1, 0},       {31, 8},     {32, 0},     {31, 9},     {45, 0},      {45, 5},      {64, 0},
+      {63, 9},    {90, 7},      {181, 0},    {181, 1},    {255, 32},   {256, 0},     {362, 1},     {511, 511},
+      {1023, 1},  {1024, 0},    {1448, 1448}, {2047, 0},  {2047, 2047}, {-2048, 0},  {-1, -1},     {-1500, 700},
+      {1234, -5}, {-777, 1777}, {3, 4},      {12, 1021},  {700, -1900}, {2047, -2047}};
+  for (const auto& value : values) {
+    bench.sample(index++, value.first, value.second, false, false, 8);
+    for (int k = 0; k < 7; ++k) bench.sample(index++, 0, 0, false, false, 8 + k % 3);
+  }
+  std::mt19937_64& rng = bench.rng();
+  std::uniform_int_distribution<int> part(-2048, 2047);
+  std::uniform_int_distribution<int> bits(0, 11);
+  for (int i = 0; i < 1500; ++i) {
+    const int scale = 1 << bits(rng);
+    bench.sample(index++, part(rng) % scale, part(rng) % scale, false, false, 8 + i % 5);
+  }
+  bench.idle(ResultLatency + 2);
+  std::printf("packet octave_edges: %zu single values and 1,500 random samples of 1 to 12 bits, shift %d\n",
+              values.size(), bench.shift());
+}
+
+// One packet: noise, a preamble, two training symbols after a gain step, then noise, with candidates
+struct PacketPlan {
+  const char* name;
+  int sp_field, lts_field;
+  uint32_t sp_threshold, lts_threshold;
+  int sp_span;  // SP_SPAN that sets the candidate threshold
+  int period;
+  double level;
+  double step_db;
+  int periods;
+  bool candidate;
+};
+
+void run_packet(Bench& bench, const PacketPlan& plan, uint32_t first_index) {
+  std::mt19937_64& rng = bench.rng();
+  const std::vector<std::complex<double>> preamble = periodic_wave(plan.period, rng);
+  const std::vector<std::complex<double>> training = periodic_wave(256, rng);
+  Settings settings;
+  settings.sp_field = plan.sp_field;
+  settings.lts_field = plan.lts_field;
+  settings.sp_threshold = plan.sp_threshold;
+  settings.lts_threshold = plan.lts_threshold;
+  settings.cand_threshold = span_threshold(plan.sp_threshold, plan.sp_span);
+  settings.sp = quantize(preamble);
+  settings.lts = quantize(training);
+  bench.start(settings);
+  bench.spans = SpanSums();
+
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::uniform_int_distribution<int> gap(8, 12);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  std::vector<std::complex<double>> wave(40, 0.0);
+  for (int p = 0; p < plan.periods; ++p) wave.insert(wave.end(), preamble.begin(), preamble.end());
+  const size_t step_at = wave.size();
+  for (int copy = 0; copy < 2; ++copy) wave.insert(wave.end(), training.begin(), training.end());
+  for (int i = 0; i < 100; ++i) wave.push_back(0.0);
+  const double noise = plan.level / 8.0;
+  const double step = std::pow(10.0, plan.step_db / 20.0);
+  bool loaded = false;
+  for (size_t i = 0; i < wave.size(); ++i) {
+    const double gain = i >= step_at ? step : 1.0;
+    const std::complex<double> value =
+        gain * (wave[i] * plan.level + std::complex<double>(normal(rng), normal(rng)) * noise);
+    auto part = [](double v) { return int(std::clamp(std::lround(v), -32768L, 32767L)); };
+    if (plan.candidate && !loaded && i == step_at / 3) {
+      bench.load_candidate(settings.sp);
+      loaded = true;
+    }
+    bool a_cand = false, b_cand = false;
+    if (loaded && uniform(rng) < 0.5) (uniform(rng) < 0.5 ? a_cand : b_cand) = true;
+    bench.sample((first_index + uint32_t(i)) & 0xFFFFF, part(value.real()), part(value.imag()), a_cand, b_cand,
+                 gap(rng));
+  }
+  bench.idle(ResultLatency + 2);
+  const SpanSums& s = bench.spans;
+  std::printf("packet %s: L %d, level %.0f, shift %d, M_sp %d, M_lts %d, candidate threshold 0x%04x; span results "
+              "above, short preamble W_sp 1/2/4/8: %llu/%llu/%llu/%llu, LTS W 1/8/64: %llu/%llu/%llu, largest sums "
+              "%llu and %llu\n",
+              plan.name, plan.period, plan.level, bench.shift(), bench.sp_count(), bench.lts_count(),
+              span_threshold(plan.sp_threshold, plan.sp_span), (unsigned long long)s.sp_above[0],
+              (unsigned long long)s.sp_above[1], (unsigned long long)s.sp_above[2], (unsigned long long)s.sp_above[3],
+              (unsigned long long)s.lts_above[0], (unsigned long long)s.lts_above[3],
+              (unsigned long long)s.lts_above[6], (unsigned long long)s.largest_sp, (unsigned long long)s.largest_lts);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->randReset(2);
+  Bench bench(context.get());
+
+  // Octave edges of the truncation and code, then packets at the span settings of the dispersive configuration
+  run_edges(bench);
+  const std::vector<PacketPlan> plans = {
+      {"span_cp32", 64, 32, 0x0C00, 0x11E6, 2, 64, 2000.0, -6.0, 10, true},
+      {"span_cp256", 64, 64, 0x0C00, 0x05C0, 2, 64, 9000.0, 0.0, 8, true},
+      {"span_clipped", 64, 64, 0x0C00, 0x0780, 2, 64, 30000.0, -20.0, 6, true},
+      {"span_threshold_limit", 64, 64, 0x7000, 0x08F3, 3, 64, 600.0, 12.0, 6, true},
+      {"span_short_taps", 16, 8, 0x0C00, 0x067A, 1, 32, 150.0, 20.0, 12, true},
+      {"span_tiny", 64, 64, 0x0C00, 0x11E6, 0, 128, 6.0, 0.0, 5, false},
+  };
+  uint32_t index = 0xFFE00;
+  for (const PacketPlan& plan : plans) {
+    run_packet(bench, plan, index);
+    index = (index + 4000) & 0xFFFFF;
+  }
+
+  std::printf("%llu results compared: %llu short-preamble (%llu at or above 2^10), %llu LTS (%llu at or above "
+              "2^10), %llu candidate (%llu above)\n",
+              (unsigned long long)bench.compared, (unsigned long long)bench.sp_results,
+              (unsigned long long)bench.wide_sp, (unsigned long long)bench.lts_results,
+              (unsigned long long)bench.wide_lts, (unsigned long long)bench.cand_results,
+              (unsigned long long)bench.cand_above);
+  if (bench.errors != 0) {
+    std::printf("FAIL finetime_metric: %d checks failed\n", bench.errors);
+    return 1;
+  }
+  if (bench.compared == 0 || bench.wide_sp == 0 || bench.wide_lts == 0 || bench.cand_above == 0) {
+    std::printf("FAIL finetime_metric: the stimulus did not reach every test\n");
+    return 1;
+  }
+  std::printf("PASS finetime_metric\n");
+  return 0;
+}
