@@ -1,4 +1,4 @@
-// Fine-timing span metric terms of the correlator
+// Fine-timing span sums and tests of the correlator
 
 #include <algorithm>
 #include <array>
@@ -73,6 +73,8 @@ struct Settings {
   uint32_t sp_threshold = 0x2000;
   uint32_t lts_threshold = 0x2000;
   uint32_t cand_threshold = 0x2000;
+  int sp_span_log2 = 0;
+  int lts_span_log2 = 0;
   TapTable sp{};
   TapTable lts{};
 };
@@ -82,24 +84,28 @@ struct Result {
   uint32_t index = 0;
   bool line = false;
   bool sp_valid = false, lts_valid = false, cand_valid = false;
-  uint64_t sp_power = 0, lts_power = 0, sp_limit = 0, lts_limit = 0;
+  uint64_t sp_power = 0, lts_power = 0, sp_limit = 0;
   int64_t sp_level = 0;
-  uint64_t sp_code = 0, sp_trunc = 0, lts_trunc = 0;
+  uint64_t sp_code = 0;
+  uint64_t sp_span_sum = 0, lts_span_sum = 0;
+  bool sp_span_above = false, lts_span_above = false;
+  int64_t sp_span_level = 0;
   bool sp_above = false, sp_strong = false, lts_above = false, lts_strong = false, cand_above = false;
 
   bool operator==(const Result&) const = default;
 };
 
 std::string describe(const Result& r) {
-  char text[400];
+  char text[480];
   std::snprintf(text, sizeof text,
-                "index %u line %d valid %d%d%d sp power %llu limit %llu level %lld code %llu trunc %llu above %d "
-                "strong %d; lts power %llu limit %llu trunc %llu above %d strong %d; cand above %d",
+                "index %u line %d valid %d%d%d sp power %llu limit %llu level %lld code %llu above %d strong %d "
+                "span sum %llu above %d level %lld; lts power %llu above %d strong %d span sum %llu above %d; cand "
+                "above %d",
                 r.index, r.line, r.sp_valid, r.lts_valid, r.cand_valid, (unsigned long long)r.sp_power,
-                (unsigned long long)r.sp_limit, (long long)r.sp_level, (unsigned long long)r.sp_code,
-                (unsigned long long)r.sp_trunc, r.sp_above, r.sp_strong, (unsigned long long)r.lts_power,
-                (unsigned long long)r.lts_limit, (unsigned long long)r.lts_trunc, r.lts_above, r.lts_strong,
-                r.cand_above);
+                (unsigned long long)r.sp_limit, (long long)r.sp_level, (unsigned long long)r.sp_code, r.sp_above,
+                r.sp_strong, (unsigned long long)r.sp_span_sum, r.sp_span_above, (long long)r.sp_span_level,
+                (unsigned long long)r.lts_power, r.lts_above, r.lts_strong, (unsigned long long)r.lts_span_sum,
+                r.lts_span_above, r.cand_above);
   return text;
 }
 
@@ -114,6 +120,8 @@ class Reference {
     fill_ = 0;
     sp_count_ = tap_count(settings.sp_field);
     lts_count_ = tap_count(settings.lts_field);
+    sp_terms_.clear();
+    lts_terms_.clear();
     sp_product_ = uint64_t(settings.sp_threshold) * tap_energy(settings.sp, sp_count_);
     lts_product_ = uint64_t(settings.lts_threshold) * tap_energy(settings.lts, lts_count_);
     cand_product_ = uint64_t(settings.cand_threshold) * cand_energy_;
@@ -125,9 +133,31 @@ class Reference {
     cand_product_ = uint64_t(settings_.cand_threshold) * cand_energy_;
   }
 
+  // Result of one sample with its span sums, the terms of results that do not exist counting as zero
   Result push(uint32_t index, int x_re, int x_im, bool a_cand, bool b_cand) {
+    Result out = correlate_sample(index, x_re, x_im, a_cand, b_cand);
+    const uint64_t sp_term = out.sp_valid ? trunc(out.sp_power) : 0;
+    const uint64_t lts_term = out.lts_valid ? trunc(out.lts_power) : 0;
+    out.sp_span_sum = sp_base() + sp_term;
+    out.lts_span_sum = lts_base() + lts_term;
+    const uint64_t sp_span_limit = out.sp_limit << settings_.sp_span_log2;
+    const uint64_t lts_span_limit = lts_limit_ << settings_.lts_span_log2;
+    out.sp_span_above = out.sp_valid && out.sp_span_sum > 0 && out.sp_span_sum >= sp_span_limit;
+    out.lts_span_above = out.lts_valid && out.lts_span_sum > 0 && out.lts_span_sum >= lts_span_limit;
+    if (out.sp_valid) out.sp_span_level = code(out.sp_span_sum) - code(sp_span_limit);
+    sp_terms_.push_back(sp_term);
+    lts_terms_.push_back(lts_term);
+    return out;
+  }
+
+  // Sums of the terms of the last W - 1 results, which the span unit hands to the next result
+  uint64_t sp_base() const { return recent(sp_terms_, (1 << settings_.sp_span_log2) - 1); }
+  uint64_t lts_base() const { return recent(lts_terms_, (1 << settings_.lts_span_log2) - 1); }
+
+  Result correlate_sample(uint32_t index, int x_re, int x_im, bool a_cand, bool b_cand) {
     Result out;
     out.index = index;
+    lts_limit_ = 0;
 
     // Fix the shift
     if (strobes_ < ScaleSamples) {
@@ -154,16 +184,14 @@ class Reference {
       out.sp_limit = limit(sp_product_, sp_energy);
       out.sp_level = code(out.sp_power) - code(out.sp_limit);
       out.sp_code = uint64_t(code(out.sp_power));
-      out.sp_trunc = trunc(out.sp_power);
       out.sp_above = out.sp_power > 0 && out.sp_power >= out.sp_limit;
       out.sp_strong = out.sp_power > 0 && out.sp_power >= 2 * out.sp_limit;
     }
     if (out.lts_valid) {
       out.lts_power = power(correlate(settings_.lts, lts_count_));
-      out.lts_limit = limit(lts_product_, lts_energy);
-      out.lts_trunc = trunc(out.lts_power);
-      out.lts_above = out.lts_power > 0 && out.lts_power >= out.lts_limit;
-      out.lts_strong = out.lts_power > 0 && out.lts_power >= 2 * out.lts_limit;
+      lts_limit_ = limit(lts_product_, lts_energy);
+      out.lts_above = out.lts_power > 0 && out.lts_power >= lts_limit_;
+      out.lts_strong = out.lts_power > 0 && out.lts_power >= 2 * lts_limit_;
     }
     if (out.cand_valid) {
       const uint64_t value = power(correlate(cand_, sp_count_));
@@ -191,7 +219,15 @@ class Reference {
   int fill_ = 0;
   int sp_count_ = 64, lts_count_ = 64;
   uint64_t sp_product_ = 0, lts_product_ = 0, cand_product_ = 0;
+  uint64_t lts_limit_ = 0;
+  std::vector<uint64_t> sp_terms_, lts_terms_;
   std::array<Part, LineLength> line_{};
+
+  static uint64_t recent(const std::vector<uint64_t>& terms, int count) {
+    uint64_t sum = 0;
+    for (int j = 0; j < count && j < int(terms.size()); ++j) sum += terms[terms.size() - 1 - j];
+    return sum;
+  }
 
   int64_t reduce(int x) const {
     const int64_t rounded = shift_ == 0 ? int64_t(x) : (int64_t(x) + (int64_t(1) << (shift_ - 1))) >> shift_;
@@ -219,35 +255,6 @@ class Reference {
 
   static uint64_t limit(uint64_t product, uint64_t energy) {
     return uint64_t(((unsigned __int128)product * energy) >> 16);
-  }
-};
-
-// Span sums of the truncated results and their tests, kept from the reference results of one packet
-// A result that does not exist counts as zero in every span that covers it.
-struct SpanSums {
-  std::vector<uint64_t> sp, lts;
-  uint64_t sp_above[4] = {}, lts_above[7] = {};
-  uint64_t largest_sp = 0, largest_lts = 0;
-
-  void add(const Result& r) {
-    sp.push_back(r.sp_valid ? r.sp_trunc : 0);
-    lts.push_back(r.lts_valid ? r.lts_trunc : 0);
-    for (int field = 0; field < 4; ++field) {
-      const uint64_t sum = sum_of(sp, 1 << field);
-      largest_sp = std::max(largest_sp, sum);
-      sp_above[field] += r.sp_valid && sum > 0 && sum >= (uint64_t(1) << field) * r.sp_limit;
-    }
-    for (int field = 0; field < 7; ++field) {
-      const uint64_t sum = sum_of(lts, 1 << field);
-      largest_lts = std::max(largest_lts, sum);
-      lts_above[field] += r.lts_valid && sum > 0 && sum >= (uint64_t(1) << field) * r.lts_limit;
-    }
-  }
-
-  static uint64_t sum_of(const std::vector<uint64_t>& terms, int span) {
-    uint64_t sum = 0;
-    for (int j = 0; j < span && j < int(terms.size()); ++j) sum += terms[terms.size() - 1 - j];
-    return sum;
   }
 };
 
@@ -290,7 +297,7 @@ class Bench {
   int errors = 0;
   uint64_t compared = 0, sp_results = 0, lts_results = 0, cand_results = 0, cand_above = 0;
   uint64_t wide_sp = 0, wide_lts = 0;  // results at or above 2^10, where the truncation acts
-  SpanSums spans;
+  uint64_t sp_span_above = 0, lts_span_above = 0;
 
   void check(bool ok, const std::string& what) {
     if (ok) return;
@@ -322,11 +329,16 @@ class Bench {
     top_->sp_threshold = settings.sp_threshold;
     top_->lts_threshold = settings.lts_threshold;
     top_->cand_threshold = settings.cand_threshold;
+    top_->sp_span_log2 = settings.sp_span_log2;
+    top_->lts_span_log2 = settings.lts_span_log2;
+    top_->sp_span_base = 0;
+    top_->lts_span_base = 0;
     set_taps(top_->sp_taps, settings.sp);
     set_taps(top_->lts_taps, settings.lts);
     top_->start = 1;
     reference_.start(settings);
     pending_.clear();
+    bases_.clear();
     held_ = false;
     tick();
     idle(2);
@@ -348,9 +360,8 @@ class Bench {
     top_->sample = uint64_t(index & 0xFFFFF) << 32 | uint64_t(uint16_t(int16_t(im))) << 16 | uint16_t(int16_t(re));
     top_->a_cand = a_cand;
     top_->b_cand = b_cand;
-    const Result want = reference_.push(index, re, im, a_cand, b_cand);
-    if (want.line) spans.add(want);
-    pending_.push_back({cycle_ + ResultLatency, want});
+    pending_.push_back({cycle_ + ResultLatency, reference_.push(index, re, im, a_cand, b_cand)});
+    bases_.push_back({reference_.sp_base(), reference_.lts_base()});
     tick();
     idle(gap - 1);
   }
@@ -370,6 +381,7 @@ class Bench {
   std::mt19937_64 rng_;
   Reference reference_;
   std::deque<Expected> pending_;
+  std::deque<std::pair<uint64_t, uint64_t>> bases_;  // bases for the result after each sample's own
   uint64_t cycle_ = 0;
   bool held_ = false;
   Result last_{};
@@ -384,11 +396,13 @@ class Bench {
     r.sp_power = top_->sp_power;
     r.lts_power = top_->lts_power;
     r.sp_limit = top_->sp_limit;
-    r.lts_limit = top_->lts_limit;
     r.sp_level = int64_t(uint64_t(top_->sp_level) << 46) >> 46;
     r.sp_code = top_->sp_code;
-    r.sp_trunc = top_->sp_trunc;
-    r.lts_trunc = top_->lts_trunc;
+    r.sp_span_sum = top_->sp_span_sum;
+    r.lts_span_sum = top_->lts_span_sum;
+    r.sp_span_above = top_->sp_span_above;
+    r.lts_span_above = top_->lts_span_above;
+    r.sp_span_level = int64_t(uint64_t(top_->sp_span_level) << 46) >> 46;
     r.sp_above = top_->sp_above;
     r.sp_strong = top_->sp_strong;
     r.lts_above = top_->lts_above;
@@ -413,6 +427,13 @@ class Bench {
     const Result want = pending_.front().result;
     pending_.pop_front();
     ++compared;
+
+    // Hand over the bases of the next result once this one is out
+    if (!bases_.empty()) {
+      top_->sp_span_base = bases_.front().first;
+      top_->lts_span_base = bases_.front().second;
+      bases_.pop_front();
+    }
     check(now == want, "result mismatch\n    seen     " + describe(now) + "\n    expected " + describe(want));
     sp_results += want.sp_valid;
     lts_results += want.lts_valid;
@@ -420,6 +441,8 @@ class Bench {
     cand_above += want.cand_above;
     wide_sp += want.sp_valid && want.sp_power >= 1024;
     wide_lts += want.lts_valid && want.lts_power >= 1024;
+    sp_span_above += want.sp_span_above;
+    lts_span_above += want.lts_span_above;
     held_ = true;
     last_ = now;
   }
@@ -465,6 +488,8 @@ void run_edges(Bench& bench) {
   settings.sp_threshold = 0x0C00;
   settings.lts_threshold = 0x0001;
   settings.cand_threshold = span_threshold(0x0C00, 2);
+  settings.sp_span_log2 = 2;
+  settings.lts_span_log2 = 3;
   for (Tap& tap : settings.sp) tap = {1, 0};
   for (Tap& tap : settings.lts) tap = {1, -1};
   bench.start(settings);
@@ -498,7 +523,8 @@ struct PacketPlan {
   const char* name;
   int sp_field, lts_field;
   uint32_t sp_threshold, lts_threshold;
-  int sp_span;  // SP_SPAN that sets the candidate threshold
+  int sp_span;   // SP_SPAN, which also sets the candidate threshold
+  int lts_span;  // log2 of the LTS span
   int period;
   double level;
   double step_db;
@@ -516,10 +542,12 @@ void run_packet(Bench& bench, const PacketPlan& plan, uint32_t first_index) {
   settings.sp_threshold = plan.sp_threshold;
   settings.lts_threshold = plan.lts_threshold;
   settings.cand_threshold = span_threshold(plan.sp_threshold, plan.sp_span);
+  settings.sp_span_log2 = plan.sp_span;
+  settings.lts_span_log2 = plan.lts_span;
   settings.sp = quantize(preamble);
   settings.lts = quantize(training);
   bench.start(settings);
-  bench.spans = SpanSums();
+  const uint64_t sp_before = bench.sp_span_above, lts_before = bench.lts_span_above;
 
   std::normal_distribution<double> normal(0.0, 1.0);
   std::uniform_int_distribution<int> gap(8, 12);
@@ -547,15 +575,12 @@ void run_packet(Bench& bench, const PacketPlan& plan, uint32_t first_index) {
                  gap(rng));
   }
   bench.idle(ResultLatency + 2);
-  const SpanSums& s = bench.spans;
-  std::printf("packet %s: L %d, level %.0f, shift %d, M_sp %d, M_lts %d, candidate threshold 0x%04x; span results "
-              "above, short preamble W_sp 1/2/4/8: %llu/%llu/%llu/%llu, LTS W 1/8/64: %llu/%llu/%llu, largest sums "
-              "%llu and %llu\n",
-              plan.name, plan.period, plan.level, bench.shift(), bench.sp_count(), bench.lts_count(),
-              span_threshold(plan.sp_threshold, plan.sp_span), (unsigned long long)s.sp_above[0],
-              (unsigned long long)s.sp_above[1], (unsigned long long)s.sp_above[2], (unsigned long long)s.sp_above[3],
-              (unsigned long long)s.lts_above[0], (unsigned long long)s.lts_above[3],
-              (unsigned long long)s.lts_above[6], (unsigned long long)s.largest_sp, (unsigned long long)s.largest_lts);
+  std::printf("packet %s: L %d, level %.0f, shift %d, M_sp %d, M_lts %d, W_sp %d, W %d, candidate threshold 0x%04x, "
+              "span results above: %llu short preamble, %llu LTS\n",
+              plan.name, plan.period, plan.level, bench.shift(), bench.sp_count(), bench.lts_count(), 1 << plan.sp_span,
+              1 << plan.lts_span, span_threshold(plan.sp_threshold, plan.sp_span),
+              (unsigned long long)(bench.sp_span_above - sp_before),
+              (unsigned long long)(bench.lts_span_above - lts_before));
 }
 
 }  // namespace
@@ -567,14 +592,15 @@ int main(int argc, char** argv) {
   Bench bench(context.get());
 
   // Octave edges of the truncation and code, then packets at the span settings of the dispersive configuration
+  // The bench forms the bases that the span unit would hand over, so every sum, test and level is compared.
   run_edges(bench);
   const std::vector<PacketPlan> plans = {
-      {"span_cp32", 64, 32, 0x0C00, 0x11E6, 2, 64, 2000.0, -6.0, 10, true},
-      {"span_cp256", 64, 64, 0x0C00, 0x05C0, 2, 64, 9000.0, 0.0, 8, true},
-      {"span_clipped", 64, 64, 0x0C00, 0x0780, 2, 64, 30000.0, -20.0, 6, true},
-      {"span_threshold_limit", 64, 64, 0x7000, 0x08F3, 3, 64, 600.0, 12.0, 6, true},
-      {"span_short_taps", 16, 8, 0x0C00, 0x067A, 1, 32, 150.0, 20.0, 12, true},
-      {"span_tiny", 64, 64, 0x0C00, 0x11E6, 0, 128, 6.0, 0.0, 5, false},
+      {"span_cp32", 64, 32, 0x0C00, 0x11E6, 2, 3, 64, 2000.0, -6.0, 10, true},
+      {"span_cp256", 64, 64, 0x0C00, 0x05C0, 2, 6, 64, 9000.0, 0.0, 8, true},
+      {"span_clipped", 64, 64, 0x0C00, 0x0780, 2, 4, 64, 30000.0, -20.0, 6, true},
+      {"span_threshold_limit", 64, 64, 0x7000, 0x08F3, 3, 5, 64, 600.0, 12.0, 6, true},
+      {"span_short_taps", 16, 8, 0x0C00, 0x067A, 1, 1, 32, 150.0, 20.0, 12, true},
+      {"span_single", 64, 64, 0x2000, 0x2000, 0, 0, 128, 6.0, 0.0, 5, false},
   };
   uint32_t index = 0xFFE00;
   for (const PacketPlan& plan : plans) {
@@ -582,17 +608,19 @@ int main(int argc, char** argv) {
     index = (index + 4000) & 0xFFFFF;
   }
 
-  std::printf("%llu results compared: %llu short-preamble (%llu at or above 2^10), %llu LTS (%llu at or above "
-              "2^10), %llu candidate (%llu above)\n",
+  std::printf("%llu results compared: %llu short-preamble (%llu at or above 2^10, %llu spans above), %llu LTS "
+              "(%llu at or above 2^10, %llu spans above), %llu candidate (%llu above)\n",
               (unsigned long long)bench.compared, (unsigned long long)bench.sp_results,
-              (unsigned long long)bench.wide_sp, (unsigned long long)bench.lts_results,
-              (unsigned long long)bench.wide_lts, (unsigned long long)bench.cand_results,
+              (unsigned long long)bench.wide_sp, (unsigned long long)bench.sp_span_above,
+              (unsigned long long)bench.lts_results, (unsigned long long)bench.wide_lts,
+              (unsigned long long)bench.lts_span_above, (unsigned long long)bench.cand_results,
               (unsigned long long)bench.cand_above);
   if (bench.errors != 0) {
     std::printf("FAIL finetime_metric: %d checks failed\n", bench.errors);
     return 1;
   }
-  if (bench.compared == 0 || bench.wide_sp == 0 || bench.wide_lts == 0 || bench.cand_above == 0) {
+  if (bench.compared == 0 || bench.wide_sp == 0 || bench.wide_lts == 0 || bench.cand_above == 0 ||
+      bench.sp_span_above == 0 || bench.lts_span_above == 0) {
     std::printf("FAIL finetime_metric: the stimulus did not reach every test\n");
     return 1;
   }
