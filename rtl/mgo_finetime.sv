@@ -109,16 +109,14 @@ module mgo_finetime
   logic          [ FtPowerWidth+2:0] sp_span_sum;
   span_t                             lts_span_base;
   logic          [  FtCodeWidth-1:0] lts_leave_code;
-  logic                              span_sp_above;
-  level_t                            span_sp_level;
-  logic                              span_lts_above;
   span_t                             span_lts_sum;
   logic                              sp_hit;
   level_t                            sp_hit_level;
   logic                              lts_hit;
   span_t                             lts_value;
   logic                              level_kept;
-  logic                              near_max;
+  level_t                            level_floor_q;
+  logic                              floor_due_q;
   logic                              track_cross;
   logic                              sp_single;
   logic          [             15:0] cand_threshold;
@@ -291,10 +289,11 @@ module mgo_finetime
       .sp_span_base  (sp_span_base),
       .lts_span_base (lts_span_base),
       .sp_span_sum   (sp_span_sum),
-      .sp_span_above (span_sp_above),
-      .sp_span_level (span_sp_level),
+      .sp_test_above (sp_hit),
+      .sp_test_level (sp_hit_level),
       .lts_span_sum  (span_lts_sum),
-      .lts_span_above(span_lts_above)
+      .lts_test_above(lts_hit),
+      .lts_test_value(lts_value)
   );
 
   // Bases of both span sums
@@ -319,12 +318,6 @@ module mgo_finetime
   assign cand_threshold = ({2'b00, cfg_ft.sp_threshold} << sp_log2_q) > 18'h0FFFF ? 16'hFFFF :
       16'({2'b00, cfg_ft.sp_threshold} << sp_log2_q);
 
-  // Single results at a span of one, else the span tests
-  assign sp_hit = (sp_log2_q != '0) ? span_sp_above : sp_above;
-  assign sp_hit_level = (sp_log2_q != '0) ? span_sp_level : sp_level;
-  assign lts_hit = (lts_log2_q != '0) ? span_lts_above : lts_above;
-  assign lts_value = (lts_log2_q != '0) ? span_lts_sum : span_t'(lts_power);
-
   // Results since the last short-preamble peak and their phase in the period
   assign since_next = (since_q == '1) ? since_q : since_q + 1'b1;
   assign phase_next = (phase_q == lag_q - 1'b1) ? '0 : phase_q + 1'b1;
@@ -340,7 +333,23 @@ module mgo_finetime
   // Results above less than L/2 apart form one burst, which never keeps itself from being quiet
   assign peak_quiet = !track_q ? quiet :
       (track_new_burst ? track_next : track_prev_next) >= quiet_len_q;
-  assign near_max = sp_hit_level >= peak_max_q - level_t'(TrackDrop);
+  // Lowest level a later peak may have, formed after each peak from the registered levels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_floor_q <= '0;
+    end else if (floor_due_q) begin
+      level_floor_q <= track_q ? peak_max_q - level_t'(TrackDrop) :
+          peak_level_q - level_t'(HalfMagnitude);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_due_q <= 1'b0;
+    end else if (sp_peak_d || floor_due_q) begin
+      floor_due_q <= sp_peak_d;
+    end
+  end
 
   // Only results above near the period of the last peak, in the window that array A serves around
   // it, keep the preamble alive
@@ -350,7 +359,7 @@ module mgo_finetime
   // A later peak lies on the period, reaches half the level of the previous one (two octaves of
   // |c|^2), or with tracking 1.5 octaves of |c|^2 below the largest level, and comes before the
   // preamble has gone quiet behind a kept LTS peak.
-  assign level_kept = track_q ? near_max : sp_hit_level >= peak_level_q - level_t'(HalfMagnitude);
+  assign level_kept = sp_hit_level >= level_floor_q;
   assign sp_peak_d = res_valid && sp_hit &&
       (state_q == FtConfirm ||
        (state_q == FtSearch && since_next >= blank_len_q && on_period && level_kept &&
@@ -664,6 +673,8 @@ module mgo_finetime
 
   // Read by the checker
   logic unused_result_bits;
-  assign unused_result_bits = ^{sp_valid, sp_power, sp_strong, lts_valid, lts_strong, raw_count, sp_limit};
+  assign unused_result_bits = ^{
+      sp_valid, sp_power, sp_strong, lts_valid, lts_strong, raw_count, sp_limit, sp_level, lts_above
+  };
 
 endmodule
