@@ -88,8 +88,9 @@ struct Result {
   int64_t sp_level = 0;
   uint64_t sp_code = 0;
   uint64_t sp_span_sum = 0, lts_span_sum = 0;
-  bool sp_span_above = false, lts_span_above = false;
-  int64_t sp_span_level = 0;
+  bool sp_test_above = false, lts_test_above = false;
+  int64_t sp_test_level = 0;
+  uint64_t lts_test_value = 0;
   bool sp_above = false, sp_strong = false, lts_above = false, lts_strong = false, cand_above = false;
 
   bool operator==(const Result&) const = default;
@@ -99,13 +100,13 @@ std::string describe(const Result& r) {
   char text[480];
   std::snprintf(text, sizeof text,
                 "index %u line %d valid %d%d%d sp power %llu limit %llu level %lld code %llu above %d strong %d "
-                "span sum %llu above %d level %lld; lts power %llu above %d strong %d span sum %llu above %d; cand "
-                "above %d",
+                "span sum %llu test above %d level %lld; lts power %llu above %d strong %d span sum %llu test above "
+                "%d value %llu; cand above %d",
                 r.index, r.line, r.sp_valid, r.lts_valid, r.cand_valid, (unsigned long long)r.sp_power,
                 (unsigned long long)r.sp_limit, (long long)r.sp_level, (unsigned long long)r.sp_code, r.sp_above,
-                r.sp_strong, (unsigned long long)r.sp_span_sum, r.sp_span_above, (long long)r.sp_span_level,
+                r.sp_strong, (unsigned long long)r.sp_span_sum, r.sp_test_above, (long long)r.sp_test_level,
                 (unsigned long long)r.lts_power, r.lts_above, r.lts_strong, (unsigned long long)r.lts_span_sum,
-                r.lts_span_above, r.cand_above);
+                r.lts_test_above, (unsigned long long)r.lts_test_value, r.cand_above);
   return text;
 }
 
@@ -142,9 +143,15 @@ class Reference {
     out.lts_span_sum = lts_base() + lts_term;
     const uint64_t sp_span_limit = out.sp_limit << settings_.sp_span_log2;
     const uint64_t lts_span_limit = lts_limit_ << settings_.lts_span_log2;
-    out.sp_span_above = out.sp_valid && out.sp_span_sum > 0 && out.sp_span_sum >= sp_span_limit;
-    out.lts_span_above = out.lts_valid && out.lts_span_sum > 0 && out.lts_span_sum >= lts_span_limit;
-    if (out.sp_valid) out.sp_span_level = code(out.sp_span_sum) - code(sp_span_limit);
+    const bool sp_span = settings_.sp_span_log2 > 0, lts_span = settings_.lts_span_log2 > 0;
+
+    // Tests in use: the span test, or the single result at a span of one
+    out.sp_test_above = sp_span ? out.sp_valid && out.sp_span_sum > 0 && out.sp_span_sum >= sp_span_limit
+                                : out.sp_above;
+    out.lts_test_above = lts_span ? out.lts_valid && out.lts_span_sum > 0 && out.lts_span_sum >= lts_span_limit
+                                  : out.lts_above;
+    if (out.sp_valid) out.sp_test_level = sp_span ? code(out.sp_span_sum) - code(sp_span_limit) : out.sp_level;
+    out.lts_test_value = lts_span ? out.lts_span_sum : out.lts_power;
     sp_terms_.push_back(sp_term);
     lts_terms_.push_back(lts_term);
     return out;
@@ -331,6 +338,8 @@ class Bench {
     top_->cand_threshold = settings.cand_threshold;
     top_->sp_span_log2 = settings.sp_span_log2;
     top_->lts_span_log2 = settings.lts_span_log2;
+    sp_span_on_ = settings.sp_span_log2 > 0;
+    lts_span_on_ = settings.lts_span_log2 > 0;
     top_->sp_span_base = 0;
     top_->lts_span_base = 0;
     set_taps(top_->sp_taps, settings.sp);
@@ -382,6 +391,7 @@ class Bench {
   Reference reference_;
   std::deque<Expected> pending_;
   std::deque<std::pair<uint64_t, uint64_t>> bases_;  // bases for the result after each sample's own
+  bool sp_span_on_ = false, lts_span_on_ = false;
   uint64_t cycle_ = 0;
   bool held_ = false;
   Result last_{};
@@ -400,9 +410,10 @@ class Bench {
     r.sp_code = top_->sp_code;
     r.sp_span_sum = top_->sp_span_sum;
     r.lts_span_sum = top_->lts_span_sum;
-    r.sp_span_above = top_->sp_span_above;
-    r.lts_span_above = top_->lts_span_above;
-    r.sp_span_level = int64_t(uint64_t(top_->sp_span_level) << 46) >> 46;
+    r.sp_test_above = top_->sp_test_above;
+    r.lts_test_above = top_->lts_test_above;
+    r.sp_test_level = int64_t(uint64_t(top_->sp_test_level) << 46) >> 46;
+    r.lts_test_value = top_->lts_test_value;
     r.sp_above = top_->sp_above;
     r.sp_strong = top_->sp_strong;
     r.lts_above = top_->lts_above;
@@ -441,8 +452,8 @@ class Bench {
     cand_above += want.cand_above;
     wide_sp += want.sp_valid && want.sp_power >= 1024;
     wide_lts += want.lts_valid && want.lts_power >= 1024;
-    sp_span_above += want.sp_span_above;
-    lts_span_above += want.lts_span_above;
+    sp_span_above += want.sp_test_above && sp_span_on_;
+    lts_span_above += want.lts_test_above && lts_span_on_;
     held_ = true;
     last_ = now;
   }
