@@ -1,5 +1,101 @@
 // Fine-timing top-level runs
 
+// Fine-timing registers for dispersive channels at one CP, as the interface specification gives them
+// Below a CP of 32 the reset values with the window-placement D and TIMING_ADVANCE, and TRACK. From 32 on a span of
+// W results, the largest power of two up to CP/4, with D and TIMING_ADVANCE from the deadline, guard and placement
+// rules.
+struct FtDispersive {
+  int sp_threshold = SpThreshold;
+  int lts_threshold = LtsThreshold;
+  int history_depth = HistoryDepth;
+  int timing_advance = TimingAdvance;
+  int lts_span = 0;
+  int sp_span = 0;
+  bool track = true;
+};
+
+FtDispersive ft_dispersive(int cp, int guard, int lts_count) {
+  FtDispersive regs;
+  if (cp < 32) {
+    regs.timing_advance = std::min(TimingAdvance, cp / 2);
+    regs.history_depth = std::clamp(cp - regs.timing_advance - 1, 1, HistoryDepth);
+    return regs;
+  }
+  int span = 1;
+  while (span * 2 <= std::min(cp / 4, 64)) span *= 2;
+  while ((1 << regs.lts_span) < span) ++regs.lts_span;
+  regs.sp_span = 2;
+  regs.sp_threshold = 0x0C00;
+  regs.lts_threshold = int(std::lround(65536.0 * (1.0 + 3.5 / std::sqrt(double(span))) / lts_count));
+  regs.history_depth = std::max(0, std::min({cp - span - 4, 64 - span, guard - span - 16}));
+  const int reach = span - 1 + regs.history_depth;
+  regs.timing_advance = std::max(4, std::min({63, cp - reach - 1, guard - reach - 13}));
+  return regs;
+}
+
+FtDispersive ft_dispersive(const AirInterface& air) {
+  return ft_dispersive(air.cp, air.guard, model_tap_count(air.lts_tap_count));
+}
+
+// Replace fields of a configuration by the plusargs of their names (+lts_span=3 +track=0 +advance=8)
+FtDispersive ft_dispersive_args(FtDispersive regs) {
+  auto arg = [](const std::string& name, int value) {
+    const std::string text = plusarg(name);
+    return text.empty() ? value : int(std::stod(text));
+  };
+  regs.sp_threshold = arg("sp_threshold", regs.sp_threshold);
+  regs.lts_threshold = arg("lts_threshold", regs.lts_threshold);
+  regs.history_depth = arg("depth", regs.history_depth);
+  regs.timing_advance = arg("advance", regs.timing_advance);
+  regs.lts_span = arg("lts_span", regs.lts_span);
+  regs.sp_span = arg("sp_span", regs.sp_span);
+  regs.track = arg("track", regs.track) != 0;
+  return regs;
+}
+
+// Model settings of a dispersive configuration
+void ft_dispersive_model(ModelConfig& config, const FtDispersive& regs) {
+  config.sp_threshold = std::sqrt(regs.sp_threshold / 65536.0);
+  config.lts_threshold = std::sqrt(regs.lts_threshold / 65536.0);
+  config.history_depth = regs.history_depth;
+  config.timing_advance = regs.timing_advance;
+  config.lts_span = regs.lts_span;
+  config.sp_span = regs.sp_span;
+  config.track = regs.track;
+}
+
+// Edit the queued configuration writes of receiver r to a dispersive configuration, then write FT_SPAN, read it
+// back and commit again
+void ft_dispersive_writes(Bench& bench, int r, const FtDispersive& regs) {
+  const uint32_t base = uint32_t(r) * MGO_RX_STRIDE;
+  for (ApbOp& op : bench.apb_queue) {
+    if (!op.write) continue;
+    if (op.addr == base + MGO_FT_THRESH)
+      op.data = MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, regs.sp_threshold) |
+                MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, regs.lts_threshold);
+    if (op.addr == base + MGO_FT_TIMING)
+      op.data = (op.data & MGO_FT_TIMING_SEARCH_TIMEOUT_MASK) |
+                MGO_FIELD_SET(MGO_FT_TIMING_HISTORY_DEPTH, regs.history_depth) |
+                MGO_FIELD_SET(MGO_FT_TIMING_TIMING_ADVANCE, regs.timing_advance);
+  }
+  const uint32_t span = MGO_FIELD_SET(MGO_FT_SPAN_LTS_SPAN, regs.lts_span) |
+                        MGO_FIELD_SET(MGO_FT_SPAN_SP_SPAN, regs.sp_span) | MGO_FIELD_SET(MGO_FT_SPAN_TRACK, regs.track);
+  bench.write(r, MGO_FT_SPAN, span);
+  bench.check(r, MGO_FT_SPAN, span);
+  bench.write(r, MGO_CTRL, MGO_CTRL_COMMIT_MASK);
+}
+
+// Text of a dispersive configuration for the run log
+std::string ft_dispersive_text(const FtDispersive& regs) {
+  char text[160];
+  std::snprintf(text, sizeof text,
+                "SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, HISTORY_DEPTH %d, TIMING_ADVANCE %d, LTS_SPAN %d, "
+                "SP_SPAN %d, TRACK %d",
+                regs.sp_threshold, regs.lts_threshold, regs.history_depth, regs.timing_advance, regs.lts_span,
+                regs.sp_span, int(regs.track));
+  return text;
+}
+
 // Detector and fine-timing registers of a run, on top of the common settings
 struct FtRegisters {
   int det_threshold = DetThreshold;
@@ -17,12 +113,15 @@ ModelConfig ft_model_config(const RxAgent& a, const FtRegisters& regs) {
   return config;
 }
 
-// Configure the listed receivers with the run's registers, then enable them and start their streams
-bool ft_bring_up(Bench& bench, const std::vector<int>& receivers, const FtRegisters& regs) {
-  char note[160];
+// Configure the listed receivers with the run's registers, and a dispersive configuration when one is given, then
+// enable them and start their streams
+bool ft_bring_up(Bench& bench, const std::vector<int>& receivers, const FtRegisters& regs,
+                 const FtDispersive* fine = nullptr) {
+  char note[320];
   std::snprintf(note, sizeof note,
-                " with DET_THRESH.THRESHOLD 0x%04x, SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, EDGE_FRACTION %d",
-                regs.det_threshold, regs.sp_threshold, regs.lts_threshold, regs.edge_fraction);
+                " with DET_THRESH.THRESHOLD 0x%04x, SP_THRESHOLD 0x%04x, LTS_THRESHOLD 0x%04x, EDGE_FRACTION %d%s%s",
+                regs.det_threshold, regs.sp_threshold, regs.lts_threshold, regs.edge_fraction, fine ? ", then " : "",
+                fine ? ft_dispersive_text(*fine).c_str() : "");
   return bring_up(
       bench, receivers,
       [&](int r) {
@@ -39,6 +138,7 @@ bool ft_bring_up(Bench& bench, const std::vector<int>& receivers, const FtRegist
                     MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, regs.sp_threshold) |
                         MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, regs.lts_threshold));
         bench.write(r, MGO_CTRL, MGO_CTRL_COMMIT_MASK);
+        if (fine) ft_dispersive_writes(bench, r, *fine);
       },
       note);
 }
@@ -68,11 +168,95 @@ ModelPacket ft_model_packet(const RxAgent& a, size_t j, const std::vector<cplx>&
   return model;
 }
 
+// Print how the model acquired packet j: the trigger and the short-preamble peaks from the end of the short
+// preamble, the kept LTS result, its edge and the LTS1 window from the first path's LTS1, and the first data window
+// against the range that the packet's taps allow. Returns whether that window lies in the range.
+bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double edge_fraction) {
+  const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
+  const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
+  const double lts1 = a.starts[j] + a.packets[j].lts1_start / ratio;
+  std::printf("rx%d packet %zu model: ", a.index, j);
+  for (const ModelAttempt& attempt : model.attempts)
+    if (attempt.trigger < lts1 + a.air.n)
+      std::printf("trigger %+.1f %s at %+.1f (largest short-preamble rho^2 %.3f), ", attempt.trigger - preamble_end,
+                  attempt.confirmed ? "without an LTS peak" : "not confirmed", attempt.ended - preamble_end,
+                  attempt.sp_best_rho2);
+  if (model.trigger < 0) {
+    std::printf("no further trigger\n");
+    return false;
+  }
+  std::printf("trigger %+.1f, largest short-preamble rho^2 %.3f, peaks (level)", model.trigger - preamble_end,
+              model.sp_best_rho2);
+  for (size_t i = 0; i < model.sp_peaks.size(); ++i)
+    std::printf(" %+.1f (%.0f)", model.sp_peaks[i] - preamble_end, model.sp_levels[i]);
+  std::printf(" from the preamble end");
+  if (!model.sp_refused.empty()) {
+    std::printf(", crossings refused (p off the period, l level, q quiet)");
+    for (size_t i = 0; i < model.sp_refused.size() && i < 24; ++i)
+      std::printf(" %+.1f%c", model.sp_refused[i].first - preamble_end, model.sp_refused[i].second);
+    if (model.sp_refused.size() > 24) std::printf(" and %zu more", model.sp_refused.size() - 24);
+  }
+  std::printf("; ");
+  if (model.window_start < 0) {
+    std::printf("no window\n");
+    return false;
+  }
+  const std::vector<cplx>& taps = j < a.received.burst_taps.size() ? a.received.burst_taps[j] : a.received.taps;
+  const WindowRange range = window_range(taps, edge_fraction, a.air.cp);
+  const double symbol = a.starts[j] + double(a.packets[j].data_start + a.air.cp) / ratio;
+  const double window = double(model.window_start + 2 * a.air.n + a.air.cp) - symbol;
+  const bool inside = window >= range.earliest / ratio && window <= range.latest / ratio;
+  std::printf("LTS result kept at %+.1f (rho^2 %.3f), edge %+.1f, LTS1 window %+.1f from the first path's LTS1, "
+              "first data window %+.2f, allowed %+.2f to %+.2f (edge path %d of %zu taps)%s\n",
+              model.lts_peak - lts1, model.lts_rho2, model.edge - lts1, model.window_start - lts1, window,
+              range.earliest / ratio, range.latest / ratio, range.edge_path, taps.size(),
+              inside ? "" : ", outside");
+  return inside;
+}
+
+// Print the model's acquisition of every planned packet of the active receivers, over the samples fed so far
+void ft_trace_all(const Bench& bench, const std::function<ModelConfig(const RxAgent&)>& config_of) {
+  for (const RxAgent& a : bench.rx) {
+    if (!a.active) continue;
+    const ModelConfig config = config_of(a);
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      bool receives = false;
+      ft_trace_model(a, j, ft_model_packet(a, j, a.fed, config, &receives), config.edge_fraction);
+    }
+  }
+}
+
+// With +model_only, print the model's acquisition of every planned packet of the stream as the front end passes it
+// at its initial gain, and fail the run without running the block
+bool ft_model_only(Bench& bench, const std::function<ModelConfig(const RxAgent&)>& config_of) {
+  if (!has_plusarg("model_only")) return false;
+  int placed = 0, planned = 0;
+  for (RxAgent& a : bench.rx) {
+    if (!a.active) continue;
+    FrontEnd front_end;
+    a.fed.clear();
+    for (const cplx& value : a.received.samples) {
+      const uint32_t word = front_end.sample(value);
+      a.fed.push_back(cplx(int16_t(word & 0xFFFF), int16_t(word >> 16)));
+    }
+    const ModelConfig config = config_of(a);
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      bool receives = false;
+      const ModelPacket model = ft_model_packet(a, j, a.fed, config, &receives);
+      placed += ft_trace_model(a, j, model, config.edge_fraction) && receives;
+      ++planned;
+    }
+  }
+  std::printf("model only: %d of %d planned packets placed in the range that their taps allow\n", placed, planned);
+  bench.fail("model only, the block was not run");
+  return true;
+}
+
 // Set up one receiver like prepare(), with per-packet offsets and paths
 // The model with the run's registers must receive every packet, searching from 200 samples before its start.
 // Returns the number of planned packets that the model misses.
 int ft_prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed, const FtRegisters& regs,
-               const FtStream& stream) {
+               const FtStream& stream, const std::function<void(ModelConfig&)>& adjust = {}) {
   RxAgent& a = bench.rx[r];
   a.active = true;
   a.air = make_air_interface(plan.n, plan.cp, plan.n / 4, seed * 7 + r, stream.lag);
@@ -112,7 +296,8 @@ int ft_prepare(Bench& bench, int r, const RxPlan& plan, uint64_t seed, const FtR
     samples.push_back(cplx(int16_t(word & 0xFFFF), int16_t(word >> 16)));
   }
   int missed = 0;
-  const ModelConfig config = ft_model_config(a, regs);
+  ModelConfig config = ft_model_config(a, regs);
+  if (adjust) adjust(config);
   for (size_t j = 0; j < plan.lengths.size(); ++j) {
     bool receives = false;
     const ModelPacket model = ft_model_packet(a, j, samples, config, &receives);
@@ -336,8 +521,17 @@ struct FtPath {
 };
 
 // Two and three paths with a later path up to 10 dB stronger than the first, at one FFT size
-int test_leading_edge(uint64_t seed, int n) {
-  const std::string name = "leading_edge_" + std::to_string(n);
+// With dispersive set, fine timing runs in the configuration for dispersive channels at the run's CP, and the first
+// data windows are checked against the range that the taps allow instead of the ISI-free part of the CP.
+int test_leading_edge(uint64_t seed, int n, bool dispersive = false) {
+  const std::string name = std::string(dispersive ? "leading_edge_span_" : "leading_edge_") + std::to_string(n);
+  const int cp = n == 128 ? 32 : 64;
+  const FtDispersive fine = ft_dispersive_args(ft_dispersive(cp, n / 4, model_tap_count(std::min(64, n / 4))));
+  auto config_of = [&](const RxAgent& a, const FtRegisters& regs) {
+    ModelConfig config = ft_model_config(a, regs);
+    if (dispersive) ft_dispersive_model(config, fine);
+    return config;
+  };
   Bench bench(seed);
   bench.watchdog = 1500000;
   const std::vector<std::vector<FtPath>> sets = {
@@ -374,20 +568,24 @@ int test_leading_edge(uint64_t seed, int n) {
       std::printf("\n");
     }
     missed += ft_prepare(bench, r,
-                         {.n = n, .cp = n == 128 ? 32 : 64, .smooth = 1, .carrier_hz = carriers[r],
-                          .ready_probability = 0.8, .stall_max = 8, .lengths = std::vector<int>(per_rx, 3),
-                          .lead_in = 600.0 + 0.31 * r, .drift = false},
-                         seed, regs, stream);
+                         {.n = n, .cp = cp, .smooth = 1, .carrier_hz = carriers[r], .ready_probability = 0.8,
+                          .stall_max = 8, .lengths = std::vector<int>(per_rx, 3), .lead_in = 600.0 + 0.31 * r,
+                          .drift = false},
+                         seed, regs, stream, [&](ModelConfig& config) {
+                           if (dispersive) ft_dispersive_model(config, fine);
+                         });
   }
+  if (ft_model_only(bench, [&](const RxAgent& a) { return config_of(a, regs); })) return finish(bench, name);
   if (missed) bench.fail("the model misses " + std::to_string(missed) + " planned packets");
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
-  if (bench.error.empty() && ft_bring_up(bench, {0, 1, 2, 3}, regs) && run_traffic(bench)) {
+  if (bench.error.empty() && ft_bring_up(bench, {0, 1, 2, 3}, regs, dispersive ? &fine : nullptr) &&
+      run_traffic(bench)) {
     std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
     std::vector<FtPacket> all;
     for (int r = 0; r < NumRx; ++r) {
       const std::vector<FtPacket> packets =
-          ft_check_all(bench, r, ft_model_config(bench.rx[r], regs), last_delays[r], true);
+          ft_check_all(bench, r, config_of(bench.rx[r], regs), last_delays[r], !dispersive);
       all.insert(all.end(), packets.begin(), packets.end());
     }
     ft_window_spread(name, all);
@@ -491,9 +689,14 @@ int test_multipath_spread(uint64_t seed, double snr_db) {
                          seed, regs, FtStream());
     bench.rx[r].scoreboard.max_extra_records = 2 * Packets;
   }
+  if (ft_model_only(bench, [&](const RxAgent& a) { return ft_model_config(a, regs); })) return finish(bench, name);
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
-  if (!ft_bring_up(bench, {0, 1, 2, 3}, regs) || !ft_run_to_end(bench)) return finish(bench, name);
+  if (!ft_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, [&](const RxAgent& a) { return ft_model_config(a, regs); });
+    return finish(bench, name);
+  }
   int lost = 0;
   for (int r = 0; r < NumRx; ++r) {
     RxAgent& a = bench.rx[r];
@@ -504,7 +707,8 @@ int test_multipath_spread(uint64_t seed, double snr_db) {
     for (int j = 0; j < Packets; ++j) {
       const bool received = owner[j] >= 0;
       bool model_receives = false;
-      ft_model_packet(a, size_t(j), a.fed, config, &model_receives);
+      ft_trace_model(a, size_t(j), ft_model_packet(a, size_t(j), a.fed, config, &model_receives),
+                     config.edge_fraction);
       if (!received || !model_receives) {
         std::printf("rx%d packet %d: %s by the RTL, %s by the model\n", r, j, received ? "received" : "not received",
                     model_receives ? "received" : "not received");
