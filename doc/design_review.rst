@@ -8,7 +8,8 @@ before their RTL was written: the rebuilt fine timing added findings 21 to 31, p
 equalizer and channel estimator 34 to 38, and the smaller detector and derotator 39 to 45. The take of a
 trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
 packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
-macros 55 to 62, and the detector's DC blocker settle and loud step 63 to 68. Each row gives
+macros 55 to 62, the detector's DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking
+69 to 76. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -511,3 +512,57 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - low
      - No new gate. The table is regenerated from the netlist with ``make listen-domains``.
      - ``make test-listen_power``
+   * - 69
+     - The plan's configuration asked for TIMING_ADVANCE 64 at N = 512 and 1,024 with CP = 128 and 128 at CP = 256,
+       which the 6-bit field writes as 0, so its figures did not describe the block.
+     - high
+     - The configuration caps TIMING_ADVANCE at 63 and its figures were measured again with the cap.
+     - ``finetime_span1024``, ``acq_cp4_1024_0db``, ``acq_cp4_1024_20db``
+   * - 70
+     - Without a leading-edge search for spans, a first path of 0.3 at delay 0 before a path of 1.0 at delay 16 (N
+       = 128, CP = 32, W = 8) gets windows up to 4 samples after the first path in 4 of 8 positions.
+     - high
+     - The edge is searched back from the kept span's newest position over W − 1 + HISTORY_DEPTH positions, with
+       the limit from the span's largest single result. A first path more than D' − W + 1 samples before a stronger
+       one can still be missed, which is listed.
+     - ``finetime_span128``, ``finetime_span1024``, ``leading_edge_span_128`` and ``leading_edge_span_1024`` (both
+       failing, listed)
+   * - 71
+     - With TRACK, a −20 dB gain step 2 to 23 samples into a peak's window drops that peak by more than an octave,
+       TRACK refuses it, quiet passes 5L/4 and a span inside the short preamble is kept.
+     - high
+     - Any crossing near the period resets quiet whatever its level, a burst of crossings cannot keep quiet open by
+       itself, and the later-peak level rule is 1.5 octaves below the largest accepted level.
+     - None with a gain step; ``perf_dc_1024_30db``, ``perf_loss_128_cp8_0db``
+   * - 72
+     - SP_THRESHOLD 0x0C00 of the dispersive configuration also set the per-result candidate test, so a candidate
+       on noise confirmed almost surely within 256 results and preempted the packet in flight.
+     - medium
+     - The candidate threshold and the exception for the packet's own preamble are scaled by the short-preamble
+       span.
+     - ``finetime_candidate`` (reset settings only)
+   * - 73
+     - The running sums added the candidate's magnitude while the history recorded 0 for candidate results, so the
+       short-preamble sum grew without bound and every period became a peak.
+     - high
+     - Each sum adds exactly the gated value that enters its history, and a checker asserts that each sum equals
+       the sum of its history.
+     - ``finetime_metric`` and the checker in every simulation
+   * - 74
+     - A start during the update that forms a sum minus its leaving value could leave a stale or wrapped sum.
+     - medium
+     - Start has priority over the update and clears the stage flags, sums and bases.
+     - The span-sum checker in every simulation; no directed run
+   * - 75
+     - The register text left FT_SPAN out of the shadow range and 0x04C in the register-map test's unmapped list,
+       and the ID was not raised for a new register.
+     - low
+     - Text and test fixed. The ID stays at 1.0, because no release has been named yet and the first release holds
+       FT_SPAN.
+     - ``cfg``
+   * - 76
+     - The plan dropped the issue's size and slack figures.
+     - medium
+     - Measured and listed: fine timing is 158,499 cells in ``make synth`` with 0.23 ns of setup slack, against
+       40,000 cells and the 1.9 ns unit margin.
+     - ``make synth``
