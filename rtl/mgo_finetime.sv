@@ -91,6 +91,7 @@ module mgo_finetime
   logic          [       Log2NMax:0] size_n;
   logic          [              2:0] lts_log2_q;
   logic          [              1:0] sp_log2_q;
+  logic                              lts_single_q;
   logic                              track_q;
   logic          [              5:0] span_back_q;
 
@@ -228,6 +229,7 @@ module mgo_finetime
       size_n_q        <= '0;
       lts_log2_q      <= '0;
       sp_log2_q       <= '0;
+      lts_single_q    <= 1'b1;
       track_q         <= 1'b0;
       span_back_q     <= '0;
     end else if (start_late_q) begin
@@ -244,6 +246,7 @@ module mgo_finetime
       size_n_q <= size_n;
       lts_log2_q <= (cfg_ft.lts_span > 3'(MaxSpanLog2)) ? 3'(MaxSpanLog2) : cfg_ft.lts_span;
       sp_log2_q <= cfg_ft.sp_span;
+      lts_single_q <= cfg_ft.lts_span == '0;
       track_q <= cfg_ft.track;
       span_back_q <= 6'((7'd1 << ((cfg_ft.lts_span > 3'(MaxSpanLog2)) ? 3'(MaxSpanLog2) :
                                    cfg_ft.lts_span)) - 7'd1);
@@ -377,7 +380,8 @@ module mgo_finetime
 
   // A kept peak is replaced only by a result 2.25 times larger in |c|^2. A kept span is replaced by
   // any larger one, because its noise floor would make that ratio out of reach.
-  assign lts_replaces = (best_kept_q && lts_log2_q == '0) ?
+  // The single-result case has its own flop, because the span width would fan out into both compares.
+  assign lts_replaces = (best_kept_q && lts_single_q) ?
       ({1'b0, lts_power, 2'b00} > ({3'b000, best_power_q[FtPowerWidth-1:0]} << 3) +
                                   {3'b000, best_power_q[FtPowerWidth-1:0]}) :
       lts_value > best_power_q;
