@@ -6,7 +6,7 @@ PNR_CORES ?= $(shell nproc)
 PNR_DIR ?= $(abspath $(BUILD))/pnr/$(PNR_DESIGN)
 PNR_FLOW_ARGS ?=
 PNR_STAGES := synth floorplan place cts route finish
-PNR_HOLD_MARGIN := $(shell awk '$$2 == "HOLD_SLACK_MARGIN" { print $$4 }' syn/flow/config.mk)
+PNR_HOLD_MARGIN := $(shell awk '$$1 == "MGO_HOLD_CHECK_MARGIN" { print $$3 }' syn/flow/config.mk)
 
 .PHONY: pnr pnr-report
 

@@ -66,7 +66,10 @@ def main():
     run_dir = Path(sys.argv[1])
     design = sys.argv[2]
     stage = sys.argv[3]
-    hold_margin = float(sys.argv[4])
+    try:
+        hold_margin = float(sys.argv[4])
+    except ValueError:
+        sys.exit(f"FAIL pnr: hold margin {sys.argv[4]!r} is not a number")
     if stage not in STAGE_METRICS:
         sys.exit(f"pnr_table: unknown stage {stage}")
     log_dir = run_dir / "logs" / PLATFORM / design / "base"

@@ -57,8 +57,11 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(MGO_ROOT)/syn/flow/pdn.tcl
 
-# Repair timing
-export HOLD_SLACK_MARGIN = 0.2
+# Repair timing.
+# Hold is repaired to 0.3 ns and checked by make pnr at 0.2 ns. The repair runs before detailed
+# routing, whose parasitics take a few tens of picoseconds from some hold paths.
+export HOLD_SLACK_MARGIN = 0.3
+MGO_HOLD_CHECK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
 
 # Report slack per corner after each stage
