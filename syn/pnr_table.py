@@ -45,19 +45,35 @@ def metric(metrics, key, source):
 def synth_cells(stat_path):
     if not stat_path.is_file():
         raise ReportError(f"missing report {stat_path}")
-    lines = stat_path.read_text().splitlines()
-    total = None
-    buffers = 0
-    for line in lines:
+
+    # Split the report into its module sections
+    sections = {}
+    name = None
+    for line in stat_path.read_text().splitlines():
+        match = re.match(r"^=== (.+) ===$", line)
+        if match:
+            name = match.group(1)
+            sections[name] = {"total": None, "buffers": 0}
+            continue
+        if name is None:
+            continue
         match = re.match(r"^\s*(\d+)\s+\S+\s+cells$", line)
         if match:
-            total = int(match.group(1))
+            sections[name]["total"] = int(match.group(1))
         match = re.match(r"^\s*(\d+)\s+\S+\s+sg13g2_buf_\d+$", line)
         if match:
-            buffers += int(match.group(1))
-    if total is None:
+            sections[name]["buffers"] += int(match.group(1))
+
+    # Take the whole design from the hierarchy section when modules were kept
+    if "design hierarchy" in sections:
+        whole = sections["design hierarchy"]
+    elif len(sections) == 1:
+        whole = next(iter(sections.values()))
+    else:
+        raise ReportError(f"{stat_path} has {len(sections)} module sections and no design hierarchy")
+    if whole["total"] is None:
         raise ReportError(f"{stat_path} has no cell total")
-    return total, buffers
+    return whole["total"], whole["buffers"]
 
 
 def main():
