@@ -56,6 +56,7 @@ export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(MGO_ROOT)/syn/flow/pdn.tcl
+export FASTROUTE_TCL = $(MGO_ROOT)/syn/flow/fastroute.tcl
 
 # Repair timing.
 # Hold is repaired to 0.3 ns and checked by make pnr at 0.2 ns. The repair runs before detailed
