@@ -260,8 +260,14 @@ DRC or antenna violation.
    * - Power grid
      - The platform's grid (TopMetal1 and TopMetal2 ring and stripes, Metal1 rails) and Metal5 stripes across
        each macro that join its Metal4 ``VDD!``, ``VDDARRAY!`` and ``VSS!`` pins to TopMetal1
+   * - Global routing
+     - Metal2 to Metal5 at their full track capacity. The platform derates every layer by 5 %, which left the FFT
+       one track short in three routing cells at the SRAM pin edges while it used 13 % of the tracks, and the
+       global router stops on any overflow
    * - Repair
-     - Setup to zero slack and hold to a 0.2 ns margin at the fast corner, on every violating endpoint
+     - Setup to zero slack, and hold at the fast corner to 0.3 ns, on every violating endpoint. The repair runs
+       on global routes, and the detailed routes take a few tens of picoseconds from some hold paths, so the
+       repair aims 0.1 ns above the 0.2 ns margin that ``make pnr`` checks (``MGO_HOLD_CHECK_MARGIN``)
    * - Reports
      - A hook after floorplan, detailed placement, CTS, global route and the final report records the worst
        slack and TNS of setup at the slow corner and of hold at the fast corner, because the flow's own metrics
@@ -269,21 +275,21 @@ DRC or antenna violation.
 
 Note that the floorplan is sized from the area after synthesis, which still holds the buffers that abc inserts.
 The flow removes them during global placement, so a unit with many of them ends well below 40 % (the equalizer at
-22 %).
+23 %).
 
 Results
 ~~~~~~~
 
-Measured with ``make pnr`` on the RTL of commit ``8bd7680`` at 12.5 ns. Slack is the worst setup slack at the slow
-corner and the worst hold slack at the fast corner unless the row says otherwise. Cells after the stage count
-every standard cell, taps and clock buffers included. The antenna figure after global route is the flow's own
-check on the global routes. The sequencer's CTS row was taken by running ``syn/flow/corners.tcl`` on its CTS
-database, because those stages ran before the corner report was added, and its global route row gives the flow's
-own figures, the worst of both corners. Utilization counts the macros.
+Measured with ``make pnr`` on the RTL of commit ``2a58467`` at 12.5 ns, at most two runs at a time with two or three
+cores each on a shared machine. The sequencer, equalizer, FFT and receiver were floorplanned with the platform's
+5 % layer derating, and the detector and the FFT's second global route at full track capacity. Slack is the worst setup slack at the slow corner and the worst hold slack at the fast corner.
+Cells after the stage count every standard cell, taps, clock and hold buffers included, and utilization counts the
+macros. The antenna figure after global route is the flow's own check on the global routes. Run time is from the
+start of synthesis to the end of the last stage.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 12 11 13 11 13 12
+   :widths: 13 12 12 10 11 10 11 12 9
 
    * - Top
      - Stage
@@ -293,66 +299,127 @@ own figures, the worst of both corners. Utilization counts the macros.
      - Setup TNS (ns)
      - Worst hold slack (ns)
      - DRC, antenna
+     - Run time
    * - ``mgo_seq``
      - CTS
-     - 7,322
-     - 43.2 %
+     - 8,395
+     - 49.8 %
      - 3.20
      - 0.00
-     - 0.20
+     - 0.300
      - not routed
+     -
    * - ``mgo_seq``
      - Global route
-     - 7,323
-     - 43.2 %
-     - 2.98 (both corners)
+     - 8,395
+     - 49.8 %
+     - 2.81
      - 0.00
-     - 0.21 (both corners)
+     - 0.309
      - 0 antenna nets
+     -
    * - ``mgo_seq``
      - Finish
-     - 7,323
-     - 43.2 %
+     - 8,395
+     - 49.8 %
      - 3.22
      - 0.00
-     - 0.18
+     - 0.284
      - 0 DRC, 0 antenna nets
+     - 91 min
    * - ``mgo_eq``
      - CTS
-     - 40,418
-     - 22.2 %
-     - 2.20
+     - 42,309
+     - 23.2 %
+     - 1.93
      - 0.00
-     - 0.20
+     - 0.300
      - not routed
+     -
    * - ``mgo_eq``
      - Global route
-     - 40,430
-     - 22.2 %
-     - 1.42
+     - 42,349
+     - 23.3 %
+     - 1.63
      - 0.00
-     - 0.21
+     - 0.298
      - 0 antenna nets
+     - 78 min, stopped
    * - ``mgo_fft``
      - CTS
-     - 23,869, 4 macros
-     - 38.4 %
-     - 1.73
+     - 24,589, 4 macros
+     - 38.8 %
+     - 1.58
      - 0.00
-     - 0.20
+     - 0.300
      - not routed
+     - 14 min
+   * - ``mgo_fft``
+     - Global route
+     - 24,911, 4 macros
+     - 39.1 %
+     - 1.32
+     - 0.00
+     - 0.301
+     - 0 antenna nets
+     - 22 min rerun from CTS, stopped
+   * - ``mgo_detect``
+     - CTS
+     - 27,327
+     - 42.0 %
+     - 1.36
+     - 0.00
+     - 0.300
+     - not routed
+     - 11 min
+   * - ``mgo_detect``
+     - Global route
+     - 27,356
+     - 42.1 %
+     - 0.51
+     - 0.00
+     - 0.300
+     - 0 antenna nets
+     - 32 min, stopped
+   * - ``mgo_rx_core``
+     - Global placement, stopped
+     - 376,376 after floorplan, 7 macros
+     - 40.2 %
+     - not timed
+     - not timed
+     - not timed
+     - not routed
+     - 68 min, stopped
 
-The sequencer is routed with no router DRC violation and no antenna violation, and setup is met at the slow
-corner. Its hold slack at the fast corner is 0.18 ns on a register path inside the unit, so hold is met but the
-0.2 ns margin is not, and ``make pnr`` fails on it. The hold repair reaches 0.21 ns on global routes, and the
-extracted wires after detailed route take 0.03 ns of it. The equalizer's detailed route was stopped during pin
-access, to free the cores for the FFT, and has no DRC figure. The FFT floorplan placed its four macros and built
-the macro power grid, and the FFT meets setup and the hold margin after its clock tree.
+The sequencer meets setup, hold with the 0.2 ns margin, DRC and antenna after detailed route, and ``make pnr``
+passes on it. Its hold slack falls from 0.309 ns on global routes to 0.284 ns after detailed route. The hold
+repair to 0.3 ns adds 1,092 hold buffers at CTS, so the unit grows from 7,165 cells after placement to 8,395. A run on
+the RTL of ``8bd7680`` that repaired hold to 0.2 ns had 7,322 cells after CTS and ended at 0.18 ns. Detailed route of
+the sequencer took six iterations (5,387, 2,404, 2,119, 178, 2 and 0 violations), most of them spacing and shorts
+on Metal2.
 
-Cells per unit in the flow's synthesis (``make pnr PNR_STAGE=synth``) are compared with ``make synth`` below. The
-flow's abc inserts buffers for its own load model, and the flow removes them during global placement (the
-equalizer drops from 72,173 cells to 39,989, taps included), so the count without buffers is the closer measure of
-a unit's size.
+The equalizer meets setup and the hold margin on global routes with no antenna violation. Its detailed route was
+stopped in pin access, because at the sequencer's rate it could not have finished in the time left, and the cores
+were given to the receiver run. The FFT placed its four macros and meets setup and the hold margin after CTS.
+The FFT's first global route stopped with three overflowing routing cells on Metal3 and Metal5 along the SRAM pin
+edges, at 13 % of the tracks in use, under the platform's 5 % layer derating. Rerun from its CTS database at full
+track capacity, the global route has no overflow, and the FFT meets setup and the hold margin on global routes. The
+detector meets both on global routes as well, although its setup slack falls from 1.36 ns after CTS to 0.51 ns.
+Both were stopped at the start of detailed route for lack of time.
+
+The receiver run (``make pnr PNR_DESIGN=mgo_rx_core PNR_STAGE=cts``) finished synthesis in 22 minutes (373,376 cells,
+142,620 of them buffers) and its floorplan in 7 minutes, and was stopped in global placement after 31 minutes. The
+placer's routability loop had reverted to its snapshot six times with a weighted routing congestion of about 1.10
+while the cell overflow swung between 0.38 and 0.55, so CTS could not have been reached in the time left. The
+floorplan's timing is not quoted, because the flow removes the synthesis buffers before placement and leaves nets
+with thousands of loads unbuffered (−216 ns of setup slack). Paths between units are therefore still not timed
+after placement.
+
+Cells per unit in the flow's synthesis are compared with ``make synth`` below. The flow figures are the units' own
+modules in the receiver run above, which keeps every unit as one module. The flow's abc inserts buffers for its own
+load model, and the flow removes them during global placement (the equalizer, laid out alone, drops from 74,879
+cells after synthesis to 42,309 after CTS, taps and hold buffers included), so the count without buffers is the
+closer measure of a unit's size.
 
 .. list-table::
    :header-rows: 1
@@ -364,66 +431,66 @@ a unit's size.
      - Without buffers
      - ``make synth``
    * - ``mgo_cfg``
-     - 12,341
-     - 1,445
-     - 10,896
+     - 12,663
+     - 1,503
+     - 11,160
      - 13,650
    * - ``mgo_seq``
-     - 6,680
-     - 840
-     - 5,840
+     - 6,648
+     - 814
+     - 5,834
      - 6,491
    * - ``mgo_ingress``
-     - 9,467
-     - 1,336
-     - 8,131
+     - 14,517
+     - 2,006
+     - 12,511
      - 7,331
    * - ``mgo_detect``
-     - 28,341
-     - 8,518
-     - 19,823
+     - 29,731
+     - 8,874
+     - 20,857
      - 19,674
    * - ``mgo_derot``
-     - 19,127
-     - 2,696
-     - 16,431
+     - 18,868
+     - 2,658
+     - 16,210
      - 15,177
    * - ``mgo_finetime``
-     - 147,715
-     - 78,225
-     - 69,490
+     - 148,557
+     - 78,648
+     - 69,909
      - 129,680
    * - ``mgo_fft``
-     - 27,405
-     - 7,727
-     - 19,678
+     - 22,408
+     - 2,811
+     - 19,597
      - 17,857
    * - ``mgo_chanest``
-     - 15,888
-     - 2,186
-     - 13,702
+     - 15,353
+     - 2,142
+     - 13,211
      - 11,801
    * - ``mgo_pilot``
-     - 20,774
-     - 3,013
-     - 17,761
+     - 20,182
+     - 2,828
+     - 17,354
      - 16,395
    * - ``mgo_eq``
-     - 72,173
-     - 37,906
-     - 34,267
+     - 74,168
+     - 38,899
+     - 35,269
      - 36,574
    * - ``mgo_egress``
-     - 10,115
-     - 1,435
-     - 8,680
+     - 10,213
+     - 1,433
+     - 8,780
      - 12,534
 
 Units not laid out
 ~~~~~~~~~~~~~~~~~~
 
-The runs below are missing. Each is listed with its reason, and none of them has been replaced by a smaller or
-relaxed run.
+The runs below are missing or incomplete. Each is listed with its reason, and none of them has been replaced by a
+smaller or relaxed run.
 
 .. list-table::
    :header-rows: 1
@@ -432,25 +499,23 @@ relaxed run.
    * - Top
      - Reason
    * - ``mgo_rx_core``
-     - The run through CTS was stopped in synthesis after 80 minutes, because abc received about a tenth of a core
-       on the shared machine and placement of the whole receiver could not have finished. Paths between units are
-       therefore not timed after placement
+     - Stopped in global placement, which did not converge in the time left (see above). Paths between units are
+       not timed after placement
    * - ``mgo_finetime``
-     - 129,680 cells in ``make synth`` and 147,715 in the flow's synthesis, far past the 40,000 cells above which
+     - 129,680 cells in ``make synth`` and 148,557 in the flow's synthesis, far past the 40,000 cells above which
        a unit is not laid out whole
    * - ``mgo_eq``
-     - Detailed route was stopped during pin access after 2 hours 40 minutes of the run, because it could not have
-       finished in the time left, and its cores were given to the FFT
-   * - ``mgo_fft``
-     - Stopped after CTS for lack of time, so the routing to the macros is not exercised
-   * - ``mgo_detect``, ``mgo_pilot``, ``mgo_derot``, ``mgo_cfg``, ``mgo_egress``, ``mgo_chanest``,
-       ``mgo_ingress``
-     - Not started, for lack of time. The machine was shared, and each flow ran at 20 to 60 % of its four cores,
-       so the sequencer, 7,300 cells, took 174 minutes from synthesis to the end of the flow, 147 of them in
-       detailed route. Their flow synthesis is in the table above
+     - Detailed route was stopped in pin access, because it could not have finished in the time left
+   * - ``mgo_fft``, ``mgo_detect``
+     - Stopped at the start of detailed route for lack of time, after global route
+   * - ``mgo_pilot``, ``mgo_derot``, ``mgo_cfg``, ``mgo_egress``, ``mgo_chanest``, ``mgo_ingress``
+     - Not started, for lack of time. Pin access alone takes about 12 minutes for the sequencer and 35 minutes for
+       the equalizer on two shared cores, and it runs once in global route and again in detailed route. Their flow
+       synthesis is in the table above
    * - ``u_store``, ``u_core_reset``
      - The estimate store is one macro and the reset synchronizer two flops. They are instances of the receiver,
        not units with a module of their own, and are laid out only in the receiver run
+
 
 SRAM macro models
 -----------------
