@@ -282,8 +282,8 @@ Results
 
 Measured with ``make pnr`` on the RTL of commit ``2a58467`` at 12.5 ns, at most two runs at a time with two or three
 cores each on a shared machine. The sequencer, equalizer, FFT and receiver were floorplanned with the platform's
-5 % layer derating, and the detector and the FFT's second global route at full track capacity. Slack is the worst setup slack at the slow corner and the worst hold slack at the fast corner.
-Cells after the stage count every standard cell, taps, clock and hold buffers included, and utilization counts the
+5 % layer derating, and the detector and the FFT's second global route at full track capacity. Slack is the worst
+setup slack at the slow corner and the worst hold slack at the fast corner. Cells after the stage count every standard cell, taps, clock and hold buffers included, and utilization counts the
 macros. The antenna figure after global route is the flow's own check on the global routes. Run time is from the
 start of synthesis to the end of the last stage.
 
