@@ -1650,6 +1650,48 @@ number of clock edges, from a dump of the top-level nets (``+dump_from=<cycle>``
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
+Measured with ``make gls`` on the RTL of ``2a58467`` (seed 71), after the reset reached every register whose
+start value can reach control. The check passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 60 15
+
+   * - Item
+     - Measured
+     - Result
+   * - Netlist
+     - 462,355 cells, of them about 244,000 buffers, 24,647 flops (22,508 with a reset), 59 clock gates and 7
+       SRAM macros
+     -
+   * - Stimulus
+     - 19,269 cycles with 186 output beats, 559 APB transfers and no gain step
+     -
+   * - Start
+     - No flop or latch known
+     - Pass
+   * - Reset
+     - Every flop with a reset known after reset and to the end; of the 2,139 flops without a reset 2,080 unknown
+       after reset and none at the end
+     - Pass
+   * - SRAM access
+     - No access rule violation after the release of reset
+     - Pass
+   * - Outputs
+     - Every output known and equal to the RTL's on the 19,254 cycles after reset
+     - Pass
+   * - Transfers
+     - 186 output beats and 559 APB transfers equal, no gain step
+     - Pass
+   * - Run time
+     - 73 minutes (flow synthesis at two cores and the Icarus compile about 28 minutes, the netlist run 44)
+     -
+
+The RTL has changed since in the egress tone FIFO (two-port macros), the detector's DC blocker and fine timing
+(spans). ``make gls`` on that RTL is reported in the README's known issues.
+
+The earlier result below, on the RTL of ``8bd7680`` before the reset additions, shows what the check finds.
+
 Measured with ``make gls`` on the RTL of ``8bd7680`` (seed 71). The check fails.
 
 .. list-table::

@@ -34,7 +34,9 @@ map and pilots) is loaded by the host at run time.
   and interrupt ports, and its own registers, shadow copies and tables.
 - Always-on delayed-autocorrelation detector at reduced precision with its own DC blocker, clock-gated delay line
   and a coarse frequency at the trigger from an iterative CORDIC. It also keeps the means of 512-sample blocks of
-  quiet input, so that each packet's DC estimate is taken from noise before the packet.
+  quiet input, so that each packet's DC estimate is taken from noise before the packet. The blocker starts as a
+  running mean after reset, takes limited steps on loud input during a packet and its guard, and is reloaded with
+  the packet's estimate afterwards, so that neither its start nor loud data makes the detector trigger.
 - Ingress that removes the packet's DC estimate, held through the packet and scaled by the accepted gain steps,
   with windowed power, saturation count, AGC gain steps within a span after the trigger, and a gain restore after
   each packet and before a soft reset.
@@ -42,7 +44,10 @@ map and pilots) is loaded by the host at run time.
 - Fine timing on a 12-bit line whose scale is fixed 16 samples after the trigger, two time-shared correlator
   arrays with thresholds normalized by the correlated energy, a leading-edge search, a coarse frequency refreshed at
   every short-preamble peak from the lag-L autocorrelation of the raw input at full precision (a 64 × 64 SRAM
-  line), and the fine frequency from the LTS pair.
+  line), and the fine frequency from the LTS pair. On dispersive channels FT_SPAN sums the correlation magnitudes
+  of up to 8 short-preamble and 64 LTS results, so that the tests and the kept LTS peak see the energy of every
+  path, and its preamble tracking keeps the short-preamble chain on the period when single peaks wander or a
+  false crossing follows the preamble. At reset the search is the single-result one.
 - Memory-based FFT of 128 to 1,024 points with one pipelined radix-2 butterfly, two buffers of two single-port
   banks each, conflict-free addressing and block floating point.
 - Channel estimator at two cycles per bin with frequency smoothing and noise variance, an estimate store of
@@ -51,7 +56,8 @@ map and pilots) is loaded by the host at run time.
   cycle with a table phasor, saturated once after the phase correction.
 - Egress with credit-based issue and a closing record of six beats (end or abort, with cause, measurements and the
   start of the first data window) for every detection. Packets are numbered, so an abort cancels only its own
-  packet's work, and a trigger is taken while an older packet only waits for its header result.
+  packet's work, and a trigger is taken while an older packet only waits for its header result. Its 32-tone FIFO
+  sits in two SG13G2 two-port SRAM macros behind the two-port wrapper.
 - A read-only ID register with the block identifier and its version.
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the registers in
@@ -109,10 +115,10 @@ customer's.
 | Post-equalization SNR against the double-precision model, AWGN 20 dB, N = 128 to 1,024, four receivers at once | within 0.5 dB | 0.00 dB worst | `make test-top`, `e2e_quad` |
 | Same, two exponential multipath profiles (CP = 32) | within 0.5 dB | 0.00 dB worst | `make test-top`, `multipath_quad` |
 | Same, 200 symbols at ±40 ppm with a slip or insert in mid-packet, N = 1,024, per symbol | within 0.5 dB | 0.00 dB worst symbol | `make test-top`, `drift_slip_1024` |
-| Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point | within 0.5 dB | RTL of `db723e9`, before the packet DC estimate: 960 of 1,266 loss points pass; worst 4.12 dB (AWGN, DC), 14.3 and 15.8 dB (CP/4 spread). Not rerun in full on the current RTL | `make perf` |
-| Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` 1.65 dB (see known issues) | `make perf` (its DC points, `dv/perf.py --only dc_`) |
+| Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point | within 0.5 dB | RTL of `db723e9`, before the packet DC estimate: 960 of 1,266 loss points pass; worst 4.12 dB (AWGN, DC), 14.3 and 15.8 dB (CP/4 spread). Not rerun in full on the current RTL. A 55-point subset (CP/4 at N = 128, CP = 32 and N = 256, CP = 64, every SNR and carrier; N = 1,024, CP = 256 at 20 and 30 dB; N = 128, CP = 8 at 0 dB; detection at N = 128, CP = 16) with the dispersive configuration on the RTL with fine-timing spans: 22 of 55 pass, against 6 of 55 on the single-result search | `make perf` (subset: `dv/perf.py --only loss_128_cp32_p2,loss_256_cp64_p2,loss_1024_cp256_p2_20db,loss_1024_cp256_p2_30db,loss_128_cp8_p0_0db,detect_128_cp16`) |
+| Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
-| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
+| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 (RTL of `db723e9`) | `make perf` |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
 | Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.747%, no SRAM enabled | `make test-listen_power` |
@@ -125,8 +131,8 @@ customer's.
 | Abort cause to listen | 64 cycles | 9 cycles worst, proved | `make formal` |
 | Mutants killed by their named test, three draws, at least four rows per unit of the receiver | all, at most two waived | 66 of 67 killed, 1 waived (M33) | `make mutants` |
 | Setup slack at 12.5 ns, slow corner, before layout, quad, RTL of `189852a` | no negative slack, 1.9 ns per unit | 1.86 ns worst unit (fine timing, below the unit margin), 1.06 ns at the ports | `make synth` |
-| Line and branch coverage per unit of `rtl/`, checkers left out, RTL before the packet DC estimate | at least 90% each | lines 96.3 to 100%; branches 96.2 to 100%, detector 89.3% | `make coverage` |
-| Functional bins at the top level | every bin hit or listed | 48 of 54 hit, 6 listed in the verification plan | `make coverage` |
+| Line and branch coverage per unit of `rtl/`, checkers left out, RTL before the packet DC estimate | at least 90% each | lines 96.3 to 100%; branches 96.2 to 100%, detector 89.3%. Detector on the RTL with the packet DC estimate: 98.5% lines, 98.1% branches. Not remeasured in full since | `make coverage`; detector: `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
+| Functional bins at the top level | every bin hit or listed | 52 of 54 hit (RTL before the fine-timing spans); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 
 `make formal` proves at N = 128, with abc pdr and no depth limit, that no FFT buffer is written while a reader owns
 it and that every abort returns to listen within the bound. The egress property (nothing lost, duplicated or
@@ -156,14 +162,16 @@ Cells, flops and worst setup slack per unit from `make synth` on the quad (RTL o
 | Quad | 1,173,807 | 98,810 | 28 | 1.06 (ports) | |
 
 Layout with `make pnr` (stock OpenROAD flow, IHP SG13G2, 12.5 ns, setup at the slow corner, hold at the fast
-corner with a 0.2 ns margin, unit by unit from one config and SDC, RTL of `8bd7680`). The synthesis document,
-section Layout, lists the units not laid out and why:
+corner with a 0.2 ns margin after a repair to 0.3 ns, unit by unit from one config and SDC, RTL of `2a58467`).
+The synthesis document, section Layout, lists the units not laid out and why:
 
 | Unit | Stage reached | Cells | Utilization | Setup (ns) | Hold (ns) | DRC, antenna |
 |---|---|---|---|---|---|---|
-| `mgo_seq` | Routed, finished | 7,323 | 43.2% | 3.22 | 0.18 (below the margin) | 0, 0 |
-| `mgo_eq` | Global route | 40,430 | 22.2% | 1.42 | 0.21 | not routed |
-| `mgo_fft` with its four macros | Clock tree | 23,869 | 38.4% | 1.73 | 0.20 | not routed |
+| `mgo_seq` | Routed, finished, passes | 8,395 | 49.8% | 3.22 | 0.284 | 0, 0 |
+| `mgo_eq` | Global route | 42,349 | 23.3% | 1.63 | 0.298 | not routed |
+| `mgo_fft` with its four macros | Global route | 24,911 | 39.1% | 1.32 | 0.301 | not routed |
+| `mgo_detect` | Global route | 27,356 | 42.1% | 0.51 | 0.300 | not routed |
+| `mgo_rx_core` | Global placement, stopped | 376,376 | 40.2% | not timed | not timed | not routed |
 
 ## Known issues
 
@@ -171,55 +179,66 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 
 - Top-level runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db`,
-  `acq_overrun_128_0db` and `acq_false_crossing_128` (fine timing on dispersive channels and the false
-  short-preamble crossing, below) and `multipath_cp4_0db` (its first data window fails the check against the
-  channel taps).
-- Fine timing takes the LTS peak from one correlation result, which carries one path. On an exponential profile
-  with an RMS spread of 16 samples or more the strongest path holds too little of the channel energy, so the model
-  and the block both miss packets (202 sweep points in the last full `make perf`), and at N = 1,024, CP = 256
-  nearly every packet is lost. At 0 dB on that profile at N = 128 the later short-preamble peaks fall outside the
-  ±2-sample period slack, an LTS result is kept inside the short preamble, and the detection closes with OVERRUN.
-- At 3 dB a false short-preamble crossing on the period after the preamble can move the LTS eligibility window,
-  and the first data window then lands one symbol late on LTS2 (`acq_false_crossing_128`).
+  `leading_edge_span_128` and `leading_edge_span_1024` (fine timing on dispersive channels, below) and
+  `multipath_cp4_0db` (its first data window fails the check against the channel taps, with the reset
+  registers).
+- With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
+  a false short-preamble crossing after the preamble can move the LTS search by one period. With the
+  configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
+  sweep subset of `dv/perf.py` passes 22 of 55 points against 6 on the single-result search (CP/4 at N = 128 and
+  256: 15 of 42), and `acq_overrun_128_0db` and `acq_false_crossing_128` pass. Still out of reach: channels whose
+  delay spread is several short-preamble periods long (N = 1,024, CP = 256, RMS spread 64: the short-preamble
+  span stays near ρ² = 0.11, so packets are not confirmed, model alike), and at 0 dB on the CP/8 profile an LTS
+  span inside the short preamble can be kept.
+- With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
+  FFT then closes the packet with OVERRUN on valid input (9 of the 55 subset points). The edge search of a span
+  reaches only D' − W + 1 samples before the strongest path (8 at N = 128, CP = 32). A short-preamble crossing
+  inside LTS1 that passes the tracking rules by less than 1% can move the window to LTS2
+  (`leading_edge_span_1024`, model and block differ on it). On `acq_cp4_256_30db` one packet's window lies 588
+  samples after the model's, not traced.
 - Fine timing is 130,066 cells in `make synth` against its budget of 40,000, about 69,000 of them buffers of the
   mapping's wire-load class, and 147,715 in the layout flow's synthesis. Its worst setup slack, 1.86 ns, is below
   the 1.9 ns unit margin.
 - One receiver is 293,439 cells against an aim of 150,000. The flow's synthesis is larger for most units because
   abc adds buffers (equalizer 72,173 cells).
-- Layout (`make pnr`, unit by unit): only the sequencer has run the whole flow. It is routed with no DRC or antenna
-  violation and 3.22 ns setup slack, but its hold slack at the fast corner is 0.18 ns against the 0.2 ns margin, so
-  `make pnr` fails on it. The equalizer reached global route (1.42 ns setup, 0.21 ns hold) and the FFT reached clock
-  tree synthesis (1.73 ns, 0.20 ns). The receiver's CTS run and the other units, fine timing among them, were not
-  run for lack of machine time, so paths between units are not timed after placement. The flow's memory limit is
-  8,192 bits because it counts constant tables as memories (the FFT twiddle table is 512 × 16); every writable
-  array above 4,096 bits is a macro.
+- Layout (`make pnr`, unit by unit, RTL of `2a58467`): only the sequencer has run the whole flow, and it passes
+  (no DRC or antenna violation, 3.22 ns setup, 0.284 ns hold, with 1,092 hold buffers from the 0.3 ns repair
+  target). The equalizer, FFT and detector reach global route with setup and the hold margin met (detector setup
+  0.51 ns on global routes) but were not detail-routed for lack of machine time. Pilot tracking, derotator,
+  configuration, egress (now with two macros), channel estimator, ingress and fine timing were not run. The
+  receiver's run stopped in global placement, which did not converge in 31 minutes (congestion about 1.10), so
+  paths between units are not timed after placement. The flow's memory limit is 8,192 bits because it counts
+  constant tables as memories (the FFT twiddle table is 512 × 16); every writable array above 4,096 bits is a
+  macro.
 - Gate-level check: see the verification plan, section Gate-level check, for the last `make gls` result. The
   egress tone FIFO, the flop RAMs behind the RAM wrapper and the fine-frequency unit's old raw sample have no
   reset, because each is written before it is read. The reset now reaches about 22,500 flops per receiver, and
   the synthesis figures above predate it.
 - `make perf` was not rerun in full on the current RTL. Its figures above are from `db723e9`; since then only its
   DC and detection points were run.
-- Sweep point `dc_512_30db_+36600` is 1.65 dB below the model (3.58 dB below ideal DC removal). Right after enable
-  the detector can trigger on its own DC blocker settling from zero towards a 400 LSB offset, and packets 400
-  samples apart then never leave a trusted DC block, so each packet falls back to the blocker's estimate, which
-  holds its preamble. The model follows that fallback only approximately.
-- A packet within 512 + L + W + K + 1 samples of reset or enable (twice the block with a DC of 8·2^QUANT_SHIFT or
-  more) may get the detector blocker's estimate, about 90 LSB of preamble at 2,000 LSB rms.
+- A packet within 512 + L + W + K + 1 samples of reset or enable may get the detector blocker's estimate, about
+  90 LSB of preamble at 2,000 LSB rms, and within 2^DC_SHIFT samples of reset 111 to 159 LSB rms.
+- The detector's blocker settles from the first sample after a reset only. It and its settle count are kept while
+  the receiver is disabled, so a DC offset that moves by 8·2^QUANT_SHIFT or more while disabled is followed by
+  the plain filter after the enable, and the detector can trigger on it. Set CTRL.SOFT_RESET after a retune.
+- After a packet during which the DC offset itself changed, the blocker restarts from the old estimate
+  (`detect_dc_step`: the metric reached 0.32 against T = 0.30 for single samples, without a trigger). Loud data of
+  a packet that is refused or closed early moves the blocker at the full step once the 512-sample guard has
+  ended, as before the step limit.
 - With AGC_CFG.DC_GAIN set, the held DC follows the requested gain step. A front end whose real step differs by
   δ dB leaves |c|·|10^(δ/20) − 1| of DC (1.0 dB of loss at 466 LSB, 30 dB, δ = 0.5 dB), and a DC that enters
   partly before and partly after the gain stage cannot be followed.
-- At 30 dB the detector can trigger again 100 to 150 samples after loud data ends, from the residue in its DC
-  blocker (4 to 7 detections without a packet per 24 packets in the sweep's 30 dB runs). Each ends in
-  NOT_CONFIRMED.
 - The window-placement rule counts whole samples, so HISTORY_DEPTH + TIMING_ADVANCE must stay one sample inside
   the CP. In the sweep's 256-packet detection runs at 3 dB, `detect_128_cp16_1` places 249 and `detect_256_cp32_0`
   253, while their sizes reach 99% in total.
 - The interface specification gives no minimum output rate. At N = 512, CP = 8 a sink ready about a third of the
   time makes a window find no free FFT buffer (OVERRUN).
-- `make coverage`: the detector's branch coverage is 89.3% (100 of 112), below 90%. Arms that end in a `return`
-  inside a function are not counted by Verilator 5.052. Six functional bins are empty and listed in the
-  verification plan (PREEMPTED and OVERRUN in ACQUIRE, and HEADER_ERROR, BAD_LENGTH and HOST_ABORT while a packet
-  waits). The figures are from the RTL before the packet DC estimate.
+- `make coverage` was not run in full on the current RTL. The last full run is from the RTL before the packet DC
+  estimate, where the detector's branches were 89.3%. On the RTL with the packet DC estimate and before the
+  fine-timing spans, the detector reaches 98.5% of lines and 98.1% of branches (`make coverage
+  COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect`); Verilator 5.052 does not count arms that end in a
+  `return` inside a function. The bin OVERRUN in ACQUIRE stays empty because an overrun comes at the earliest one
+  cycle after the decision that moves the sequencer to TRAIN (read from the RTL, not proved).
 - With L = 32, SP_TAPS = 32 and the reset SP_THRESHOLD (ρ² = 0.125), noise crossings on the period extend the
   peak chain into the training field and clear the LTS search; `lag_32_128` programs 0x4000.
 - A later path 10 dB above the first needs EDGE_FRACTION below 81; at 128 the window starts after the first path.
@@ -243,5 +262,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   have, so it is not counted as a proof.
 - A block of the packet DC estimate with fewer than 8 loud samples is used, so short bursts between packets can
   bias the estimate (up to 79.7 LSB in the detector run `detect_loud_re`, reported there, not checked).
+- The egress tone FIFO's two-port macros may stay enabled after the sequencer returns to LISTEN while the last
+  packet's tones drain, so their listen check applies only while the egress is idle and no tone arrives. Their
+  write-address pins miss fast-corner hold by 0.14 ns before the flow's repair (OpenSTA on the unit netlist);
+  no egress layout has confirmed the repair.
 - The SRAM macro models do not model setup, hold or pulse widths. `sg13g2_lgcp_1` has no scan-enable pin, so the
   gate drives GATE = en | test_en.
