@@ -1,43 +1,12 @@
 // Fine-timing correlator unit test
 
-#include <algorithm>
-#include <array>
-#include <cmath>
-#include <complex>
-#include <cstdint>
-#include <cstdio>
-#include <cstdlib>
-#include <deque>
-#include <memory>
-#include <random>
-#include <string>
-#include <vector>
-
-#include "Vmgo_finetime_corr.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "corr_bench.h"
 
 namespace {
 
-constexpr int NumTaps = 64;
-constexpr int LineLength = 64;
-constexpr int ScaleSamples = 16;
-constexpr int ResultLatency = 20;
-constexpr int64_t ReducedLimit = 2047;
+using namespace corr_bench;
+
 constexpr uint64_t WatchdogCycles = 2000000;
-
-struct Tap {
-  int re = 0;
-  int im = 0;
-};
-using TapTable = std::array<Tap, NumTaps>;
-
-struct Part {
-  int64_t re = 0;
-  int64_t im = 0;
-};
 
 // Correlator settings of one packet
 struct Settings {
@@ -47,21 +16,6 @@ struct Settings {
   uint32_t lts_threshold = 0x2000;
   TapTable sp{};
   TapTable lts{};
-};
-
-// One result as the correlator presents it
-struct Result {
-  uint32_t index = 0;
-  bool line = false;
-  bool sp_valid = false, lts_valid = false, cand_valid = false;
-  uint64_t sp_power = 0, lts_power = 0;
-  uint64_t sp_limit = 0;
-  int64_t sp_level = 0;
-  bool sp_above = false, sp_strong = false;
-  bool lts_above = false, lts_strong = false;
-  bool cand_above = false;
-
-  bool operator==(const Result&) const = default;
 };
 
 std::string describe(const Result& r) {
@@ -75,36 +29,14 @@ std::string describe(const Result& r) {
   return text;
 }
 
-// Monotonic code of a magnitude: the value below 2^10, else 1024 per octave above 2^10 plus 10 mantissa bits
-int64_t code(uint64_t value) {
-  if (value < 1024) return int64_t(value);
-  int top = 63;
-  while (!(value >> top & 1)) --top;
-  return 1024 * int64_t(top - 9) + int64_t((value >> (top - 10)) & 1023);
-}
-
-// Tap count in whole groups of 8
-int tap_count(int field) { return 8 * std::min(8, std::max(1, field / 8)); }
-
-uint64_t tap_energy(const TapTable& taps, int count) {
-  uint64_t energy = 0;
-  for (int i = 0; i < count; ++i) energy += uint64_t(taps[i].re * taps[i].re + taps[i].im * taps[i].im);
-  return energy;
-}
-
-// Bit-exact correlator arithmetic as specified
+// Threshold tests of the correlator as specified
 class Reference {
  public:
   void start(const Settings& settings) {
     settings_ = settings;
-    strobes_ = 0;
-    scale_energy_ = 0;
-    shift_ = 0;
-    fill_ = 0;
-    sp_count_ = tap_count(settings.sp_field);
-    lts_count_ = tap_count(settings.lts_field);
-    sp_product_ = uint64_t(settings.sp_threshold) * tap_energy(settings.sp, sp_count_);
-    lts_product_ = uint64_t(settings.lts_threshold) * tap_energy(settings.lts, lts_count_);
+    line_.start(settings.sp_field, settings.lts_field);
+    sp_product_ = uint64_t(settings.sp_threshold) * tap_energy(settings.sp, line_.sp_count());
+    lts_product_ = uint64_t(settings.lts_threshold) * tap_energy(settings.lts, line_.lts_count());
     cand_product_ = uint64_t(settings.sp_threshold) * cand_energy_;
   }
 
@@ -114,134 +46,55 @@ class Reference {
     cand_product_ = uint64_t(settings_.sp_threshold) * cand_energy_;
   }
 
-  int shift() const { return shift_; }
-  int sp_count() const { return sp_count_; }
-  int lts_count() const { return lts_count_; }
+  int shift() const { return line_.shift(); }
+  int sp_count() const { return line_.sp_count(); }
+  int lts_count() const { return line_.lts_count(); }
 
   Result push(uint32_t index, int x_re, int x_im, bool a_cand, bool b_cand) {
     Result out;
     out.index = index;
-
-    // Scale samples fix the shift and stay out of the line
-    if (strobes_ < ScaleSamples) {
-      scale_energy_ += uint64_t(int64_t(x_re) * x_re + int64_t(x_im) * x_im);
-      if (++strobes_ == ScaleSamples) {
-        int top = -1;
-        for (int bit = 63; bit >= 0; --bit)
-          if (scale_energy_ >> bit & 1) {
-            top = bit;
-            break;
-          }
-        shift_ = scale_energy_ < (1ull << 18) ? 0 : std::max(0, (top - 18) / 2);
-      }
-      return out;
-    }
+    if (!line_.push(x_re, x_im)) return out;
     out.line = true;
 
-    // Reduce and shift into the line
-    for (int j = 0; j < LineLength - 1; ++j) line_[j] = line_[j + 1];
-    line_[LineLength - 1] = {reduce(x_re), reduce(x_im)};
-    fill_ = std::min(fill_ + 1, LineLength);
-
     // Array A: short preamble or candidate, array B: LTS or candidate
-    const uint64_t sp_energy = window_energy(sp_count_);
-    const uint64_t lts_energy = window_energy(lts_count_);
-    const bool sp_full = fill_ >= sp_count_;
-    const bool lts_full = fill_ >= lts_count_;
+    const int sp_count = line_.sp_count(), lts_count = line_.lts_count();
+    const uint64_t sp_energy = line_.window_energy(sp_count);
+    const uint64_t lts_energy = line_.window_energy(lts_count);
+    const bool sp_full = line_.fill() >= sp_count;
+    const bool lts_full = line_.fill() >= lts_count;
     out.sp_valid = !a_cand && sp_full;
     out.lts_valid = !b_cand && lts_full;
     out.cand_valid = (a_cand || b_cand) && sp_full;
     if (out.sp_valid) {
-      out.sp_power = power(correlate(settings_.sp, sp_count_));
-      out.sp_limit = limit(sp_product_, sp_energy);
+      out.sp_power = Line::power(line_.correlate(settings_.sp, sp_count));
+      out.sp_limit = Line::limit(sp_product_, sp_energy);
       out.sp_level = code(out.sp_power) - code(out.sp_limit);
       test(out.sp_power, sp_product_, sp_energy, out.sp_above, out.sp_strong);
     }
     if (out.lts_valid) {
-      out.lts_power = power(correlate(settings_.lts, lts_count_));
+      out.lts_power = Line::power(line_.correlate(settings_.lts, lts_count));
       test(out.lts_power, lts_product_, lts_energy, out.lts_above, out.lts_strong);
     }
     if (out.cand_valid) {
       bool strong = false;
-      test(power(correlate(cand_, sp_count_)), cand_product_, sp_energy, out.cand_above, strong);
+      test(Line::power(line_.correlate(cand_, sp_count)), cand_product_, sp_energy, out.cand_above, strong);
     }
     return out;
   }
 
  private:
   Settings settings_;
+  Line line_;
   TapTable cand_{};
   uint64_t cand_energy_ = 0;
-  int strobes_ = 0;
-  uint64_t scale_energy_ = 0;
-  int shift_ = 0;
-  int fill_ = 0;
-  int sp_count_ = 64, lts_count_ = 64;
   uint64_t sp_product_ = 0, lts_product_ = 0, cand_product_ = 0;
-  std::array<Part, LineLength> line_{};
-
-  int64_t reduce(int x) const {
-    const int64_t rounded = shift_ == 0 ? int64_t(x) : (int64_t(x) + (int64_t(1) << (shift_ - 1))) >> shift_;
-    return std::clamp<int64_t>(rounded, -ReducedLimit, ReducedLimit);
-  }
-
-  // Sum of |v|^2 over the positions that meet the taps and hold line samples of this packet
-  uint64_t window_energy(int count) const {
-    uint64_t energy = 0;
-    for (int j = LineLength - std::min(fill_, count); j < LineLength; ++j)
-      energy += uint64_t(line_[j].re * line_[j].re + line_[j].im * line_[j].im);
-    return energy;
-  }
-
-  Part correlate(const TapTable& taps, int count) const {
-    Part c;
-    for (int i = 0; i < count; ++i) {
-      const Part& v = line_[LineLength - count + i];
-      c.re += v.re * taps[i].re + v.im * taps[i].im;
-      c.im += v.im * taps[i].re - v.re * taps[i].im;
-    }
-    return c;
-  }
-
-  static uint64_t power(const Part& c) { return uint64_t(c.re * c.re) + uint64_t(c.im * c.im); }
-
-  // T = floor(TE * P / 2^16)
-  static uint64_t limit(uint64_t product, uint64_t energy) {
-    return uint64_t(((unsigned __int128)product * energy) >> 16);
-  }
 
   static void test(uint64_t value, uint64_t product, uint64_t energy, bool& above, bool& strong) {
-    const uint64_t threshold = limit(product, energy);
+    const uint64_t threshold = Line::limit(product, energy);
     above = value > 0 && value >= threshold;
     strong = value > 0 && value >= 2 * threshold;
   }
 };
-
-// Packed tap table of 64 tap_t entries, imaginary part in the upper nibble
-template <std::size_t Words>
-void set_taps(VlWide<Words>& port, const TapTable& taps) {
-  for (std::size_t w = 0; w < Words; ++w) port[w] = 0;
-  for (int i = 0; i < NumTaps; ++i) {
-    const uint32_t byte = uint32_t(taps[i].re & 0xF) | uint32_t(taps[i].im & 0xF) << 4;
-    port[(8 * i) / 32] |= byte << ((8 * i) % 32);
-  }
-}
-
-// Periodic complex signal of unit rms with random tones of a period-point grid
-std::vector<std::complex<double>> periodic_wave(int period, std::mt19937_64& rng) {
-  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
-  std::vector<std::complex<double>> wave(period, 0.0);
-  const int tones = period * 7 / 16;
-  for (int t = -tones; t <= tones; ++t) {
-    if (t == 0) continue;
-    const double p = phase(rng);
-    for (int k = 0; k < period; ++k) wave[k] += std::polar(1.0, p + 2.0 * M_PI * t * k / period);
-  }
-  double energy = 0.0;
-  for (const auto& v : wave) energy += std::norm(v);
-  for (auto& v : wave) v /= std::sqrt(energy / period);
-  return wave;
-}
 
 // Quantize the first 64 samples of a waveform to 4-bit taps, full scale on the largest part
 TapTable quantize(const std::vector<std::complex<double>>& wave) {
@@ -276,63 +129,15 @@ struct PacketPlan {
   bool candidate;      // load candidate taps and use both arrays for candidates
 };
 
-class Bench {
+class Bench : public Harness<Result> {
  public:
-  explicit Bench(VerilatedContext* context) : top_(new Vmgo_finetime_corr{context}), rng_(20261220) {
-    top_->clk = 0;
-    top_->rst_n = 1;
-    top_->start = 0;
-    top_->sample_valid = 0;
-    top_->sample = 0;
-    top_->a_cand = 0;
-    top_->b_cand = 0;
-    top_->cand_load = 0;
-    top_->cand_energy = 0;
-    top_->eval();
-    top_->rst_n = 0;
-    top_->eval();
-    for (int i = 0; i < 4; ++i) tick();
-    top_->rst_n = 1;
-    tick();
+  explicit Bench(VerilatedContext* context)
+      : Harness(context, "finetime_corr", WatchdogCycles, describe), rng_(20261220) {
+    reset();
   }
 
-  ~Bench() {
-    top_->final();
-#if VM_COVERAGE
-    top_->contextp()->coveragep()->write();
-#endif
-  }
-
-  int errors = 0;
-  uint64_t compared = 0;
   uint64_t sp_above = 0, sp_strong = 0, lts_above = 0, lts_strong = 0, cand_above = 0, cand_results = 0;
   uint64_t clipped = 0;
-
-  void check(bool ok, const std::string& what) {
-    if (ok) return;
-    if (++errors <= 20) std::printf("  error at cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
-  }
-
-  // Drive the inputs for the next edge, then compare what the edge produced
-  void tick() {
-    top_->clk = 0;
-    top_->eval();
-    observe();
-    top_->clk = 1;
-    top_->eval();
-    ++cycle_;
-    if (cycle_ > WatchdogCycles) {
-      std::printf("FAIL finetime_corr: watchdog after %llu cycles\n", (unsigned long long)cycle_);
-      std::exit(1);
-    }
-    top_->start = 0;
-    top_->sample_valid = 0;
-    top_->cand_load = 0;
-  }
-
-  void idle(int cycles) {
-    for (int i = 0; i < cycles; ++i) tick();
-  }
 
   // Start a packet, dropping whatever is in flight
   void start(const Settings& settings) {
@@ -345,8 +150,7 @@ class Bench {
     set_taps(top_->lts_taps, settings.lts);
     top_->start = 1;
     reference_.start(settings);
-    pending_.clear();
-    held_ = false;
+    restart();
     tick();
   }
 
@@ -369,11 +173,7 @@ class Bench {
 
   // One sample strobe followed by a random gap
   void sample(uint32_t index, int re, int im, bool a_cand, bool b_cand, int gap) {
-    top_->sample_valid = 1;
-    top_->sample = uint64_t(index & 0xFFFFF) << 32 | uint64_t(uint16_t(int16_t(im))) << 16 | uint16_t(int16_t(re));
-    top_->a_cand = a_cand;
-    top_->b_cand = b_cand;
-    pending_.push_back({cycle_ + ResultLatency, reference_.push(index, re, im, a_cand, b_cand)});
+    drive_sample(index, re, im, a_cand, b_cand, reference_.push(index, re, im, a_cand, b_cand));
     tick();
     idle(gap - 1);
   }
@@ -385,65 +185,19 @@ class Bench {
   std::mt19937_64& rng() { return rng_; }
 
  private:
-  struct Expected {
-    uint64_t cycle;
-    Result result;
-  };
-
-  std::unique_ptr<Vmgo_finetime_corr> top_;
   std::mt19937_64 rng_;
   Reference reference_;
-  std::deque<Expected> pending_;
-  uint64_t cycle_ = 0;
-  bool held_ = false;
-  Result last_{};
   int cand_ready_cycles_ = 0;
 
-  Result seen() const {
-    Result r;
-    r.index = top_->res_index;
-    r.line = top_->res_line;
-    r.sp_valid = top_->sp_valid;
-    r.lts_valid = top_->lts_valid;
-    r.cand_valid = top_->cand_valid;
-    r.sp_power = top_->sp_power;
-    r.sp_limit = top_->sp_limit;
-    r.sp_level = int64_t(uint64_t(top_->sp_level) << 46) >> 46;
-    r.lts_power = top_->lts_power;
-    r.sp_above = top_->sp_above;
-    r.sp_strong = top_->sp_strong;
-    r.lts_above = top_->lts_above;
-    r.lts_strong = top_->lts_strong;
-    r.cand_above = top_->cand_above;
-    return r;
-  }
+  Result seen() const override { return read_result(*top_); }
 
-  // Outputs as they stand in this cycle, before the edge
-  void observe() {
-    const Result now = seen();
-    if (!top_->res_valid) {
-      if (!pending_.empty() && pending_.front().cycle == cycle_)
-        check(false, "no result for sample " + std::to_string(pending_.front().result.index) + ", expected " +
-                         std::to_string(ResultLatency) + " cycles after its strobe");
-      if (held_) check(now == last_, "outputs changed between results: " + describe(now));
-      return;
-    }
-    if (pending_.empty() || pending_.front().cycle != cycle_) {
-      check(false, "result without a sample " + std::to_string(ResultLatency) + " cycles before: " + describe(now));
-      return;
-    }
-    const Result want = pending_.front().result;
-    pending_.pop_front();
-    ++compared;
-    check(now == want, "result mismatch\n    seen     " + describe(now) + "\n    expected " + describe(want));
+  void accept(const Result& want) override {
     sp_above += want.sp_above;
     sp_strong += want.sp_strong;
     lts_above += want.lts_above;
     lts_strong += want.lts_strong;
     cand_above += want.cand_above;
     cand_results += want.cand_valid;
-    held_ = true;
-    last_ = now;
   }
 };
 

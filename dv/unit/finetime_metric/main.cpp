@@ -1,69 +1,20 @@
 // Fine-timing span sums and tests of the correlator
 
-#include <algorithm>
-#include <array>
-#include <cmath>
-#include <complex>
-#include <cstdint>
-#include <cstdio>
-#include <cstdlib>
-#include <deque>
-#include <memory>
-#include <random>
-#include <string>
-#include <vector>
+#include <utility>
 
-#include "Vmgo_finetime_corr.h"
-#include "verilated.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
+#include "../finetime_corr/corr_bench.h"
 
 namespace {
 
-constexpr int NumTaps = 64;
-constexpr int LineLength = 64;
-constexpr int ScaleSamples = 16;
-constexpr int ResultLatency = 20;
-constexpr int64_t ReducedLimit = 2047;
+using namespace corr_bench;
+
 constexpr uint64_t WatchdogCycles = 4000000;
 
-struct Tap {
-  int re = 0;
-  int im = 0;
-};
-using TapTable = std::array<Tap, NumTaps>;
-
-// Highest set bit, -1 for zero
-int top_bit(uint64_t value) {
-  int top = -1;
-  for (int bit = 63; bit >= 0; --bit)
-    if (value >> bit & 1) {
-      top = bit;
-      break;
-    }
-  return top;
-}
-
-// Monotonic code of a magnitude and the value it stands for, which keeps the 11 leading bits
-int64_t code(uint64_t value) {
-  if (value < 1024) return int64_t(value);
-  const int top = top_bit(value);
-  return 1024 * int64_t(top - 9) + int64_t((value >> (top - 10)) & 1023);
-}
-
+// Value that a code stands for, which keeps the 11 leading bits
 uint64_t trunc(uint64_t value) {
   if (value < 1024) return value;
   const int shift = top_bit(value) - 10;
   return (value >> shift) << shift;
-}
-
-int tap_count(int field) { return 8 * std::min(8, std::max(1, field / 8)); }
-
-uint64_t tap_energy(const TapTable& taps, int count) {
-  uint64_t energy = 0;
-  for (int i = 0; i < count; ++i) energy += uint64_t(taps[i].re * taps[i].re + taps[i].im * taps[i].im);
-  return energy;
 }
 
 // Settings of one packet
@@ -79,24 +30,18 @@ struct Settings {
   TapTable lts{};
 };
 
-// One result as the correlator presents it
-struct Result {
-  uint32_t index = 0;
-  bool line = false;
-  bool sp_valid = false, lts_valid = false, cand_valid = false;
-  uint64_t sp_power = 0, lts_power = 0, sp_limit = 0;
-  int64_t sp_level = 0;
+// Result with the span sums and tests
+struct SpanResult : Result {
   uint64_t sp_code = 0;
   uint64_t sp_span_sum = 0, lts_span_sum = 0;
   bool sp_test_above = false, lts_test_above = false;
   int64_t sp_test_level = 0;
   uint64_t lts_test_value = 0;
-  bool sp_above = false, sp_strong = false, lts_above = false, lts_strong = false, cand_above = false;
 
-  bool operator==(const Result&) const = default;
+  bool operator==(const SpanResult&) const = default;
 };
 
-std::string describe(const Result& r) {
+std::string describe(const SpanResult& r) {
   char text[480];
   std::snprintf(text, sizeof text,
                 "index %u line %d valid %d%d%d sp power %llu limit %llu level %lld code %llu above %d strong %d "
@@ -115,16 +60,11 @@ class Reference {
  public:
   void start(const Settings& settings) {
     settings_ = settings;
-    strobes_ = 0;
-    scale_energy_ = 0;
-    shift_ = 0;
-    fill_ = 0;
-    sp_count_ = tap_count(settings.sp_field);
-    lts_count_ = tap_count(settings.lts_field);
+    line_.start(settings.sp_field, settings.lts_field);
     sp_terms_.clear();
     lts_terms_.clear();
-    sp_product_ = uint64_t(settings.sp_threshold) * tap_energy(settings.sp, sp_count_);
-    lts_product_ = uint64_t(settings.lts_threshold) * tap_energy(settings.lts, lts_count_);
+    sp_product_ = uint64_t(settings.sp_threshold) * tap_energy(settings.sp, line_.sp_count());
+    lts_product_ = uint64_t(settings.lts_threshold) * tap_energy(settings.lts, line_.lts_count());
     cand_product_ = uint64_t(settings.cand_threshold) * cand_energy_;
   }
 
@@ -135,8 +75,8 @@ class Reference {
   }
 
   // Result of one sample with its span sums, the terms of results that do not exist counting as zero
-  Result push(uint32_t index, int x_re, int x_im, bool a_cand, bool b_cand) {
-    Result out = correlate_sample(index, x_re, x_im, a_cand, b_cand);
+  SpanResult push(uint32_t index, int x_re, int x_im, bool a_cand, bool b_cand) {
+    SpanResult out = correlate_sample(index, x_re, x_im, a_cand, b_cand);
     const uint64_t sp_term = out.sp_valid ? trunc(out.sp_power) : 0;
     const uint64_t lts_term = out.lts_valid ? trunc(out.lts_power) : 0;
     out.sp_span_sum = sp_base() + sp_term;
@@ -161,174 +101,72 @@ class Reference {
   uint64_t sp_base() const { return recent(sp_terms_, (1 << settings_.sp_span_log2) - 1); }
   uint64_t lts_base() const { return recent(lts_terms_, (1 << settings_.lts_span_log2) - 1); }
 
-  Result correlate_sample(uint32_t index, int x_re, int x_im, bool a_cand, bool b_cand) {
-    Result out;
+  SpanResult correlate_sample(uint32_t index, int x_re, int x_im, bool a_cand, bool b_cand) {
+    SpanResult out;
     out.index = index;
     lts_limit_ = 0;
 
-    // Fix the shift
-    if (strobes_ < ScaleSamples) {
-      scale_energy_ += uint64_t(int64_t(x_re) * x_re + int64_t(x_im) * x_im);
-      if (++strobes_ == ScaleSamples)
-        shift_ = scale_energy_ < (1ull << 18) ? 0 : std::max(0, (top_bit(scale_energy_) - 18) / 2);
-      return out;
-    }
+    if (!line_.push(x_re, x_im)) return out;
     out.line = true;
 
-    // Shift into the line
-    for (int j = 0; j < LineLength - 1; ++j) line_[j] = line_[j + 1];
-    line_[LineLength - 1] = {reduce(x_re), reduce(x_im)};
-    fill_ = std::min(fill_ + 1, LineLength);
-
     // Results of both arrays
-    const uint64_t sp_energy = window_energy(sp_count_);
-    const uint64_t lts_energy = window_energy(lts_count_);
-    out.sp_valid = !a_cand && fill_ >= sp_count_;
-    out.lts_valid = !b_cand && fill_ >= lts_count_;
-    out.cand_valid = (a_cand || b_cand) && fill_ >= sp_count_;
+    const int sp_count = line_.sp_count(), lts_count = line_.lts_count();
+    const uint64_t sp_energy = line_.window_energy(sp_count);
+    const uint64_t lts_energy = line_.window_energy(lts_count);
+    out.sp_valid = !a_cand && line_.fill() >= sp_count;
+    out.lts_valid = !b_cand && line_.fill() >= lts_count;
+    out.cand_valid = (a_cand || b_cand) && line_.fill() >= sp_count;
     if (out.sp_valid) {
-      out.sp_power = power(correlate(settings_.sp, sp_count_));
-      out.sp_limit = limit(sp_product_, sp_energy);
+      out.sp_power = Line::power(line_.correlate(settings_.sp, sp_count));
+      out.sp_limit = Line::limit(sp_product_, sp_energy);
       out.sp_level = code(out.sp_power) - code(out.sp_limit);
       out.sp_code = uint64_t(code(out.sp_power));
       out.sp_above = out.sp_power > 0 && out.sp_power >= out.sp_limit;
       out.sp_strong = out.sp_power > 0 && out.sp_power >= 2 * out.sp_limit;
     }
     if (out.lts_valid) {
-      out.lts_power = power(correlate(settings_.lts, lts_count_));
-      lts_limit_ = limit(lts_product_, lts_energy);
+      out.lts_power = Line::power(line_.correlate(settings_.lts, lts_count));
+      lts_limit_ = Line::limit(lts_product_, lts_energy);
       out.lts_above = out.lts_power > 0 && out.lts_power >= lts_limit_;
       out.lts_strong = out.lts_power > 0 && out.lts_power >= 2 * lts_limit_;
     }
     if (out.cand_valid) {
-      const uint64_t value = power(correlate(cand_, sp_count_));
-      out.cand_above = value > 0 && value >= limit(cand_product_, sp_energy);
+      const uint64_t value = Line::power(line_.correlate(cand_, sp_count));
+      out.cand_above = value > 0 && value >= Line::limit(cand_product_, sp_energy);
     }
     return out;
   }
 
-  int shift() const { return shift_; }
-  int sp_count() const { return sp_count_; }
-  int lts_count() const { return lts_count_; }
+  int shift() const { return line_.shift(); }
+  int sp_count() const { return line_.sp_count(); }
+  int lts_count() const { return line_.lts_count(); }
 
  private:
-  struct Part {
-    int64_t re = 0;
-    int64_t im = 0;
-  };
-
   Settings settings_;
+  Line line_;
   TapTable cand_{};
   uint64_t cand_energy_ = 0;
-  int strobes_ = 0;
-  uint64_t scale_energy_ = 0;
-  int shift_ = 0;
-  int fill_ = 0;
-  int sp_count_ = 64, lts_count_ = 64;
   uint64_t sp_product_ = 0, lts_product_ = 0, cand_product_ = 0;
   uint64_t lts_limit_ = 0;
   std::vector<uint64_t> sp_terms_, lts_terms_;
-  std::array<Part, LineLength> line_{};
 
   static uint64_t recent(const std::vector<uint64_t>& terms, int count) {
     uint64_t sum = 0;
     for (int j = 0; j < count && j < int(terms.size()); ++j) sum += terms[terms.size() - 1 - j];
     return sum;
   }
-
-  int64_t reduce(int x) const {
-    const int64_t rounded = shift_ == 0 ? int64_t(x) : (int64_t(x) + (int64_t(1) << (shift_ - 1))) >> shift_;
-    return std::clamp<int64_t>(rounded, -ReducedLimit, ReducedLimit);
-  }
-
-  uint64_t window_energy(int count) const {
-    uint64_t energy = 0;
-    for (int j = LineLength - std::min(fill_, count); j < LineLength; ++j)
-      energy += uint64_t(line_[j].re * line_[j].re + line_[j].im * line_[j].im);
-    return energy;
-  }
-
-  Part correlate(const TapTable& taps, int count) const {
-    Part c;
-    for (int i = 0; i < count; ++i) {
-      const Part& v = line_[LineLength - count + i];
-      c.re += v.re * taps[i].re + v.im * taps[i].im;
-      c.im += v.im * taps[i].re - v.re * taps[i].im;
-    }
-    return c;
-  }
-
-  static uint64_t power(const Part& c) { return uint64_t(c.re * c.re) + uint64_t(c.im * c.im); }
-
-  static uint64_t limit(uint64_t product, uint64_t energy) {
-    return uint64_t(((unsigned __int128)product * energy) >> 16);
-  }
 };
 
-template <std::size_t Words>
-void set_taps(VlWide<Words>& port, const TapTable& taps) {
-  for (std::size_t w = 0; w < Words; ++w) port[w] = 0;
-  for (int i = 0; i < NumTaps; ++i) {
-    const uint32_t byte = uint32_t(taps[i].re & 0xF) | uint32_t(taps[i].im & 0xF) << 4;
-    port[(8 * i) / 32] |= byte << ((8 * i) % 32);
-  }
-}
-
-class Bench {
+class Bench : public Harness<SpanResult> {
  public:
-  explicit Bench(VerilatedContext* context) : top_(new Vmgo_finetime_corr{context}), rng_(20261221) {
-    top_->clk = 0;
-    top_->rst_n = 1;
-    top_->start = 0;
-    top_->sample_valid = 0;
-    top_->sample = 0;
-    top_->a_cand = 0;
-    top_->b_cand = 0;
-    top_->cand_load = 0;
-    top_->cand_energy = 0;
-    top_->eval();
-    top_->rst_n = 0;
-    top_->eval();
-    for (int i = 0; i < 4; ++i) tick();
-    top_->rst_n = 1;
-    tick();
+  explicit Bench(VerilatedContext* context)
+      : Harness(context, "finetime_metric", WatchdogCycles, describe), rng_(20261221) {
+    reset();
   }
 
-  ~Bench() {
-    top_->final();
-#if VM_COVERAGE
-    top_->contextp()->coveragep()->write();
-#endif
-  }
-
-  int errors = 0;
-  uint64_t compared = 0, sp_results = 0, lts_results = 0, cand_results = 0, cand_above = 0;
+  uint64_t sp_results = 0, lts_results = 0, cand_results = 0, cand_above = 0;
   uint64_t wide_sp = 0, wide_lts = 0;  // results at or above 2^10, where the truncation acts
   uint64_t sp_span_above = 0, lts_span_above = 0;
-
-  void check(bool ok, const std::string& what) {
-    if (ok) return;
-    if (++errors <= 20) std::printf("  error at cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
-  }
-
-  void tick() {
-    top_->clk = 0;
-    top_->eval();
-    observe();
-    top_->clk = 1;
-    top_->eval();
-    if (++cycle_ > WatchdogCycles) {
-      std::printf("FAIL finetime_metric: watchdog after %llu cycles\n", (unsigned long long)cycle_);
-      std::exit(1);
-    }
-    top_->start = 0;
-    top_->sample_valid = 0;
-    top_->cand_load = 0;
-  }
-
-  void idle(int cycles) {
-    for (int i = 0; i < cycles; ++i) tick();
-  }
 
   void start(const Settings& settings) {
     top_->sp_count = settings.sp_field;
@@ -346,9 +184,8 @@ class Bench {
     set_taps(top_->lts_taps, settings.lts);
     top_->start = 1;
     reference_.start(settings);
-    pending_.clear();
+    restart();
     bases_.clear();
-    held_ = false;
     tick();
     idle(2);
   }
@@ -365,11 +202,7 @@ class Bench {
   }
 
   void sample(uint32_t index, int re, int im, bool a_cand, bool b_cand, int gap) {
-    top_->sample_valid = 1;
-    top_->sample = uint64_t(index & 0xFFFFF) << 32 | uint64_t(uint16_t(int16_t(im))) << 16 | uint16_t(int16_t(re));
-    top_->a_cand = a_cand;
-    top_->b_cand = b_cand;
-    pending_.push_back({cycle_ + ResultLatency, reference_.push(index, re, im, a_cand, b_cand)});
+    drive_sample(index, re, im, a_cand, b_cand, reference_.push(index, re, im, a_cand, b_cand));
     bases_.push_back({reference_.sp_base(), reference_.lts_base()});
     tick();
     idle(gap - 1);
@@ -381,32 +214,14 @@ class Bench {
   std::mt19937_64& rng() { return rng_; }
 
  private:
-  struct Expected {
-    uint64_t cycle;
-    Result result;
-  };
-
-  std::unique_ptr<Vmgo_finetime_corr> top_;
   std::mt19937_64 rng_;
   Reference reference_;
-  std::deque<Expected> pending_;
   std::deque<std::pair<uint64_t, uint64_t>> bases_;  // bases for the result after each sample's own
   bool sp_span_on_ = false, lts_span_on_ = false;
-  uint64_t cycle_ = 0;
-  bool held_ = false;
-  Result last_{};
 
-  Result seen() const {
-    Result r;
-    r.index = top_->res_index;
-    r.line = top_->res_line;
-    r.sp_valid = top_->sp_valid;
-    r.lts_valid = top_->lts_valid;
-    r.cand_valid = top_->cand_valid;
-    r.sp_power = top_->sp_power;
-    r.lts_power = top_->lts_power;
-    r.sp_limit = top_->sp_limit;
-    r.sp_level = int64_t(uint64_t(top_->sp_level) << 46) >> 46;
+  SpanResult seen() const override {
+    SpanResult r;
+    static_cast<Result&>(r) = read_result(*top_);
     r.sp_code = top_->sp_code;
     r.sp_span_sum = top_->sp_span_sum;
     r.lts_span_sum = top_->lts_span_sum;
@@ -414,38 +229,16 @@ class Bench {
     r.lts_test_above = top_->lts_test_above;
     r.sp_test_level = int64_t(uint64_t(top_->sp_test_level) << 46) >> 46;
     r.lts_test_value = top_->lts_test_value;
-    r.sp_above = top_->sp_above;
-    r.sp_strong = top_->sp_strong;
-    r.lts_above = top_->lts_above;
-    r.lts_strong = top_->lts_strong;
-    r.cand_above = top_->cand_above;
     return r;
   }
 
-  // Compare the result presented in this cycle with the reference
-  void observe() {
-    const Result now = seen();
-    if (!top_->res_valid) {
-      if (!pending_.empty() && pending_.front().cycle == cycle_)
-        check(false, "no result for sample " + std::to_string(pending_.front().result.index));
-      if (held_) check(now == last_, "outputs changed between results: " + describe(now));
-      return;
-    }
-    if (pending_.empty() || pending_.front().cycle != cycle_) {
-      check(false, "result without a sample " + std::to_string(ResultLatency) + " cycles before: " + describe(now));
-      return;
-    }
-    const Result want = pending_.front().result;
-    pending_.pop_front();
-    ++compared;
-
+  void accept(const SpanResult& want) override {
     // Hand over the bases of the next result once this one is out
     if (!bases_.empty()) {
       top_->sp_span_base = bases_.front().first;
       top_->lts_span_base = bases_.front().second;
       bases_.pop_front();
     }
-    check(now == want, "result mismatch\n    seen     " + describe(now) + "\n    expected " + describe(want));
     sp_results += want.sp_valid;
     lts_results += want.lts_valid;
     cand_results += want.cand_valid;
@@ -454,26 +247,8 @@ class Bench {
     wide_lts += want.lts_valid && want.lts_power >= 1024;
     sp_span_above += want.sp_test_above && sp_span_on_;
     lts_span_above += want.lts_test_above && lts_span_on_;
-    held_ = true;
-    last_ = now;
   }
 };
-
-// Periodic complex signal of unit rms with random tones of a period-point grid
-std::vector<std::complex<double>> periodic_wave(int period, std::mt19937_64& rng) {
-  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
-  std::vector<std::complex<double>> wave(period, 0.0);
-  const int tones = period * 7 / 16;
-  for (int t = -tones; t <= tones; ++t) {
-    if (t == 0) continue;
-    const double p = phase(rng);
-    for (int k = 0; k < period; ++k) wave[k] += std::polar(1.0, p + 2.0 * M_PI * t * k / period);
-  }
-  double energy = 0.0;
-  for (const auto& v : wave) energy += std::norm(v);
-  for (auto& v : wave) v /= std::sqrt(energy / period);
-  return wave;
-}
 
 // Quantize 64 samples of a periodic waveform to 4-bit taps, full scale on the largest part
 TapTable quantize(const std::vector<std::complex<double>>& wave) {
