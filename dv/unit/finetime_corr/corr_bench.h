@@ -198,6 +198,19 @@ inline std::vector<std::complex<double>> periodic_wave(int period, std::mt19937_
   return wave;
 }
 
+// Taps from the first 64 samples of a wave, repeated when the wave is shorter, scaled to the 4-bit range
+inline TapTable quantize(const std::vector<std::complex<double>>& wave) {
+  auto at = [&](int i) { return wave[size_t(i) % wave.size()]; };
+  double peak = 0.0;
+  for (int i = 0; i < NumTaps; ++i) peak = std::max({peak, std::abs(at(i).real()), std::abs(at(i).imag())});
+  TapTable taps;
+  for (int i = 0; i < NumTaps; ++i) {
+    taps[i].re = std::clamp(int(std::lround(at(i).real() * 7.0 / peak)), -8, 7);
+    taps[i].im = std::clamp(int(std::lround(at(i).imag() * 7.0 / peak)), -8, 7);
+  }
+  return taps;
+}
+
 // Clock, reset, watchdog and result check around the correlator
 template <typename R>
 class Harness {

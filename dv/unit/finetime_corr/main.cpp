@@ -97,16 +97,6 @@ class Reference {
 };
 
 // Quantize the first 64 samples of a waveform to 4-bit taps, full scale on the largest part
-TapTable quantize(const std::vector<std::complex<double>>& wave) {
-  double peak = 0.0;
-  for (int i = 0; i < NumTaps; ++i) peak = std::max({peak, std::abs(wave[i].real()), std::abs(wave[i].imag())});
-  TapTable taps;
-  for (int i = 0; i < NumTaps; ++i) {
-    taps[i].re = std::clamp(int(std::lround(wave[i].real() * 7.0 / peak)), -8, 7);
-    taps[i].im = std::clamp(int(std::lround(wave[i].imag() * 7.0 / peak)), -8, 7);
-  }
-  return taps;
-}
 
 TapTable random_taps(std::mt19937_64& rng) {
   std::uniform_int_distribution<int> part(-8, 7);

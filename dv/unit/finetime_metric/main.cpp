@@ -251,17 +251,6 @@ class Bench : public Harness<SpanResult> {
 };
 
 // Quantize 64 samples of a periodic waveform to 4-bit taps, full scale on the largest part
-TapTable quantize(const std::vector<std::complex<double>>& wave) {
-  auto at = [&](int i) { return wave[size_t(i) % wave.size()]; };
-  double peak = 0.0;
-  for (int i = 0; i < NumTaps; ++i) peak = std::max({peak, std::abs(at(i).real()), std::abs(at(i).imag())});
-  TapTable taps;
-  for (int i = 0; i < NumTaps; ++i) {
-    taps[i].re = std::clamp(int(std::lround(at(i).real() * 7.0 / peak)), -8, 7);
-    taps[i].im = std::clamp(int(std::lround(at(i).imag() * 7.0 / peak)), -8, 7);
-  }
-  return taps;
-}
 
 // Candidate threshold of a short-preamble span: SP_THRESHOLD times W_sp, limited to 16 bits
 uint32_t span_threshold(uint32_t threshold, int sp_span) { return std::min(65535u, threshold << sp_span); }
