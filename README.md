@@ -130,7 +130,7 @@ customer's.
 | Slope phase error at the band edge, N = 1,024, 128 pilots, 10 dB | | 0.042 rad (neighbour differences: 0.43 rad) | `make test-pilot`, `pilot_accuracy` |
 | Abort cause to listen | 64 cycles | 9 cycles worst, proved | `make formal` |
 | Mutants killed by their named test, three draws, at least four rows per unit of the receiver | all, at most two waived | 66 of 67 killed, 1 waived (M33) | `make mutants` |
-| Setup slack at 12.5 ns, slow corner, before layout, quad, RTL of `189852a` | no negative slack, 1.9 ns per unit | 1.86 ns worst unit (fine timing, below the unit margin), 1.06 ns at the ports | `make synth` |
+| Setup slack at 12.5 ns, slow corner, before layout, quad, RTL of `091d8b8` | no negative slack, 1.9 ns per unit | −1.34 ns in fine timing (104 failing endpoints per receiver, see known issues); every other unit 3.01 ns or more; 1.10 ns at the ports | `make synth` |
 | Line and branch coverage per unit of `rtl/`, checkers left out, RTL before the packet DC estimate | at least 90% each | lines 96.3 to 100%; branches 96.2 to 100%, detector 89.3%. Detector on the RTL with the packet DC estimate: 98.5% lines, 98.1% branches. Not remeasured in full since | `make coverage`; detector: `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 | Functional bins at the top level | every bin hit or listed | 52 of 54 hit (RTL before the fine-timing spans); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 
@@ -140,26 +140,26 @@ reordered, tones behind older records, one record per packet) is proved for ever
 32-entry tone FIFO, with the induction step split into five tasks, and `make formal-faults` shows that the proof
 fails on three deliberate test bugs. Every formal property also runs as a concurrent assertion in `make test`.
 
-Cells, flops and worst setup slack per unit from `make synth` on the quad (RTL of `189852a`, slow corner,
+Cells, flops and worst setup slack per unit from `make synth` on the quad (RTL of `091d8b8`, slow corner,
 12.5 ns, before layout, no wire load beyond the Liberty default), and cells from the layout flow's own synthesis
 (`make pnr PNR_STAGE=synth`, RTL of `8bd7680`, buffers in brackets; the flow removes most of them in placement):
 
 | Unit | Cells | Flops | Macros | Worst setup slack (ns) | Flow synthesis cells |
 |---|---|---|---|---|---|
-| `u_cfg` | 13,620 | 3,345 | 1 | 4.74 | 12,341 (1,445) |
-| `u_seq` | 6,529 | 988 | 0 | 3.80 | 6,680 (840) |
-| `u_ingress` | 10,494 | 423 | 0 | 2.90 | 9,467 (1,336) |
-| `u_detect` | 20,554 | 2,824 | 0 | 4.03 | 28,341 (8,518) |
-| `u_derot` | 15,177 | 1,105 | 0 | 6.04 | 19,127 (2,696) |
-| `u_finetime` | 130,066 | 7,338 | 1 | 1.86 | 147,715 (78,225) |
-| `u_fft` | 17,808 | 1,257 | 4 | 2.97 | 27,405 (7,727) |
-| `u_chanest` | 11,777 | 1,203 | 0 | 4.81 | 15,888 (2,186) |
-| `u_store` | 3 | 0 | 1 | 10.27 | |
-| `u_pilot` | 16,514 | 1,036 | 0 | 4.33 | 20,774 (3,013) |
-| `u_eq` | 38,298 | 1,980 | 0 | 3.38 | 72,173 (37,906) |
-| `u_egress` | 12,534 | 3,201 | 0 | 5.31 | 10,115 (1,435) |
-| One receiver | 293,439 | 24,702 | 7 | 1.86 | |
-| Quad | 1,173,807 | 98,810 | 28 | 1.06 (ports) | |
+| `u_cfg` | 13,480 | 3,357 | 1 | 4.74 | 12,341 (1,445) |
+| `u_seq` | 6,489 | 988 | 0 | 3.62 | 6,680 (840) |
+| `u_ingress` | 10,282 | 423 | 0 | 3.01 | 9,467 (1,336) |
+| `u_detect` | 21,787 | 2,842 | 0 | 3.94 | 28,341 (8,518) |
+| `u_derot` | 15,362 | 1,105 | 0 | 5.99 | 19,127 (2,696) |
+| `u_finetime` | 158,867 | 8,472 | 1 | −1.34 (104 endpoints per receiver) | 147,715 (78,225) before the spans |
+| `u_fft` | 17,772 | 1,225 | 4 | 3.03 | 27,405 (7,727) |
+| `u_chanest` | 11,915 | 1,204 | 0 | 4.62 | 15,888 (2,186) |
+| `u_store` | 3 | 0 | 1 | 10.20 | |
+| `u_pilot` | 15,768 | 1,036 | 0 | 4.29 | 20,774 (3,013) |
+| `u_eq` | 39,158 | 1,965 | 0 | 3.44 | 72,173 (37,906) |
+| `u_egress` | 5,558 | 1,153 | 2 | 4.18 | 10,115 (1,435) before the two-port macros |
+| One receiver | 316,506 | 23,772 | 9 | −1.34 | |
+| Quad | 1,266,075 | 95,090 | 36 | −1.34 (ports 1.10) | |
 
 Layout with `make pnr` (stock OpenROAD flow, IHP SG13G2, 12.5 ns, setup at the slow corner, hold at the fast
 corner with a 0.2 ns margin after a repair to 0.3 ns, unit by unit from one config and SDC, RTL of `2a58467`).
@@ -196,11 +196,15 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   inside LTS1 that passes the tracking rules by less than 1% can move the window to LTS2
   (`leading_edge_span_1024`, model and block differ on it). On `acq_cp4_256_30db` one packet's window lies 588
   samples after the model's, not traced.
-- Fine timing is 130,066 cells in `make synth` against its budget of 40,000, about 69,000 of them buffers of the
-  mapping's wire-load class, and 147,715 in the layout flow's synthesis. Its worst setup slack, 1.86 ns, is below
-  the 1.9 ns unit margin.
-- One receiver is 293,439 cells against an aim of 150,000. The flow's synthesis is larger for most units because
-  abc adds buffers (equalizer 72,173 cells).
+- `make synth` fails: fine timing has −1.34 ns of setup slack at 12.5 ns (RTL of `091d8b8`, 104 failing
+  endpoints per receiver). The worst paths run from the preamble-tracking counter through the short-preamble
+  peak decision into the enable of the kept LTS result, where one gate drives 98 loads (5.4 ns). Before the spans
+  the unit had 1.86 ns. The decision must be registered or its enables replicated before the RTL meets 80 MHz.
+- Fine timing is 158,867 cells in `make synth` against its budget of 40,000 (130,066 before the spans), and about
+  148,000 in the layout flow's synthesis before the spans.
+- One receiver is 316,506 cells against an aim of 150,000 (egress 5,558 with its tone FIFO in two-port macros,
+  12,445 before). The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173
+  cells).
 - Layout (`make pnr`, unit by unit, RTL of `2a58467`): only the sequencer has run the whole flow, and it passes
   (no DRC or antenna violation, 3.22 ns setup, 0.284 ns hold, with 1,092 hold buffers from the 0.3 ns repair
   target). The equalizer, FFT and detector reach global route with setup and the hold margin met (detector setup
@@ -210,12 +214,15 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   paths between units are not timed after placement. The flow's memory limit is 8,192 bits because it counts
   constant tables as memories (the FFT twiddle table is 512 × 16); every writable array above 4,096 bits is a
   macro.
-- Gate-level check: see the verification plan, section Gate-level check, for the last `make gls` result. The
-  egress tone FIFO, the flop RAMs behind the RAM wrapper and the fine-frequency unit's old raw sample have no
-  reset, because each is written before it is read. The reset now reaches about 22,500 flops per receiver, and
-  the synthesis figures above predate it.
-- `make perf` was not rerun in full on the current RTL. Its figures above are from `db723e9`; since then only its
-  DC and detection points were run.
+- Gate-level check: `make gls` passes on the RTL of `2a58467` (every output known and equal to the RTL's on
+  19,254 cycles, see the verification plan, section Gate-level results). It was not completed on the current RTL
+  (two-port tone FIFO, DC blocker, fine-timing spans) before this release of the README. The flop RAMs behind
+  the RAM wrapper, the two-port RAM and its read register, and the fine-frequency unit's old raw sample have no
+  reset, because each is written before it is read.
+- `make perf` was not rerun in full on the current RTL. Its full figures above are from `db723e9`; since then
+  its DC and detection points, the 11 DC points at N = 512 and 30 dB, and a 55-point dispersive subset were run.
+  False alarms were last counted on `db723e9` (0 in 14,336,000 samples); `perf_false_alarm` in `make test` counts
+  0 in 10^6 on the current RTL.
 - A packet within 512 + L + W + K + 1 samples of reset or enable may get the detector blocker's estimate, about
   90 LSB of preamble at 2,000 LSB rms, and within 2^DC_SHIFT samples of reset 111 to 159 LSB rms.
 - The detector's blocker settles from the first sample after a reset only. It and its settle count are kept while
