@@ -1687,8 +1687,10 @@ start value can reach control. The check passes.
      - 73 minutes (flow synthesis at two cores and the Icarus compile about 28 minutes, the netlist run 44)
      -
 
-The RTL has changed since in the egress tone FIFO (two-port macros), the detector's DC blocker and fine timing
-(spans). ``make gls`` on that RTL is reported in the README's known issues.
+``make gls`` also passes on the RTL of ``73c2f3a``, with the egress tone FIFO in two-port macros and the
+detector's new DC blocker: every output known and equal on the 19,254 cycles after reset, the same beats and
+transfers, no access rule violation of the one-port or two-port macro models, in 97 minutes on a loaded machine.
+Fine timing has changed since (spans); ``make gls`` on that RTL is reported in the README's known issues.
 
 The earlier result below, on the RTL of ``8bd7680`` before the reset additions, shows what the check finds.
 

@@ -214,9 +214,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   paths between units are not timed after placement. The flow's memory limit is 8,192 bits because it counts
   constant tables as memories (the FFT twiddle table is 512 × 16); every writable array above 4,096 bits is a
   macro.
-- Gate-level check: `make gls` passes on the RTL of `2a58467` (every output known and equal to the RTL's on
-  19,254 cycles, see the verification plan, section Gate-level results). It was not completed on the current RTL
-  (two-port tone FIFO, DC blocker, fine-timing spans) before this release of the README. The flop RAMs behind
+- Gate-level check: `make gls` passes on the RTL of `2a58467` and of `73c2f3a`, which has the two-port tone FIFO
+  and the DC blocker (every output known and equal to the RTL's on 19,254 cycles, see the verification plan,
+  section Gate-level results). It was not completed on the RTL with the fine-timing spans before this README. The flop RAMs behind
   the RAM wrapper, the two-port RAM and its read register, and the fine-frequency unit's old raw sample have no
   reset, because each is written before it is read.
 - `make perf` was not rerun in full on the current RTL. Its full figures above are from `db723e9`; since then
