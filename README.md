@@ -129,7 +129,7 @@ customer's.
 | FFT output against NumPy after the exponent | within the stated bound | 0.55 of the bound worst | `make test-fft` |
 | Slope phase error at the band edge, N = 1,024, 128 pilots, 10 dB | | 0.042 rad (neighbour differences: 0.43 rad) | `make test-pilot`, `pilot_accuracy` |
 | Abort cause to listen | 64 cycles | 9 cycles worst, proved | `make formal` |
-| Mutants killed by their named test, three draws, at least four rows per unit of the receiver | all, at most two waived | 66 of 67 killed, 1 waived (M33) | `make mutants` |
+| Mutants killed by their named test, four draws, at least four rows per unit of the receiver | all, at most two waived | 70 of 71 killed, 1 waived (M33); M65 left the table with the flop FIFO's array | `make mutants` |
 | Setup slack at 12.5 ns, slow corner, before layout, quad, RTL of `091d8b8` | no negative slack, 1.9 ns per unit | −1.34 ns in fine timing (104 failing endpoints per receiver, see known issues); every other unit 3.01 ns or more; 1.10 ns at the ports | `make synth` |
 | Line and branch coverage per unit of `rtl/`, checkers left out, RTL before the packet DC estimate | at least 90% each | lines 96.3 to 100%; branches 96.2 to 100%, detector 89.3%. Detector on the RTL with the packet DC estimate: 98.5% lines, 98.1% branches. Not remeasured in full since | `make coverage`; detector: `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 | Functional bins at the top level | every bin hit or listed | 52 of 54 hit (RTL before the fine-timing spans); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
