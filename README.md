@@ -216,9 +216,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   macro.
 - Gate-level check: `make gls` passes on the RTL of `2a58467` and of `73c2f3a`, which has the two-port tone FIFO
   and the DC blocker (every output known and equal to the RTL's on 19,254 cycles, see the verification plan,
-  section Gate-level results). It was not completed on the RTL with the fine-timing spans before this README. The flop RAMs behind
-  the RAM wrapper, the two-port RAM and its read register, and the fine-frequency unit's old raw sample have no
-  reset, because each is written before it is read.
+  section Gate-level results). It was not completed on the RTL with the fine-timing spans before this README.
+  The flop RAMs behind the RAM wrapper, the two-port RAM and its read register, and the fine-frequency unit's old
+  raw sample have no reset, because each is written before it is read.
 - `make perf` was not rerun in full on the current RTL. Its full figures above are from `db723e9`; since then
   its DC and detection points, the 11 DC points at N = 512 and 30 dB, and a 55-point dispersive subset were run.
   False alarms were last counted on `db723e9` (0 in 14,336,000 samples); `perf_false_alarm` in `make test` counts
