@@ -91,9 +91,9 @@ module mgo_finetime
   logic          [       Log2NMax:0] size_n;
   logic          [              2:0] lts_log2_q;
   logic          [              1:0] sp_log2_q;
-  logic                              lts_single_q;
   logic                              track_q;
   logic          [              5:0] span_back_q;
+  logic          [              2:0] lts_span_log2;
 
   // Correlator results
   logic                              res_valid;
@@ -205,6 +205,8 @@ module mgo_finetime
   assign lts_groups = group_count(cfg_ft.lts_taps[6:3]);
   assign size_n = (Log2NMax + 1)'(MinPoints) << cfg_ft_size;
 
+  assign lts_span_log2 = (cfg_ft.lts_span > 3'(MaxSpanLog2)) ? 3'(MaxSpanLog2) : cfg_ft.lts_span;
+
   // Latch the period and the lengths derived from it one cycle after the start, through a copy of the
   // start pulse, because no result comes before the sixteenth sample
   always_ff @(posedge clk or negedge rst_n) begin
@@ -229,7 +231,6 @@ module mgo_finetime
       size_n_q        <= '0;
       lts_log2_q      <= '0;
       sp_log2_q       <= '0;
-      lts_single_q    <= 1'b1;
       track_q         <= 1'b0;
       span_back_q     <= '0;
     end else if (start_late_q) begin
@@ -244,12 +245,10 @@ module mgo_finetime
       tap_skew_q <= dist_t'({sp_groups, 3'b000}) - dist_t'({lts_groups, 3'b000});
       eligible_end_q <= dist_t'(cfg_ft_lag) + dist_t'(size_n) - dist_t'(EligibleMargin);
       size_n_q <= size_n;
-      lts_log2_q <= (cfg_ft.lts_span > 3'(MaxSpanLog2)) ? 3'(MaxSpanLog2) : cfg_ft.lts_span;
+      lts_log2_q <= lts_span_log2;
       sp_log2_q <= cfg_ft.sp_span;
-      lts_single_q <= cfg_ft.lts_span == '0;
       track_q <= cfg_ft.track;
-      span_back_q <= 6'((7'd1 << ((cfg_ft.lts_span > 3'(MaxSpanLog2)) ? 3'(MaxSpanLog2) :
-                                   cfg_ft.lts_span)) - 7'd1);
+      span_back_q <= 6'((7'd1 << lts_span_log2) - 7'd1);
     end
   end
 
@@ -285,7 +284,6 @@ module mgo_finetime
       .sp_code       (sp_code),
       .lts_valid     (lts_valid),
       .lts_power     (lts_power),
-
       .lts_above     (lts_above),
       .lts_strong    (lts_strong),
       .cand_valid    (cand_valid),
@@ -380,8 +378,7 @@ module mgo_finetime
 
   // A kept peak is replaced only by a result 2.25 times larger in |c|^2. A kept span is replaced by
   // any larger one, because its noise floor would make that ratio out of reach.
-  // The single-result case has its own flop, because the span width would fan out into both compares.
-  assign lts_replaces = (best_kept_q && lts_single_q) ?
+  assign lts_replaces = (best_kept_q && lts_log2_q == '0) ?
       ({1'b0, lts_power, 2'b00} > ({3'b000, best_power_q[FtPowerWidth-1:0]} << 3) +
                                   {3'b000, best_power_q[FtPowerWidth-1:0]}) :
       lts_value > best_power_q;
