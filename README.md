@@ -119,7 +119,7 @@ customer's.
 | Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
 | Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
-| False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 (RTL of `db723e9`) | `make perf` |
+| False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
 | Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.825% of 95,090 bits (flop table from `make synth` of `091d8b8`), no SRAM enabled, the egress macros included | `make test-listen_power` |
 | Equalized tones beyond the output range, saturated after the phase correction | as the model | every railed part at the model's rail, in-range parts within 0.05 dB | `make test-top`, `eq_saturation` |
@@ -220,9 +220,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   The flop RAMs behind the RAM wrapper, the two-port RAM and its read register, and the fine-frequency unit's old
   raw sample have no reset, because each is written before it is read.
 - `make perf` was not rerun in full on the current RTL. Its full figures above are from `db723e9`; since then
-  its DC and detection points, the 11 DC points at N = 512 and 30 dB, and a 55-point dispersive subset were run.
-  False alarms were last counted on `db723e9` (0 in 14,336,000 samples); `perf_false_alarm` in `make test` counts
-  0 in 10^6 on the current RTL.
+  its DC and detection points, the 11 DC points at N = 512 and 30 dB, a 55-point dispersive subset and the 14
+  false-alarm points (on `36a6549`) were run.
 - A packet within 512 + L + W + K + 1 samples of reset or enable may get the detector blocker's estimate, about
   90 LSB of preamble at 2,000 LSB rms, and within 2^DC_SHIFT samples of reset 111 to 159 LSB rms.
 - The detector's blocker settles from the first sample after a reset only. It and its settle count are kept while
