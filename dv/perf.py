@@ -60,7 +60,7 @@ def points():
 def run(point, seed, index, total):
     name, args = point
     subprocess.run([RUNNER, "--run", "top", name, *args.split(), f"+seed={seed}"], check=False,
-                   env=dict(os.environ, MGO_TEST_BUILD=BUILD))
+                   stdout=subprocess.DEVNULL, env=dict(os.environ, MGO_TEST_BUILD=BUILD))
     name, result, summary = collect(name)
     print(f"[{index + 1}/{total}] {name}: {result}", flush=True)
     return name, result, summary

@@ -8,10 +8,29 @@ seed=${MGO_TEST_SEED:-20261220}
 timeout_s=${MGO_TEST_TIMEOUT:-600}
 cpus=$(nproc)
 run_jobs=${MGO_TEST_JOBS:-$cpus}
-build_jobs=${MGO_BUILD_JOBS:-$(((cpus + 1) / 2))}
+build_jobs=${MGO_BUILD_JOBS:-$cpus}
 known_fail=${MGO_KNOWN_FAIL:-$root/dv/known_fail.txt}
+run_times=${MGO_RUN_TIMES:-$root/dv/run_times.txt}
 read -ra extra_args <<<"${MGO_VERILATOR_ARGS:-}"
 export MGO_REPO_ROOT=$root
+
+# Cache object files across builds and repository copies
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root
+fi
+
+# Run make in the jobserver of a calling make, or in its own with the given number of jobs
+sub_make() {
+  local jobs=$1
+  shift
+  if [[ ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then
+    make --no-print-directory "$@"
+  else
+    make --no-print-directory -j "$jobs" "$@"
+  fi
+}
 
 # Find the directory of a named test
 test_dir() {
@@ -26,27 +45,43 @@ test_dir() {
 
 # Build one test with Verilator
 build_one() {
-  local name=$1 dir out
+  local name=$1 dir out start=$SECONDS
   dir=$(test_dir "$name")
   out=$build_root/$name
   rm -rf "$out/obj"
   mkdir -p "$out"
-  local args=(--assert --timing -j 2 --x-assign unique --x-initial unique
-    --Mdir "$out/obj" -o sim -f "$dir/files.f" ${extra_args[@]+"${extra_args[@]}"})
+  local args=(--cc --exe --assert --timing --verilate-jobs 2 --output-groups 0 --x-assign unique
+    --x-initial unique --Mdir "$out/obj" -o sim -f "$dir/files.f" ${extra_args[@]+"${extra_args[@]}"})
   if [[ -f $dir/main.cpp ]]; then
-    args=(--cc --exe --build "${args[@]}" "$dir/main.cpp")
+    args+=("$dir/main.cpp")
   else
-    args=(--binary "${args[@]}")
+    args+=(--main)
   fi
-  if (cd "$root" && verilator "${args[@]}") >"$out/build.log" 2>&1; then
-    echo "built $name"
+
+  # Verilate, then compile each C++ file as its own job
+  if (cd "$root" && verilator "${args[@]}" && sub_make "$build_jobs" -C "$out/obj" -f "$(model_makefile "$out/obj")") \
+    >"$out/build.log" 2>&1; then
+    echo "built $name in $((SECONDS - start)) s"
   else
-    echo "build of $name failed, see $out/build.log"
+    echo "build of $name failed after $((SECONDS - start)) s, see $out/build.log"
   fi
+  echo "$((SECONDS - start))" >"$out/build.time"
+}
+
+# Name the makefile that Verilator wrote for the model
+model_makefile() {
+  local makefile
+  for makefile in "$1"/V*.mk; do
+    if [[ $makefile != *_classes.mk ]]; then
+      basename "$makefile"
+      return 0
+    fi
+  done
+  return 1
 }
 
 # Run one simulation and record PASS or FAIL with a reason
-run_one() {
+run_sim() {
   local name=$1 run=$2
   shift 2
   local dir out result rc last
@@ -87,6 +122,33 @@ run_one() {
   fi
 }
 
+# Run one simulation and print its result and wall time as it finishes
+run_one() {
+  local start=$SECONDS seconds
+  run_sim "$@"
+  seconds=$((SECONDS - start))
+  echo "$seconds" >"$build_root/$1/$2.time"
+  echo "$(head -c 4 "$build_root/$1/$2.result") $1 $2 in $seconds s"
+}
+
+# Write the wall times of the last runs in the build folder as the committed list
+record_times() {
+  local time_file name run
+  {
+    echo "# Wall time in seconds of each build (-) and run of make test, longest first."
+    echo "# Written by dv/run_tests.sh --record-times (make run-times) from the last make test."
+    for time_file in "$build_root"/*/build.time "$build_root"/*/*.time; do
+      [[ -f $time_file ]] || continue
+      name=$(basename "$(dirname "$time_file")")
+      run=$(basename "$time_file" .time)
+      [[ $run == build ]] && run=-
+      echo "$name $run $(cat "$time_file")"
+    done | sort -k3,3nr -k1,2
+  } >"$run_times.tmp"
+  mv "$run_times.tmp" "$run_times"
+  echo "wrote $(grep -vc '^#' "$run_times") times to $run_times"
+}
+
 case ${1:-} in
   --build)
     build_one "$2"
@@ -95,6 +157,10 @@ case ${1:-} in
   --run)
     shift
     run_one "$@"
+    exit 0
+    ;;
+  --record-times)
+    record_times
     exit 0
     ;;
 esac
@@ -134,11 +200,61 @@ for name in "${names[@]}"; do
   fi
 done
 
-# Build, then run in parallel
-echo "building ${#names[@]} test(s), $build_jobs at a time"
-printf '%s\n' "${names[@]}" | xargs -P "$build_jobs" -I{} "$0" --build {}
-echo "running $(wc -l <"$run_list") run(s), $run_jobs at a time, seed $seed"
-xargs -P "$run_jobs" -L 1 "$0" --run <"$run_list"
+# Order the runs by the time of their build and run, the longest first and unknown runs before all
+ordered=$build_root/runs.ordered
+awk -v times="$run_times" '
+  BEGIN {
+    while ((getline line < times) > 0) {
+      if (line ~ /^[[:space:]]*(#|$)/) continue
+      split(line, field, " ")
+      seconds[field[1] " " field[2]] = field[3]
+    }
+  }
+  {
+    key = $1 " " $2
+    build = ($1 " -") in seconds ? seconds[$1 " -"] : 0
+    weight = key in seconds ? build + seconds[key] : 1e9
+    printf "%d %d %s\n", weight, NR, $0
+  }' "$run_list" | sort -k1,1nr -k2,2n | cut -d' ' -f3- >"$ordered"
+
+# Each run waits for its own build only, and every job shares one pool
+schedule=$build_root/schedule.mk
+quote() {
+  local word quoted=()
+  for word in "$@"; do
+    word=$(printf '%q' "$word")
+    quoted+=("${word//\$/\$\$}")
+  done
+  echo "${quoted[*]}"
+}
+{
+  echo ".PHONY: all"
+  while read -r name run _; do
+    echo "all: run/$name/$run"
+  done <"$ordered"
+  for name in "${names[@]}"; do
+    echo ".PHONY: build/$name"
+    echo "build/$name:"
+    printf '\t+@%s\n' "$(quote "$root/dv/run_tests.sh" --build "$name")"
+  done
+  while read -r name run args; do
+    read -ra plusargs <<<"$args"
+    echo ".PHONY: run/$name/$run"
+    echo "run/$name/$run: build/$name"
+    printf '\t@%s\n' "$(quote "$root/dv/run_tests.sh" --run "$name" "$run" ${plusargs[@]+"${plusargs[@]}"})"
+  done <"$ordered"
+} >"$schedule"
+
+# Build and run, dropping the results of earlier runs first
+while read -r name run _; do
+  rm -f "$build_root/$name/$run.result" "$build_root/$name/$run.time"
+done <"$run_list"
+if [[ ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then
+  echo "building ${#names[@]} test(s) and running $(wc -l <"$run_list") run(s) in the jobs of the calling make, seed $seed"
+else
+  echo "building ${#names[@]} test(s) and running $(wc -l <"$run_list") run(s), $run_jobs jobs at a time, seed $seed"
+fi
+sub_make "$run_jobs" -k -f "$schedule" all || true
 
 # Report
 passed=0
