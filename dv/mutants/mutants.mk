@@ -3,4 +3,4 @@
 .PHONY: mutants
 
 mutants:
-	@MGO_MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh
+	+@MGO_MUTANT_BUILD=$(BUILD)/mutants dv/mutants/run.sh

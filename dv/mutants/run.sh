@@ -13,7 +13,11 @@ mutate=$root/dv/mutants/mutate.py
 out=$(realpath -m "${MGO_MUTANT_BUILD:-$root/build/mutants}")
 jobs=${MGO_MUTANT_JOBS:-$(nproc)}
 timeout_s=${MGO_MUTANT_TIMEOUT:-300}
+run_times=$root/dv/run_times.txt
 max_waivers=2
+
+# Share the object cache of the tests, so that a copy recompiles only the files its fault changes
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 # Run one row on its own copy
 run_row() {
@@ -34,7 +38,7 @@ run_row() {
     diff "$root/$file" "$copy/$file" >"$out/$id/patch.diff" || true
   fi
 
-  MGO_TEST_BUILD=$out/$id/build MGO_BUILD_JOBS=1 MGO_TEST_JOBS=1 MGO_TEST_TIMEOUT=$timeout_s \
+  MGO_TEST_BUILD=$out/$id/build MGO_TEST_TIMEOUT=$timeout_s \
     "$copy/dv/run_tests.sh" "$test" >"$out/$id/test.log" 2>&1 || true
 
   # Classify the outcome from the runs' own logs
@@ -55,8 +59,13 @@ run_row() {
   fi
 }
 
+# Run one row and print its verdict and wall time as it finishes
 if [[ ${1:-} == --row ]]; then
+  start=$SECONDS
   run_row "$2"
+  seconds=$((SECONDS - start))
+  echo "$seconds" >"$out/$2/time"
+  echo "$2 $(cat "$out/$2/verdict" | cut -c 1-60) in $seconds s"
   exit 0
 fi
 
@@ -80,10 +89,41 @@ if [[ ${#ids[@]} -eq 0 ]]; then
   exit 1
 fi
 
-# Run the rows in parallel
+# Order the rows by the build and run time of their test, the longest first
 mkdir -p "$out"
-echo "running ${#ids[@]} mutant(s), $jobs at a time, time-out ${timeout_s} s per run"
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} "$0" --row {}
+ordered=$(for id in "${ids[@]}"; do
+  awk -F'\t' -v id="$id" '$1 == id { print id, $7 }' "$table"
+done | awk -v times="$run_times" '
+  BEGIN {
+    while ((getline line < times) > 0) {
+      if (line ~ /^[[:space:]]*(#|$)/) continue
+      split(line, field, " ")
+      seconds[field[1]] += field[3]
+    }
+  }
+  { printf "%d %d %s\n", $2 in seconds ? seconds[$2] : 1e9, NR, $1 }' | sort -k1,1nr -k2,2n | cut -d' ' -f3)
+
+# Each row copies the repository and runs its test in the shared pool of jobs
+schedule=$out/schedule.mk
+{
+  echo ".PHONY: all"
+  for id in $ordered; do
+    echo "all: row/$id"
+    echo ".PHONY: row/$id"
+    echo "row/$id:"
+    printf '\t+@%q --row %q\n' "$root/dv/mutants/run.sh" "$id"
+  done
+} >"$schedule"
+for id in "${ids[@]}"; do
+  rm -f "$out/$id/verdict"
+done
+if [[ ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then
+  echo "running ${#ids[@]} mutant(s) in the jobs of the calling make, time-out ${timeout_s} s per run"
+  make --no-print-directory -k -f "$schedule" all || true
+else
+  echo "running ${#ids[@]} mutant(s), $jobs jobs at a time, time-out ${timeout_s} s per run"
+  make --no-print-directory -k -j "$jobs" -f "$schedule" all || true
+fi
 
 # Report one line per row
 killed=0
