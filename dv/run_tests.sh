@@ -52,14 +52,19 @@ build_one() {
   mkdir -p "$out"
   local args=(--cc --exe --assert --timing --verilate-jobs 2 --output-groups 0 --x-assign unique
     --x-initial unique --Mdir "$out/obj" -o sim -f "$dir/files.f" ${extra_args[@]+"${extra_args[@]}"})
+  local make_vars=()
   if [[ -f $dir/main.cpp ]]; then
     args+=("$dir/main.cpp")
+
+    # Optimize the C++ harness for speed, because its reference model takes most of a run
+    make_vars=(OPT_FAST=-O2)
   else
     args+=(--main)
   fi
 
   # Verilate, then compile each C++ file as its own job
-  if (cd "$root" && verilator "${args[@]}" && sub_make "$build_jobs" -C "$out/obj" -f "$(model_makefile "$out/obj")") \
+  if (cd "$root" && verilator "${args[@]}" &&
+    sub_make "$build_jobs" -C "$out/obj" -f "$(model_makefile "$out/obj")" ${make_vars[@]+"${make_vars[@]}"}) \
     >"$out/build.log" 2>&1; then
     echo "built $name in $((SECONDS - start)) s"
   else
@@ -131,18 +136,25 @@ run_one() {
   echo "$(head -c 4 "$build_root/$1/$2.result") $1 $2 in $seconds s"
 }
 
-# Write the wall times of the last runs in the build folder as the committed list
+# Write the wall times of the last builds and runs in the build folder as the committed list
 record_times() {
-  local time_file name run
+  local name run
+  if [[ ! -f $build_root/runs.list ]]; then
+    echo "no runs listed in $build_root, run make test first"
+    exit 1
+  fi
   {
     echo "# Wall time in seconds of each build (-) and run of make test, longest first."
     echo "# Written by dv/run_tests.sh --record-times (make run-times) from the last make test."
-    for time_file in "$build_root"/*/build.time "$build_root"/*/*.time; do
-      [[ -f $time_file ]] || continue
-      name=$(basename "$(dirname "$time_file")")
-      run=$(basename "$time_file" .time)
-      [[ $run == build ]] && run=-
-      echo "$name $run $(cat "$time_file")"
+    while read -r name run _; do
+      echo "$name -"
+      echo "$name $run"
+    done <"$build_root/runs.list" | awk '!seen[$0]++' | while read -r name run; do
+      if [[ $run == - && -f $build_root/$name/build.time ]]; then
+        echo "$name - $(cat "$build_root/$name/build.time")"
+      elif [[ -f $build_root/$name/$run.time ]]; then
+        echo "$name $run $(cat "$build_root/$name/$run.time")"
+      fi
     done | sort -k3,3nr -k1,2
   } >"$run_times.tmp"
   mv "$run_times.tmp" "$run_times"
