@@ -18,7 +18,7 @@ VERILATOR_LINT := verilator --lint-only --quiet -Wall
 CHECKER_WAIVERS := -Wno-SYNCASYNCNET
 YOSYS := TMPDIR=/tmp yosys -q -l
 
-.PHONY: all lint lint-common lint-design elab elab-common elab-design test test-% coverage clean
+.PHONY: all lint lint-common lint-design elab elab-common elab-design test test-% run-times coverage clean
 
 all: lint elab test
 
@@ -81,11 +81,19 @@ elab-design:
 	  -p "read_slang -f $(DESIGN_LIST) --top $(TOP); hierarchy -check -top $(TOP); script syn/elab.ys" \
 	  || { echo "ERROR: elab of $(TOP) failed, see $(BUILD)/elab/$(TOP).log"; exit 1; }
 
+# The runners join the jobserver of make -j, so that lint, elab, builds, runs and mutants share its jobs.
+# Their own pool (MGO_TEST_JOBS, MGO_MUTANT_JOBS) is used when make runs them one at a time.
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 test:
-	@MGO_TEST_BUILD=$(BUILD)/test dv/run_tests.sh
+	+@MGO_TEST_BUILD=$(BUILD)/test dv/run_tests.sh
 
 test-%:
-	@MGO_TEST_BUILD=$(BUILD)/test dv/run_tests.sh $*
+	+@MGO_TEST_BUILD=$(BUILD)/test dv/run_tests.sh $*
+
+# Rewrite the committed build and run times, which order the runs, from the last make test
+run-times:
+	@MGO_TEST_BUILD=$(BUILD)/test dv/run_tests.sh --record-times
 
 # Line and branch coverage of the runs of make test, toggles too on the unit runs, outside CI.
 # The listen-power test holds the whole quad, so it is built like the top-level tests.
@@ -117,7 +125,7 @@ COVERAGE_REPORT_ARGS := $(if $(strip $(COVERAGE_UNITS)),--units "$(strip $(COVER
 coverage: export MGO_TEST_TIMEOUT ?= 2400
 coverage:
 	@rm -rf $(COVERAGE_BUILD)
-	@start=$$(date +%s); status=0; \
+	+@start=$$(date +%s); status=0; \
 	if [[ -n "$(strip $(COVERAGE_UNIT_TESTS))" ]]; then \
 	  echo "coverage: unit runs with line, branch and toggle coverage"; \
 	  MGO_TEST_BUILD=$(COVERAGE_BUILD) MGO_VERILATOR_ARGS="--coverage-line --coverage-toggle $(COVERAGE_ARGS)" \
