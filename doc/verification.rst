@@ -1393,7 +1393,8 @@ line number as a hint, so that the table survives edits elsewhere in the file.
 
 A run kills its mutant when a run log holds a ``FAIL`` line (a failed check, the NumPy check or the testbench's
 cycle watchdog) or a failed assertion. A build error, a wall-clock time-out (300 s per run) or a crash is not a
-kill. ``make mutants`` runs the rows 8 at a time, prints one line per row and a summary, and fails when a row
+kill. ``make mutants`` runs the rows of the longest tests first, in ``MGO_MUTANT_JOBS`` jobs (every core by
+default) or in the jobs of ``make -j``, prints one line per row and a summary, and fails when a row
 survives without a waiver, when more than two rows are waived, or when a row does not build or its old text is
 gone. Such a row leaves the table, and any other row stays.
 

@@ -69,12 +69,16 @@ review table in [doc/design_review.rst](doc/design_review.rst) and the test plan
 ## Build and test
 
 ```
-make lint elab test mutants
+make -k -j$(nproc) lint elab test mutants
 ```
 
-This is the command CI runs (`.ci/run`, which also checks and installs its tools). `make test-<name>` runs one test
-directory of `dv/unit/`, `dv/top` or `dv/top_macros`. Tools: Verilator 5.052, slang, Yosys with `read_slang`,
-Python 3 with NumPy.
+This is the command CI runs (`.ci/run`, which also checks and installs its tools; `MGO_CI_JOBS` sets the number of
+jobs). Under `make -j` the four targets share one pool of jobs. Each test's runs start as soon as its own build is
+done, the longest first in the order of `dv/run_times.txt`, and the mutant rows run beside them. On their own,
+`make test` and `make mutants` take `MGO_TEST_JOBS` and `MGO_MUTANT_JOBS` jobs (every core by default). When ccache
+is installed, object files are cached in `build/ccache`, so that a mutant recompiles only the files its fault
+changes. `make test-<name>` runs one test directory of `dv/unit/`, `dv/top` or `dv/top_macros`. Tools: Verilator
+5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, ccache.
 
 | Target | What it does |
 |---|---|
@@ -82,6 +86,7 @@ Python 3 with NumPy.
 | `elab` | Yosys on the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net |
 | `test` | Unit tests, top-level tests (also on the SG13G2 macro models) and the short sweep subset, on fixed seeds with assertions on, in parallel |
 | `mutants` | The mutant table's one-line RTL faults, each applied to a copy of the repository and run against its named test |
+| `run-times` | Rewrites `dv/run_times.txt`, the build and run times that order `make test` and `make mutants`, from the last `make test` |
 | `formal` | SymbiYosys proofs of buffer ownership, the abort bound and egress ordering, outside CI |
 | `perf` | The full sweep of loss, detection and false alarms on the quad, outside CI, printing one table |
 | `synth` | Yosys and OpenSTA on the quad at 80 MHz, slow corner, outside CI (`SYNTH_TOP=mgo_rx_core` for one receiver) |
