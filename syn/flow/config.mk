@@ -53,6 +53,11 @@ export CORNERS = slow fast
 
 # Size the floorplan and power grid
 export CORE_UTILIZATION = 40
+
+# Widen the egress core to half its height.
+# Its two-port macros are 703 um wide, more than a square core at 40 % leaves inside the halo.
+MGO_ASPECT_RATIO_mgo_egress = 0.5
+export CORE_ASPECT_RATIO = $(or $(MGO_ASPECT_RATIO_$(PNR_DESIGN)),1.0)
 export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 20 20
