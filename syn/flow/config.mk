@@ -70,6 +70,9 @@ export FASTROUTE_TCL = $(MGO_ROOT)/syn/flow/fastroute.tcl
 export HOLD_SLACK_MARGIN = 0.3
 MGO_HOLD_CHECK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
+export MGO_MAX_BUFFER_PERCENT = 50
+export PRE_CTS_TCL = $(MGO_ROOT)/syn/flow/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MGO_ROOT)/syn/flow/repair.tcl
 
 # Report slack per corner after each stage
 MGO_CORNERS_TCL := $(MGO_ROOT)/syn/flow/corners.tcl
