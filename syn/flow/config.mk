@@ -74,6 +74,13 @@ export MGO_MAX_BUFFER_PERCENT = 50
 export PRE_CTS_TCL = $(MGO_ROOT)/syn/flow/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(MGO_ROOT)/syn/flow/repair.tcl
 
+# Skip the repair on global routes for the egress.
+# The global router's incremental reroute in that repair stops on a tone FIFO net with GRT-0183
+# (heap underflow in 3D maze routing, an open OpenROAD fault). Hold is then repaired at CTS only,
+# and make pnr checks it after detailed route as for every other top.
+MGO_SKIP_GRT_REPAIR_mgo_egress = 1
+export SKIP_INCREMENTAL_REPAIR = $(or $(MGO_SKIP_GRT_REPAIR_$(PNR_DESIGN)),0)
+
 # Report slack per corner after each stage
 MGO_CORNERS_TCL := $(MGO_ROOT)/syn/flow/corners.tcl
 export POST_FLOORPLAN_TCL = $(MGO_CORNERS_TCL)
