@@ -53,6 +53,11 @@ export CORNERS = slow fast
 
 # Size the floorplan and power grid
 export CORE_UTILIZATION = 40
+
+# Widen the egress core to half its height.
+# Its two-port macros are 703 um wide, more than a square core at 40 % leaves inside the halo.
+MGO_ASPECT_RATIO_mgo_egress = 0.5
+export CORE_ASPECT_RATIO = $(or $(MGO_ASPECT_RATIO_$(PNR_DESIGN)),1.0)
 export CORE_MARGIN = 20
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 20 20
@@ -65,6 +70,16 @@ export FASTROUTE_TCL = $(MGO_ROOT)/syn/flow/fastroute.tcl
 export HOLD_SLACK_MARGIN = 0.3
 MGO_HOLD_CHECK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
+export MGO_MAX_BUFFER_PERCENT = 50
+export PRE_CTS_TCL = $(MGO_ROOT)/syn/flow/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(MGO_ROOT)/syn/flow/repair.tcl
+
+# Skip the repair on global routes for the egress.
+# The global router's incremental reroute in that repair stops on a tone FIFO net with GRT-0183
+# (heap underflow in 3D maze routing, an open OpenROAD fault). Hold is then repaired at CTS only,
+# and make pnr checks it after detailed route as for every other top.
+MGO_SKIP_GRT_REPAIR_mgo_egress = 1
+export SKIP_INCREMENTAL_REPAIR = $(or $(MGO_SKIP_GRT_REPAIR_$(PNR_DESIGN)),0)
 
 # Report slack per corner after each stage
 MGO_CORNERS_TCL := $(MGO_ROOT)/syn/flow/corners.tcl
