@@ -251,12 +251,15 @@ DRC or antenna violation.
        logic. Every RAM of more than 4,096 bits is an SRAM macro behind ``mgo_sram_sp``
    * - Macros
      - The views of the macros that the top holds: four ``RM_IHPSG13_1P_256x64`` in ``mgo_fft``, one
-       ``RM_IHPSG13_1P_1024x8`` in ``mgo_cfg``, one ``RM_IHPSG13_1P_64x64`` in ``mgo_finetime``, and these plus
-       ``RM_IHPSG13_1P_1024x64`` in ``mgo_rx_core``. Macros are placed by the flow with a 20 µm halo
+       ``RM_IHPSG13_1P_1024x8`` in ``mgo_cfg``, one ``RM_IHPSG13_1P_64x64`` in ``mgo_finetime``, two
+       ``RM_IHPSG13_2P_64x32`` in ``mgo_egress``, and these plus ``RM_IHPSG13_1P_1024x64`` in ``mgo_rx_core``.
+       Macros are placed by the flow with a 20 µm halo
    * - Corners
      - ``slow`` (1.08 V, 125 °C) and ``fast`` (1.32 V, −40 °C, macros at −55 °C), both timed in every repair step
    * - Floorplan
-     - 40 % utilization from the synthesized area, 0.60 placement density, 20 µm between die and core
+     - 40 % utilization from the synthesized area, 0.60 placement density, 20 µm between die and core. The core
+       is square, except in ``mgo_egress``, whose core is half as high as it is wide, because the two-port macros
+       are 703 µm wide and do not fit a square core of that area with their halo
    * - Power grid
      - The platform's grid (TopMetal1 and TopMetal2 ring and stripes, Metal1 rails) and Metal5 stripes across
        each macro that join its Metal4 ``VDD!``, ``VDDARRAY!`` and ``VSS!`` pins to TopMetal1
@@ -267,7 +270,11 @@ DRC or antenna violation.
    * - Repair
      - Setup to zero slack, and hold at the fast corner to 0.3 ns, on every violating endpoint. The repair runs
        on global routes, and the detailed routes take a few tens of picoseconds from some hold paths, so the
-       repair aims 0.1 ns above the 0.2 ns margin that ``make pnr`` checks (``MGO_HOLD_CHECK_MARGIN``)
+       repair aims 0.1 ns above the 0.2 ns margin that ``make pnr`` checks (``MGO_HOLD_CHECK_MARGIN``). The
+       repair may add buffers up to 50 % of the cell count (``syn/flow/repair.tcl``), because the resizer's
+       default of 20 % stopped the egress at 990 hold buffers. In ``mgo_egress`` the repair on global routes is
+       skipped, because the global router's incremental reroute in it stops with GRT-0183 (heap underflow in 3D
+       maze routing, an open OpenROAD fault) on a net of the tone FIFO, so its hold is repaired at CTS only
    * - Reports
      - A hook after floorplan, detailed placement, CTS, global route and the final report records the worst
        slack and TNS of setup at the slow corner and of hold at the fast corner, because the flow's own metrics
@@ -415,6 +422,114 @@ floorplan's timing is not quoted, because the flow removes the synthesis buffers
 with thousands of loads unbuffered (−216 ns of setup slack). Paths between units are therefore still not timed
 after placement.
 
+The ingress, egress and channel estimator were laid out later on the RTL of commit ``36a6549``, one run at a time
+on three of eight shared cores. The ingress ran before the egress settings of the table above were added and reaches neither limit.
+Run time is from the start of synthesis to the end of the last stage, and for the egress it is the sum of the
+stages of its last attempt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 12 12 10 11 10 11 12 9
+
+   * - Top
+     - Stage
+     - Cells after the stage
+     - Utilization
+     - Worst setup slack (ns)
+     - Setup TNS (ns)
+     - Worst hold slack (ns)
+     - DRC, antenna
+     - Run time
+   * - ``mgo_ingress``
+     - CTS
+     - 13,976
+     - 37.9 %
+     - 3.35
+     - 0.00
+     - 0.405
+     - not routed
+     -
+   * - ``mgo_ingress``
+     - Global route
+     - 13,976
+     - 37.9 %
+     - 3.30
+     - 0.00
+     - 0.431
+     - 0 antenna nets
+     -
+   * - ``mgo_ingress``
+     - Finish
+     - 13,976
+     - 37.9 %
+     - 3.61
+     - 0.00
+     - 0.408
+     - 0 DRC, 0 antenna nets
+     - 60 min
+   * - ``mgo_egress``
+     - CTS
+     - 6,222, 2 macros
+     - 46.2 %
+     - 3.44
+     - 0.00
+     - 0.300
+     - not routed
+     -
+   * - ``mgo_egress``
+     - Global route
+     - 6,239, 2 macros
+     - 46.2 %
+     - 1.93
+     - 0.00
+     - 0.316
+     - 0 antenna nets
+     -
+   * - ``mgo_egress``
+     - Finish
+     - 6,251, 2 macros
+     - 46.2 %
+     - 2.64
+     - 0.00
+     - 0.283
+     - 0 DRC, 0 antenna nets
+     - 27 min
+   * - ``mgo_chanest``
+     - CTS
+     - 15,768
+     - 43.7 %
+     - 2.27
+     - 0.00
+     - 0.300
+     - not routed
+     - 5 min
+   * - ``mgo_chanest``
+     - Global route
+     - 15,777
+     - 43.7 %
+     - 1.33
+     - 0.00
+     - 0.305
+     - 0 antenna nets
+     - 12 min, stopped in detailed route at 68 min
+
+``make pnr`` passes on both. The ingress has 14,773 cells after the flow's synthesis (2,129 buffers) and needs
+37 hold buffers. Its detailed route took six iterations (11,023, 6,323, 6,147, 634, 22 and 0 violations).
+
+The egress has 4,238 cells after the flow's synthesis (531 buffers), with its tone FIFO in the two macros. Before
+the hold repair its only negative hold slack is at the macros' data inputs (−0.206 ns at the fast corner), but
+1,264 endpoints lie under the 0.3 ns target, most of them flop-to-flop paths of the slot registers, so the repair
+adds 1,277 buffers to 4,945 cells. Setup slack falls from 3.44 ns after CTS to 1.93 ns on global routes and is
+2.64 ns after detailed route. The detailed route reached zero violations in five iterations, and again in four
+after 12 antenna diodes were inserted. Three attempts stopped before the run in the table and led to the egress
+settings above: macro placement (MPL-0006, the macro did not fit the square core), the hold repair at CTS
+(RSZ-0060, the buffer limit) and the repair on global routes (GRT-0183).
+
+The channel estimator has 15,110 cells after the flow's synthesis (2,052 buffers) and needs 1,235 hold buffers.
+It meets setup and the hold margin after CTS and on global routes. Its detailed route reached zero violations
+in six iterations (8,305, 3,778, 3,570, 1,042 at 80 % of the fourth, 1 and 0), found one antenna violation and
+inserted one diode, and was stopped in the reroute that follows, because the time for these runs had ended.
+
 Cells per unit in the flow's synthesis are compared with ``make synth`` below. The flow figures are the units' own
 modules in the receiver run above, which keeps every unit as one module. The flow's abc inserts buffers for its own
 load model, and the flow removes them during global placement (the equalizer, laid out alone, drops from 74,879
@@ -508,10 +623,13 @@ smaller or relaxed run.
      - Detailed route was stopped in pin access, because it could not have finished in the time left
    * - ``mgo_fft``, ``mgo_detect``
      - Stopped at the start of detailed route for lack of time, after global route
-   * - ``mgo_pilot``, ``mgo_derot``, ``mgo_cfg``, ``mgo_egress``, ``mgo_chanest``, ``mgo_ingress``
-     - Not started, for lack of time. Pin access alone takes about 12 minutes for the sequencer and 35 minutes for
-       the equalizer on two shared cores, and it runs once in global route and again in detailed route. Their flow
-       synthesis is in the table above
+   * - ``mgo_chanest``
+     - Stopped in the reroute after its antenna repair, with zero router violations before it, for lack of time.
+       It meets setup and the hold margin on global routes, but ``make pnr`` has not checked it after detailed
+       route
+   * - ``mgo_pilot``, ``mgo_derot``, ``mgo_cfg``
+     - Not started, for lack of time. The layouts run one at a time on three shared cores, and detailed route
+       alone took 51 minutes for the ingress (14,000 cells). Their flow synthesis is in the table above
    * - ``u_store``, ``u_core_reset``
      - The estimate store is one macro and the reset synchronizer two flops. They are instances of the receiver,
        not units with a module of their own, and are laid out only in the receiver run

@@ -162,7 +162,9 @@ Cells, flops and worst setup slack per unit from `make synth` on the quad (RTL o
 | Quad | 1,266,075 | 95,090 | 36 | −1.34 (ports 1.10) | |
 
 Layout with `make pnr` (stock OpenROAD flow, IHP SG13G2, 12.5 ns, setup at the slow corner, hold at the fast
-corner with a 0.2 ns margin after a repair to 0.3 ns, unit by unit from one config and SDC, RTL of `2a58467`).
+corner with a 0.2 ns margin after a repair to 0.3 ns, unit by unit from one config and SDC). The sequencer,
+equalizer, FFT, detector and receiver ran on the RTL of `2a58467`, the ingress, egress and channel estimator on
+that of `36a6549`.
 The synthesis document, section Layout, lists the units not laid out and why:
 
 | Unit | Stage reached | Cells | Utilization | Setup (ns) | Hold (ns) | DRC, antenna |
@@ -171,6 +173,9 @@ The synthesis document, section Layout, lists the units not laid out and why:
 | `mgo_eq` | Global route | 42,349 | 23.3% | 1.63 | 0.298 | not routed |
 | `mgo_fft` with its four macros | Global route | 24,911 | 39.1% | 1.32 | 0.301 | not routed |
 | `mgo_detect` | Global route | 27,356 | 42.1% | 0.51 | 0.300 | not routed |
+| `mgo_ingress` | Routed, finished, passes | 13,976 | 37.9% | 3.61 | 0.408 | 0, 0 |
+| `mgo_egress` with its two two-port macros | Routed, finished, passes | 6,251 | 46.2% | 2.64 | 0.283 | 0, 0 |
+| `mgo_chanest` | Global route, detailed route stopped | 15,777 | 43.7% | 1.33 | 0.305 | not routed |
 | `mgo_rx_core` | Global placement, stopped | 376,376 | 40.2% | not timed | not timed | not routed |
 
 ## Known issues
@@ -205,15 +210,16 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - One receiver is 316,506 cells against an aim of 150,000 (egress 5,558 with its tone FIFO in two-port macros,
   12,445 before). The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173
   cells).
-- Layout (`make pnr`, unit by unit, RTL of `2a58467`): only the sequencer has run the whole flow, and it passes
-  (no DRC or antenna violation, 3.22 ns setup, 0.284 ns hold, with 1,092 hold buffers from the 0.3 ns repair
-  target). The equalizer, FFT and detector reach global route with setup and the hold margin met (detector setup
-  0.51 ns on global routes) but were not detail-routed for lack of machine time. Pilot tracking, derotator,
-  configuration, egress (now with two macros), channel estimator, ingress and fine timing were not run. The
-  receiver's run stopped in global placement, which did not converge in 31 minutes (congestion about 1.10), so
-  paths between units are not timed after placement. The flow's memory limit is 8,192 bits because it counts
-  constant tables as memories (the FFT twiddle table is 512 × 16); every writable array above 4,096 bits is a
-  macro.
+- Layout (`make pnr`, unit by unit): the sequencer (RTL of `2a58467`), the ingress and the egress (RTL of
+  `36a6549`) have run the whole flow, and they pass with no DRC or antenna violation. The egress needs 1,277 hold
+  buffers for the 0.3 ns repair target, more than the resizer's default limit, and skips the repair on global
+  routes, where OpenROAD stops with GRT-0183 (see the synthesis document, section Layout). The equalizer, FFT and
+  detector (RTL of `2a58467`) and the channel estimator (RTL of `36a6549`) reach global route with setup and the
+  hold margin met (detector setup 0.51 ns on global routes) but were not detail-routed for lack of machine time.
+  Pilot tracking, derotator, configuration and fine timing were not run. The receiver's run stopped in global
+  placement, which did not converge in 31 minutes (congestion about 1.10), so paths between units are not timed
+  after placement. The flow's memory limit is 8,192 bits because it counts constant tables as memories (the FFT
+  twiddle table is 512 × 16); every writable array above 4,096 bits is a macro.
 - Gate-level check: `make gls` passes on the RTL of `2a58467` and of `73c2f3a`, which has the two-port tone FIFO
   and the DC blocker (every output known and equal to the RTL's on 19,254 cycles, see the verification plan,
   section Gate-level results). It was not completed on the RTL with the fine-timing spans before this README.
