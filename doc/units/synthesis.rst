@@ -527,7 +527,7 @@ settings above: macro placement (MPL-0006, the macro did not fit the square core
 
 The channel estimator has 15,110 cells after the flow's synthesis (2,052 buffers) and needs 1,235 hold buffers.
 It meets setup and the hold margin after CTS and on global routes. Its detailed route reached zero violations
-in six iterations (8,305, 3,778, 3,570, 1,042 at 80 % of the fourth, 1 and 0), found one antenna violation and
+in six iterations (8,305, 3,778, 3,570, 258, 1 and 0), found one antenna violation and
 inserted one diode, and was stopped in the reroute that follows, because the time for these runs had ended.
 
 Cells per unit in the flow's synthesis are compared with ``make synth`` below. The flow figures are the units' own
