@@ -285,8 +285,10 @@ AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, wit
 step's acceptance and the next power measurement. Detector triggers are not taken while a step settles. When a
 packet's last window has been captured, or when a packet ends with an abort, the receiver requests one step equal
 to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
-sums are cleared once that step has settled. The settle time counts accepted input samples, so it ends at once
-while the input is closed (receiver disabled or in soft reset).
+sums are cleared and the detector is re-armed at every end of a packet's front end other than a preemption or a
+trigger taken in TRACK, once the restore step has settled, or at once when no restore step is needed. The settle
+time counts accepted input samples, so it ends at once while the input is closed (receiver disabled or in soft
+reset).
 
 A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous
 packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
@@ -333,6 +335,10 @@ no gain step settling). The packet then leaves the front to wait for its result,
 ACQUIRE, and no further window of the older packet is captured. Windows of it from symbol H on that were
 captured before the take are dropped without output, so that their FFT buffers are free for the newer packet.
 Its result ends it as follows.
+
+A trigger taken during the wait, also a false alarm on noise or on the packet's own data, ends a packet with
+L_pkt above H with PREEMPTED. The exposure is the detector's false-alarm rate over the wait, which lasts from the
+capture of window H − 1 to the result.
 
 .. list-table:: Result of a packet that waits behind the front
    :header-rows: 1
@@ -424,7 +430,14 @@ outside them is undefined, with one guarantee: every detection still ends in exa
      - FT_THRESH fields are the squared normalized correlation ρ² in UQ0.16 of the M samples and taps that are
        correlated. Noise gives about 1/M on average, so the field must lie well above 65,536/M. With a span
        above one (FT_SPAN) the field is the mean ρ² over the span, whose noise spread is 1/√W of that of a
-       single result, so it can lie closer to 65,536/M
+       single result, so it can lie closer to 65,536/M. LTS_THRESHOLD must exceed the largest ρ² of the LTS
+       taps against the guard and LTS1 at every position other than the start of LTS1, because a larger sidelobe
+       is taken as an earlier path. With the single-result search, SP_THRESHOLD must exceed the largest ρ² of
+       the short-preamble taps against the short preamble at every position more than two samples off a
+       multiple of L, and against the guard and the first L samples of LTS1
+   * - Confirmation periods
+     - CONFIRM_PERIODS · L ≥ M\ :sub:`sp` − 1 + L, so that a whole period of results with a full correlation
+       window falls inside the confirmation window
    * - Fine-timing deadline
      - M\ :sub:`lts` + 16 + D' + TIMING_ADVANCE < N − 16, and with FT_SPAN.TRACK clear ⌊5L/4⌋ + D' +
        TIMING_ADVANCE + 5 ≤ N + G + L − M\ :sub:`sp`, at the configured N. D' is HISTORY_DEPTH when

@@ -272,7 +272,7 @@ counters behind a gate opened by their events and by APB writes. Flop bits after
      - 21
      - 3,584
 
-No scan enable reaches either unit, so their internal gates are tied to ``test_en`` low.
+Their internal clock gates are forced open by ``test_en``, like every clock gate of the block.
 
 Checkers
 --------
