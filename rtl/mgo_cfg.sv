@@ -148,6 +148,7 @@ module mgo_cfg
   logic commit_pending_q;
   logic host_abort_q;
   soft_e soft_q;
+  logic soft_reset_q;
   logic [SoftCountWidth-1:0] soft_count_q;
   logic commit;
   logic soft_busy;
@@ -249,9 +250,12 @@ module mgo_cfg
   assign commit = commit_pending_q && seq_cfg_commit_ok && !soft_busy;
 
   // Soft reset sequence
+  // The core reset request is its own flop, set and cleared with the moves into and out of SoftHold. It
+  // reaches asynchronous resets, and a decode of soft_q would pulse on the two-bit move from SoftSync to SoftIdle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       soft_q <= SoftIdle;
+      soft_reset_q <= 1'b0;
       soft_count_q <= '0;
     end else begin
       unique case (soft_q)
@@ -263,12 +267,14 @@ module mgo_cfg
         SoftWait: begin
           if (seq_cfg_soft_ready) begin
             soft_q <= SoftHold;
+            soft_reset_q <= 1'b1;
             soft_count_q <= SoftCountWidth'(SoftHoldCycles - 1);
           end
         end
         SoftHold: begin
           if (soft_count_q == '0) begin
             soft_q <= SoftSync;
+            soft_reset_q <= 1'b0;
             soft_count_q <= SoftCountWidth'(SoftSyncCycles - 1);
           end else begin
             soft_count_q <= soft_count_q - 1'b1;
@@ -283,7 +289,10 @@ module mgo_cfg
             soft_count_q <= soft_count_q - 1'b1;
           end
         end
-        default: soft_q <= SoftIdle;
+        default: begin
+          soft_q <= SoftIdle;
+          soft_reset_q <= 1'b0;
+        end
       endcase
     end
   end
@@ -539,7 +548,7 @@ module mgo_cfg
   assign cfg_seq_enable = enable_q;
   assign cfg_seq_host_abort = host_abort_q;
   assign cfg_seq_soft_req = (soft_q == SoftWait);
-  assign cfg_x_soft_reset = (soft_q == SoftHold);
+  assign cfg_x_soft_reset = soft_reset_q;
   assign cfg_x_commit = commit;
 
   // Protection attributes are accepted and have no effect

@@ -48,6 +48,8 @@ module mgo_ofdmrx
   ) u_reset_sync (
     .clk        (clk),
     .rst_n_async(rst_n),
+    .rst_req    (1'b0),
+    .test_en    (test_en),
     .rst_n_sync (rst_n_sync)
   );
 

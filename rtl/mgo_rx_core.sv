@@ -203,7 +203,9 @@ module mgo_rx_core
     .Stages(2)
   ) u_core_reset (
     .clk        (clk),
-    .rst_n_async(rst_n & ~cfg_x_soft_reset),
+    .rst_n_async(rst_n),
+    .rst_req    (cfg_x_soft_reset),
+    .test_en    (test_en),
     .rst_n_sync (core_rst_n)
   );
 
