@@ -67,7 +67,7 @@ elab-common:
 	@$(call require_lists,$(COMMON_LIST))
 	@mkdir -p $(BUILD)/elab
 	@for top in $(COMMON_TOPS); do \
-	  echo "yosys elab: $$top (latches outside mgo_clock_gate, loops, undriven and multiple drivers)"; \
+	  echo "yosys elab: $$top (latches outside mgo_clock_gate, loops, undriven and multiple drivers, reset sources)"; \
 	  $(YOSYS) $(BUILD)/elab/$$top.log \
 	    -p "read_slang -f $(COMMON_LIST) --top $$top; hierarchy -check -top $$top; script syn/elab.ys" \
 	    || { echo "ERROR: elab of $$top failed, see $(BUILD)/elab/$$top.log"; exit 1; }; \
@@ -76,9 +76,10 @@ elab-common:
 elab-design:
 	@$(call require_lists,$(DESIGN_LIST))
 	@mkdir -p $(BUILD)/elab
-	@echo "yosys elab: $(TOP) (latches outside mgo_clock_gate, loops, undriven and multiple drivers)"
+	@echo "yosys elab: $(TOP) (latches outside mgo_clock_gate, loops, undriven and multiple drivers, reset sources)"
 	@$(YOSYS) $(BUILD)/elab/$(TOP).log \
-	  -p "read_slang -f $(DESIGN_LIST) --top $(TOP); hierarchy -check -top $(TOP); script syn/elab.ys" \
+	  -p "read_slang -f $(DESIGN_LIST) --top $(TOP); hierarchy -check -top $(TOP); script syn/elab.ys; \
+	  select -assert-min 1 @async_reset_nets" \
 	  || { echo "ERROR: elab of $(TOP) failed, see $(BUILD)/elab/$(TOP).log"; exit 1; }
 
 # The runners join the jobserver of make -j, so that lint, elab, builds, runs and mutants share its jobs.

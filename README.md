@@ -83,7 +83,7 @@ changes. `make test-<name>` runs one test directory of `dv/unit/`, `dv/top` or `
 | Target | What it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the common blocks and the whole design, with and without the checkers |
-| `elab` | Yosys on the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net |
+| `elab` | Yosys on the whole design: no latch outside the clock gate, no loop, no undriven or multiply driven net, no asynchronous reset driven through logic outside the reset synchronizer |
 | `test` | Unit tests, top-level tests (also on the SG13G2 macro models) and the short sweep subset, on fixed seeds with assertions on, in parallel |
 | `mutants` | The mutant table's one-line RTL faults, each applied to a copy of the repository and run against its named test |
 | `run-times` | Rewrites `dv/run_times.txt`, the build and run times that order `make test` and `make mutants`, from the last `make test` |
