@@ -4,6 +4,8 @@
 dv/top/tb_cov_seq_probe.sv
 dv/top/tb_cov_core_probe.sv
 dv/top/tb_cov_bind.sv
+dv/top/tb_reset_probe.sv
+dv/top/tb_reset_bind.sv
 -Wno-fatal
 -CFLAGS -O1
 -CFLAGS -std=c++20

@@ -9,6 +9,7 @@
 
 #include "harness.h"
 #include "model.h"
+#include "reset_probe.h"
 
 namespace {
 
@@ -1231,6 +1232,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_dc.h"
 #include "tests_acq.h"
 #include "tests_cov.h"
+#include "tests_scan.h"
 
 }  // namespace
 
@@ -1262,6 +1264,7 @@ int main(int argc, char** argv) {
   if (test == "saturation") return test_saturation(seed);
   if (test == "soft_reset_isolation") return test_soft_reset_isolation(seed);
   if (test == "rst_n_mid_packet") return test_rst_n_mid_packet(seed);
+  if (test == "scan_reset") return test_scan_reset(seed);
   if (test == "false_alarm_128") return test_false_alarm_size(seed, 128);
   if (test == "false_alarm_256") return test_false_alarm_size(seed, 256);
   if (test == "false_alarm_512") return test_false_alarm_size(seed, 512);
