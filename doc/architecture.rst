@@ -19,6 +19,20 @@ through packed structs declared in ``mgo_pkg`` with a valid strobe, and a ready 
                                                 |
                                              egress --> m_axis
 
+Reset
+-----
+
+``rst_n`` passes the block's ``mgo_reset_sync`` in ``mgo_ofdmrx``, whose output resets the configuration block,
+the egress and the ingress gap and equalizer credit counters of every receiver. Each receiver has a second
+``mgo_reset_sync``, the core reset synchronizer, which resets the sequencer and the datapath. Its asynchronous
+input combines the block reset with the soft-reset request, a flop of ``mgo_cfg`` that is set for exactly the
+16 hold cycles. The request must stay a flop output because it reaches asynchronous resets, and a decode of the
+soft-reset state would pulse when two of its bits change in one edge. ``make elab`` fails if any asynchronous
+reset is driven through logic outside ``mgo_reset_sync``.
+
+With ``test_en`` high, each synchronizer passes ``rst_n`` straight to its output and ignores the soft-reset
+request, so that every reset pin is controlled from the port during scan.
+
 Sample timing
 -------------
 

@@ -9,7 +9,7 @@ equalizer and channel estimator 34 to 38, and the smaller detector and derotator
 trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
 packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
 macros 55 to 62, the detector's DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking
-69 to 76. Each row gives
+69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -566,3 +566,20 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - Measured and listed: fine timing is 158,499 cells in ``make synth`` with 0.23 ns of setup slack, against
        40,000 cells and the 1.9 ns unit margin.
      - ``make synth``
+   * - 77
+     - The soft-reset request was the decode ``soft_q == SoftHold`` of a two-bit state. The move from SoftSync
+       (11) to SoftIdle (00) passes through 10 when bit 0 falls first, and that pulse on the core synchronizer's
+       asynchronous input can reset the receiver again after its input has reopened.
+     - high
+     - The request is its own flop in ``mgo_cfg``, set and cleared with the moves into and out of SoftHold, and it
+       enters ``mgo_reset_sync``, which alone combines reset sources. No other reset or clock-gate enable hazard
+       was found: every gate is the latch-based ``mgo_clock_gate``, whose output is held low while its latch is
+       open.
+     - ``make elab`` (reset sources), ``cfg``, ``soft_reset_traffic``
+   * - 78
+     - In scan mode every asynchronous reset came from a synchronizer flop or the soft-reset decode, so a scan
+       shift could reset thousands of flops and no reset pin was controlled from ``rst_n``.
+     - high
+     - ``mgo_reset_sync`` takes ``test_en``. It then drives its output from ``rst_n`` and masks the soft-reset
+       request.
+     - ``reset_sync``, ``scan_reset``

@@ -32,7 +32,8 @@ Per-receiver ports are packed arrays indexed by receiver number (0 to 3).
    * - ``test_en``
      - in
      - 1
-     - Forces every clock gate open (scan). Tie low in normal operation
+     - Scan mode. Forces every clock gate open and hands every internal reset to ``rst_n`` (see Reset). Tie low
+       in normal operation
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1
@@ -131,6 +132,12 @@ datapath in reset for 16 cycles plus the 2-cycle synchronizer. Registers, tables
 register keep their contents, so an output transfer in progress is completed normally. While the soft reset is
 active, ``s_axis_tready`` of that receiver is low and STATUS.STATE reads SOFT_RESET. The other receivers are not
 affected.
+
+With ``test_en`` high, every asynchronous reset inside the block follows ``rst_n`` at once, without the
+synchronizer, and a soft reset resets no flop. CTRL.SOFT_RESET still performs its host abort and its timed steps,
+and STATUS.SOFT_RESET clears at their end, but the sequencer stays in SOFT_RESET (``s_axis_tready`` low) until
+``rst_n`` is asserted. You must assert ``rst_n`` after scan and before normal operation, because the flops then
+hold scan data.
 
 Sample input
 ------------

@@ -199,8 +199,8 @@ shorter than that.
 
 After the traffic, COUNT_PKT and COUNT_ABORT must equal the end and abort records seen, IRQ_STATUS.PACKET_END
 must be set, and after ones are written to IRQ_STATUS it must read zero with ``irq`` low. Every run makes this
-check except ``detect_3db``, ``mode_change``, ``noise_only``, ``reset_first_cycle``, the ``fine_freq_`` and
-``multipath_cp4_`` runs and the ``perf_`` points.
+check except ``detect_3db``, ``mode_change``, ``noise_only``, ``reset_first_cycle``, ``scan_reset``, the
+``fine_freq_`` and ``multipath_cp4_`` runs and the ``perf_`` points.
 
 Numerics are checked per packet against the model and the channel:
 
@@ -359,6 +359,12 @@ complete the list.
        release an APB write and read wait for the synchronizer, the registers and counters checked read their
        reset values, no receiver accepts the offered sample and no gain step is requested. Fresh traffic on all
        four receivers must then pass every check, with the gain steps of receiver 2 netting to zero
+   * - ``scan_reset``
+     - A soft reset of receiver 0 in functional mode must assert its core reset once, which shows that the reset
+       probes see it. With ``test_en`` and ``rst_n`` high, every receiver is enabled and gets CTRL.SOFT_RESET.
+       STATUS.SOFT_RESET must clear, STATUS.STATE must then read SOFT_RESET, and neither the block reset nor any
+       core reset may assert. A 4-cycle pulse of ``rst_n`` must then assert and release all eight receiver resets
+       in the cycle it changes, and CTRL and STATUS must read their reset values
    * - ``late_header_lost``
      - Receiver 0 at N = 128, CP = 32, H = 2 and HDR_TIMEOUT = 0, with the other three receiving. Packet A
        (2 symbols) gets only a result with another packet number, packet B (4 symbols) follows 100 samples after
@@ -495,8 +501,9 @@ once per line, and a ``check.py`` checks the run's output files after the simula
      - The whole block in listen over 10\ :sup:`6` noise samples per receiver: share of flop bits enabled and
        SRAM enables, at two noise levels
    * - ``fifo``, ``sram``, ``clock_gate``, ``reset_sync``
-     - FIFO against a reference queue, the SRAM wrapper against an array model, the clock gate and the reset
-       synchronizer
+     - FIFO against a reference queue, the SRAM wrapper against an array model, the clock gate, and the reset
+       synchronizer's release after ``rst_n`` and after a request, and in scan mode its outputs following
+       ``rst_n`` at once while random requests assert nothing
 
 Running the tests
 -----------------
@@ -566,6 +573,10 @@ Results
        ``rst_n_mid_packet``
      - Checks as listed, loss within 0.5 dB of the model
      - Pass, largest loss 0.01 dB
+   * - ``scan_reset``
+     - No receiver reset asserted by a soft reset in scan mode, every receiver reset following ``rst_n`` at once
+     - Pass. The functional soft reset asserted the core reset of receiver 0 once, and the four soft resets in
+       scan mode asserted none of the eight receiver resets
    * - ``abort_records``, ``abort_records_stalled``
      - Causes and records as listed
      - Pass, largest loss 0.05 dB

@@ -269,10 +269,11 @@ counters behind a gate opened by their events and by APB writes. Flop bits after
      - 259
      - 729
    * - ``mgo_cfg``
-     - 21
+     - 22
      - 3,584
 
-No scan enable reaches either unit, so their internal gates are tied to ``test_en`` low.
+``test_en`` opens both internal gates, like every other gate of the receiver, and a soft reset with ``test_en``
+high leaves the sequencer in SOFT_RESET until ``rst_n``.
 
 Checkers
 --------
