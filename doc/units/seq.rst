@@ -269,10 +269,11 @@ counters behind a gate opened by their events and by APB writes. Flop bits after
      - 259
      - 729
    * - ``mgo_cfg``
-     - 21
+     - 22
      - 3,584
 
-Their internal clock gates are forced open by ``test_en``, like every clock gate of the block.
+``test_en`` opens both internal gates, like every other gate of the receiver, and a soft reset with ``test_en``
+high leaves the sequencer in SOFT_RESET until ``rst_n``.
 
 Checkers
 --------
