@@ -130,8 +130,9 @@ so every open packet gets its abort record and the gain is restored as at the en
 The reset waits until the front end has accepted that restore step. It then holds the receiver's sequencer and
 datapath in reset for 16 cycles plus the 2-cycle synchronizer. Registers, tables, the output FIFO and the output
 register keep their contents, so an output transfer in progress is completed normally. While the soft reset is
-active, ``s_axis_tready`` of that receiver is low and STATUS.STATE reads SOFT_RESET. The other receivers are not
-affected.
+active, ``s_axis_tready`` of that receiver is low and STATUS.STATE reads SOFT_RESET. At its end the sequencer
+enters LISTEN, and ``s_axis_tready`` can rise, one cycle before STATUS.STATE stops reading SOFT_RESET, so a
+sample can be accepted in the last cycle in which STATE reads SOFT_RESET. The other receivers are not affected.
 
 With ``test_en`` high, every asynchronous reset inside the block follows ``rst_n`` at once, without the
 synchronizer, and a soft reset resets no flop. CTRL.SOFT_RESET still performs its host abort and its timed steps,
