@@ -195,6 +195,39 @@ air interface with unit magnitude therefore comes out near magnitude 4096. Each 
 saturated after the phase correction, so a part within ±8 keeps its value when the other part saturates. This
 holds for equalized magnitudes below 32 (see the Equalizer document, section Algorithm).
 
+Output rate
+~~~~~~~~~~~
+
+The receiver never stalls its input for the output, so a sink that is too slow ends the packet with OVERRUN. The
+FFT buffer of data symbol m is freed once its last data tone has entered the 32-tone output FIFO, and window m + 2
+needs it (N + 2·CP)·8 cycles after window m ended, at 10 MS/s. In that time the window is transformed (505,
+1,089, 2,377 and 5,201 cycles at N = 128 to 1,024), its pilots are read and its data tones are issued, at most
+one per cycle. The data pass of symbol H also waits for the header result, which the decoder can give only after
+the last header tone has left. The sink below never causes OVERRUN at any CP, because the shortest CP of 8 leaves
+the least time. The figures hold for the test air interface (data tones on 70 % of the bins and a pilot on every
+eighth), H = 2 and a decoder that answers 40 cycles after the last header tone. A tone table with more data tones
+or pilots, a slower decoder or a faster input needs a faster sink.
+
+.. list-table:: Sink that never causes OVERRUN (``make test-top``, runs ``output_rate`` and ``output_stall``)
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - N
+     - Lowest ready rate, evenly spread
+     - Longest stall, sink otherwise always ready
+   * - 128
+     - 14 % of the cycles
+     - 300 cycles
+   * - 256
+     - 19 %
+     - 500 cycles
+   * - 512
+     - 24 %
+     - 900 cycles
+   * - 1,024
+     - 29 %
+     - 1,400 cycles
+
 Closing records
 ~~~~~~~~~~~~~~~
 

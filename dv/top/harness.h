@@ -81,6 +81,8 @@ struct RxAgent {
   int decoder_delay = 40;
   double ready_probability = 1.0;
   int stall_max = 1;
+  int ready_num = 0, ready_den = 0;         // evenly spread ready rate ready_num/ready_den, when ready_den > 0
+  int stall_length = 0, stall_period = 0;  // one stall of stall_length cycles every stall_period cycles
   ChannelConfig channel;
   std::vector<TxPacket> packets;
   std::vector<int> lengths;
@@ -333,7 +335,11 @@ class Bench {
       set_bits(top->s_axis_tdata, 32 * r, 32, a.fifo.empty() ? 0 : a.fifo.front());
 
       // Output stalls
-      if (a.stall_left > 0) {
+      if (a.ready_den > 0) {
+        a.ready = (cycle * uint64_t(a.ready_num)) % uint64_t(a.ready_den) < uint64_t(a.ready_num);
+      } else if (a.stall_period > 0) {
+        a.ready = cycle % uint64_t(a.stall_period) >= uint64_t(a.stall_length);
+      } else if (a.stall_left > 0) {
         --a.stall_left;
         a.ready = false;
       } else if (a.ready_probability < 1.0 && std::uniform_real_distribution<double>(0, 1)(rng) > a.ready_probability) {

@@ -1233,6 +1233,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_acq.h"
 #include "tests_cov.h"
 #include "tests_scan.h"
+#include "tests_output.h"
 
 }  // namespace
 
@@ -1265,6 +1266,8 @@ int main(int argc, char** argv) {
   if (test == "soft_reset_isolation") return test_soft_reset_isolation(seed);
   if (test == "rst_n_mid_packet") return test_rst_n_mid_packet(seed);
   if (test == "scan_reset") return test_scan_reset(seed);
+  if (test == "output_rate") return test_output_rate(seed);
+  if (test == "output_stall") return test_output_stall(seed);
   if (test == "false_alarm_128") return test_false_alarm_size(seed, 128);
   if (test == "false_alarm_256") return test_false_alarm_size(seed, 256);
   if (test == "false_alarm_512") return test_false_alarm_size(seed, 512);

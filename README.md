@@ -248,8 +248,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - The window-placement rule counts whole samples, so HISTORY_DEPTH + TIMING_ADVANCE must stay one sample inside
   the CP. In the sweep's 256-packet detection runs at 3 dB, `detect_128_cp16_1` places 249 and `detect_256_cp32_0`
   253, while their sizes reach 99% in total.
-- The interface specification gives no minimum output rate. At N = 512, CP = 8 a sink ready about a third of the
-  time makes a window find no free FFT buffer (OVERRUN).
+- The output rate that avoids OVERRUN is given for the test air interface only (interface specification,
+  section Output rate). It was measured at the figures given, not searched for the limit, and a sink below it
+  ends a packet with OVERRUN (in a probe run at CP = 8 and N = 1,024, a sink ready 26% of the cycles did).
 - `make coverage` was not run in full on the current RTL. The last full run is from the RTL before the packet DC
   estimate, where the detector's branches were 89.3%. On the RTL with the packet DC estimate and before the
   fine-timing spans, the detector reaches 98.5% of lines and 98.1% of branches (`make coverage
