@@ -91,6 +91,7 @@ module mgo_eq
   typedef struct packed {
     logic                     marker;
     logic                     complete;
+    logic                     probe;
     logic                     pilot;
     logic                     last;
     bin_t                     bin;
@@ -170,6 +171,7 @@ module mgo_eq
   logic         [    NumPktSlots-1:0]                 aborted_q;
   fft_exp_t     [    NumPktSlots-1:0]                 lts_exp_q;
   logic                                               finish_done_q;
+  logic                                               cut_q;
   logic                                               desc_aborted;
   logic                                               desc_limited;
   logic                                               desc_final;
@@ -179,11 +181,13 @@ module mgo_eq
   logic                                               s0_valid;
   item_t                                              s0_item;
   logic                                               s0_spend;
+  logic                                               s0_scan;
 
   // Front pipeline
   logic                                               s1_valid_q;
   item_t                                              s1_item_q;
   logic                                               s1_keep;
+  logic                                               s1_data;
   logic                                               s1_tone;
   logic                                               s1_refund;
   logic                                               s2_valid_q;
@@ -260,23 +264,29 @@ module mgo_eq
         s0_item.pilot = 1'b1;
         s0_item.last  = pilot_index_q == pilot_count_q - PilotIndexWidth'(1);
       end
+      // After an abort the rest of the pass is scanned without reads or credits, because the pass
+      // is still complete if no data bin follows the last tone issued.
       EqData: begin
-        if (desc_aborted) begin
+        if (desc_aborted && cut_q) begin
           s0_valid       = 1'b1;
           s0_item.marker = 1'b1;
+        end else if (desc_aborted) begin
+          s0_valid      = 1'b1;
+          s0_item.probe = 1'b1;
         end else if (credit_q != '0) begin
           s0_valid = 1'b1;
           s0_spend = 1'b1;
         end
       end
       EqMark: begin
-        s0_valid         = 1'b1;
-        s0_item.marker   = 1'b1;
-        s0_item.complete = 1'b1;
+        s0_valid       = 1'b1;
+        s0_item.marker = 1'b1;
       end
       default: ;
     endcase
   end
+
+  assign s0_scan = s0_spend || s0_item.probe;
 
   // Control
   always_comb begin
@@ -314,7 +324,7 @@ module mgo_eq
       EqData: begin
         if (s0_item.marker) begin
           state_d = EqDrain;
-        end else if (s0_spend && scan_last) begin
+        end else if (s0_scan && scan_last) begin
           state_d = EqMark;
         end
       end
@@ -470,7 +480,7 @@ module mgo_eq
       scan_bin_q <= fetch_bin;
     end else if (state_q == EqDataStart) begin
       scan_bin_q <= half_bin & bin_mask;
-    end else if (s0_spend) begin
+    end else if (s0_scan) begin
       scan_bin_q <= (scan_bin_q + bin_t'(1)) & bin_mask;
     end else if (state_q != EqData) begin
       scan_bin_q <= cfg_eq_pilots[0];
@@ -522,10 +532,24 @@ module mgo_eq
   end
 
   // Stage 1: tone type known
-  assign s1_tone = s1_valid_q && !s1_item_q.marker && !s1_item_q.pilot
-      && cfg_eq_tone_rd_data.kind == ToneData && !desc_aborted;
+  assign s1_data = s1_valid_q && !s1_item_q.marker && !s1_item_q.pilot
+      && cfg_eq_tone_rd_data.kind == ToneData;
+  assign s1_tone = s1_data && !s1_item_q.probe && !desc_aborted;
   assign s1_keep = s1_valid_q && (s1_item_q.marker || s1_item_q.pilot || s1_tone);
-  assign s1_refund = s1_valid_q && !s1_item_q.marker && !s1_item_q.pilot && !s1_tone;
+  assign s1_refund = s1_valid_q && !s1_item_q.marker && !s1_item_q.pilot && !s1_item_q.probe
+      && !s1_tone;
+
+  // Note a data bin left without its read. The pass is complete exactly when none was, and the end
+  // marker takes that flag here, one stage behind the last bin.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= 1'b0;
+    end else if (state_q == EqDataStart) begin
+      cut_q <= 1'b0;
+    end else if (s1_data && !s1_tone) begin
+      cut_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -566,9 +590,10 @@ module mgo_eq
     if (!rst_n) begin
       s2_front_q <= '0;
     end else if (s1_keep) begin
-      s2_front_q.item        <= s1_item_q;
-      s2_front_q.first_tone  <= s1_tone && first_pending_q;
-      s2_front_q.pilot_value <= cfg_eq_tone_rd_data.pilot_value;
+      s2_front_q.item          <= s1_item_q;
+      s2_front_q.item.complete <= s1_item_q.marker && !cut_q;
+      s2_front_q.first_tone    <= s1_tone && first_pending_q;
+      s2_front_q.pilot_value   <= cfg_eq_tone_rd_data.pilot_value;
     end
   end
 
@@ -813,7 +838,7 @@ module mgo_eq
     if (!rst_n) begin
       finish_done_q <= 1'b0;
     end else if (state_q == EqLimit || drained) begin
-      finish_done_q <= drained && rot_tag.tone.complete && !desc_aborted;
+      finish_done_q <= drained && rot_tag.tone.complete;
     end
   end
 
@@ -825,7 +850,7 @@ module mgo_eq
       eq_seq_symbol_number <= '0;
     end else if (state_q == EqFinish || eq_fft_sym_ready) begin
       eq_fft_sym_ready     <= state_q == EqFinish;
-      eq_seq_symbol_done   <= state_q == EqFinish && finish_done_q && !desc_aborted;
+      eq_seq_symbol_done   <= state_q == EqFinish && finish_done_q;
       eq_seq_symbol_pkt    <= desc_q.pkt;
       eq_seq_symbol_number <= desc_q.number;
     end

@@ -10,7 +10,7 @@ module mgo_eq_chk
     input logic                        eq_fft_sym_ready,
     input logic                        eq_seq_symbol_done,
     input logic                        eq_egr_valid,
-    // Only the packet field of a tone is checked here.
+    // Only the packet and last-tone fields of a tone are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
     input tone_t                       eq_egr_tone,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -18,6 +18,7 @@ module mgo_eq_chk
     input logic                        eq_pilot_valid,
     input logic                        eq_fft_rd_valid,
     input logic                        s0_spend,
+    input logic                        s1_data,
     input logic                        s1_tone,
     input logic      [CreditWidth-1:0] credit_q,
     input logic      [CreditWidth-1:0] inflight_q,
@@ -49,6 +50,30 @@ module mgo_eq_chk
       store_read_q <= 1'b0;
     end else begin
       store_read_q <= eq_store_rd_en;
+    end
+  end
+
+  // Data bins of the current descriptor, and those left without their FFT read
+  logic pass_data_q;
+  logic pass_cut_q;
+  logic last_push_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_data_q <= 1'b0;
+      pass_cut_q  <= 1'b0;
+      last_push_q <= 1'b0;
+    end else begin
+      if (eq_fft_sym_ready) begin
+        pass_data_q <= 1'b0;
+        pass_cut_q  <= 1'b0;
+      end else if (s1_data) begin
+        pass_data_q <= 1'b1;
+        pass_cut_q  <= pass_cut_q || !eq_fft_rd_valid;
+      end
+      if (eq_egr_valid) begin
+        last_push_q <= eq_egr_tone.last_tone;
+      end
     end
   end
 
@@ -92,6 +117,26 @@ module mgo_eq_chk
   else $error("mgo_eq_chk: descriptor popped with tones in flight");
 
   // A gain mantissa of 512 or more keeps a saturated P' at |Z| of 32 or more, far beyond the output range.
+  // A pass whose every data bin was read is complete, whenever an abort came
+  a_complete_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+    eq_fft_sym_ready && pass_data_q && !pass_cut_q |-> eq_seq_symbol_done)
+  else $error("mgo_eq_chk: pass with every data tone issued popped without symbol done");
+
+  a_complete_last_tone :
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+    eq_fft_sym_ready && pass_data_q && !pass_cut_q |-> last_push_q)
+  else $error("mgo_eq_chk: pass with every data tone issued ended without last_tone");
+
+  a_cut_no_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q) eq_seq_symbol_done |-> !pass_cut_q)
+  else $error("mgo_eq_chk: symbol done for a pass that left a data tone unread");
+
+  a_cut_no_last_tone :
+  assert property (@(posedge clk) disable iff (!rst_n || !run_q)
+    eq_egr_valid && eq_egr_tone.last_tone |-> !pass_cut_q)
+  else $error("mgo_eq_chk: last_tone on a pass that left a data tone unread");
+
   a_gain_mant_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     store_read_q |-> store_eq_rdata.gain_mant == '0 || store_eq_rdata.gain_mant >= 11'd512)

@@ -553,7 +553,9 @@ module tb_eq;
           automatic real tolerance = 1.0 + magnitude * 1.0e-4;
           automatic real error_re = real'(eq_egr_tone.value.re) - want.re;
           automatic real error_im = real'(eq_egr_tone.value.im) - want.im;
-          automatic bit last = head.expect_kind == ExpectNormal && pushed == expected.size() - 1;
+          // A tone pushed at all was issued, so the last data tone marks a complete pass even
+          // when the abort came after it
+          automatic bit last = head.expect_kind != ExpectDrop && pushed == expected.size() - 1;
           if (read_to_push < 0) read_to_push = cycle - first_read_cycle;
           error_re = error_re < 0 ? -error_re : error_re;
           error_im = error_im < 0 ? -error_im : error_im;
@@ -598,7 +600,13 @@ module tb_eq;
       if (eq_seq_symbol_done) begin
         head = symbols[0];
         done_seen = 1;
-        if (head.expect_kind != ExpectNormal) error("symbol done for a dropped or aborted symbol");
+        if (head.expect_kind == ExpectDrop) error("symbol done for a dropped symbol");
+        if (head.expect_kind == ExpectAbort && data_reads < expected.size()) begin
+          error(
+              $sformatf(
+              "symbol done for a pass cut after %0d of %0d data reads", data_reads, expected.size()
+              ));
+        end
         if (int'(eq_seq_symbol_pkt) != head.pkt || int'(eq_seq_symbol_number) != head.number) begin
           error("symbol done with the wrong packet or number");
         end
@@ -630,8 +638,13 @@ module tb_eq;
           default: begin
             if (pushed != data_reads)
               error("aborted symbol: tones pushed differ from tones issued");
-            if (pushed >= expected.size() && expected.size() > 0)
-              error("aborted symbol fully output");
+            if (data_reads == expected.size() && !(done_seen || eq_seq_symbol_done)) begin
+              error($sformatf(
+                    "pkt %0d sym %0d: every data tone issued before the abort, no done",
+                    head.pkt,
+                    head.number
+                    ));
+            end
           end
         endcase
         $display("cycle %0d: pkt %0d sym %0d popped (%s), %0d tones", cycle, head.pkt, head.number,
@@ -899,9 +912,39 @@ module tb_eq;
     wait_idle();
     cfg_eq_num_pilots = 8'(num_pilots);
 
+    // Aborts after the last data read of symbol 0: while the null bins behind it are scanned, with
+    // the output ready and with it stalled, and after the complete marker while the pipeline drains.
+    // Symbol 0 must complete in each case and symbol 1 is dropped.
+    $display("phase 8: aborts after the last data tone was issued");
+    for (int variant = 0; variant < 3; variant++) begin
+      automatic string want_state = (variant < 2) ? "EqData" : "EqDrain";
+      ready_prob = (variant == 1) ? 0.3 : 1.0;
+      start_packet(2, 8);
+      for (int number = 0; number < 2; number++) queue_symbol(2, number, 8, 0);
+      if (variant < 2) begin
+        while (data_reads < num_data) @(posedge clk);
+      end else begin
+        while (u_eq.state_q.name() != "EqDrain") @(posedge clk);
+      end
+      abort_packet(2);
+      #1;
+      $display("variant %0d: abort taken in %s after %0d of %0d data reads", variant,
+               u_eq.state_q.name(), data_reads, num_data);
+      if (u_eq.state_q.name() != want_state || data_reads != num_data) begin
+        error($sformatf(
+              "variant %0d: abort taken in %s, want %s after the last data read",
+              variant,
+              u_eq.state_q.name(),
+              want_state
+              ));
+      end
+      wait_idle();
+    end
+    ready_prob = 1.0;
+
     // Phasor edges: the angle steps by one code per tone across each quadrant edge and each
     // mirror point of the table, where the segment offset wraps from 255 to -256
-    $display("phase 8: phasor quadrant edges and table mirror points");
+    $display("phase 9: phasor quadrant edges and table mirror points");
     ready_prob = 0.9;
     start_packet(2, 8);
     for (int number = 0; number < 8; number++) begin
@@ -913,7 +956,7 @@ module tb_eq;
     // Shift extremes (q = -31 and 30), saturation of the scaled and gained values, a zero gain and
     // the most negative products on data tones and on pilots of value +j and -j. The phase is zero,
     // so a saturated component cannot turn into the other one.
-    $display("phase 9: shift extremes, saturation, zero gain and extreme products");
+    $display("phase 10: shift extremes, saturation, zero gain and extreme products");
     set_edge_bins();
     start_packet(3, 15);
     queue_phase(3, 0, 0, 0, 0);
@@ -930,7 +973,7 @@ module tb_eq;
 
     // Large Z under a rotation: |Z| from 16 to 62 at every angle, where the output must be the
     // rotated value saturated per part, with P' still inside 23 bits
-    $display("phase 10: saturation after the rotation, |Z| up to 62");
+    $display("phase 11: saturation after the rotation, |Z| up to 62");
     set_loud_bins();
     start_packet(1, 12);
     for (int number = 0; number < 4; number++) begin
