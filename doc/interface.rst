@@ -193,7 +193,8 @@ Closing records
 Every detection the receiver takes ends in exactly one closing record of six beats, with END_RECORD or
 ABORT_RECORD set on every beat and ``tlast`` on beat 5. An end record follows exactly L_pkt data symbols, each with
 exactly the active number of data tones. An abort record ends every other detection and follows the tones of that
-packet that were issued before the abort. Records leave in packet order.
+packet that were issued before the abort. A symbol whose last data tone was issued before the abort is complete,
+so its last tone carries LAST_TONE and it counts in beat 0. Records leave in packet order.
 
 .. list-table:: Record beats
    :header-rows: 1
@@ -502,9 +503,9 @@ Where requests meet
      - The symbol waits one cycle. The result is applied first
    * - Header result after the packet was aborted or ended, or with another packet number
      - Discarded
-   * - Abort cause in the same cycle as the packet's last symbol completes
-     - The end record wins if the last symbol's last tone has been issued; otherwise the packet is aborted. The
-       packet gets exactly one record either way
+   * - Abort cause after the last data tone of the packet's last symbol was issued
+     - The end record wins for every cause, also while tones of the packet are still on their way out. An abort
+       cause before that tone was issued aborts the packet. The packet gets exactly one record either way
    * - Two abort causes in the same cycle
      - The lower cause code is reported
    * - Trigger while no closing-record slot is free, or while a gain step settles

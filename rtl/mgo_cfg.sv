@@ -546,4 +546,8 @@ module mgo_cfg
   logic unused_pprot;
   assign unused_pprot = ^pprot;
 
+  // The accepted length of a record is used in the egress only
+  logic unused_record;
+  assign unused_record = ^{egr_cfg_record.accepted, egr_cfg_record.length};
+
 endmodule

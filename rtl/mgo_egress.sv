@@ -46,6 +46,7 @@ module mgo_egress
   logic        [    NumPktSlots-1:0][SampleCountWidth-1:0] slot_window_q;
   logic        [    NumPktSlots-1:0][  ToneCountWidth-1:0] slot_tones_q;
   logic        [    NumPktSlots-1:0][   SymCountWidth-1:0] slot_symbols_q;
+  logic        [    NumPktSlots-1:0]                       slot_end;
 
   // Reservation order
   pkt_id_t     [    NumPktSlots-1:0]                       order_q;
@@ -169,6 +170,11 @@ module mgo_egress
     assign free_hit = record_last_taken && send_pkt == pkt_id_t'(slot);
     assign tone_hit = eq_egr_valid && eq_egr_tone.pkt == pkt_id_t'(slot);
 
+    // Every symbol of the accepted length has left with its last tone. An abort that came after the
+    // last one was issued closed the packet with its own cause, and the record becomes an end record.
+    assign slot_end[slot] = slot_close_q[slot].accepted
+        && slot_symbols_q[slot] == slot_close_q[slot].length;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_state_q[slot] <= SlotFree;
@@ -191,6 +197,8 @@ module mgo_egress
         if (close_hit) begin
           slot_close_q[slot]  <= seq_egr_close;
           slot_window_q[slot] <= seq_egr_close_window;
+        end else if (queue_hit && slot_end[slot]) begin
+          slot_close_q[slot].cause <= CauseEnd;
         end
       end
     end
@@ -229,6 +237,9 @@ module mgo_egress
       egr_cfg_record  <= slot_close_q[queue_pkt];
       egr_cfg_symbols <= slot_symbols_q[queue_pkt];
       egr_cfg_tones   <= slot_tones_q[queue_pkt];
+      if (slot_end[queue_pkt]) begin
+        egr_cfg_record.cause <= CauseEnd;
+      end
     end
   end
 

@@ -273,10 +273,14 @@ package mgo_pkg;
   // Start of data window 0 in the record, counted in input samples
   localparam int SampleCountWidth = 32;
 
+  // The accepted header length goes with the record, so that the egress can give an end record to a
+  // packet whose last symbol completed before its abort.
   typedef struct packed {
-    pkt_id_t pkt;
-    cause_e  cause;
-    meas_t   meas;
+    pkt_id_t                  pkt;
+    cause_e                   cause;
+    logic                     accepted;
+    logic [SymCountWidth-1:0] length;
+    meas_t                    meas;
   } close_t;
 
   // Output tuser fields

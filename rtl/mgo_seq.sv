@@ -841,6 +841,8 @@ module mgo_seq
   // A closed slot is not written again before its id is reused, so the record reads it in place.
   assign close_record.pkt = close_pkt_q;
   assign close_record.cause = close_cause_q;
+  assign close_record.accepted = accepted_q[close_pkt_q];
+  assign close_record.length = limit_q[close_pkt_q];
   assign close_record.meas = meas_q[close_pkt_q];
   assign seq_egr_close_window = window_q[close_pkt_q];
 

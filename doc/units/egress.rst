@@ -88,8 +88,8 @@ Closing records
 Every packet number has one record slot. ``seq_egr_reserve`` takes the slot of its packet
 (``egr_seq_slot_free`` goes low in the next cycle) and clears the packet's tone and symbol counts. The egress
 counts every tone it receives for the packet, and every tone with ``last_tone`` as one symbol.
-``seq_egr_close_valid`` stores the cause and the measurements in the slot, and the window start from
-``seq_egr_close_window``.
+``seq_egr_close_valid`` stores the cause, the accepted header length (if the header was accepted) and the
+measurements in the slot, and the window start from ``seq_egr_close_window``.
 
 A closed record is queued when both of these hold:
 
@@ -97,6 +97,10 @@ A closed record is queued when both of these hold:
   before an abort go out first
 * every packet reserved before it has had its record queued, so records leave in the order of the reservations,
   which is packet order
+
+A record whose packet has an accepted length and as many symbols as that length is queued with cause End,
+whatever cause it was closed with. The symbol count is final by then, so this gives the end record to a packet
+whose last symbol had its last tone issued before an abort closed it, as the interface specification requires.
 
 When a record is queued, ``egr_cfg_record_valid`` pulses with the record and its counts, and the record takes its
 place in the output stream behind every tone received up to that cycle. It leaves as six beats with the packet
@@ -148,6 +152,8 @@ The scoreboard checks every beat against the tones pushed and the records closed
 * an abort with tones still in the equalizer pipeline, and output stalls of 100 cycles
 * packets with no tones and all four slots reserved at once, closed newest first
 * a newer packet's tones pushed before the older packet is closed, which wait behind its record
+* aborts with tones still in the pipeline for packets with an accepted length: every symbol issued (end record),
+  the last symbol cut, no accepted length, and fewer symbols than the length
 * slot free and busy timing, the status record pulses, the credits (all back at the end) and the checker
   assertions
 * the egress clock behind ``mgo_clock_gate`` with the receiver's enable terms
@@ -159,9 +165,9 @@ The scoreboard checks every beat against the tones pushed and the records closed
    * - Figure
      - Value
    * - Tones checked
-     - 1,511
+     - 1,990
    * - Records checked
-     - 20
+     - 25
    * - Records that waited for an older record
      - 6
 

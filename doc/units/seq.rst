@@ -117,6 +117,12 @@ drain for the waiting packet. Triggers are taken during a drain.
 A packet ends with an END record at ``eq_seq_symbol_done`` for symbol L − 1. If symbols 0 to H − 1 are already
 done when a result with L = H is accepted (also in the same cycle), the END record is sent at once.
 
+Every record carries the accepted length L, or no length if no result was accepted. An abort cause can arrive
+after the last tone of symbol L − 1 was issued and before its ``eq_seq_symbol_done``, which follows the tone out of
+the equalizer pipeline. The sequencer then closes the packet with the abort cause and ignores the late done. The
+equalizer completes that symbol, and the egress turns the record into an END record because the packet has L
+symbols (see the egress document, section Closing records).
+
 The header timeout counts cycles from the ``eq_seq_symbol_done`` of symbol H − 1 and fires after HDR_TIMEOUT
 cycles (zero disables it). An ``fft_seq_overrun`` that arrives while the result of the front packet is pending
 after symbol H − 1 is done is reported as HEADER_TIMEOUT, because the held symbol H is what blocks the buffer.
@@ -295,8 +301,9 @@ Unit tests
 with one close. Its directed cases cover every state transition, every abort cause in each state where it can
 arrive, stale and foreign header results, header-only packets (result after extra windows, with and without a window
 in capture, the window drain by count and a trigger taken during it, before the last header symbol and in the same
-cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the last symbol,
-host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed candidate, promotion of a
+cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the last symbol
+and one before its done (one record with the accepted length, the late done ignored), the accepted length on
+records, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed candidate, promotion of a
 candidate after a failed front packet, gain restore, trigger refusal (TRACK before the header windows and after the
 result, no free slot, gain busy), the coarse sources (the detector's estimate of the take, fine-timing refreshes in
 ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and soft reset from TRACK and from
@@ -314,7 +321,7 @@ paths (abort in any front state by any cause that can arrive there, a header res
 aborts it or is stale, or a take in TRACK followed by a random result for the waiting packet or the newer packet's
 LTS2), and checks each record's cause against the injected event. Every record is also checked for its coarse word
 (the last value loaded), its window start (from the bench's own sample count) and its FFT and equalizer abort
-pulses. The run passes with 493 packets, each closed once, 20 of them taken in TRACK, and every cause produced at
+pulses. The run passes with 494 packets, each closed once, 20 of them taken in TRACK, and every cause produced at
 least 3 times.
 
 ``make test-cfg`` is a C++ testbench that takes every offset, field mask and reset value from

@@ -28,7 +28,7 @@ module mgo_seq_chk
     input pkt_id_t                                          seq_egr_reserve_pkt,
     input logic      [  NumPktSlots-1:0]                    egr_seq_slot_free,
     input logic                                             seq_egr_close_valid,
-    // Only the packet and cause of a close are checked here.
+    // Only the packet, cause and acceptance of a close are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
     input close_t                                           seq_egr_close,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -130,6 +130,13 @@ module mgo_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_eq_abort |-> seq_egr_close_valid && (seq_egr_close.cause != CauseEnd))
   else $error("mgo_seq_chk: equalizer abort without its abort record");
+
+  // An end record needs the accepted length, which the egress also uses to end a packet whose last
+  // symbol completed before its abort
+  a_end_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_egr_close_valid && (seq_egr_close.cause == CauseEnd) |-> seq_egr_close.accepted)
+  else $error("mgo_seq_chk: end record of packet %0d with no accepted length", seq_egr_close.pkt);
 
   a_fft_drop_with_close :
   assert property (@(posedge clk) disable iff (!rst_n)

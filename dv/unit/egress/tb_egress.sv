@@ -343,8 +343,9 @@ module tb_egress;
     end
   endtask
 
-  // Close once every requested tone has been issued
-  task automatic close(int pkt, cause_e cause);
+  // Close once every requested tone has been issued. A packet with an accepted length whose symbols
+  // have all been issued gets an end record whatever the cause.
+  task automatic close(int pkt, cause_e cause, bit accepted = 1'b0, int length = 0);
     close_t  value;
     record_t record;
     while (requests_left[pkt] > 0) @(posedge clk);
@@ -352,13 +353,15 @@ module tb_egress;
     @(posedge clk);
     value.pkt = pkt_id_t'(pkt);
     value.cause = cause;
+    value.accepted = accepted;
+    value.length = SymCountWidth'(length);
     value.meas.coarse_freq = $urandom;
     value.meas.fine_freq = $urandom;
     value.meas.power = $urandom;
     value.meas.noise = $urandom;
     // Tones still in the pipeline belong to the record too
     record.pkt = pkt;
-    record.cause = cause;
+    record.cause = (accepted && symbols_requested[pkt] == longint'(length)) ? CauseEnd : cause;
     record.meas = value.meas;
     record.window = $urandom;
     record.tones = tones_requested[pkt];
@@ -494,6 +497,28 @@ module tb_egress;
     repeat (10) @(posedge clk);
     close(a, CauseEnd);
     close(b, CauseEnd);
+    drain();
+
+    // Aborts with tones still in the pipeline, for packets with an accepted length. Every symbol
+    // issued gives an end record, a cut last symbol or no accepted length keeps the abort.
+    $display("phase 7: aborts after the last symbol of an accepted length was issued");
+    ready_prob = 0.6;
+    pipe_delay = 25;
+    take(a);
+    queue_symbols(a, 3, 40, -1);
+    close(a, CauseHostAbort, 1'b1, 3);
+    take(b);
+    queue_symbols(b, 3, 40, 39);
+    close(b, CauseOverrun, 1'b1, 3);
+    take(c);
+    queue_symbols(c, 2, 40, -1);
+    close(c, CauseHostAbort, 1'b0, 2);
+    take(a);
+    queue_symbols(a, 2, 40, -1);
+    close(a, CauseEnd, 1'b1, 2);
+    take(b);
+    queue_symbols(b, 2, 40, -1);
+    close(b, CauseInputStall, 1'b1, 3);
     drain();
 
     // Idle state

@@ -279,6 +279,13 @@ module tb_seq;
     end
   endtask
 
+  // Accepted header length carried by the last record
+  task automatic expect_length(input bit accepted, input int length, input string where);
+    if (last_close.accepted != accepted || (accepted && last_close.length != SymCountWidth'(length)))
+      fail($sformatf("%s: record accepted %0d length %0d, expected %0d and %0d", where,
+                     last_close.accepted, last_close.length, accepted, length));
+  endtask
+
   task automatic expect_no_close(input string where);
     if (closes.size() != 0) begin
       fail($sformatf(
@@ -427,6 +434,7 @@ module tb_seq;
     if (restores != restores_before + 1) fail("no gain restore at the last window");
     for (int symbol = 2; symbol < 5; symbol++) symbol_done(pkt, symbol);
     expect_close(pkt, CauseEnd, "normal end");
+    expect_length(1'b1, 5, "normal end");
     if (last_close.meas.coarse_freq != 32'h1234_5678 ||
         last_close.meas.fine_freq != 32'hFFFF_F000 ||
         last_close.meas.noise != 32'h0000_0777 ||
@@ -726,7 +734,9 @@ module tb_seq;
     take_packet(7);
     `PULSE(cfg_seq_host_abort)
     expect_close(first, CauseHostAbort, "older packet first");
+    expect_length(1'b1, 4, "older packet first");
     expect_close(second, CauseHostAbort, "then the front packet");
+    expect_length(1'b0, 0, "then the front packet");
     expect_return("host abort of two packets");
     settle_restore();
 
@@ -745,8 +755,26 @@ module tb_seq;
     eq_seq_symbol_done = 1'b0;
     cfg_seq_host_abort = 1'b0;
     expect_close(first, CauseEnd, "end with a host abort");
+    expect_length(1'b1, 3, "end with a host abort");
     wait_cycles(4);
     expect_no_close("second record for the same packet");
+
+    // The last symbol was issued before the abort, and its done comes after the record. The record
+    // keeps the abort cause with the accepted length, and the egress gives the end record.
+    $display("abort before the done of the last symbol: one record with the accepted length");
+    packet_to_header(first);
+    header(1'b1, 3, first);
+    window_done(3);
+    @(negedge clk);
+    settle_restore();
+    `PULSE(cfg_seq_host_abort)
+    expect_close(first, CauseHostAbort, "abort before the last done");
+    expect_length(1'b1, 3, "abort before the last done");
+    expect_return("abort before the last done");
+    symbol_done(first, 2);
+    wait_cycles(4);
+    expect_no_close("symbol done after the record");
+    expect_state(StListen, "symbol done after the record");
 
     $display("host abort of a finishing packet in listen");
     packet_to_header(first);
