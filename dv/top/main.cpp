@@ -1231,6 +1231,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_dc.h"
 #include "tests_acq.h"
 #include "tests_cov.h"
+#include "tests_abort.h"
 
 }  // namespace
 
@@ -1299,6 +1300,7 @@ int main(int argc, char** argv) {
   if (test == "acq_cp4_256_30db") return test_acq_spread(seed, 256, 64, 30.0, 6, 6);
   if (test == "acq_overrun_128_0db") return test_acq_overrun(seed);
   if (test == "acq_false_crossing_128") return test_acq_false_crossing(seed);
+  if (test == "abort_sweep") return test_abort_sweep(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }
