@@ -100,7 +100,8 @@ A closed record is queued when both of these hold:
 
 A record whose packet has an accepted length and as many symbols as that length is queued with cause End,
 whatever cause it was closed with. The symbol count is final by then, so this gives the end record to a packet
-whose last symbol had its last tone issued before an abort closed it, as the interface specification requires.
+whose last symbol had its last tone issued before an abort closed it (interface specification, section Where
+requests meet).
 
 When a record is queued, ``egr_cfg_record_valid`` pulses with the record and its counts, and the record takes its
 place in the output stream behind every tone received up to that cycle. It leaves as six beats with the packet

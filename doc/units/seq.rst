@@ -121,7 +121,7 @@ Every record carries the accepted length L, or no length if no result was accept
 after the last tone of symbol L − 1 was issued and before its ``eq_seq_symbol_done``, which follows the tone out of
 the equalizer pipeline. The sequencer then closes the packet with the abort cause and ignores the late done. The
 equalizer completes that symbol, and the egress turns the record into an END record because the packet has L
-symbols (see the egress document, section Closing records).
+symbols (see the Egress document, section Closing records).
 
 The header timeout counts cycles from the ``eq_seq_symbol_done`` of symbol H − 1 and fires after HDR_TIMEOUT
 cycles (zero disables it). An ``fft_seq_overrun`` that arrives while the result of the front packet is pending
@@ -303,26 +303,26 @@ arrive, stale and foreign header results, header-only packets (result after extr
 in capture, the window drain by count and a trigger taken during it, before the last header symbol and in the same
 cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the last symbol
 and one before its done (one record with the accepted length, the late done ignored), the accepted length on
-records, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed candidate, promotion of a
-candidate after a failed front packet, gain restore, trigger refusal (TRACK before the header windows and after the
-result, no free slot, gain busy), the coarse sources (the detector's estimate of the take, fine-timing refreshes in
-ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and soft reset from TRACK and from
-DISABLED. The take in TRACK is covered with every result of the waiting packet (END before and after its last header
-symbol, PREEMPTED, HEADER_ERROR, BAD_LENGTH, HEADER_TIMEOUT), a newer packet aborted first, the close of the waiting
-packet at the newer packet's LTS2 followed by a take over that packet, a take allowed while an older packet with an
-accepted result finishes its header symbols, host abort and soft reset with a packet waiting. Two cases cover the
-buffers of a waiting packet. In the first, windows H and H + 1 are captured before the take and the decoder answers
-after the newer packet's circular capture start. The bench checks that the equalizer limit of the waiting packet is
-final at H from the cycle after the take, that no FFT drop is sent for it and that symbol H − 1 alone does not end
-it. In the second, HDR_TIMEOUT is 0 and the waiting packet's result is lost or sent with another packet number. It
-stays open while the newer packet trains and is closed with HEADER_TIMEOUT at that packet's LTS2, or at once when
-the newer packet is not confirmed. A random phase on the runner's fixed seed then sends 400 packets down random
-paths (abort in any front state by any cause that can arrive there, a header result in TRACK that ends the packet,
-aborts it or is stale, or a take in TRACK followed by a random result for the waiting packet or the newer packet's
-LTS2), and checks each record's cause against the injected event. Every record is also checked for its coarse word
-(the last value loaded), its window start (from the bench's own sample count) and its FFT and equalizer abort
-pulses. The run passes with 494 packets, each closed once, 20 of them taken in TRACK, and every cause produced at
-least 3 times.
+records, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed candidate,
+promotion of a candidate after a failed front packet, gain restore, trigger refusal (TRACK before the header windows
+and after the result, no free slot, gain busy), the coarse sources (the detector's estimate of the take, fine-timing
+refreshes in ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and soft reset from
+TRACK and from DISABLED. The take in TRACK is covered with every result of the waiting packet (END before and after
+its last header symbol, PREEMPTED, HEADER_ERROR, BAD_LENGTH, HEADER_TIMEOUT), a newer packet aborted first, the
+close of the waiting packet at the newer packet's LTS2 followed by a take over that packet, a take allowed while an
+older packet with an accepted result finishes its header symbols, host abort and soft reset with a packet waiting.
+Two cases cover the buffers of a waiting packet. In the first, windows H and H + 1 are captured before the take and
+the decoder answers after the newer packet's circular capture start. The bench checks that the equalizer limit of
+the waiting packet is final at H from the cycle after the take, that no FFT drop is sent for it and that symbol
+H − 1 alone does not end it. In the second, HDR_TIMEOUT is 0 and the waiting packet's result is lost or sent with
+another packet number. It stays open while the newer packet trains and is closed with HEADER_TIMEOUT at that
+packet's LTS2, or at once when the newer packet is not confirmed. A random phase on the runner's fixed seed then
+sends 400 packets down random paths (abort in any front state by any cause that can arrive there, a header result in
+TRACK that ends the packet, aborts it or is stale, or a take in TRACK followed by a random result for the waiting
+packet or the newer packet's LTS2), and checks each record's cause against the injected event. Every record is also
+checked for its coarse word (the last value loaded), its window start (from the bench's own sample count) and its
+FFT and equalizer abort pulses. The run passes with 494 packets, each closed once, 20 of them taken in TRACK, and
+every cause produced at least 3 times.
 
 ``make test-cfg`` is a C++ testbench that takes every offset, field mask and reset value from
 ``sw/mgo_ofdmrx_regs.h``. It checks reset values, an access started in reset and one in the first cycle after
