@@ -69,15 +69,15 @@ and the array and the read register are not, because a word is always written be
    * - Figure
      - Value
    * - Cells, macros not counted
-     - 5,558
+     - 5,927
    * - Flops
-     - 1,153
+     - 1,238
    * - Macros (``RM_IHPSG13_2P_64x32_c2``, 702.83 x 74.87 um each)
      - 2
    * - Area of cells and macros
-     - 207,415 um\ :sup:`2`
+     - 214,589 um\ :sup:`2`
    * - Worst setup slack at 12.5 ns, slow corner
-     - 4.18 ns
+     - 4.42 ns
 
 The slowest path of the unit starts at the macro output, which is valid 5.2 to 5.5 ns after the clock at the
 slow corner, and runs through the packet compare and the pop to the macro's enable.
