@@ -334,8 +334,10 @@ reset).
 
 A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous
 packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
-end of the newer packet returns the gain of both. A soft reset restores the gain before the datapath enters
-reset, and ``rst_n`` does not (see Reset).
+end of the newer packet returns the gain of both. While the sum S is not zero, the detector shifts its input by
+QUANT_SHIFT + ⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_SHIFT, so the noise under a held step,
+for example during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. A soft reset
+restores the gain before the datapath enters reset, and ``rst_n`` does not (see Reset).
 
 DC offset
 ---------
@@ -351,8 +353,12 @@ data tones are 70 % of N. With AGC_CFG.DC_GAIN set, the estimate is scaled by
 requested one leaves a residual (see the Ingress document, section DC removal).
 
 A new estimate needs 1,024 + L + W + K + 1 quiet input samples after a packet's front end closes, and
-512 + L + W + K + 1 after reset or enable. The detector's DC filter settles on the first sample after reset and
-keeps its value while the receiver is disabled, so a DC offset that moves by 8·2^QUANT_SHIFT or more in a part
+512 + L + W + K + 1 after reset or enable. A DC offset that changes while the receiver listens, or during a
+packet, normally causes up to two false detections, one on the decaying offset and one after the detector's DC
+filter is reloaded with the estimate from before the change (see the Detector document, section Algorithm).
+After them the filter holds the new offset, and a new estimate follows after the same number of quiet samples.
+Packets before it use the estimate from before the change. The detector's DC filter settles on the first sample
+after reset and keeps its value while the receiver is disabled, so a DC offset that moves by 8·2^QUANT_SHIFT or more in a part
 while the receiver is disabled keeps the first blocks after the enable loud until the filter has followed it. A packet that comes sooner after a
 packet uses the last trusted estimate from before. A packet that triggers before the first estimate after reset
 or enable uses a block that may hold a few of its preamble samples or, when no usable block exists, the

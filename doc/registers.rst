@@ -389,7 +389,9 @@ with 1.0 = 256, and UQ1.7 one with 1.0 = 128.
      - 9
      - Right shift (with rounding) applied to DC-free samples before the detector keeps 4 bits per part
        (saturated to ±7). Choose it so that the noise floor in listen is 1 to 2 LSB after the shift, which is
-       2^QUANT_SHIFT to 2^(QUANT_SHIFT+1) LSB rms at the input
+       2^QUANT_SHIFT to 2^(QUANT_SHIFT+1) LSB rms at the input. While accepted gain steps sum to S dB, the
+       detector uses QUANT_SHIFT + ⌊S/6.02⌋ (at least 0), which keeps the noise at 1 to 4 LSB after the shift
+       unless the held attenuation brings the raw noise below 1 LSB
 
 .. list-table:: DET_THRESH (0x018)
    :header-rows: 1

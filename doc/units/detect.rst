@@ -46,20 +46,50 @@ guard flag and the loud test of the packet DC estimate below.
   the settle count counting the sample as usual). The blocker thus leaves the packet with the estimate of listen
   from before it, which also undoes the effect of a gain step on a DC that enters ahead of the gain, because the
   restore returns to the gain of listen before the front end closes. When the take hands over the blocker's own
-  estimate, which holds part of the preamble, nothing is loaded. If the DC offset itself changes during a
-  packet, the reload brings back the old value, and the plain filter then follows the change after the guard.
+  estimate, which holds part of the preamble, nothing is loaded.
+* *Fresh reload.* If the DC offset has changed since the block was taken, a reload from it puts the change back
+  into y as a step, and the metric can trigger on that step again and again before a new block is stored. Every
+  reload therefore opens a *reload window*, which closes at the quiet sample at which min(2D, 512) quiet
+  samples (D below) have followed the last busy sample or clear. While the window is open, the quiet sample at
+  which M = 2\ :sup:`⌊log2 L⌋` quiet samples have followed the last busy sample or clear stores the *fresh
+  mean* f = ⌊(Σx + M/2)/M⌋ per part of those M raw samples. A take made while the window is open and a fresh
+  mean is stored loads f at its reload in place of the block mean. Every reload discards the fresh mean. The
+  value handed to the ingress does not change.
+
+  A reload step reaches the metric no earlier than L + 1 samples after the reload, so a take sooner than M
+  quiet samples after it was not caused by it and reloads the block mean. A strong step fills the correlation
+  window L + W samples after the reload and triggers within D + 1 quiet samples. A weak one holds the metric
+  near the threshold, where noise can break the run of K, so the window spans two such times. A DC change while
+  the receiver listens therefore normally costs one false detection on the residue of the plain filter and one
+  on the reload step, after which d holds the fresh mean. A trigger later than the window loads the block mean
+  once more. The fresh mean can hold the tail of the previous packet, so a packet that triggers inside the
+  window can be followed by a false detection.
 
 A loud step never carries the rounded d past x, so d stays within its 32 bits. The settle count and d are kept
 by a clear and while the receiver is disabled. A DC offset that moves while the receiver is disabled is therefore
 removed by the plain filter after the enable, and the metric can trigger on it as it decays. Set CTRL.SOFT_RESET
 after such a change, for example a retune, so that the blocker settles again from the first sample.
 
-**Quantizer.** Each part of y is shifted right by QUANT_SHIFT (DET_CFG) with rounding. If either part then
+**Quantizer.** Each part of y is shifted right by q with rounding. If either part then
 exceeds ±7, the sample is shifted further by the smallest number of whole bits at which both parts fit, instead of
 clipping each part, so a loud sample keeps its angle and the coarse frequency is not pulled towards multiples of a
 quarter turn. Choose QUANT_SHIFT so that the listen noise floor is 1 to 2 LSB after the shift.
 
-The shift s used is the smallest s ≥ QUANT_SHIFT at which both rounded parts lie within ±7. For s ≥ 1 that holds
+The shift q follows the gain of the front end. With S the sum of the gain steps accepted since the gain of listen
+(``ing_det_gain_sum``, the sum that the restore returns to zero),
+
+.. math::
+
+   q = \min\left(15, \max\left(0,\ \text{QUANT\_SHIFT} + k(S)\right)\right), \qquad
+   k(S) = \left\lfloor S / (20 \log_{10} 2) \right\rfloor
+
+so the noise after the shift stays 1 to 4 LSB when a step is held, for example while a packet waits for its
+header result and a trigger is taken. In listen S = 0 and q = QUANT_SHIFT. k(S) is a constant table over
+S = −31 to 31. It is −1 for S = −1 to −6, −2 for −7 to −12 and so on down to −6 for −31, and 0 for S = 0 to 6,
+1 for 7 to 12 and so on up to 5 for 31. q is registered, so a change of S or DET_CFG reaches the quantizer in the
+next cycle. The loud test and the loud step keep QUANT_SHIFT, because they refer to the gain of listen.
+
+The shift s used is the smallest s ≥ q at which both rounded parts lie within ±7. For s ≥ 1 that holds
 exactly when −15·2\ :sup:`s−1` ≤ y < 15·2\ :sup:`s−1` for both parts, and for s = 0 when −7 ≤ y ≤ 7. The
 hardware forms a = y for y ≥ 0 and a = −y − 1 otherwise, takes the larger a of the two parts as m, and finds the
 leading one of m at bit p. The smallest fitting s ≥ 1 is then p − 2, plus one when bits p to p − 3 of m are all
@@ -262,6 +292,9 @@ Ports
    * - ``seq_x_front_en``
      - in
      - Front-end gate enable of the sequencer, marks samples of a packet as busy
+   * - ``ing_det_gain_sum``
+     - in
+     - Sum of the gain steps accepted since the gain of listen, sets the quantizer shift
    * - ``det_seq_trigger``
      - out
      - Trigger level
@@ -275,7 +308,7 @@ Ports
 Flops and listen power
 ----------------------
 
-The detector holds 2,844 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
+The detector holds 2,883 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
 
 .. list-table::
    :header-rows: 1
@@ -333,8 +366,16 @@ The detector holds 2,844 flop bits. A flop bit counts as enabled in every cycle 
      - 64
      - 1 in 512 samples
      - 0
+   * - Reload window, fresh mean and its flags
+     - 35
+     - 0 in listen
+     - 0
+   * - Quantizer shift under a held gain
+     - 4
+     - 0 in listen
+     - 0
    * - Total
-     - 2,844
+     - 2,883
      -
      - 155
 

@@ -87,7 +87,8 @@ and then becomes idle. ``ing_seq_gain_busy`` is high from the request until the 
 **Restore.** ``seq_ing_restore`` ends the packet for the AGC. If the sum S of accepted steps is not zero, the
 ingress requests one step of −S once it is idle and holds ``ing_seq_gain_busy`` high until that step has
 settled. S counts every accepted step, the restore included, so it is zero again afterwards and carries over if a
-packet starts without a restore. No level step is requested between the restore and the next start.
+packet starts without a restore. S leaves on ``ing_det_gain_sum``, from which the detector sets its quantizer
+shift. No level step is requested between the restore and the next start.
 
 Clocking rules
 --------------
@@ -132,6 +133,9 @@ Ports
    * - ``ing_seq_gain_busy``
      - out
      - A gain step is requested or settling
+   * - ``ing_det_gain_sum``
+     - out
+     - Sum S of the accepted gain steps, to the detector's quantizer
    * - ``ing_derot_sample_valid``, ``ing_derot_sample``
      - out
      - DC-free sample to the derotator
