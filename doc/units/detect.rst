@@ -52,9 +52,10 @@ guard flag and the loud test of the packet DC estimate below.
   reload therefore opens a *reload window*, which closes at the quiet sample at which min(2D, 512) quiet
   samples (D below) have followed the last busy sample or clear. While the window is open, the quiet sample at
   which M = 2\ :sup:`⌊log2 L⌋` quiet samples have followed the last busy sample or clear stores the *fresh
-  mean* f = ⌊(Σx + M/2)/M⌋ per part of those M raw samples. A take made while the window is open and a fresh
-  mean is stored loads f at its reload in place of the block mean. Every reload discards the fresh mean. The
-  value handed to the ingress does not change.
+  mean* f = ⌊(Σx + M/2)/M⌋ per part of those M raw samples, unless in either part the sums of the first and
+  the second M/2 of them differ by 2\ :sup:`QUANT_SHIFT`·M or more (their means by twice the top of the listen
+  noise range). A take made while the window is open and a fresh mean is stored loads f at its reload in place
+  of the block mean. Every reload discards the fresh mean. The value handed to the ingress does not change.
 
   A reload step reaches the metric no earlier than L + 1 samples after the reload, so a take sooner than M
   quiet samples after it was not caused by it and reloads the block mean. A strong step fills the correlation
@@ -62,8 +63,8 @@ guard flag and the loud test of the packet DC estimate below.
   near the threshold, where noise can break the run of K, so the window spans two such times. A DC change while
   the receiver listens therefore normally costs one false detection on the residue of the plain filter and one
   on the reload step, after which d holds the fresh mean. A trigger later than the window loads the block mean
-  once more. The fresh mean can hold the tail of the previous packet, so a packet that triggers inside the
-  window can be followed by a false detection.
+  once more. A changed offset gives both halves the same mean within the noise, while the tail of the previous
+  packet or the start of the next preamble falls mostly into one half, and such a fresh mean is not stored.
 
 A loud step never carries the rounded d past x, so d stays within its 32 bits. The settle count and d are kept
 by a clear and while the receiver is disabled. A DC offset that moves while the receiver is disabled is therefore
@@ -308,7 +309,7 @@ Ports
 Flops and listen power
 ----------------------
 
-The detector holds 2,883 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
+The detector holds 2,927 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
 
 .. list-table::
    :header-rows: 1
@@ -366,8 +367,8 @@ The detector holds 2,883 flop bits. A flop bit counts as enabled in every cycle 
      - 64
      - 1 in 512 samples
      - 0
-   * - Reload window, fresh mean and its flags
-     - 35
+   * - Reload window, fresh mean, half sums and flags
+     - 79
      - 0 in listen
      - 0
    * - Quantizer shift under a held gain
@@ -375,7 +376,7 @@ The detector holds 2,883 flop bits. A flop bit counts as enabled in every cycle 
      - 0 in listen
      - 0
    * - Total
-     - 2,883
+     - 2,927
      -
      - 155
 
