@@ -9,7 +9,8 @@ equalizer and channel estimator 34 to 38, and the smaller detector and derotator
 trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
 packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
 macros 55 to 62, the detector's DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking
-69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78. Each row gives
+69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78, and the mend of a DC
+step in listen and of a gain held through a header wait, before its RTL, findings 79 and 80. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -583,3 +584,29 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - ``mgo_reset_sync`` takes ``test_en``. It then drives its output from ``rst_n`` and masks the soft-reset
        request.
      - ``reset_sync``, ``scan_reset``
+   * - 79
+     - A trigger on noise in a header wait after an attenuating step (packet A 10 dB above the AGC target,
+       −10 dB held, QUANT_SHIFT 5, DC_SHIFT 6) was blamed on the quantizer shift alone. The loud steps of A's
+       data leave the DC filter 0.2 to 3.7·2\ :sup:`QUANT_SHIFT` per part away from the DC at A's end, and
+       a take in TRACK keeps the front end open, so no reload follows. The plain filter decays that offset and
+       the metric triggers on it 62 to 78 samples after A in 9 of 16 seeds of a blocker and metric model, and
+       in 11 of 16 with the planned shift, which cannot remove an offset because the metric does not depend
+       on scale.
+     - high
+     - The DC filter holds the DC that the ingress removes for as long as the packet waits for its header
+       result. In the same model no wait triggers (0 of 16), and a packet B 4 to 188 samples after A triggers
+       56 to 68 samples after its own start. The quantizer shift that follows the held gain stays for its own
+       reason: quantized white noise of 0.35, 0.3 and 0.25 LSB after the shift triggers 3, 32 and 528 times per
+       10\ :sup:`6` samples against 0 from 0.44 LSB up, and a held step of −9 dB already brings a noise floor
+       of 1 LSB to 0.35 LSB.
+     - ``agc_held_wait``, ``detect_hdr_wait``
+   * - 80
+     - The halves check stores a fresh mean that is off by up to 1·2\ :sup:`QUANT_SHIFT` per part, when the
+       contamination falls into one half. With that error on both parts and listen noise of 1 LSB after the
+       shift the plateau metric is 0.25, at the reset threshold, which can cost one more false detection after a
+       close pair of packets.
+     - low
+     - None. Halving the limit would reject a clean fresh mean in about 29 % of windows at a listen noise of
+       2 LSB after the shift (the half means then differ by 0.71 LSB rms per part), and each rejection costs a
+       false detection after a DC change.
+     - Accepted, no test

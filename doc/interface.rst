@@ -336,7 +336,10 @@ A packet that starts without the end of the previous one, a preemption or a trig
 packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
 end of the newer packet returns the gain of both. While the sum S is not zero, the detector shifts its input by
 QUANT_SHIFT + ⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_SHIFT, so the noise under a held step,
-for example during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. A soft reset
+for example during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. During a header
+wait the detector's DC filter also holds the DC that the ingress removes, scaled by the held steps when
+AGC_CFG.DC_GAIN is set, because the front end stays open when a trigger is taken in TRACK and the filter is not
+reloaded after the waiting packet. A soft reset
 restores the gain before the datapath enters reset, and ``rst_n`` does not (see Reset).
 
 DC offset

@@ -65,6 +65,14 @@ guard flag and the loud test of the packet DC estimate below.
   on the reload step, after which d holds the fresh mean. A trigger later than the window loads the block mean
   once more. A changed offset gives both halves the same mean within the noise, while the tail of the previous
   packet or the start of the next preamble falls mostly into one half, and such a fresh mean is not stored.
+* *Header wait.* While the front packet waits for its header result (``seq_det_hdr_wait``), every sample sets
+  d = 2\ :sup:`16`·e in place of its step, with e the DC estimate that the ingress removes at that moment
+  (``ing_det_removed_dc``, the packet's estimate scaled by the accepted gain steps when AGC_CFG.DC_GAIN is set).
+  A trigger in this state is taken in TRACK, which keeps the front end open, so no quiet sample and no reload
+  come after the packet. Without the hold, the loud steps of the packet's data would leave d up to a few
+  2\ :sup:`QUANT_SHIFT` away from the DC, and the plain filter would decay that offset in view of the metric,
+  which triggers on it about L + W + K samples after the packet. The hold ends with the wait, so a packet taken
+  meanwhile starts its loud steps from e.
 
 A loud step never carries the rounded d past x, so d stays within its 32 bits. The settle count and d are kept
 by a clear and while the receiver is disabled. A DC offset that moves while the receiver is disabled is therefore
@@ -296,6 +304,12 @@ Ports
    * - ``ing_det_gain_sum``
      - in
      - Sum of the gain steps accepted since the gain of listen, sets the quantizer shift
+   * - ``ing_det_removed_dc``
+     - in
+     - DC estimate that the ingress removes, held in d during a header wait
+   * - ``seq_det_hdr_wait``
+     - in
+     - The front packet waits for its header result
    * - ``det_seq_trigger``
      - out
      - Trigger level

@@ -38,7 +38,9 @@ y = sat\ :sub:`16`\ (x − D) per part, which leaves on ``ing_derot_sample`` wit
 the cycle after every gain handshake, so a step changes D for the samples strobed from the second cycle after its
 handshake. The front end applies the step later than that, and AGC_TIME.SETTLE covers the samples in between.
 ``rst_n`` sets D to zero. A sample strobed in the cycle of ``seq_ing_start`` is not passed on, and the start cycle
-masks both output strobes, so that a strobe left in the pipeline when the gate closed cannot reappear.
+masks both output strobes, so that a strobe left in the pipeline when the gate closed cannot reappear. D also
+leaves on ``ing_det_removed_dc``, from which the detector's DC filter is held while a packet waits for its
+header result.
 
 Set DC_GAIN when the DC offset enters ahead of the stepped gain (LO leakage into the mixer, for example), so that it
 scales with every step, and clear it when the offset is added after that gain (an ADC offset). The rounding of c
@@ -136,6 +138,9 @@ Ports
    * - ``ing_det_gain_sum``
      - out
      - Sum S of the accepted gain steps, to the detector's quantizer
+   * - ``ing_det_removed_dc``
+     - out
+     - DC estimate being removed, to the detector's DC filter during a header wait
    * - ``ing_derot_sample_valid``, ``ing_derot_sample``
      - out
      - DC-free sample to the derotator
