@@ -2,6 +2,7 @@ rtl/chk/mgo_cfg_chk.sv
 rtl/chk/mgo_chanest_chk.sv
 rtl/chk/mgo_derot_chk.sv
 rtl/chk/mgo_detect_chk.sv
+rtl/chk/mgo_detect_dc_chk.sv
 rtl/chk/mgo_egress_chk.sv
 rtl/chk/mgo_eq_chk.sv
 rtl/chk/mgo_fft_chk.sv

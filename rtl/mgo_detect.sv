@@ -3,19 +3,22 @@
 module mgo_detect
   import mgo_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  logic     test_en,
-    input  det_cfg_t cfg_det,
-    input  logic     ing_det_sample_valid,
-    input  cplx16_t  ing_det_sample,
-    input  logic     seq_det_clear,
-    input  logic     seq_det_take,
-    input  logic     seq_x_front_en,
-    output logic     det_seq_trigger,
-    output cplx16_t  det_ing_dc,
-    output logic     det_x_coarse_valid,
-    output freq_t    det_x_coarse_freq
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           test_en,
+    input  det_cfg_t                       cfg_det,
+    input  logic                           ing_det_sample_valid,
+    input  cplx16_t                        ing_det_sample,
+    input  logic                           seq_det_clear,
+    input  logic                           seq_det_take,
+    input  logic                           seq_x_front_en,
+    input  logic                           seq_det_hdr_wait,
+    input  logic signed [StepSumWidth-1:0] ing_det_gain_sum,
+    input  cplx16_t                        ing_det_removed_dc,
+    output logic                           det_seq_trigger,
+    output cplx16_t                        det_ing_dc,
+    output logic                           det_x_coarse_valid,
+    output freq_t                          det_x_coarse_freq
 );
 
   // Reduced-precision samples keep four bits per part after a programmable shift
@@ -177,6 +180,9 @@ module mgo_detect
   logic block_busy;
   logic block_guard;
   logic block_reload;
+  logic block_reload_fresh;
+  cplx16_t block_fresh;
+  cplx16_t reload_dc;
 
   assign loud_re = part_loud(remove_dc(ing_det_sample.re, dc_re_q), cfg_det.quant_shift);
   assign loud_im = part_loud(remove_dc(ing_det_sample.im, dc_im_q), cfg_det.quant_shift);
@@ -246,8 +252,15 @@ module mgo_detect
 
     // Restore the estimate of listen after a packet, which also undoes a gain step ahead of the DC
     if (block_reload) begin
-      dc_step_re = (dc_t'(det_ing_dc.re) <<< DcFracWidth) - dc_re_q;
-      dc_step_im = (dc_t'(det_ing_dc.im) <<< DcFracWidth) - dc_im_q;
+      dc_step_re = (dc_t'(reload_dc.re) <<< DcFracWidth) - dc_re_q;
+      dc_step_im = (dc_t'(reload_dc.im) <<< DcFracWidth) - dc_im_q;
+    end
+
+    // Hold the DC that the ingress removes while a packet waits for its header result. The front end
+    // stays open for a take in TRACK, so the loud steps of the packet's data are never reloaded away.
+    if (seq_det_hdr_wait) begin
+      dc_step_re = (dc_t'(ing_det_removed_dc.re) <<< DcFracWidth) - dc_re_q;
+      dc_step_im = (dc_t'(ing_det_removed_dc.im) <<< DcFracWidth) - dc_im_q;
     end
   end
 
@@ -272,6 +285,7 @@ module mgo_detect
 
   logic block_loud;
   logic [DcBlockLog2:0] block_age_limit;
+  logic [1:0] fresh_shift;
   logic block_dc_valid;
   cplx16_t block_dc;
 
@@ -279,6 +293,11 @@ module mgo_detect
   assign block_loud = loud_re || loud_im;
   assign block_age_limit = (DcBlockLog2 + 1)'(lag) + (DcBlockLog2 + 1)'(window) +
       (DcBlockLog2 + 1)'(hold_count) + 1'b1;
+
+  // Fresh mean over the largest power of two not above the lag
+  assign fresh_shift = lag >= fill_t'(128) ? 2'd3 : lag >= fill_t'(64) ? 2'd2 :
+      lag >= fill_t'(32) ? 2'd1 : 2'd0;
+  assign reload_dc = block_reload_fresh ? block_fresh : det_ing_dc;
 
   mgo_detect_dc #(
       .BlockLog2(DcBlockLog2)
@@ -293,11 +312,63 @@ module mgo_detect
       .busy          (block_busy),
       .take          (seq_det_take),
       .age_limit     (block_age_limit),
+      .fresh_shift   (fresh_shift),
+      .quant_shift   (cfg_det.quant_shift),
       .guard         (block_guard),
       .reload        (block_reload),
+      .reload_fresh  (block_reload_fresh),
+      .fresh         (block_fresh),
       .estimate_valid(block_dc_valid),
       .estimate      (block_dc)
   );
+
+  // Follow the gain held since listen with whole bits of shift, so that the noise stays in range
+  localparam int StepSumMax = (1 << (GainStepWidth - 1)) - 1;
+  localparam int ShiftSumWidth = 6;
+
+  typedef logic signed [ShiftSumWidth-1:0] shift_sum_t;
+
+  // Whole bits of a gain step, the floor of S / 6.0206 over the sum's range
+  function automatic shift_sum_t gain_bits(int step);
+    if (step > 0) begin
+      return shift_sum_t'((step - 1) / 6);
+    end else if (step < 0) begin
+      return -shift_sum_t'((-step - 1) / 6 + 1);
+    end
+    return '0;
+  endfunction
+
+  shift_sum_t gain_bits_table[2*StepSumMax+1];
+
+  for (genvar index = 0; index <= 2 * StepSumMax; index++) begin : g_gain_bits
+    assign gain_bits_table[index] = gain_bits(index - StepSumMax);
+  end
+
+  logic [3:0] quant_shift_q;
+  logic [3:0] quant_shift_target;
+  shift_sum_t shift_sum;
+  logic [$clog2(2*StepSumMax+1)-1:0] gain_index;
+  logic shift_clk;
+
+  assign gain_index = ($clog2(2 * StepSumMax + 1))'(ing_det_gain_sum + StepSumWidth'(StepSumMax));
+  assign shift_sum = shift_sum_t'(cfg_det.quant_shift) + gain_bits_table[gain_index];
+  assign quant_shift_target = shift_sum < 0 ? 4'd0 : shift_sum > shift_sum_t'(15) ? 4'd15 :
+      shift_sum[3:0];
+
+  mgo_clock_gate u_shift_gate (
+      .clk    (clk),
+      .en     (quant_shift_target != quant_shift_q),
+      .test_en(test_en),
+      .gclk   (shift_clk)
+  );
+
+  always_ff @(posedge shift_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quant_shift_q <= '0;
+    end else if (quant_shift_target != quant_shift_q) begin
+      quant_shift_q <= quant_shift_target;
+    end
+  end
 
   // Update the DC estimate and quantize
   qsample_t quant_q2;
@@ -365,7 +436,7 @@ module mgo_detect
     if (fits_unshifted(dcfree_re_q1) && fits_unshifted(dcfree_im_q1)) begin
       fit_shift = '0;
     end
-    quant_shift_d = fit_shift > cfg_det.quant_shift ? fit_shift : cfg_det.quant_shift;
+    quant_shift_d = fit_shift > quant_shift_q ? fit_shift : quant_shift_q;
   end
 
   always_ff @(posedge quant_clk or negedge rst_n) begin

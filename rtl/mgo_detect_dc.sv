@@ -15,8 +15,12 @@ module mgo_detect_dc
     input  logic                  busy,
     input  logic                  take,
     input  logic    [BlockLog2:0] age_limit,
+    input  logic    [        1:0] fresh_shift,
+    input  logic    [        3:0] quant_shift,
     output logic                  guard,
     output logic                  reload,
+    output logic                  reload_fresh,
+    output cplx16_t               fresh,
     output logic                  estimate_valid,
     output cplx16_t               estimate
 );
@@ -125,22 +129,49 @@ module mgo_detect_dc
 
   // Reload the blocker from a block estimate at the first quiet sample after a take. The blocker's own
   // estimate, handed over when no block exists, holds part of the preamble and is not loaded back.
+  logic window_open_q;
+  logic fresh_valid_q;
+  logic reload_fresh_q;
+  logic fresh_ready;
+
+  assign fresh_ready = window_open_q && fresh_valid_q;
+
   always_ff @(posedge block_clk or negedge rst_n) begin
     if (!rst_n) begin
       reload_q <= 1'b0;
     end else if (take) begin
-      reload_q <= estimate_valid;
+      reload_q <= estimate_valid || fresh_ready;
     end else if (quiet) begin
       reload_q <= 1'b0;
     end
   end
 
-  assign guard = guard_q;
+  assign guard  = guard_q;
   assign reload = quiet && reload_q;
 
+  // Pick the reload source at the take, so that a later fresh mean cannot change it
+  logic take_clk;
+
+  mgo_clock_gate u_take_gate (
+      .clk    (clk),
+      .en     (take),
+      .test_en(test_en),
+      .gclk   (take_clk)
+  );
+
+  always_ff @(posedge take_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_fresh_q <= 1'b0;
+    end else if (take) begin
+      reload_fresh_q <= fresh_ready;
+    end
+  end
+
+  assign reload_fresh = reload_fresh_q;
+
   // Sum the block, starting afresh with its first sample
-  assign acc_next.re = (count_q == '0 ? '0 : acc_q.re) + acc_t'(sample.re);
-  assign acc_next.im = (count_q == '0 ? '0 : acc_q.im) + acc_t'(sample.im);
+  assign acc_next.re  = (count_q == '0 ? '0 : acc_q.re) + acc_t'(sample.re);
+  assign acc_next.im  = (count_q == '0 ? '0 : acc_q.im) + acc_t'(sample.im);
 
   always_ff @(posedge block_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,6 +180,118 @@ module mgo_detect_dc
       acc_q <= acc_next;
     end
   end
+
+  // Reload window and fresh mean
+  localparam int FreshLog2Min = 4;
+  localparam int HalfWidth = SampleWidth + FreshLog2Min + 2;
+  localparam int HalvesWidth = AccWidth + 1;
+
+  typedef logic signed [HalfWidth-1:0] half_t;
+  typedef logic signed [HalvesWidth-1:0] halves_t;
+
+  logic [2:0] fresh_log2;
+  logic [CountWidth-1:0] fresh_last;
+  logic [AgeWidth:0] window_length;
+  logic window_close;
+  logic half_latch;
+  logic fresh_latch;
+  logic fresh_ok;
+  half_t half_re_q;
+  half_t half_im_q;
+  cplx16_t fresh_q;
+  logic window_clk;
+  logic half_clk;
+  logic fresh_clk;
+
+  assign fresh_log2 = 3'(FreshLog2Min) + 3'(fresh_shift);
+  assign fresh_last = (CountWidth'(1) << fresh_log2) - 1'b1;
+  assign window_length = {age_limit, 1'b0} > (AgeWidth + 1)'(1 << BlockLog2) ?
+      (AgeWidth + 1)'(1 << BlockLog2) : {age_limit, 1'b0};
+  assign window_close = quiet && window_open_q && (AgeWidth + 1)'(age_next) >= window_length;
+  assign half_latch = quiet && window_open_q && count_q == (fresh_last >> 1);
+  assign fresh_latch = quiet && window_open_q && count_q == fresh_last;
+
+  // The two halves of a changed offset agree within the noise, a tail or preamble in one half does not
+  function automatic logic halves_agree(acc_t sum, half_t first, logic [2:0] log2,
+                                        logic [3:0] shift);
+    halves_t difference;
+    halves_t magnitude;
+    difference = halves_t'(sum) - (halves_t'(first) <<< 1);
+    magnitude  = difference < 0 ? -difference : difference;
+    return magnitude < (halves_t'(1) <<< (5'(shift) + 5'(log2)));
+  endfunction
+
+  function automatic logic signed [SampleWidth-1:0] fresh_mean(acc_t sum, logic [2:0] log2);
+    acc_t rounded;
+    rounded = sum + (acc_t'(1) <<< (log2 - 3'd1));
+    return SampleWidth'(rounded >>> log2);
+  endfunction
+
+  assign fresh_ok = halves_agree(
+      acc_next.re, half_re_q, fresh_log2, quant_shift
+  ) && halves_agree(
+      acc_next.im, half_im_q, fresh_log2, quant_shift
+  );
+
+  mgo_clock_gate u_window_gate (
+      .clk    (clk),
+      .en     (reload || window_close || fresh_latch),
+      .test_en(test_en),
+      .gclk   (window_clk)
+  );
+
+  // A reload opens the window and discards the fresh mean
+  always_ff @(posedge window_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_open_q <= 1'b0;
+      fresh_valid_q <= 1'b0;
+    end else if (reload) begin
+      window_open_q <= 1'b1;
+      fresh_valid_q <= 1'b0;
+    end else begin
+      if (window_close) begin
+        window_open_q <= 1'b0;
+      end
+      if (fresh_latch && fresh_ok) begin
+        fresh_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  mgo_clock_gate u_half_gate (
+      .clk    (clk),
+      .en     (half_latch),
+      .test_en(test_en),
+      .gclk   (half_clk)
+  );
+
+  always_ff @(posedge half_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_re_q <= '0;
+      half_im_q <= '0;
+    end else if (half_latch) begin
+      half_re_q <= HalfWidth'(acc_next.re);
+      half_im_q <= HalfWidth'(acc_next.im);
+    end
+  end
+
+  mgo_clock_gate u_fresh_gate (
+      .clk    (clk),
+      .en     (fresh_latch && fresh_ok),
+      .test_en(test_en),
+      .gclk   (fresh_clk)
+  );
+
+  always_ff @(posedge fresh_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+    end else if (fresh_latch && fresh_ok) begin
+      fresh_q.re <= fresh_mean(acc_next.re, fresh_log2);
+      fresh_q.im <= fresh_mean(acc_next.im, fresh_log2);
+    end
+  end
+
+  assign fresh = fresh_q;
 
   // Keep the rounded means of the last two stored blocks
   function automatic logic signed [SampleWidth-1:0] block_mean(acc_t sum);

@@ -16,6 +16,8 @@ module mgo_ingress
     output logic                            ing_det_sample_valid,
     output cplx16_t                         ing_det_sample,
     input  cplx16_t                         det_ing_dc,
+    output cplx16_t                         ing_det_removed_dc,
+    output logic signed [ StepSumWidth-1:0] ing_det_gain_sum,
     input  logic                            seq_ing_start,
     input  logic                            seq_ing_restore,
     output logic                            ing_seq_gain_busy,
@@ -229,6 +231,9 @@ module mgo_ingress
       dc_q.im <= scale_dc(det_ing_dc.im, dc_gain);
     end
   end
+
+  assign ing_det_removed_dc = dc_q;
+  assign ing_det_gain_sum   = step_sum;
 
   // Square the DC-free sample
   always_ff @(posedge gclk or negedge rst_n) begin

@@ -57,6 +57,9 @@ module mgo_rx_core
   pkt_id_t seq_x_front_pkt;
   logic seq_det_take;
   logic seq_det_clear;
+  logic seq_det_hdr_wait;
+  cplx16_t ing_det_removed_dc;
+  logic signed [StepSumWidth-1:0] ing_det_gain_sum;
   logic seq_ing_accept;
   logic seq_ing_start;
   logic seq_ing_restore;
@@ -270,6 +273,7 @@ module mgo_rx_core
     .det_seq_trigger         (det_seq_trigger),
     .seq_det_take            (seq_det_take),
     .seq_det_clear           (seq_det_clear),
+    .seq_det_hdr_wait        (seq_det_hdr_wait),
     .det_seq_coarse_valid    (det_x_coarse_valid),
     .det_seq_coarse_freq     (det_x_coarse_freq),
     .seq_ing_accept          (seq_ing_accept),
@@ -391,6 +395,8 @@ module mgo_rx_core
     .ing_det_sample_valid  (ing_det_sample_valid),
     .ing_det_sample        (ing_det_sample),
     .det_ing_dc            (det_ing_dc),
+    .ing_det_removed_dc    (ing_det_removed_dc),
+    .ing_det_gain_sum      (ing_det_gain_sum),
     .seq_ing_start         (seq_ing_start),
     .seq_ing_restore       (seq_ing_restore),
     .ing_seq_gain_busy     (ing_seq_gain_busy),
@@ -415,6 +421,9 @@ module mgo_rx_core
     .seq_det_clear       (seq_det_clear | cfg_x_commit),
     .seq_det_take        (seq_det_take),
     .seq_x_front_en      (seq_x_front_en),
+    .seq_det_hdr_wait    (seq_det_hdr_wait),
+    .ing_det_gain_sum    (ing_det_gain_sum),
+    .ing_det_removed_dc  (ing_det_removed_dc),
     .det_seq_trigger     (det_seq_trigger),
     .det_ing_dc          (det_ing_dc),
     .det_x_coarse_valid  (det_x_coarse_valid),

@@ -23,6 +23,7 @@ module mgo_seq
     input  logic                                                    det_seq_trigger,
     output logic                                                    seq_det_take,
     output logic                                                    seq_det_clear,
+    output logic                                                    seq_det_hdr_wait,
     input  logic                                                    det_seq_coarse_valid,
     input  freq_t                                                   det_seq_coarse_freq,
     output logic                                                    seq_ing_accept,
@@ -865,6 +866,7 @@ module mgo_seq
 
   assign seq_det_take = det_take_q;
   assign seq_det_clear = det_clear_q;
+  assign seq_det_hdr_wait = hdr_wait;
   assign seq_ing_accept = cfg_seq_enable && (state_q != StDisabled) && (state_q != StSoftRst);
   assign seq_ing_start = ing_start_q;
   assign seq_ing_restore = ing_restore_q;

@@ -3,20 +3,27 @@
 module mgo_detect_chk
   import mgo_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           ing_det_sample_valid,
-    input logic           seq_det_clear,
-    input logic           seq_det_take,
-    input logic           det_seq_trigger,
-    input logic           det_x_coarse_valid,
-    input logic           armed_q,
-    input logic    [ 8:0] fill_q,
-    input logic    [ 8:0] lag,
-    input logic    [ 8:0] window,
-    input cplx16_t        det_ing_dc,
-    input logic           block_dc_valid,
-    input logic    [15:0] settle_q
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           ing_det_sample_valid,
+    input logic                           seq_det_clear,
+    input logic                           seq_det_take,
+    input logic                           det_seq_trigger,
+    input logic                           det_x_coarse_valid,
+    input logic                           armed_q,
+    input logic        [             8:0] fill_q,
+    input logic        [             8:0] lag,
+    input logic        [             8:0] window,
+    input cplx16_t                        det_ing_dc,
+    input logic                           block_dc_valid,
+    input logic        [            15:0] settle_q,
+    input det_cfg_t                       cfg_det,
+    input logic signed [StepSumWidth-1:0] ing_det_gain_sum,
+    input logic        [             3:0] quant_shift_q,
+    input logic                           seq_det_hdr_wait,
+    input cplx16_t                        ing_det_removed_dc,
+    input logic signed [            31:0] dc_re_q,
+    input logic signed [            31:0] dc_im_q
 );
 
   localparam int CoarseLatency = 21;
@@ -114,6 +121,78 @@ module mgo_detect_chk
   a_take_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) seq_det_take |-> launch_q == '0)
   else $error("mgo_detect_chk: take within %0d cycles of the previous one", CoarseLatency);
+
+  // Quantizer shift from the held gain, floor(S / 6.0206) bits on QUANT_SHIFT within 0 to 15
+  localparam int StepSumMax = (1 << (GainStepWidth - 1)) - 1;
+
+  function automatic int expected_shift(int quant_shift, int step);
+    int shift;
+    shift = quant_shift + int'($floor(real'(step) / (20.0 * $log10(2.0))));
+    return shift < 0 ? 0 : shift > 15 ? 15 : shift;
+  endfunction
+
+  logic [3:0] shift_table[StepSumMax*2+1][16];
+
+  for (genvar step = 0; step <= 2 * StepSumMax; step++) begin : g_step
+    for (genvar shift = 0; shift < 16; shift++) begin : g_shift
+      assign shift_table[step][shift] = 4'(expected_shift(shift, step - StepSumMax));
+    end
+  end
+
+  logic       unused_cfg;
+  logic [5:0] step_index;
+  logic [3:0] shift_expected;
+  logic [3:0] shift_expected_q;
+  logic       shift_seen_q;
+
+  assign unused_cfg = ^{cfg_det};
+  assign step_index = 6'(ing_det_gain_sum + StepSumWidth'(StepSumMax));
+  assign shift_expected = shift_table[step_index][cfg_det.quant_shift];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_expected_q <= '0;
+      shift_seen_q <= 1'b0;
+    end else begin
+      shift_expected_q <= shift_expected;
+      shift_seen_q <= 1'b1;
+    end
+  end
+
+  a_quant_shift_follows_gain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_seen_q |-> quant_shift_q == shift_expected_q)
+  else $error("mgo_detect_chk: quantizer shift %0d, expected %0d", quant_shift_q, shift_expected_q);
+
+  a_gain_sum_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_det_gain_sum >= -StepSumWidth'(StepSumMax) && ing_det_gain_sum <= StepSumWidth'(StepSumMax))
+  else $error("mgo_detect_chk: gain sum %0d out of range", ing_det_gain_sum);
+
+  // A sample in a header wait leaves the DC filter at the ingress's estimate two cycles later
+  logic    hold_q1;
+  logic    hold_q2;
+  cplx16_t hold_dc_q1;
+  cplx16_t hold_dc_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q1 <= 1'b0;
+      hold_q2 <= 1'b0;
+      hold_dc_q1 <= '0;
+      hold_dc_q2 <= '0;
+    end else begin
+      hold_q1 <= ing_det_sample_valid && seq_det_hdr_wait && !seq_det_clear;
+      hold_q2 <= hold_q1;
+      hold_dc_q1 <= ing_det_removed_dc;
+      hold_dc_q2 <= hold_dc_q1;
+    end
+  end
+
+  a_hold_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_q2 |-> dc_re_q == {hold_dc_q2.re, 16'h0000} && dc_im_q == {hold_dc_q2.im, 16'h0000})
+  else $error("mgo_detect_chk: DC filter not held at the ingress estimate in a header wait");
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

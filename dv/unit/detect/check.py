@@ -25,7 +25,7 @@ def load(path):
     cfg = None
     packets, samples, trig, takes, clears, coarse, dcs = [], [], {}, [], [], [], []
     front, true_dc, bound, refused = [], [], [None], set()
-    shifts = []
+    shifts, waits, gains, removed, allow = [], [], [], [], [None]
     for line in path.read_text().splitlines():
         f = line.split()
         if not f:
@@ -52,11 +52,25 @@ def load(path):
             front.append((int(f[1]), int(f[2])))
         elif f[0] == "R":
             refused.add(int(f[1]))
+        elif f[0] == "W":
+            waits.append((int(f[1]), int(f[2])))
+        elif f[0] == "G":
+            gains.append((int(f[1]), int(f[2])))
+        elif f[0] == "E":
+            removed.append((int(f[1]), (int(f[2]), int(f[3]))))
+        elif f[0] == "ALLOW":
+            allow[0] = int(f[1])
         elif f[0] == "DCBOUND":
             bound[0] = float(f[1])
         elif f[0] == "Q":
             true_dc.append((int(f[1]), complex(float(f[2]), float(f[3]))))
-    return cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, bound[0], refused, shifts
+    extra = {"waits": waits, "gains": gains, "removed": removed, "allow": allow[0]}
+    return cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, bound[0], refused, shifts, extra
+
+
+def gain_bits(step):
+    """Whole bits of a held gain step: floor(S / (20 log10 2))."""
+    return math.floor(step / (20.0 * math.log10(2.0)))
 
 
 def loud_part(y, quant_shift):
@@ -74,10 +88,13 @@ class Blocker:
     def output(self, x):
         return [v - ((self.d[part] + (1 << (DC_FRAC - 1))) >> DC_FRAC) for part, v in enumerate(x)]
 
-    def update(self, x, y, limit, reload):
-        """One sample that reaches the blocker. limit: busy or guard; reload: packet estimate or None."""
+    def update(self, x, y, limit, reload, hold=None):
+        """One sample that reaches the blocker. limit: busy or guard; reload: packet estimate or None;
+        hold: the ingress's DC during a header wait, or None."""
         settled = self.settled or self.settle >= 1 << self.shift
-        if reload is not None:
+        if hold is not None:
+            self.d = [v << DC_FRAC for v in hold]
+        elif reload is not None:
             self.d = [v << DC_FRAC for v in reload]
         else:
             shift = self.shift if settled else self.settle.bit_length() - 1
@@ -119,7 +136,8 @@ def main():
     dump = out_dir / "detect_dump.txt"
     if not dump.exists():
         fail(f"no dump at {dump}")
-    cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, dc_bound, refused, shifts = load(dump)
+    cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, dc_bound, refused, shifts, extra = \
+        load(dump)
     if cfg is None or not samples:
         fail("dump has no configuration or samples")
     lag, window, thresh, rearm, hold, dc_shift, delay, quant_shift = cfg
@@ -184,6 +202,15 @@ def main():
     expect_dcs, choices = [], {"newest": 0, "older": 0, "untrusted": 0, "detector filter": 0}
     packet_dc, reload_pending = (0, 0), False
 
+    # Reload window and fresh mean of M quiet raw samples
+    wait_level, gain_level = Level(extra["waits"]), Level(extra["gains"])
+    removed_level = Level(extra["removed"])
+    fresh_log2 = lag.bit_length() - 1
+    fresh_length = 1 << fresh_log2
+    window_open, fresh_valid, fresh, half, reload_fresh = False, False, (0, 0), [0, 0], False
+    fresh_reloads, windows_opened, fresh_rejected = 0, 0, 0
+    wait_samples, waiting = 0, set()
+
     # Blocker estimate at a take: it includes every sample strobed two or more cycles earlier
     def iir_at_take(c, done):
         d = dc_at[done - 1] if done and strobe[done - 1] > c - 2 else tuple(blocker.d)
@@ -206,7 +233,9 @@ def main():
                 expect_dcs.append((cycle, newest, "untrusted"))
             else:
                 expect_dcs.append((cycle, iir_at_take(cycle, len(dc_at)), "detector filter"))
-            packet_dc, reload_pending = expect_dcs[-1][1], expect_dcs[-1][2] != "detector filter"
+            reload_fresh = window_open and fresh_valid
+            packet_dc = expect_dcs[-1][1]
+            reload_pending = expect_dcs[-1][2] != "detector filter" or reload_fresh
             last_take = cycle
         elif kind == "dc_shift":
             blocker.shift = payload
@@ -224,11 +253,22 @@ def main():
             busy = front_level.at(cycle) == 1 or cycle in take_set or trig_state == 1
             y = blocker.output(x)
             dc_at.append(tuple(blocker.d))
-            q[n] = quantize(y, quant_shift)
+            shift_now = min(15, max(0, quant_shift + gain_bits(gain_level.at(cycle))))
+            q[n] = quantize(y, shift_now)
             sample_loud = any(loud_part(v, quant_shift) for v in y)
             quiet = not clear and not busy
+            wait_dc = removed_level.at(cycle) if wait_level.at(cycle) else None
+            wait_samples += wait_dc is not None
+            if wait_dc is not None:
+                waiting.add(n)
+            reload_now = quiet and reload_pending
+            if reload_now:
+                reload_value = fresh if reload_fresh else packet_dc
+                fresh_reloads += reload_fresh
+                windows_opened += 1
+                window_open, fresh_valid = True, False
             if not clear:
-                blocker.update(x, y, busy or guard, packet_dc if quiet and reload_pending else None)
+                blocker.update(x, y, busy or guard, reload_value if reload_now else None, wait_dc)
             if quiet:
                 reload_pending = False
             if clear or busy:
@@ -239,6 +279,17 @@ def main():
                     newest_state = "rejected"
                 continue
             acc = [(0 if count == 0 else acc[k]) + x[k] for k in range(2)]
+            if window_open and not reload_now:
+                if count == fresh_length // 2 - 1:
+                    half = list(acc)
+                if count == fresh_length - 1:
+                    if all(abs(acc[k] - 2 * half[k]) < 1 << (quant_shift + fresh_log2) for k in range(2)):
+                        fresh = tuple((v + fresh_length // 2) >> fresh_log2 for v in acc)
+                        fresh_valid = True
+                    else:
+                        fresh_rejected += 1
+                if count + 1 >= min(2 * (lag + window_now + hold + 1), block):
+                    window_open = False
             loud = min((0 if count == 0 else loud) + sample_loud, LOUD_LIMIT)
             age = count + 1
             trusted_next = newest_state == "trusted" or (
@@ -325,6 +376,15 @@ def main():
         first = mismatches[:5]
         fail(f"trigger differs from the model at samples {first}")
 
+    # Reload sources and header waits
+    print(f"model: {windows_opened} reloads opened a window, {fresh_reloads} loaded a fresh mean, "
+          f"{fresh_rejected} fresh means rejected by the halves check")
+    if extra["waits"]:
+        in_wait = sum(1 for n in waiting if trig.get(n, 0) and not trig.get(n - 1, 0))
+        print(f"model: {wait_samples} samples in header waits, {in_wait} trigger events in them")
+        if in_wait:
+            fail(f"{in_wait} trigger events in header waits")
+
     # Hold-off after every clear
     for c, w in clears:
         first = next((n for n, t in enumerate(strobe) if t > c), None)
@@ -404,9 +464,10 @@ def main():
             fail(f"take at sample {false_takes[0]} outside every packet")
     else:
         rising = sum(1 for n in range(1, n_samples) if trig.get(n, 0) and not trig.get(n - 1, 0))
-        print(f"noise: {rising} trigger events in {n_samples} samples, largest metric "
+        allowed = extra["allow"] or 0
+        print(f"noise: {rising} trigger events in {n_samples} samples ({allowed} allowed), largest metric "
               f"{metric.max():.3f} against threshold {thresh / 65536:.3f}")
-        if rising:
+        if rising > allowed:
             fail(f"{rising} false triggers in {n_samples} noise samples")
 
     print("PASS detect")

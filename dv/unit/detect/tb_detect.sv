@@ -23,6 +23,9 @@ module tb_detect;
   logic clear = 1'b0;
   logic take = 1'b0;
   logic front_en = 1'b0;
+  logic hdr_wait = 1'b0;
+  logic signed [StepSumWidth-1:0] gain_sum = '0;
+  cplx16_t removed_dc = '0;
   logic trigger;
   cplx16_t dc;
   logic coarse_valid;
@@ -40,6 +43,9 @@ module tb_detect;
       .seq_det_clear       (clear),
       .seq_det_take        (take),
       .seq_x_front_en      (front_en),
+      .seq_det_hdr_wait    (hdr_wait),
+      .ing_det_gain_sum    (gain_sum),
+      .ing_det_removed_dc  (removed_dc),
       .det_seq_trigger     (trigger),
       .det_ing_dc          (dc),
       .det_x_coarse_valid  (coarse_valid),
@@ -349,6 +355,13 @@ module tb_detect;
   int burst_period;
   int burst_length;
   int busy_samples;
+  real step_re;
+  real step_im;
+  bit clear_always;
+  int held_gain;
+  int wait_samples;
+  int gain_at = -1;
+  real gain = 1.0;
 
   initial begin
     string mode;
@@ -378,6 +391,11 @@ module tb_detect;
     if (!$value$plusargs("burst_period=%d", burst_period)) burst_period = 700;
     if (!$value$plusargs("burst_length=%d", burst_length)) burst_length = 12;
     if (!$value$plusargs("busy=%d", busy_samples)) busy_samples = BusySamples;
+    if (!$value$plusargs("step_re=%f", step_re)) step_re = -520.0;
+    if (!$value$plusargs("step_im=%f", step_im)) step_im = 260.0;
+    clear_always = $test$plusargs("clear_always");
+    if (!$value$plusargs("held_gain=%d", held_gain)) held_gain = 0;
+    if (!$value$plusargs("wait=%d", wait_samples)) wait_samples = 0;
     if (burst_re != 0.0)
       $display(
           "detect: real bursts of %.0f, %0d samples every %0d", burst_re, burst_length, burst_period
@@ -435,7 +453,8 @@ module tb_detect;
     $fdisplay(fd, "Q 0 %.3f %.3f", dc_re * level, dc_im * level);
     if (dc_bound > 0.0) $fdisplay(fd, "DCBOUND %.3f", dc_bound);
     if (dc_step_at >= 0)
-      $fdisplay(fd, "Q %0d %.3f %.3f", dc_step_at, -520.0 * level, 260.0 * level);
+      $fdisplay(fd, "Q %0d %.3f %.3f", dc_step_at, step_re * level, step_im * level);
+    if ($value$plusargs("allow=%d", value)) $fdisplay(fd, "ALLOW %0d", value);
     $display("detect: mode %s, %0d samples, %0d packets", mode, num_samples, num_packets);
     packet_index = 0;
     new_preamble();
@@ -471,13 +490,13 @@ module tb_detect;
           sig_re += burst_re;
         end
         if (sample_count == dc_step_at) begin
-          dc_re = -520.0;
-          dc_im = 260.0;
+          dc_re = step_re;
+          dc_im = step_im;
           $display("detect: DC offset steps to (%.0f, %.0f) at sample %0d", dc_re, dc_im,
                    sample_count);
         end
-        x_re = to_sample(level * (sig_re + noise_rms * gauss() + dc_re));
-        x_im = to_sample(level * (sig_im + noise_rms * gauss() + dc_im));
+        x_re = to_sample(gain * level * (sig_re + noise_rms * gauss() + dc_re));
+        x_im = to_sample(gain * level * (sig_im + noise_rms * gauss() + dc_im));
         sample.re <= x_re;
         sample.im <= x_im;
         $fdisplay(fd, "X %0d %0d %0d %0d", sample_count, cycle, x_re, x_im);
@@ -535,13 +554,43 @@ module tb_detect;
         void'(strobe_cycle.pop_front());
       end
 
+      // Step the gain early in the packet, as the AGC does, and hold it to the end
+      if (!listening && held_gain != 0 && gain_sum == '0 && sample_count == take_sample + 16 &&
+          cycle == next_strobe - 3) begin
+        gain = 10.0 ** (real'(held_gain) / 20.0);
+        gain_sum <= StepSumWidth'(held_gain);
+        removed_dc.re <= to_sample(gain * level * dc_re);
+        removed_dc.im <= to_sample(gain * level * dc_im);
+        $fdisplay(fd, "G %0d %0d", cycle, held_gain);
+        $fdisplay(fd, "E %0d %0d %0d", cycle, to_sample(gain * level * dc_re), to_sample(
+                  gain * level * dc_im));
+      end
+
+      // Wait for the header result at the end of the packet
+      if (!listening && wait_samples > 0 && !hdr_wait && cycle == next_strobe - 3 &&
+          sample_count >= take_sample + busy_samples - wait_samples) begin
+        hdr_wait <= 1'b1;
+        $fdisplay(fd, "W %0d 1", cycle);
+      end
+
       // Back to listen once the packet has passed, closing the front-end gate
       if (!listening && cycle == next_strobe - 3) begin
         if (sample_count >= take_sample + busy_samples) begin
           listening = 1'b1;
           front_en <= 1'b0;
           $fdisplay(fd, "B %0d 0", cycle);
-          clear_after_packet = !clear_after_packet;
+          if (hdr_wait) begin
+            hdr_wait <= 1'b0;
+            $fdisplay(fd, "W %0d 0", cycle);
+          end
+          if (gain_sum != '0) begin
+            gain = 1.0;
+            gain_sum   <= '0;
+            removed_dc <= '0;
+            $fdisplay(fd, "G %0d 0", cycle);
+            $fdisplay(fd, "E %0d 0 0", cycle);
+          end
+          clear_after_packet = !clear_after_packet || clear_always;
           if (clear_after_packet) begin
             clear_at = cycle + int'($urandom_range(12));
           end

@@ -18,6 +18,8 @@ module tb_ingress;
   logic raw_valid;
   cplx16_t raw_sample;
   cplx16_t dc_seed = '0;
+  cplx16_t removed_dc;
+  logic signed [StepSumWidth-1:0] gain_sum;
   logic start = 1'b0;
   logic restore = 1'b0;
   logic busy;
@@ -54,6 +56,8 @@ module tb_ingress;
       .ing_det_sample_valid  (raw_valid),
       .ing_det_sample        (raw_sample),
       .det_ing_dc            (dc_seed),
+      .ing_det_removed_dc    (removed_dc),
+      .ing_det_gain_sum      (gain_sum),
       .seq_ing_start         (start),
       .seq_ing_restore       (restore),
       .ing_seq_gain_busy     (busy),
@@ -287,6 +291,28 @@ module tb_ingress;
       end
       if ((front_en || restore || busy) && !start) begin
         model_sample(taken_q, busy);
+
+        // Check the DC and the step sum handed to the detector
+        if (removed_dc.re != 16'(model_dc(
+                model_seed.re
+            )) || removed_dc.im != 16'(model_dc(
+                model_seed.im
+            ))) begin
+          error($sformatf(
+                "DC to the detector %0d %0d, expected %0d %0d",
+                removed_dc.re,
+                removed_dc.im,
+                model_dc(
+                    model_seed.re
+                ),
+                model_dc(
+                    model_seed.im
+                )
+                ));
+        end
+        if (int'(gain_sum) != total_sum) begin
+          error($sformatf("step sum to the detector %0d, expected %0d", gain_sum, total_sum));
+        end
       end
       if (in_packet) span_count++;
       if (settling) settle_strobes++;

@@ -77,6 +77,7 @@ module tb_seq;
   pkt_id_t seq_x_front_pkt;
   logic seq_det_take;
   logic seq_det_clear;
+  logic seq_det_hdr_wait;
   logic seq_ing_accept;
   logic seq_ing_start;
   logic seq_ing_restore;

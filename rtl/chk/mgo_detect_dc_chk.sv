@@ -1,0 +1,60 @@
+// Detector DC estimate checker
+
+module mgo_detect_dc_chk
+  import mgo_pkg::*;
+#(
+    parameter int BlockLog2 = 9
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    quiet,
+    input logic                    reload,
+    input logic                    reload_fresh,
+    input logic                    window_open_q,
+    input logic                    fresh_valid_q,
+    input logic                    fresh_latch,
+    input logic                    fresh_ok,
+    input logic    [BlockLog2-1:0] count_q,
+    input logic    [BlockLog2+1:0] window_length,
+    input cplx16_t                 fresh_q
+);
+
+  // Remember the fresh mean and whether a latch may have changed it
+  cplx16_t fresh_seen_q;
+  logic    latch_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_seen_q <= '0;
+      latch_seen_q <= 1'b0;
+    end else begin
+      fresh_seen_q <= fresh_q;
+      latch_seen_q <= fresh_latch && fresh_ok;
+    end
+  end
+
+  a_fresh_reload_stored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reload && reload_fresh |-> window_open_q && fresh_valid_q)
+  else $error("mgo_detect_dc_chk: reload from a fresh mean that is not stored in an open window");
+
+  a_fresh_changes_at_latch :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh_q != fresh_seen_q |-> latch_seen_q)
+  else $error("mgo_detect_dc_chk: fresh mean changed outside its latch");
+
+  a_fresh_latch_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh_latch |-> window_open_q && quiet)
+  else $error("mgo_detect_dc_chk: fresh mean latched outside an open window");
+
+  a_window_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiet && window_open_q |-> (BlockLog2 + 2)'(count_q) < window_length)
+  else $error("mgo_detect_dc_chk: reload window open past %0d quiet samples", window_length);
+
+  a_window_flags_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {window_open_q, fresh_valid_q, reload_fresh}
+  ))
+  else $error("mgo_detect_dc_chk: unknown reload window state");
+
+endmodule
