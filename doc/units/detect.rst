@@ -400,7 +400,7 @@ widths. On noise at one sample every 8 cycles it measures 152 enabled bits per c
 Verification
 ------------
 
-``make test-detect`` runs the eighteen cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
+``make test-detect`` runs the twenty-one cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
 five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
 other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. ``check.py``
@@ -491,8 +491,26 @@ estimate at the take only has to bring fine timing within its range.
        settle count has stopped at 64. The blocker stays settled, so it neither restarts its running mean nor
        drops the loud step. All 22 packets are detected with no other take. A model in which the
        commit unsettles the blocker differs from the design at a coarse word
+   * - ``detect_dc_listen_step``
+     - 20,000 samples of noise at 1.41 LSB after the shift (QUANT_SHIFT = 5, DC_SHIFT = 6, L = W = 32, reset
+       thresholds) with a DC step of (16, −12)·2\ :sup:`QUANT_SHIFT` at sample 3,000. Every take holds the
+       front end for 170 samples and is followed by a clear. Two trigger events are allowed and two occur, the
+       second take reloads the fresh mean, and the triggers match the model. A blocker that reloads the block
+       mean triggers every 249 samples
+   * - ``detect_dc_listen_step_qs7``
+     - The same with QUANT_SHIFT = 7 and the noise and step scaled by 4. Two trigger events
+   * - ``detect_hdr_wait``
+     - 60,000 samples at 30 dB, L = W = 32, QUANT_SHIFT = 5, DC_SHIFT = 6, a gain step of −10 dB applied to the
+       input and to ``ing_det_gain_sum`` 16 samples after each take, and a header wait over the last 600 of
+       2,400 busy samples, which begins before the data ends. All 19 packets are detected, no trigger falls
+       in the 11,400 wait samples, and the triggers match the model. A blocker that is not held triggers in
+       the waits
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed
 flag and L + W samples, the effect of take and clear, that no take comes within 21 cycles of the previous one,
-the coarse latency, and that ``det_ing_dc`` changes only after a take.
+the coarse latency, that ``det_ing_dc`` changes only after a take, that the quantizer shift equals
+QUANT_SHIFT + ⌊S/6.0206⌋ limited to 0 to 15 one cycle after S or DET_CFG changes, and that a sample in a header
+wait leaves d at the ingress's estimate. ``mgo_detect_dc_chk`` asserts that a fresh mean is latched only at the
+M-th quiet sample of an open window and changes only there, that a reload from it finds it stored in an open
+window, and that no window stays open past min(2D, 512) quiet samples.

@@ -94,9 +94,9 @@ header wait, so the refusal cannot apply in TRACK. A packet whose result with L 
 symbol H − 1 is still being equalized no longer waits. It finishes like any older packet in the back end, and a
 trigger can be taken over the front packet meanwhile.
 
-``seq_det_hdr_wait`` is high in every cycle in which a trigger would be taken in TRACK apart from the trigger
-itself, that is while the front packet in TRACK has captured its header windows and has no accepted result. The
-detector holds its DC filter at the ingress's DC estimate meanwhile.
+``seq_det_hdr_wait`` is high while the front packet is in TRACK, has captured its header windows and has no
+accepted result, the state in which a trigger is taken in TRACK. The detector holds its DC filter at the
+ingress's DC estimate meanwhile.
 
 Symbol counting
 ---------------
