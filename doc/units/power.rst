@@ -82,31 +82,31 @@ runs give the same figure because no trigger was taken and the gates in listen f
      - Enabled bits per cycle
      - Share of all flop bits
    * - Free-running clock (sequencers, APB, input handshakes, reset synchronizers)
-     - 1,114
-     - 1,114.0
-     - 1.23 %
-   * - Detector gates and their pipeline stage gates (the coarse-frequency gate among them stays closed), the
-       packet DC estimate included
-     - 3,104
-     - 564.6
-     - 0.62 %
+     - 1,118
+     - 1,118.0
+     - 1.17 %
+   * - Detector gates and their pipeline stage gates (the coarse-frequency, reload-window, fresh-mean and
+       quantizer-shift gates among them stay closed), the packet DC estimate included
+     - 3,508
+     - 573.5
+     - 0.60 %
    * - Detector delay lines, 32 banks each
      - 8,192
      - 32.0
-     - 0.04 %
+     - 0.03 %
    * - Ingress sample registers
      - 128
      - 16.0
      - 0.02 %
    * - Gates closed in listen (ingress datapath, derotator and fine timing, FFT, channel estimator, pilot
        tracking, equalizer, egress, configuration registers and status, sequencer slots)
-     - 77,912
+     - 82,820
      - 0
      - 0
    * - Total
-     - 90,450
-     - 1,726.6
-     - 1.91 %
+     - 95,766
+     - 1,739.6
+     - 1.82 %
 
 No SRAM macro was enabled, the 64 × 64 raw-sample lines of fine timing included, and the listen checker saw no
 macro enable in 8 × 10\ :sup:`6` listening cycles per receiver. The egress tone FIFO is a two-port macro that may

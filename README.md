@@ -35,8 +35,10 @@ map and pilots) is loaded by the host at run time.
 - Always-on delayed-autocorrelation detector at reduced precision with its own DC blocker, clock-gated delay line
   and a coarse frequency at the trigger from an iterative CORDIC. It also keeps the means of 512-sample blocks of
   quiet input, so that each packet's DC estimate is taken from noise before the packet. The blocker starts as a
-  running mean after reset, takes limited steps on loud input during a packet and its guard, and is reloaded with
-  the packet's estimate afterwards, so that neither its start nor loud data makes the detector trigger.
+  running mean after reset, takes limited steps on loud input during a packet and its guard, is held at the
+  ingress's estimate while a packet waits for its header result, and is reloaded with the packet's estimate
+  afterwards, or with the mean of the quiet input since the last reload when the DC has changed, so that
+  neither its start, loud data nor a DC change makes the detector trigger again and again.
 - Ingress that removes the packet's DC estimate, held through the packet and scaled by the accepted gain steps,
   with windowed power, saturation count, AGC gain steps within a span after the trigger, and a gain restore after
   each packet and before a soft reset.
@@ -126,7 +128,7 @@ customer's.
 | Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
-| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.825% of 95,090 bits (flop table from `make synth` of `091d8b8`), no SRAM enabled, the egress macros included | `make test-listen_power` |
+| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.816% of 95,766 bits (flop table from `make synth` of `8e5292a`), no SRAM enabled, the egress macros included | `make test-listen_power` |
 | Equalized tones beyond the output range, saturated after the phase correction | as the model | every railed part at the model's rail, in-range parts within 0.05 dB | `make test-top`, `eq_saturation` |
 | Mean square error of coarse plus fine frequency at 10 dB, AWGN, 200 packets per N, as a multiple of the variance bound 1/(4π²N³ρ) | at most 2 | 1.10, 1.19, 0.91, 1.14 at N = 128 to 1,024 | `make test-top`, `fine_freq_128` to `fine_freq_1024` |
 | Coarse frequency error at ±36.6 kHz, L = 128 | | 34 Hz worst | `make test-top`, `coarse_edge` |
@@ -206,6 +208,13 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   inside LTS1 that passes the tracking rules by less than 1% can move the window to LTS2
   (`leading_edge_span_1024`, model and block differ on it). On `acq_cp4_256_30db` one packet's window lies 588
   samples after the model's, not traced.
+- After a DC change the detector's fresh reload normally costs two false detections, but a change whose reload step
+  triggers later than the reload window (min(2D, 512) quiet samples) reloads the stale block mean once more, so
+  the count is bounded by the metric's geometry, not by proof. The halves check can store a fresh mean up to
+  1·2^QUANT_SHIFT off per part when a packet's tail or preamble falls into one half, which at listen noise of
+  1 LSB after the shift can cost one more false detection after a close pair of packets.
+- The quantizer shift that follows a held gain keeps the noise at 1 to 4 LSB after the shift only while
+  QUANT_SHIFT + ⌊S/6.02⌋ ≥ 0. Detection at 3 dB under a held gain is not measured (`perf_detect` holds no step).
 - `make synth` fails: fine timing has −1.34 ns of setup slack at 12.5 ns (RTL of `091d8b8`, 104 failing
   endpoints per receiver). The worst paths run from the preamble-tracking counter through the short-preamble
   peak decision into the enable of the kept LTS result, where one gate drives 98 loads (5.4 ns). Before the spans
