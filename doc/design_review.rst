@@ -597,9 +597,10 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        result. In the same model no wait triggers (0 of 16), and a packet B 4 to 188 samples after A triggers
        56 to 68 samples after its own start. The quantizer shift that follows the held gain stays for its own
        reason: quantized white noise of 0.35, 0.3 and 0.25 LSB after the shift triggers 3, 32 and 528 times per
-       10\ :sup:`6` samples against 0 from 0.44 LSB up, and a held step of −9 dB already brings a noise floor
-       of 1 LSB to 0.35 LSB.
-     - ``agc_held_wait``, ``detect_hdr_wait``
+       10\ :sup:`6` samples against 0 from 0.44 LSB up, and with the blocker held but the shift left at
+       QUANT_SHIFT a held step of −12 dB on a noise floor of 1 LSB gives 14 trigger events in 39,600 wait
+       samples of the detector testbench.
+     - ``agc_held_wait``, ``detect_hdr_wait``, ``detect_hdr_wait_12db``
    * - 80
      - The halves check stores a fresh mean that is off by up to 1·2\ :sup:`QUANT_SHIFT` per part, when the
        contamination falls into one half. With that error on both parts and listen noise of 1 LSB after the

@@ -400,7 +400,7 @@ widths. On noise at one sample every 8 cycles it measures 152 enabled bits per c
 Verification
 ------------
 
-``make test-detect`` runs the twenty-one cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
+``make test-detect`` runs the twenty-two cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
 five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
 other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. ``check.py``
@@ -505,6 +505,11 @@ estimate at the take only has to bring fine timing within its range.
        2,400 busy samples, which begins before the data ends. All 19 packets are detected, no trigger falls
        in the 11,400 wait samples, and the triggers match the model. A blocker that is not held triggers in
        the waits
+   * - ``detect_hdr_wait_12db``
+     - 200,000 samples as in ``detect_hdr_wait`` with listen noise of 1 LSB after the shift (32 LSB rms) and a
+       held step of −12 dB, which leaves 0.25 LSB at QUANT_SHIFT. The shift follows the held sum to 3, and no
+       trigger falls in the 39,600 wait samples. With the shift kept at QUANT_SHIFT (a copy, not committed) 14
+       trigger events fall in them, and none at −9 dB
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed
