@@ -339,8 +339,8 @@ QUANT_SHIFT + ⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_S
 for example during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. During a header
 wait the detector's DC filter also holds the DC that the ingress removes, scaled by the held steps when
 AGC_CFG.DC_GAIN is set, because the front end stays open when a trigger is taken in TRACK and the filter is not
-reloaded after the waiting packet. A soft reset
-restores the gain before the datapath enters reset, and ``rst_n`` does not (see Reset).
+reloaded after the waiting packet. A soft reset restores the gain before the datapath enters reset, and ``rst_n``
+does not (see Reset).
 
 DC offset
 ---------
