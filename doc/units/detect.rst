@@ -46,20 +46,59 @@ guard flag and the loud test of the packet DC estimate below.
   the settle count counting the sample as usual). The blocker thus leaves the packet with the estimate of listen
   from before it, which also undoes the effect of a gain step on a DC that enters ahead of the gain, because the
   restore returns to the gain of listen before the front end closes. When the take hands over the blocker's own
-  estimate, which holds part of the preamble, nothing is loaded. If the DC offset itself changes during a
-  packet, the reload brings back the old value, and the plain filter then follows the change after the guard.
+  estimate, which holds part of the preamble, nothing is loaded.
+* *Fresh reload.* If the DC offset has changed since the block was taken, a reload from it puts the change back
+  into y as a step, and the metric can trigger on that step again and again before a new block is stored. Every
+  reload therefore opens a *reload window*, which closes at the quiet sample at which min(2D, 512) quiet
+  samples (D below) have followed the last busy sample or clear. While the window is open, the quiet sample at
+  which M = 2\ :sup:`⌊log2 L⌋` quiet samples have followed the last busy sample or clear stores the *fresh
+  mean* f = ⌊(Σx + M/2)/M⌋ per part of those M raw samples, unless in either part the sums of the first and
+  the second M/2 of them differ by 2\ :sup:`QUANT_SHIFT`·M or more (their means by twice the top of the listen
+  noise range). A take made while the window is open and a fresh mean is stored loads f at its reload in place
+  of the block mean. Every reload discards the fresh mean. The value handed to the ingress does not change.
+
+  A reload step reaches the metric no earlier than L + 1 samples after the reload, so a take sooner than M
+  quiet samples after it was not caused by it and reloads the block mean. A strong step fills the correlation
+  window L + W samples after the reload and triggers within D + 1 quiet samples. A weak one holds the metric
+  near the threshold, where noise can break the run of K, so the window spans two such times. A DC change while
+  the receiver listens therefore normally costs one false detection on the residue of the plain filter and one
+  on the reload step, after which d holds the fresh mean. A trigger later than the window loads the block mean
+  once more. A changed offset gives both halves the same mean within the noise, while the tail of the previous
+  packet or the start of the next preamble falls mostly into one half, and such a fresh mean is not stored.
+* *Header wait.* While the front packet waits for its header result (``seq_det_hdr_wait``), every sample sets
+  d = 2\ :sup:`16`·e in place of its step, with e the DC estimate that the ingress removes at that moment
+  (``ing_det_removed_dc``, the packet's estimate scaled by the accepted gain steps when AGC_CFG.DC_GAIN is set).
+  A trigger in this state is taken in TRACK, which keeps the front end open, so no quiet sample and no reload
+  come after the packet. Without the hold, the loud steps of the packet's data would leave d up to a few
+  2\ :sup:`QUANT_SHIFT` away from the DC, and the plain filter would decay that offset in view of the metric,
+  which triggers on it about L + W + K samples after the packet. The hold ends with the wait, so a packet taken
+  meanwhile starts its loud steps from e.
 
 A loud step never carries the rounded d past x, so d stays within its 32 bits. The settle count and d are kept
 by a clear and while the receiver is disabled. A DC offset that moves while the receiver is disabled is therefore
 removed by the plain filter after the enable, and the metric can trigger on it as it decays. Set CTRL.SOFT_RESET
 after such a change, for example a retune, so that the blocker settles again from the first sample.
 
-**Quantizer.** Each part of y is shifted right by QUANT_SHIFT (DET_CFG) with rounding. If either part then
+**Quantizer.** Each part of y is shifted right by q with rounding. If either part then
 exceeds ±7, the sample is shifted further by the smallest number of whole bits at which both parts fit, instead of
 clipping each part, so a loud sample keeps its angle and the coarse frequency is not pulled towards multiples of a
 quarter turn. Choose QUANT_SHIFT so that the listen noise floor is 1 to 2 LSB after the shift.
 
-The shift s used is the smallest s ≥ QUANT_SHIFT at which both rounded parts lie within ±7. For s ≥ 1 that holds
+The shift q follows the gain of the front end. With S the sum of the gain steps accepted since the gain of listen
+(``ing_det_gain_sum``, the sum that the restore returns to zero),
+
+.. math::
+
+   q = \min\left(15, \max\left(0,\ \text{QUANT\_SHIFT} + k(S)\right)\right), \qquad
+   k(S) = \left\lfloor S / (20 \log_{10} 2) \right\rfloor
+
+so the noise after the shift stays 1 to 4 LSB when a step is held, for example while a packet waits for its
+header result and a trigger is taken. In listen S = 0 and q = QUANT_SHIFT. k(S) is a constant table over
+S = −31 to 31. It is −1 for S = −1 to −6, −2 for −7 to −12 and so on down to −6 for −31, and 0 for S = 0 to 6,
+1 for 7 to 12 and so on up to 5 for 31. q is registered, so a change of S or DET_CFG reaches the quantizer in the
+next cycle. The loud test and the loud step keep QUANT_SHIFT, because they refer to the gain of listen.
+
+The shift s used is the smallest s ≥ q at which both rounded parts lie within ±7. For s ≥ 1 that holds
 exactly when −15·2\ :sup:`s−1` ≤ y < 15·2\ :sup:`s−1` for both parts, and for s = 0 when −7 ≤ y ≤ 7. The
 hardware forms a = y for y ≥ 0 and a = −y − 1 otherwise, takes the larger a of the two parts as m, and finds the
 leading one of m at bit p. The smallest fitting s ≥ 1 is then p − 2, plus one when bits p to p − 3 of m are all
@@ -262,6 +301,15 @@ Ports
    * - ``seq_x_front_en``
      - in
      - Front-end gate enable of the sequencer, marks samples of a packet as busy
+   * - ``ing_det_gain_sum``
+     - in
+     - Sum of the gain steps accepted since the gain of listen, sets the quantizer shift
+   * - ``ing_det_removed_dc``
+     - in
+     - DC estimate that the ingress removes, held in d during a header wait
+   * - ``seq_det_hdr_wait``
+     - in
+     - The front packet waits for its header result
    * - ``det_seq_trigger``
      - out
      - Trigger level
@@ -275,7 +323,7 @@ Ports
 Flops and listen power
 ----------------------
 
-The detector holds 2,844 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
+The detector holds 2,927 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
 
 .. list-table::
    :header-rows: 1
@@ -333,8 +381,16 @@ The detector holds 2,844 flop bits. A flop bit counts as enabled in every cycle 
      - 64
      - 1 in 512 samples
      - 0
+   * - Reload window, fresh mean, half sums and flags
+     - 79
+     - 0 in listen
+     - 0
+   * - Quantizer shift under a held gain
+     - 4
+     - 0 in listen
+     - 0
    * - Total
-     - 2,844
+     - 2,927
      -
      - 155
 
@@ -344,7 +400,7 @@ widths. On noise at one sample every 8 cycles it measures 152 enabled bits per c
 Verification
 ------------
 
-``make test-detect`` runs the eighteen cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
+``make test-detect`` runs the twenty-two cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
 five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
 other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. ``check.py``
@@ -435,8 +491,31 @@ estimate at the take only has to bring fine timing within its range.
        settle count has stopped at 64. The blocker stays settled, so it neither restarts its running mean nor
        drops the loud step. All 22 packets are detected with no other take. A model in which the
        commit unsettles the blocker differs from the design at a coarse word
+   * - ``detect_dc_listen_step``
+     - 20,000 samples of noise at 1.41 LSB after the shift (QUANT_SHIFT = 5, DC_SHIFT = 6, L = W = 32, reset
+       thresholds) with a DC step of (16, −12)·2\ :sup:`QUANT_SHIFT` at sample 3,000. Every take holds the
+       front end for 170 samples and is followed by a clear. Two trigger events are allowed and two occur, the
+       second take reloads the fresh mean, and the triggers match the model. A blocker that reloads the block
+       mean triggers every 249 samples
+   * - ``detect_dc_listen_step_qs7``
+     - The same with QUANT_SHIFT = 7 and the noise and step scaled by 4. Two trigger events
+   * - ``detect_hdr_wait``
+     - 60,000 samples at 30 dB, L = W = 32, QUANT_SHIFT = 5, DC_SHIFT = 6, a gain step of −10 dB applied to the
+       input and to ``ing_det_gain_sum`` 16 samples after each take, and a header wait over the last 600 of
+       2,400 busy samples, which begins before the data ends. All 19 packets are detected, no trigger falls
+       in the 11,400 wait samples, and the triggers match the model. A blocker that is not held triggers in
+       the waits
+   * - ``detect_hdr_wait_12db``
+     - 200,000 samples as in ``detect_hdr_wait`` with listen noise of 1 LSB after the shift (32 LSB rms) and a
+       held step of −12 dB, which leaves 0.25 LSB at QUANT_SHIFT. The shift follows the held sum to 3, and no
+       trigger falls in the 39,600 wait samples. With the shift kept at QUANT_SHIFT (a copy, not committed) 14
+       trigger events fall in them, and none at −9 dB
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed
 flag and L + W samples, the effect of take and clear, that no take comes within 21 cycles of the previous one,
-the coarse latency, and that ``det_ing_dc`` changes only after a take.
+the coarse latency, that ``det_ing_dc`` changes only after a take, that the quantizer shift equals
+QUANT_SHIFT + ⌊S/6.0206⌋ limited to 0 to 15 one cycle after S or DET_CFG changes, and that a sample in a header
+wait leaves d at the ingress's estimate. ``mgo_detect_dc_chk`` asserts that a fresh mean is latched only at the
+M-th quiet sample of an open window and changes only there, that a reload from it finds it stored in an open
+window, and that no window stays open past min(2D, 512) quiet samples.

@@ -38,7 +38,9 @@ y = sat\ :sub:`16`\ (x − D) per part, which leaves on ``ing_derot_sample`` wit
 the cycle after every gain handshake, so a step changes D for the samples strobed from the second cycle after its
 handshake. The front end applies the step later than that, and AGC_TIME.SETTLE covers the samples in between.
 ``rst_n`` sets D to zero. A sample strobed in the cycle of ``seq_ing_start`` is not passed on, and the start cycle
-masks both output strobes, so that a strobe left in the pipeline when the gate closed cannot reappear.
+masks both output strobes, so that a strobe left in the pipeline when the gate closed cannot reappear. D also
+leaves on ``ing_det_removed_dc``, from which the detector's DC filter is held while a packet waits for its
+header result.
 
 Set DC_GAIN when the DC offset enters ahead of the stepped gain (LO leakage into the mixer, for example), so that it
 scales with every step, and clear it when the offset is added after that gain (an ADC offset). The rounding of c
@@ -87,7 +89,8 @@ and then becomes idle. ``ing_seq_gain_busy`` is high from the request until the 
 **Restore.** ``seq_ing_restore`` ends the packet for the AGC. If the sum S of accepted steps is not zero, the
 ingress requests one step of −S once it is idle and holds ``ing_seq_gain_busy`` high until that step has
 settled. S counts every accepted step, the restore included, so it is zero again afterwards and carries over if a
-packet starts without a restore. No level step is requested between the restore and the next start.
+packet starts without a restore. S leaves on ``ing_det_gain_sum``, from which the detector sets its quantizer
+shift. No level step is requested between the restore and the next start.
 
 Clocking rules
 --------------
@@ -132,6 +135,12 @@ Ports
    * - ``ing_seq_gain_busy``
      - out
      - A gain step is requested or settling
+   * - ``ing_det_gain_sum``
+     - out
+     - Sum S of the accepted gain steps, to the detector's quantizer
+   * - ``ing_det_removed_dc``
+     - out
+     - DC estimate being removed, to the detector's DC filter during a header wait
    * - ``ing_derot_sample_valid``, ``ing_derot_sample``
      - out
      - DC-free sample to the derotator
