@@ -222,10 +222,12 @@ packet that were issued before the abort. Records leave in packet order.
      - Fine frequency word
    * - 3
      - 31:0
-     - Power: mean :math:`|x|^2` of the DC-removed input in LSB², last window before the window decision
+     - Power: mean :math:`|x|^2` of the DC-removed input in LSB², last window before the window decision,
+       limited to 2^32 − 1
    * - 4
      - 31:0
-     - Noise: time-domain noise variance per derotated sample in LSB², :math:`(P_1 + P_2 - 2|C|)/(2N)`
+     - Noise: time-domain noise variance of the derotated LTS pair in LSB² of the input,
+       :math:`(P_1 + P_2 - 2|C|)/(2N)` with the sums taken in input units, limited to 2^32 − 1
    * - 5
      - 31:0
      - Window start: the input sample count of the first sample of data window 0, see below
@@ -477,6 +479,15 @@ outside them is undefined, with one guarantee: every detection still ends in exa
    * - Level after the trigger
      - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
        by more than about 21 dB clips the correlator input
+   * - DC offset
+     - Every input sample reaches the FFT without clipping while the DC-free sample x − D stays within a
+       magnitude of 65,532 LSB for every input x, which holds for a packet DC estimate D within ±13,570 LSB in
+       both parts (±23,980 in one part with the other at zero). Beyond that, samples near the opposite rail
+       saturate at the derotator, and the power and noise fields can reach their limit
+   * - Input noise floor
+     - The derotated samples and the FFT work at half the input scale, so their rounding adds about 1 LSB² of
+       the input per complex sample. For the implementation-loss target the input noise must be at least 4 LSB
+       rms per part (QUANT_SHIFT 2 or more)
    * - AGC span
      - Must end before the long training field
    * - Header symbols H
@@ -551,7 +562,9 @@ Number formats
 --------------
 
 The FFT uses the negative exponent, X[k] = Σ x[n]·exp(−j2πnk/N). Its block-floating-point exponent e counts the
-stages that halved their output, so the true transform is the stored one times 2^e. The equalizer output is
+stages that halved their output, so the true transform of the derotated window is the stored one times 2^e. The
+derotated samples are at half the input scale, so the transform in input units is the stored one times
+2^(e+1). The equalizer output is
 :math:`Z = Y H^* g\,e^{-j(\theta_0 + \theta_1 k)}\,2^{e_{data} - e_{LTS}}` with :math:`g = 1/(|H|^2 + \sigma^2)`, where k is the signed tone index
 (bin k for k < N/2, k − N otherwise). Frequency words and phases are in turns times 2^32, and a positive word is
 a positive frequency offset of the received signal.

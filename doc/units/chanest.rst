@@ -26,7 +26,7 @@ Operation
 ---------
 
 The estimator starts when a descriptor of kind ``SymLts`` is presented. It first scales the packet's noise into
-transform units, one bit per cycle (at most 17 cycles), and forms its reciprocal. It then issues N reads to the
+transform units, one bit per cycle (at most 19 cycles), and forms its reciprocal. It then issues N reads to the
 FFT readout and the tone table, one every other cycle, for bins N/2 to N−1 and then 0 to N/2−1, followed by two
 padding slots that close the smoothing window at the upper band edge. Each bin owns a slot of two cycles, in
 which the shared arithmetic handles first the real and then the imaginary part, or the two halves of a product.
@@ -74,9 +74,10 @@ the band edges, at DC and at any null. Tones outside −N/2 to N/2−1 count as 
 The weights are UQ1.7. The sum is rounded (half up) and saturated to signed 16 bits. The value 3 of
 ``SMOOTH_TAPS`` behaves as 2. No renormalization is done, so you must load weights that sum to 128.
 
-**Noise.** The per-bin noise variance is σ² = N·noise/4\ :sup:`e`, where noise is ``ft_ce_noise`` of the
-packet and e is the LTS2 exponent. It is held with 6 fraction bits as σ²\ :sub:`q` = noise·2\ :sup:`s` with
-s = 13 + log2(N/128) − 2e (−17 to 16). A right shift by k = −s rounds half up once,
+**Noise.** The per-bin noise variance is σ² = N·noise/4\ :sup:`e+1`, where noise is ``ft_ce_noise`` of the
+packet, in LSB² of the input, and e is the LTS2 exponent. The extra factor 4 takes the noise to the half-scale
+unit of the derotated samples that the FFT transforms. It is held with 6 fraction bits as σ²\ :sub:`q` =
+noise·2\ :sup:`s` with s = 11 + log2(N/128) − 2e (−19 to 14). A right shift by k = −s rounds half up once,
 σ²\ :sub:`q` = floor((noise + 2\ :sup:`k−1`)/2\ :sup:`k`), which the unit forms by shifting one bit per cycle and
 adding the last bit shifted out at the end.
 
@@ -159,7 +160,7 @@ the rules above gives the expected words, with H rounded and σ² held as the un
 cover these cases:
 
 * all four FFT sizes, every smoothing mode, exponents 0 to 15, SNR from 0 to 30 dB and zero noise
-* noise shifts of −17 and +16, the latter with the largest noise word, so σ² fills 48 bits and the gain is flushed
+* noise shifts of −19 and +14, the latter with the largest noise word, so σ² fills 48 bits and the gain is flushed
 * noise 3 shifted right by 3, which rounds once to σ² = 0, and a zero noise word, both on a channel of a few LSB,
   so that \|H\|² takes small values
 * resets in the middle of the pass in both cycles of a slot, with the noise and the descriptor offered again in the

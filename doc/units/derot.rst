@@ -2,9 +2,12 @@ Derotator
 =========
 
 The derotator (``mgo_derot``) removes the carrier offset from the DC-free sample stream and numbers the samples
-of the packet. It keeps a 32-bit phase accumulator that advances by the total frequency word at every sample and
-rotates each sample by minus the accumulated phase in a pipelined CORDIC (``mgo_derot_cordic``, 16 iterations,
-two iterations per register stage). Every input sample gives exactly one output sample, in order, a fixed 25
+of the packet. It takes the 17-bit DC-free sample and delivers the rotated sample at half the input scale in 16
+bits per part, so that a full-scale input, rotated (a magnitude of up to 46,341 LSB), fits the 16-bit FFT
+buffers without clipping. Every later unit works in this unit of 2 input LSB. It keeps a 32-bit phase
+accumulator that advances by the total frequency word at every sample and rotates each sample by minus the
+accumulated phase in a pipelined CORDIC (``mgo_derot_cordic``, 16 iterations, two iterations per register
+stage). Every input sample gives exactly one output sample, in order, a fixed 25
 cycles after its input strobe. Samples still in the pipeline when ``seq_derot_start`` arrives belong to the
 previous packet and are dropped, so the first output after a start carries index 0.
 
@@ -58,12 +61,14 @@ The output is
 
 .. math::
 
-   y[n] = x[n] \cdot e^{-j 2 \pi \phi[n] / 2^{32}}
+   y[n] = \frac{1}{2}\, x[n] \cdot e^{-j 2 \pi \phi[n] / 2^{32}}
 
-computed with the phase rounded to 16 bits, rounded to the nearest integer and saturated to 16 bits per part. The
+computed with the phase rounded to 16 bits, rounded to the nearest integer and saturated to 16 bits per part.
+Saturation is reached only when \|x\| exceeds 65,532, which a 16-bit input gives only with a DC estimate beyond
+the range in the Interface specification, section Configuration rules. The
 index counter is 20 bits wide and wraps.
 
-The rotation angle is θ = −⌊φ/2\ :sup:`16` + 1/2⌋, kept to 16 bits, in turns times 2\ :sup:`16`. The CORDIC works on 24-bit x and y (the 16-bit part times 2\ :sup:`6`) and a 22-bit angle
+The rotation angle is θ = −⌊φ/2\ :sup:`16` + 1/2⌋, kept to 16 bits, in turns times 2\ :sup:`16`. The CORDIC works on 25-bit x and y (the 17-bit part times 2\ :sup:`6`) and a 22-bit angle
 z = θ·2\ :sup:`6`. When the two top bits of θ are 01 it starts from x = −y, y = x and z − 2\ :sup:`20`, when they
 are 10 from x = y, y = −x and z + 2\ :sup:`20`, and otherwise from the sample unchanged. Each of the 16 steps
 k = 0 to 15 turns by ±atan 2\ :sup:`−k`, with the shifts rounding towards minus infinity: for z ≥ 0,
@@ -71,7 +76,8 @@ x ← x − (y >> k), y ← y + (x >> k) and z ← z − a\ :sub:`k`, and otherw
 atan 2\ :sup:`−k`/(2π)·2\ :sup:`22` rounded to the nearest integer. Each final part v is multiplied by
 159,188 = 2\ :sup:`17` + 2\ :sup:`15` − 2\ :sup:`12` − 2\ :sup:`9` − 2\ :sup:`6` + 2\ :sup:`4` + 2\ :sup:`2`, which is
 2\ :sup:`18`/K rounded to the nearest integer for the gain K of 16 steps. The output part is
-⌊(159,188·v + 2\ :sup:`23`)/2\ :sup:`24`⌋, saturated to −32,768 to 32,767.
+⌊(159,188·v + 2\ :sup:`24`)/2\ :sup:`25`⌋, saturated to −32,768 to 32,767. The 25 bits of x and y cover the
+largest input magnitude of 92,680 times the gain of 1.65 without a wrap.
 
 Each input sample is held once, from its strobe until the CORDIC takes it 5 cycles later, while its phase passes
 through four stages (sum of coarse and fine, tracking, step, accumulation) and is rounded on the way into the
@@ -93,7 +99,7 @@ Ports
      - Function
    * - ``ing_derot_sample_valid``, ``ing_derot_sample``
      - in
-     - DC-free input sample, at most one strobe in any 8 cycles
+     - DC-free input sample (``cplx17_t``), at most one strobe in any 8 cycles
    * - ``seq_derot_start``, ``seq_derot_pkt``
      - in
      - Restart the index, phase, fine and tracking terms for a packet
@@ -111,7 +117,7 @@ Ports
      - Index of the next data window that has not started
    * - ``derot_x_sample_valid``, ``derot_x_sample``
      - out
-     - Derotated sample with its index, 25 cycles after the input strobe
+     - Derotated sample at half the input scale with its index, 25 cycles after the input strobe
    * - ``derot_x_freq``
      - out
      - Total frequency word of the most recent sample
@@ -123,8 +129,8 @@ Verification
 coarse and fine loads and tracking updates, and compares every output with a double-precision model of the rules
 above. Coarse and fine loads are placed one cycle before, in the cycle of and one cycle after a strobe to pin the
 application point. The schedule includes a tracking update for another packet (ignored), an update that waits for
-its window, a restart one cycle after a strobe and a restart in the cycle of a strobe. Inputs reach full scale and
-the CORDIC output saturates on some samples.
+its window, a restart one cycle after a strobe and a restart in the cycle of a strobe. Inputs cover the 17-bit
+range, and the output saturates only on inputs whose magnitude exceeds 65,532.
 
 .. list-table::
    :header-rows: 1
@@ -142,5 +148,6 @@ the CORDIC output saturates on some samples.
      - 4 of 4 expected
 
 The checker (``mgo_derot_chk``) asserts the input rate, one output per input in order, consecutive indices,
-that the CORDIC result of a sample of the current packet leaves before the next one arrives, and that a tracking
-update is applied only inside a scheduled window and only once.
+that the CORDIC result of a sample of the current packet leaves before the next one arrives, that an output part
+saturates only for an input with \|re\| + \|im\| above 65,532, and that a tracking update is applied only inside
+a scheduled window and only once.

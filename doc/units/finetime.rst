@@ -186,7 +186,8 @@ integer arithmetic and is specified here bit for bit.
 Every output is registered and held between strobes, and every flag is low when its ``_valid`` is low.
 
 **Scale.** ``start`` clears the strobe count k\ :sub:`s`. The first 16 samples after ``start`` (k\ :sub:`s` = 0 to
-15) are scale samples. With x the 16-bit parts of a sample,
+15) are scale samples. With x the 16-bit parts of a derotated sample, which is at half the input scale (see the
+Derotator document),
 
 .. math::
 
@@ -195,7 +196,8 @@ Every output is registered and held between strobes, and every flag is low when 
 
 where p is the index of the highest set bit of E\ :sub:`16`, and s = 0 when E\ :sub:`16` < 2\ :sup:`18`. The
 shift s lies between 0 and 8 and stays fixed until the next ``start``. It puts the component RMS of the reduced
-samples between 90.5 and 181, 21 to 27 dB below the clipping level. A gain step of −27 dB after the scale
+samples between 90.5 and 181, 21 to 27 dB below the clipping level. A full-scale input reaches at most 23,171 per
+derotated part, so at a steady level the reduction does not clip. A gain step of −27 dB after the scale
 point still leaves an RMS of 4 to 8.
 
 **Reduction.** From k\ :sub:`s` = 16 on, every sample is a line sample. Each part x is reduced to
@@ -445,16 +447,17 @@ to D' positions before n\ :sub:`p` is found even when a later path is stronger. 
 Coarse frequency
 ----------------
 
-The coarse frequency is measured on the raw ingress stream (DC removed, before the derotator), so derotator
-changes never enter it. Every raw sample r[k] waits in an 8-entry FIFO until the correlator result of sample k.
-The raw delay line is a 64 × 64 SRAM holding the last L samples, two per word. At the result of sample k the unit
-reads r[k − L] from slot k mod L, writes r[k] there and forms
+The coarse frequency is measured on the raw ingress stream (DC removed, before the derotator, 17 bits per part
+and in input units), so derotator changes never enter it. Every raw sample r[k] waits in an 8-entry FIFO until
+the correlator result of sample k. The raw delay line holds the last L samples, two per word, with bits 15:0 of
+every part in a 64 × 64 SRAM and bit 16 of every part in a 64 × 4 flop array at the same address. At the result
+of sample k the unit reads r[k − L] from slot k mod L, writes r[k] there and forms
 
 .. math::
 
    p[k] = r[k]\,\overline{r[k-L]} \quad (k \ge L), \qquad p[k] = 0 \quad (k < L)
 
-at full precision (33-bit parts), which is added to the segment sum S (48-bit parts). At every accepted
+at full precision (34-bit parts), which is added to the segment sum S (48-bit parts). At every accepted
 short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, S is added into the packet sum A and
 cleared. The segment before the first peak is discarded, so A holds the products between the packet's own
 peaks. When any part of A or S reaches 2\ :sup:`46` in magnitude, A and S are shifted right by one bit and every
@@ -483,8 +486,8 @@ Fine frequency and noise
 
 After the window is decided, every derotated sample with index s + N + k (k = 0 to N − 1) issues
 ``ft_fft_delay_req`` with ``ft_fft_delay_addr`` = (s + k) mod N one cycle after its strobe, and the LTS1 sample
-r\ :sub:`1` returns FftReadLatency cycles later. With r\ :sub:`2` the LTS2 sample, the unit sums at full
-precision
+r\ :sub:`1` returns FftReadLatency cycles later. With r\ :sub:`2` the LTS2 sample, both at half the input scale
+as the FFT holds them, the unit sums at full precision
 
 .. math::
 
@@ -496,9 +499,10 @@ CORDIC gives its angle θ in turns times 2\ :sup:`20` and its magnitude \|C\ :su
 .. math::
 
    \mathtt{ft\_x\_fine\_freq} = \theta \cdot 2^{12 - \log_2 N}, \qquad
-   \mathtt{ft\_x\_noise} = \left\lfloor \frac{P_1 + P_2 - 2 \cdot 2^{b} |C_b|}{2N} \right\rfloor
+   \mathtt{ft\_x\_noise} = \left\lfloor \frac{P_1 + P_2 - 2 \cdot 2^{b} |C_b|}{N/2} \right\rfloor
 
-with the noise limited to 0 and 2\ :sup:`32` − 1. ``ft_x_fine_valid`` pulses 42 cycles after the strobe of
+with the noise limited to 0 and 2\ :sup:`32` − 1. The division by N/2 in place of 2N gives the noise variance per
+derotated sample in LSB² of the input, four times its value in derotated units. ``ft_x_fine_valid`` pulses 42 cycles after the strobe of
 sample s + 2N − 1, which is 67 cycles after that sample entered the derotator. The first data window sample
 enters the derotator at least 8·(CP + 1) = 72 cycles after it, so the fine term is in place before the first data
 window. For two repeated blocks of N samples at a per-sample SNR ρ, the lower bound on the variance of the
@@ -571,7 +575,8 @@ Limitations
 * After the confirmation, a candidate on the current packet's period is taken by the current search as a later
   peak if its level is within two octaves of the previous peak.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
-  21 dB after them clips at ±2047.
+  21 dB after them clips at ±2047 in the correlator line. The fine frequency, the noise and the FFT do not use
+  that line.
 * A detection on an interferer can confirm on a real preamble that follows it while the derotator still holds
   the interferer's frequency. With about 0.7 turns of error per period (107 kHz at L = 64 and 10 MS/s) only one
   short-preamble result crosses the threshold, so there is no second peak and no refresh. That preamble's
@@ -609,7 +614,8 @@ path whose magnitude reaches half that of the strongest.
 Every coarse refresh is compared with angle(A)/(2πL) in double precision over the raw samples between the
 observed peaks, within 2\ :sup:`14`/L + 1,100 words. The coarse term must end within a quarter bin of the true
 offset, the derotator frequency must be the same over LTS1 and LTS2, and the fine frequency and noise are compared
-with a double-precision model of the sums over the decided window (8·2\ :sup:`12`/N words, and 2% plus
+with a double-precision model of the sums over the decided window, taken on the half-scale samples that the
+modelled derotator delivers (8·2\ :sup:`12`/N words, and 2% plus
 3·10\ :sup:`−5` of the mean power). The scale shift is compared with the value computed from the first 16
 samples.
 

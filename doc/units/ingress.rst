@@ -32,9 +32,9 @@ zero, −31 to 31), the DC that is removed is
    D = \operatorname{sat}_{16}\left(\lfloor (c \cdot G(S) + 2^{15}) / 2^{16} \rfloor\right), \qquad
    G(S) = \operatorname{round}\left(2^{16} \cdot 10^{S/20}\right)
 
-when AGC_CFG.DC_GAIN is set, and D = c when it is clear. Every later raw sample x gives
-y = sat\ :sub:`16`\ (x − D) per part, which leaves on ``ing_derot_sample`` with a pulse of
-``ing_derot_sample_valid`` one cycle after the raw strobe. D is computed in the cycle of ``seq_ing_start`` and in
+when AGC_CFG.DC_GAIN is set, and D = c when it is clear. Every later raw sample x gives y = x − D per part,
+exact at 17 bits (−65,535 to 65,535), so no sample that the input carries is clipped. y leaves on
+``ing_derot_sample`` with a pulse of ``ing_derot_sample_valid`` one cycle after the raw strobe. D is computed in the cycle of ``seq_ing_start`` and in
 the cycle after every gain handshake, so a step changes D for the samples strobed from the second cycle after its
 handshake. The front end applies the step later than that, and AGC_TIME.SETTLE covers the samples in between.
 ``rst_n`` sets D to zero. A sample strobed in the cycle of ``seq_ing_start`` is not passed on, and the start cycle
@@ -52,7 +52,9 @@ Power
 -----
 
 The power is the mean of \|y\|² = y\ :sub:`re`\ ² + y\ :sub:`im`\ ² over a window of 2\ :sup:`w` samples,
-w = AGC_CFG.WINDOW_LOG2 (0 to 15), rounded down. It appears on ``ing_x_power`` with a pulse of
+w = AGC_CFG.WINDOW_LOG2 (0 to 15), rounded down and limited to 2\ :sup:`32` − 1. The squares and the window sum
+are exact (33, 34 and 49 bits), and the limit is reached only when the mean exceeds 2\ :sup:`32` − 1, which needs
+a DC estimate beyond the range given in the Interface specification, section Configuration rules. It appears on ``ing_x_power`` with a pulse of
 ``ing_x_power_valid`` five cycles after the raw strobe of the window's last sample, and holds until the next
 window ends. The first window starts with the first sample after ``seq_ing_start``. A sample strobed while
 ``ing_seq_gain_busy`` is high is not measured and discards the window in progress, so the next window starts with
@@ -134,7 +136,7 @@ Ports
      - A gain step is requested or settling
    * - ``ing_derot_sample_valid``, ``ing_derot_sample``
      - out
-     - DC-free sample to the derotator
+     - DC-free sample (``cplx17_t``, 17 bits per part) to the derotator and to fine timing
    * - ``ing_x_power_valid``, ``ing_x_power``
      - out
      - Mean power of the last window
@@ -155,7 +157,7 @@ Verification
 ``make test-ingress`` runs ``dv/unit/ingress``. A source offers samples with random gaps, and an RF front end
 model applies accepted gain steps four samples later, scaled by a gain accuracy that the test sets per packet.
 The testbench checks the rate limit and that no sample is accepted in reset or while ``seq_ing_accept`` is low,
-compares every DC-free sample and every power window exactly with a model of the equations above (the model
+compares every 17-bit DC-free sample and every power window exactly with a model of the equations above (the model
 computes G(S) from its own sum of the accepted steps), and checks each step against 20·log10 of the model power
 within 1 dB. AGC_CFG.DC_GAIN is set except where the table says otherwise.
 
@@ -193,5 +195,6 @@ within 1 dB. AGC_CFG.DC_GAIN is set except where the table says otherwise.
 
 In total 5,360 DC-free samples and 198 power windows match the model, and 19 gain requests are checked, six of
 them restores. The bound checker ``mgo_ingress_chk`` asserts the rate limit, the raw strobe one cycle after each
-transfer with its data, the saturation pulse, the gain handshake, that the held DC changes only after a start or
-a gain handshake, and that the step sum stays within ±31.
+transfer with its data, the saturation pulse, that every DC-free sample is the exact difference of its raw sample and the held DC, the
+gain handshake, that the held DC changes only after a start or a gain handshake, and that the step sum stays
+within ±31.
