@@ -486,8 +486,10 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        saturate at the derotator, and the power and noise fields can reach their limit
    * - Input noise floor
      - The derotated samples and the FFT work at half the input scale, so their rounding adds about 1 LSB² of
-       the input per complex sample. For the implementation-loss target the input noise must be at least 4 LSB
-       rms per part (QUANT_SHIFT 2 or more)
+       the input per complex sample, and at levels where the FFT exponent is zero the pilot values (see the
+       Equalizer document, section Algorithm) are a quarter of the size they would have at the input scale.
+       For the implementation-loss target the input noise must be at least 16 LSB rms per part (QUANT_SHIFT 4
+       or more)
    * - AGC span
      - Must end before the long training field
    * - Header symbols H
