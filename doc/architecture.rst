@@ -70,9 +70,11 @@ window sum at the trigger and then from the correlation accumulated since the tr
 short-preamble peak.
 
 In acquire the derotator removes the coarse offset and fine timing correlates the derotated stream against the
-host-loaded short-preamble period. The ingress removes DC exactly at 17 bits per part, and the derotator delivers
-its samples at half the input scale in 16 bits, so that no sample the input carries is clipped on its way to the
-16-bit FFT buffers. The first peak confirms the trigger, and only then does circular capture into an FFT buffer
+host-loaded short-preamble period. The ingress removes DC exactly at 17 bits per part. Fine timing measures the
+level of the 16 derotated samples that follow the trigger, and from the next sample on the derotator delivers the
+packet in 16 bits per part at the input scale if that level is below 362 LSB rms per part, and at half the input
+scale otherwise. A quiet packet keeps the precision of the input, and no sample of a loud one is clipped on its
+way to the 16-bit FFT buffers. The first peak confirms the trigger, and only then does circular capture into an FFT buffer
 start, so no SRAM is enabled by a false alarm that is never confirmed. Each short-preamble peak
 restarts the search for the long-training peak, which must exceed a threshold scaled by the measured power. The
 leading edge is the earliest of the D correlation magnitudes before the peak that reaches a programmed fraction of
@@ -87,8 +89,8 @@ the first one back from the circular buffer and accumulates
    C = \sum r_2 r_1^*, \qquad P_1 = \sum |r_1|^2, \qquad P_2 = \sum |r_2|^2 .
 
 The fine frequency :math:`\angle C / (2\pi N)` is added to the derotator before the first data window, and the
-noise variance per derotated sample is :math:`\sigma_t^2 = (P_1 + P_2 - 2|C|)/(2N)`, which the record reports as
-:math:`4\sigma_t^2` in LSB² of the input. The FFT transforms LTS2 and the channel estimator makes one pass over
+noise variance per derotated sample is :math:`\sigma_t^2 = (P_1 + P_2 - 2|C|)/(2N)`, which the record reports in
+LSB² of the input (:math:`4\sigma_t^2` for a packet at half scale). The FFT transforms LTS2 and the channel estimator makes one pass over
 its bins in ascending frequency order:
 
 .. math::

@@ -9,7 +9,8 @@ equalizer and channel estimator 34 to 38, and the smaller detector and derotator
 trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
 packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
 macros 55 to 62, the detector's DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking
-69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78. Each row gives
+69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78, and the headroom of
+the datapath for packets near the input's full scale, reviewed before its RTL, findings 79 to 82. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -583,3 +584,34 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - ``mgo_reset_sync`` takes ``test_en``. It then drives its output from ``rst_n`` and masks the soft-reset
        request.
      - ``reset_sync``, ``scan_reset``
+   * - 79
+     - A derotator output fixed at half the input scale doubles the rounding step of the derotator and the FFT
+       and quarters the pilot values while the FFT exponent is zero. By a model of those steps, N = 1,024 at
+       0 dB with 2 LSB rms of noise per part would lose about 3.2 dB against the model (about 0.17 dB at the
+       input scale), N = 128 at 0 dB with 8 LSB 1.96 dB (0.06 dB), and 2 LSB at 30 dB 0.48 to 0.51 dB (0.13 dB).
+     - high
+     - Fine timing chooses the scale per packet from its 16 scale samples: the input scale below E\ :sub:`16` =
+       2\ :sup:`22` (362 LSB rms per part), half scale above. A quiet packet keeps the arithmetic it had before
+       the 17-bit DC removal. The line shift, the noise division and the estimator's noise shift follow the flag.
+     - ``derot`` (both scales, a change between two strobes), ``finetime_scale`` (60 and 9,000 LSB),
+       ``chanest`` (both scales); the loss at 2 to 8 LSB of noise has no run yet
+   * - 80
+     - A configuration rule asked for at least 16 LSB rms of input noise per part to meet the loss target, which
+       rewrote the customer's target from the results of a model.
+     - medium
+     - The rule is not in the interface specification. The loss that the pilot values' rounding causes at low
+       levels today is listed in the README's known issues.
+     - No run; the figures come from a model of the pilot values
+   * - 81
+     - With a fixed half scale, a packet below 362 LSB rms per part would have reached the correlator line at
+       half its size, which halves the reduced samples where the shift was zero.
+     - low
+     - Fixed by finding 79: such a packet stays at the input scale, and a loud one uses the line shift
+       s\ :sub:`0` − 1, so the reduced samples are the input over 2\ :sup:`s_0` at either scale.
+     - ``finetime_scale``, ``finetime_corr``
+   * - 82
+     - The design notes counted FFT stage-0 halvings of a full-scale rotated window at half scale as two, where
+       at most one occurs with no DC, and overstated the capture's largest magnitude estimate.
+     - low
+     - Neither figure entered the documents. The FFT document's halving table bounds every stage.
+     - ``fft`` (full-scale windows)

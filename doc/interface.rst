@@ -477,19 +477,16 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at
        N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63
    * - Level after the trigger
-     - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
-       by more than about 21 dB clips the correlator input
+     - Fine timing fixes its scale and the packet's derotator scale from the 16 samples that follow the
+       trigger. A later rise of the input level by more than about 21 dB clips the correlator input. A packet
+       below 362 LSB rms per part at that point is derotated at the input scale, so a later rise by more than
+       about 27 dB leaves less than 12 dB between its rms and the magnitude of 32,767 at which the derotator
+       clips
    * - DC offset
-     - Every input sample reaches the FFT without clipping while the DC-free sample x − D stays within a
-       magnitude of 65,532 LSB for every input x, which holds for a packet DC estimate D within ±13,570 LSB in
-       both parts (±23,980 in one part with the other at zero). Beyond that, samples near the opposite rail
-       saturate at the derotator, and the power and noise fields can reach their limit
-   * - Input noise floor
-     - The derotated samples and the FFT work at half the input scale, so their rounding adds about 1 LSB² of
-       the input per complex sample, and at levels where the FFT exponent is zero the pilot values (see the
-       Equalizer document, section Algorithm) are a quarter of the size they would have at the input scale.
-       For the implementation-loss target the input noise must be at least 16 LSB rms per part (QUANT_SHIFT 4
-       or more)
+     - A packet derotated at half scale reaches the FFT without clipping while the DC-free sample x − D stays
+       within a magnitude of 65,532 LSB for every input x, which holds for a packet DC estimate D within
+       ±13,570 LSB in both parts (±23,980 in one part with the other at zero). Beyond that, samples near the
+       opposite rail saturate at the derotator, and the power and noise fields can reach their limit
    * - AGC span
      - Must end before the long training field
    * - Header symbols H
@@ -564,9 +561,10 @@ Number formats
 --------------
 
 The FFT uses the negative exponent, X[k] = Σ x[n]·exp(−j2πnk/N). Its block-floating-point exponent e counts the
-stages that halved their output, so the true transform of the derotated window is the stored one times 2^e. The
-derotated samples are at half the input scale, so the transform in input units is the stored one times
-2^(e+1). The equalizer output is
+stages that halved their output, so the true transform of the derotated window is the stored one times 2^e.
+The derotator delivers a packet at the input scale when its level over the 16 samples after the trigger is below
+362 LSB rms per part, and at half the input scale otherwise (see the Fine timing document, section Correlator),
+so the transform in LSB of the input is the stored one times 2^e or 2^(e+1). The equalizer output is
 :math:`Z = Y H^* g\,e^{-j(\theta_0 + \theta_1 k)}\,2^{e_{data} - e_{LTS}}` with :math:`g = 1/(|H|^2 + \sigma^2)`, where k is the signed tone index
 (bin k for k < N/2, k − N otherwise). Frequency words and phases are in turns times 2^32, and a positive word is
 a positive frequency offset of the received signal.

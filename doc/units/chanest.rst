@@ -37,7 +37,8 @@ needs it, (N + 2·CP + 1)·8 cycles after the end of LTS2 less the transform tim
 and the transform times measured by ``make test-fft`` that leaves 655, 1,095, 1,855 and 3,127 cycles at
 N = 128, 256, 512 and 1,024.
 
-The noise is latched from ``ft_ce_noise`` at every ``ft_ce_noise_valid`` into one register per packet slot
+The noise and its scale flag are latched from ``ft_ce_noise`` and ``ft_ce_half_scale`` at every
+``ft_ce_noise_valid`` into one register per packet slot
 (indexed by ``seq_ce_pkt``), so the estimator always uses the noise of the packet named in the descriptor. The
 register is read one cycle after the descriptor is taken, so a noise word that arrives in the same cycle as the
 descriptor is used.
@@ -74,10 +75,10 @@ the band edges, at DC and at any null. Tones outside −N/2 to N/2−1 count as 
 The weights are UQ1.7. The sum is rounded (half up) and saturated to signed 16 bits. The value 3 of
 ``SMOOTH_TAPS`` behaves as 2. No renormalization is done, so you must load weights that sum to 128.
 
-**Noise.** The per-bin noise variance is σ² = N·noise/4\ :sup:`e+1`, where noise is ``ft_ce_noise`` of the
-packet, in LSB² of the input, and e is the LTS2 exponent. The extra factor 4 takes the noise to the half-scale
-unit of the derotated samples that the FFT transforms. It is held with 6 fraction bits as σ²\ :sub:`q` =
-noise·2\ :sup:`s` with s = 11 + log2(N/128) − 2e (−19 to 14). A right shift by k = −s rounds half up once,
+**Noise.** The per-bin noise variance is σ² = N·noise/4\ :sup:`e+h`, where noise is ``ft_ce_noise`` of the
+packet, in LSB² of the input, h is its ``ft_ce_half_scale`` and e is the LTS2 exponent. The factor 4\ :sup:`h`
+takes the noise of a packet derotated at half scale to the unit of the samples that the FFT transforms. It is
+held with 6 fraction bits as σ²\ :sub:`q` = noise·2\ :sup:`s` with s = 13 − 2h + log2(N/128) − 2e (−19 to 16). A right shift by k = −s rounds half up once,
 σ²\ :sub:`q` = floor((noise + 2\ :sup:`k−1`)/2\ :sup:`k`), which the unit forms by shifting one bit per cycle and
 adding the last bit shifted out at the end.
 
@@ -125,9 +126,9 @@ Ports
    * - ``ce_cfg_tone_rd_en``, ``ce_cfg_tone_rd_bin``, ``cfg_ce_tone_rd_data``
      - out, out, in
      - Tone table read, data one cycle after the request
-   * - ``ft_ce_noise_valid``, ``ft_ce_noise``, ``seq_ce_pkt``
+   * - ``ft_ce_noise_valid``, ``ft_ce_noise``, ``ft_ce_half_scale``, ``seq_ce_pkt``
      - in
-     - Per-sample noise of a packet from fine timing
+     - Per-sample noise of a packet from fine timing, in LSB² of the input, and the packet's scale
    * - ``ce_store_wr_en``, ``ce_store_addr``, ``ce_store_wdata``
      - out
      - Estimate store write, one word per bin, at most one in any two cycles
@@ -160,7 +161,8 @@ the rules above gives the expected words, with H rounded and σ² held as the un
 cover these cases:
 
 * all four FFT sizes, every smoothing mode, exponents 0 to 15, SNR from 0 to 30 dB and zero noise
-* noise shifts of −19 and +14, the latter with the largest noise word, so σ² fills 48 bits and the gain is flushed
+* noise shifts of −19 (half scale) and +16 (input scale), the latter with the largest noise word, so σ² fills 48
+  bits and the gain is flushed, and both scales at the same exponent
 * noise 3 shifted right by 3, which rounds once to σ² = 0, and a zero noise word, both on a channel of a few LSB,
   so that \|H\|² takes small values
 * resets in the middle of the pass in both cycles of a slot, with the noise and the descriptor offered again in the

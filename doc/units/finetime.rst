@@ -106,6 +106,11 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 1
      - The candidate threshold product is up to date. Low after reset and from ``cand_load`` until then
+   * - ``half_scale``
+     - out
+     - 1
+     - The packet is loud and is derotated at half the input scale from its 17th sample on (see Scale). Drives
+       ``ft_x_half_scale`` to the derotator, the noise and the channel estimator
    * - ``res_valid``
      - out
      - 1
@@ -186,19 +191,22 @@ integer arithmetic and is specified here bit for bit.
 Every output is registered and held between strobes, and every flag is low when its ``_valid`` is low.
 
 **Scale.** ``start`` clears the strobe count k\ :sub:`s`. The first 16 samples after ``start`` (k\ :sub:`s` = 0 to
-15) are scale samples. With x the 16-bit parts of a derotated sample, which is at half the input scale (see the
-Derotator document),
+15) are scale samples, which the derotator delivers at the input scale. With x the 16-bit parts of a sample,
 
 .. math::
 
    E_{16} = \sum_{k_s=0}^{15} \left(x_{re}^2 + x_{im}^2\right), \qquad
-   s = \max\left(0, \left\lfloor \frac{p - 18}{2} \right\rfloor\right)
+   s_0 = \max\left(0, \left\lfloor \frac{p - 18}{2} \right\rfloor\right)
 
-where p is the index of the highest set bit of E\ :sub:`16`, and s = 0 when E\ :sub:`16` < 2\ :sup:`18`. The
-shift s lies between 0 and 8 and stays fixed until the next ``start``. It puts the component RMS of the reduced
-samples between 90.5 and 181, 21 to 27 dB below the clipping level. A full-scale input reaches at most 23,171 per
-derotated part, so at a steady level the reduction does not clip. A gain step of −27 dB after the scale
-point still leaves an RMS of 4 to 8.
+where p is the index of the highest set bit of E\ :sub:`16`, and s\ :sub:`0` = 0 when E\ :sub:`16` <
+2\ :sup:`18`. The packet is loud when s\ :sub:`0` ≥ 2 (E\ :sub:`16` ≥ 2\ :sup:`22`, a level of 362 LSB rms per
+part and above). Then ``half_scale`` (h) rises and the derotator delivers every later sample at half the input
+scale (see the Derotator document). Otherwise h stays low and the packet keeps the input scale. The line shift is
+s = s\ :sub:`0` − h, between 0 and 7, so the reduced samples are the input over 2\ :sup:`s_0` at either scale.
+Both stay fixed until the next ``start``. The shift puts the component RMS of the reduced samples between 90.5
+and 181 (for s\ :sub:`0` ≥ 1), 21 to 27 dB below the clipping level, and a gain step of −27 dB after the scale
+point still leaves an RMS of 4 to 8. h and s are registered 7 cycles after the strobe of the 16th sample, before
+the derotator rounds the 17th, which leaves it at least 8 cycles after the 16th.
 
 **Reduction.** From k\ :sub:`s` = 16 on, every sample is a line sample. Each part x is reduced to
 
@@ -486,7 +494,7 @@ Fine frequency and noise
 
 After the window is decided, every derotated sample with index s + N + k (k = 0 to N − 1) issues
 ``ft_fft_delay_req`` with ``ft_fft_delay_addr`` = (s + k) mod N one cycle after its strobe, and the LTS1 sample
-r\ :sub:`1` returns FftReadLatency cycles later. With r\ :sub:`2` the LTS2 sample, both at half the input scale
+r\ :sub:`1` returns FftReadLatency cycles later. With r\ :sub:`2` the LTS2 sample, both at the packet's scale
 as the FFT holds them, the unit sums at full precision
 
 .. math::
@@ -499,10 +507,10 @@ CORDIC gives its angle θ in turns times 2\ :sup:`20` and its magnitude \|C\ :su
 .. math::
 
    \mathtt{ft\_x\_fine\_freq} = \theta \cdot 2^{12 - \log_2 N}, \qquad
-   \mathtt{ft\_x\_noise} = \left\lfloor \frac{P_1 + P_2 - 2 \cdot 2^{b} |C_b|}{N/2} \right\rfloor
+   \mathtt{ft\_x\_noise} = \left\lfloor \frac{4^h \left(P_1 + P_2 - 2 \cdot 2^{b} |C_b|\right)}{2N} \right\rfloor
 
-with the noise limited to 0 and 2\ :sup:`32` − 1. The division by N/2 in place of 2N gives the noise variance per
-derotated sample in LSB² of the input, four times its value in derotated units. ``ft_x_fine_valid`` pulses 42 cycles after the strobe of
+with the noise limited to 0 and 2\ :sup:`32` − 1. The factor 4\ :sup:`h` gives the noise variance per derotated
+sample in LSB² of the input for a packet at half scale. ``ft_x_fine_valid`` pulses 42 cycles after the strobe of
 sample s + 2N − 1, which is 67 cycles after that sample entered the derotator. The first data window sample
 enters the derotator at least 8·(CP + 1) = 72 cycles after it, so the fine term is in place before the first data
 window. For two repeated blocks of N samples at a per-sample SNR ρ, the lower bound on the variance of the
@@ -614,10 +622,10 @@ path whose magnitude reaches half that of the strongest.
 Every coarse refresh is compared with angle(A)/(2πL) in double precision over the raw samples between the
 observed peaks, within 2\ :sup:`14`/L + 1,100 words. The coarse term must end within a quarter bin of the true
 offset, the derotator frequency must be the same over LTS1 and LTS2, and the fine frequency and noise are compared
-with a double-precision model of the sums over the decided window, taken on the half-scale samples that the
-modelled derotator delivers (8·2\ :sup:`12`/N words, and 2% plus
-3·10\ :sup:`−5` of the mean power). The scale shift is compared with the value computed from the first 16
-samples.
+with a double-precision model of the sums over the decided window, taken on the samples that the modelled
+derotator delivers at the packet's scale (8·2\ :sup:`12`/N words, and 2% plus 3·10\ :sup:`−5` of the mean power).
+The scale shift and ``ft_x_half_scale`` are compared with the values computed from the first 16 samples, and the
+modelled derotator switches to half scale from the 17th sample when the flag is high.
 
 .. list-table::
    :header-rows: 1

@@ -266,6 +266,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - A level rise of more than 21 dB after fine timing's scale point clips its 12-bit samples. With the input clipped
   throughout (40,000 LSB rms, AGC off) the block is 0.88 to 0.93 dB below the model and its noise estimate 1.1 to
   1.4 dB low (probe, three seeds).
+- While the FFT exponent is zero (input below about 400 LSB rms at N = 128), the equalizer's pilot values scale
+  with the square of the input level, and their rounding sets the common phase. By a model of the pilot values,
+  the least-squares estimate and the common phase (not measured on the RTL), N = 128 at 0 dB loses about 1.9 dB
+  against the model with 4 LSB rms of noise per part and 0.05 dB with 8 LSB.
 - The reference model leaves out the 12-bit reduction, preemption candidates and the capture-start rule of the FFT.
 - A packet that waits for its header result is closed with HEADER_TIMEOUT once a newer packet has captured its
   LTS2, even with HDR_TIMEOUT time left, so a header-only packet whose decoder is slower than the next preamble and
