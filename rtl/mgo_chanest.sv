@@ -18,6 +18,7 @@ module mgo_chanest
     input  tone_entry_t                  cfg_ce_tone_rd_data,
     input  logic                         ft_ce_noise_valid,
     input  logic        [NoiseWidth-1:0] ft_ce_noise,
+    input  logic                         ft_ce_half_scale,
     input  pkt_id_t                      seq_ce_pkt,
     output logic                         ce_store_wr_en,
     output bin_t                         ce_store_addr,
@@ -76,6 +77,7 @@ module mgo_chanest
   state_e                                            state_q;
   state_e                                            state_d;
   logic        [    NumPktSlots-1:0][NoiseWidth-1:0] noise_q;
+  logic        [    NumPktSlots-1:0]                 half_scale_q;
   pkt_id_t                                           sym_pkt_q;
   pkt_id_t                                           noise_pkt_q;
   fft_exp_t                                          sym_exp_q;
@@ -164,8 +166,10 @@ module mgo_chanest
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         noise_q[pkt] <= '0;
+        half_scale_q[pkt] <= 1'b0;
       end else if (ft_ce_noise_valid && seq_ce_pkt == pkt_id_t'(pkt)) begin
         noise_q[pkt] <= ft_ce_noise;
+        half_scale_q[pkt] <= ft_ce_half_scale;
       end
     end
   end
@@ -218,17 +222,18 @@ module mgo_chanest
     end
   end
 
-  assign ce_x_busy        = state_q != StIdle;
-  assign ce_eq_lts_valid  = state_q == StReport;
-  assign ce_eq_lts_pkt    = sym_pkt_q;
-  assign ce_eq_lts_exp    = sym_exp_q;
+  assign ce_x_busy = state_q != StIdle;
+  assign ce_eq_lts_valid = state_q == StReport;
+  assign ce_eq_lts_pkt = sym_pkt_q;
+  assign ce_eq_lts_exp = sym_exp_q;
   assign ce_fft_sym_ready = state_q == StRelease;
 
-  // Scale the noise into transform units, N * noise / 4^e with FracBits fraction bits, one bit per
+  // Scale the noise into transform units, N * noise / 4^(e + h) with FracBits fraction bits, one bit per
   // cycle. A right shift keeps the last bit shifted out and adds it once after the last step, which
   // rounds half up exactly once. The noise is read one cycle after the descriptor is taken, so
   // that a noise word written in that cycle is used.
-  assign sigma_shift      = 7'(7 + FracBits) + 7'(size_q) - 7'({sym_exp_q, 1'b0});
+  assign sigma_shift      = 7'(7 + FracBits) + 7'(size_q) - 7'({sym_exp_q, 1'b0}) -
+      7'({half_scale_q[noise_pkt_q], 1'b0});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,7 +6,7 @@ module mgo_derot
     input  logic          clk,
     input  logic          rst_n,
     input  logic          ing_derot_sample_valid,
-    input  cplx16_t       ing_derot_sample,
+    input  cplx17_t       ing_derot_sample,
     input  logic          seq_derot_start,
     input  pkt_id_t       seq_derot_pkt,
     input  logic          seq_derot_coarse_load,
@@ -19,13 +19,16 @@ module mgo_derot
     input  phase_t        pilot_derot_track_phase,
     input  logic          fft_derot_window_valid,
     input  sample_index_t fft_derot_window_start,
+    input  logic          ft_derot_half_scale,
     output logic          derot_x_sample_valid,
     output dsample_t      derot_x_sample,
     output freq_t         derot_x_freq
 );
 
   localparam int FlightWidth = 3;
-  localparam int ReleaseDelay = 8;
+  localparam int ReleaseDelay = 7;
+  localparam logic signed [SampleWidth-1:0] PartMax = 16'sh7fff;
+  localparam logic signed [SampleWidth-1:0] PartMin = 16'sh8000;
 
   // Frequency terms
   freq_t                           coarse_q;
@@ -46,9 +49,9 @@ module mgo_derot
   logic                            apply_d0;
   logic                            first_d0;
   sample_index_t                   index_d0;
-  logic          [            5:1] valid_q;
+  logic          [            6:1] valid_q;
   logic                            hold_first_q;
-  cplx16_t                         hold_value_q;
+  cplx17_t                         hold_value_q;
   phase_t                          hold_phase_add_q;
   logic                            first_q4;
   freq_t                           sum_q2;
@@ -56,9 +59,9 @@ module mgo_derot
   freq_t                           freq_q3;
   phase_t                          step_q4;
   phase_t                          acc_q;
-  angle_t                          rotate_angle_d5;
+  angle_t                          rotate_angle_d6;
   logic                            rotate_done;
-  cplx16_t                         rotate_value;
+  rotated_t                        rotate_value;
   logic          [ ReleaseDelay:1] release_q;
   logic                            rotate_out_valid;
   sample_index_t                   out_count_q;
@@ -141,12 +144,12 @@ module mgo_derot
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[4:1], ing_derot_sample_valid};
+      valid_q <= {valid_q[5:1], ing_derot_sample_valid};
     end
   end
 
   // Hold the sample once. The next strobe comes no sooner than 8 cycles later, after the CORDIC has
-  // taken the value in cycle 5.
+  // taken the value in cycle 6.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_first_q <= '0;
@@ -203,7 +206,7 @@ module mgo_derot
 
   // Round and negate the angle into the CORDIC.
   // The angle is -(a + r) = ~a + !r for the upper bits a and rounding bit r.
-  assign rotate_angle_d5 = ~acc_q[PhaseWidth-1-:AngleWidth] + angle_t'(!acc_q[PhaseWidth-AngleWidth-1]);
+  assign rotate_angle_d6 = ~acc_q[PhaseWidth-1-:AngleWidth] + angle_t'(!acc_q[PhaseWidth-AngleWidth-1]);
 
   // The front gate can close with samples in the pipeline, which then leave when it opens for the next
   // packet, so a start drops every sample still in flight, as the ingress does with its strobes.
@@ -225,15 +228,15 @@ module mgo_derot
   mgo_derot_cordic u_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_q[5]),
+      .in_valid (valid_q[6]),
       .in_value (hold_value_q),
-      .in_angle (rotate_angle_d5),
+      .in_angle (rotate_angle_d6),
       .out_valid(rotate_done),
       .out_value(rotate_value)
   );
 
   // Delay the result to its fixed output time. The CORDIC result holds until the next sample's result
-  // overwrites it 8 or more cycles later, in the same edge as it is read here at the latest.
+  // overwrites it 8 or more cycles later, in the same edge as the output register reads it at the latest.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_q <= '0;
@@ -262,12 +265,28 @@ module mgo_derot
     end
   end
 
+  // Round to the packet's scale and saturate. Fine timing sets the scale 7 cycles after the 16th
+  // sample's output strobe, and the 17th sample is read here 7 or more cycles after it.
+  function automatic logic signed [SampleWidth-1:0] round_scale(
+      logic signed [RotatedWidth-1:0] value, logic half);
+    logic signed [RotatedWidth:0] rounded;
+    rounded = half ? ((RotatedWidth + 1)'(value) + (RotatedWidth + 1)'(2)) >>> 2 :
+        ((RotatedWidth + 1)'(value) + (RotatedWidth + 1)'(1)) >>> 1;
+    if (rounded > (RotatedWidth + 1)'(PartMax)) begin
+      return PartMax;
+    end else if (rounded < (RotatedWidth + 1)'(PartMin)) begin
+      return PartMin;
+    end
+    return SampleWidth'(rounded);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_sample_q <= '0;
     end else begin
-      if (release_q[ReleaseDelay-1]) begin
-        out_sample_q.value <= rotate_value;
+      if (rotate_out_valid) begin
+        out_sample_q.value.re <= round_scale(rotate_value.re, ft_derot_half_scale);
+        out_sample_q.value.im <= round_scale(rotate_value.im, ft_derot_half_scale);
       end
       if (rotate_out_valid && stale_q == '0 && !seq_derot_start) begin
         out_sample_q.index <= out_count_q;

@@ -3,13 +3,13 @@
 module mgo_derot_cordic
   import mgo_pkg::*;
 (
-    input  logic    clk,
-    input  logic    rst_n,
-    input  logic    in_valid,
-    input  cplx16_t in_value,
-    input  angle_t  in_angle,
-    output logic    out_valid,
-    output cplx16_t out_value
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     in_valid,
+    input  cplx17_t  in_value,
+    input  angle_t   in_angle,
+    output logic     out_valid,
+    output rotated_t out_value
 );
 
   localparam int Iterations = 16;
@@ -19,18 +19,17 @@ module mgo_derot_cordic
 
   // Two integer bits cover the gain of 1.65 on a diagonal full-scale input
   localparam int GuardBits = $clog2(Iterations) + 2;
-  localparam int WorkWidth = SampleWidth + 2 + GuardBits;
+  localparam int WorkWidth = WideSampleWidth + 2 + GuardBits;
   localparam int AngleGuard = $clog2(Iterations) + 2;
   localparam int ZWidth = AngleWidth + AngleGuard;
   localparam int GainFrac = SampleWidth + 2;
   localparam int ScaledWidth = WorkWidth + GainFrac + 1;
-  localparam int DropBits = GuardBits + GainFrac;
+  localparam int DropBits = GuardBits + GainFrac - 1;
   localparam real Pi = 3.14159265358979323846;
 
   typedef logic signed [WorkWidth-1:0] work_t;
   typedef logic signed [ZWidth-1:0] z_t;
   typedef logic signed [ScaledWidth-1:0] scaled_t;
-  typedef logic signed [SampleWidth-1:0] part_t;
 
   typedef struct packed {
     work_t x;
@@ -156,25 +155,15 @@ module mgo_derot_cordic
     end
   end
 
-  // Round and saturate
-  function automatic part_t round_saturate(scaled_t value);
-    logic signed [ScaledWidth:0] rounded;
-    rounded = ((ScaledWidth + 1)'(value) + ((ScaledWidth + 1)'(1) <<< (DropBits - 1))) >>> DropBits;
-    if (rounded > (ScaledWidth + 1)'(part_t'(16'sh7fff))) begin
-      return 16'sh7fff;
-    end else if (rounded < (ScaledWidth + 1)'(part_t'(-16'sh8000))) begin
-      return -16'sh8000;
-    end
-    return part_t'(rounded);
-  endfunction
-
+  // Keep one bit below the input LSB, rounded down, so that the output rounds once at either scale. The
+  // rotated magnitude stays below 2^17 input LSB, so the result fits.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_value.re <= '0;
       out_value.im <= '0;
     end else if (valid_q[NumStages+2]) begin
-      out_value.re <= round_saturate(scaled_x_q);
-      out_value.im <= round_saturate(scaled_y_q);
+      out_value.re <= RotatedWidth'(scaled_x_q >>> DropBits);
+      out_value.im <= RotatedWidth'(scaled_y_q >>> DropBits);
     end
   end
 

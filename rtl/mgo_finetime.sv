@@ -11,7 +11,7 @@ module mgo_finetime
     input  tap_t          [   NumTaps-1:0] cfg_ft_sp_taps,
     input  tap_t          [   NumTaps-1:0] cfg_ft_lts_taps,
     input  logic                           ing_ft_sample_valid,
-    input  cplx16_t                        ing_ft_sample,
+    input  cplx17_t                        ing_ft_sample,
     input  logic                           derot_ft_sample_valid,
     input  dsample_t                       derot_ft_sample,
     input  freq_t                          derot_ft_freq,
@@ -35,7 +35,8 @@ module mgo_finetime
     input  cplx16_t                        fft_ft_delay_data,
     output logic                           ft_x_fine_valid,
     output freq_t                          ft_x_fine_freq,
-    output logic          [NoiseWidth-1:0] ft_x_noise
+    output logic          [NoiseWidth-1:0] ft_x_noise,
+    output logic                           ft_x_half_scale
 );
 
   localparam int PeakHold = 16;
@@ -300,7 +301,8 @@ module mgo_finetime
       .sp_test_level (sp_hit_level),
       .lts_span_sum  (span_lts_sum),
       .lts_test_above(lts_hit),
-      .lts_test_value(lts_value)
+      .lts_test_value(lts_value),
+      .half_scale    (ft_x_half_scale)
   );
 
   // Bases of both span sums
@@ -664,6 +666,7 @@ module mgo_finetime
       .res_peak          (sp_peak_d),
       .window_valid      (ft_x_window_valid),
       .window_start      (ft_x_window_start),
+      .half_scale        (ft_x_half_scale),
       .sample_valid      (derot_ft_sample_valid),
       .sample            (derot_ft_sample),
       .ft_fft_delay_req  (ft_fft_delay_req),

@@ -50,7 +50,8 @@ module mgo_finetime_corr
     output logic signed [FtLevelWidth-1:0] sp_test_level,
     output logic        [ FtSpanWidth-1:0] lts_span_sum,
     output logic                           lts_test_above,
-    output logic        [ FtSpanWidth-1:0] lts_test_value
+    output logic        [ FtSpanWidth-1:0] lts_test_value,
+    output logic                           half_scale
 );
 
   localparam int QWidth = 12;
@@ -66,6 +67,7 @@ module mgo_finetime_corr
   localparam int ScaleWidth = 2 * SampleWidth + $clog2(ScaleSamples);
   localparam int ShiftWidth = 4;
   localparam int ScaleTarget = 18;
+  localparam int LoudShift = 2;
   localparam int MagWidth = QWidth - 1;
   localparam int SquareWidth = 2 * MagWidth;
   localparam int WindowWidth = 30;
@@ -877,13 +879,25 @@ module mgo_finetime_corr
     end
   end
 
+  // A loud packet is derotated at half scale from the next sample on, and its line shift is one less, so
+  // the line keeps the scale of the input. The flag must reach the derotator's output rounding by the
+  // 17th sample, which leaves it 7 or more cycles after the 16th came in here.
+  logic [ShiftWidth-1:0] scale_shift_d;
+  logic loud_d;
+
+  assign scale_shift_d = scale_shift(scale_sum_q);
+  assign loud_d = scale_shift_d >= ShiftWidth'(LoudShift);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_q <= '0;
+      shift_q    <= '0;
+      half_scale <= 1'b0;
     end else if (clear_q[ClearCount]) begin
-      shift_q <= '0;
+      shift_q    <= '0;
+      half_scale <= 1'b0;
     end else if (age_q[6] && tag_q1.scale_last) begin
-      shift_q <= scale_shift(scale_sum_q);
+      shift_q    <= scale_shift_d - ShiftWidth'(loud_d);
+      half_scale <= loud_d;
     end
   end
 

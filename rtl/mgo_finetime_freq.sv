@@ -10,12 +10,13 @@ module mgo_finetime_freq
     input  logic          [           7:0] lag,
     input  fft_size_e                      size,
     input  logic                           raw_valid,
-    input  cplx16_t                        raw_sample,
+    input  cplx17_t                        raw_sample,
     input  logic                           coarse_run,
     input  logic                           res_valid,
     input  logic                           res_peak,
     input  logic                           window_valid,
     input  sample_index_t                  window_start,
+    input  logic                           half_scale,
     input  logic                           sample_valid,
     input  dsample_t                       sample,
     output logic                           ft_fft_delay_req,
@@ -37,6 +38,8 @@ module mgo_finetime_freq
   localparam int RamDepth = LagMax / 2;
   localparam int RamAddrWidth = $clog2(RamDepth);
   localparam int RamWidth = 2 * $bits(cplx16_t);
+  localparam int TopWidth = WideSampleWidth - SampleWidth;
+  localparam int TopRamWidth = 4 * TopWidth;
   localparam int RawDepth = 8;
   localparam int MultWidth = 18;
   localparam int ProductWidth = 2 * MultWidth;
@@ -133,8 +136,8 @@ module mgo_finetime_freq
   logic                                 raw_pop;
   logic                                 raw_flush;
   logic                                 raw_have;
-  cplx16_t                              raw_head;
-  cplx16_t       [        RawDepth-1:0] raw_q;
+  cplx17_t                              raw_head;
+  cplx17_t       [        RawDepth-1:0] raw_q;
   logic          [                 3:0] raw_tail;
   logic          [                 3:0] clear_q;
 
@@ -147,11 +150,15 @@ module mgo_finetime_freq
   logic          [    RamAddrWidth-1:0] ram_addr_q;
   logic          [        RamWidth-1:0] ram_wmask;
   logic          [        RamWidth-1:0] ram_rdata;
+  logic          [     TopRamWidth-1:0] top_wmask;
+  logic          [     TopRamWidth-1:0] top_wdata;
+  logic          [     TopRamWidth-1:0] top_rdata;
+  logic          [      RamWidth/2-1:0] low_wdata;
 
   // Coarse product stages
   logic          [      CoarseStages:1] coarse_age_q;
-  cplx16_t                              new_q;
-  cplx16_t                              old_q;
+  cplx17_t                              new_q;
+  cplx17_t                              old_q;
   logic                                 half_q;
   logic                                 lap_use_q;
   logic                                 peak_q;
@@ -327,6 +334,12 @@ module mgo_finetime_freq
   assign ram_wmask = half_q ? {{RamWidth / 2{1'b1}}, {RamWidth / 2{1'b0}}} :
       {{RamWidth / 2{1'b0}}, {RamWidth / 2{1'b1}}};
 
+  // Bits 15:0 of every part in the macro, bit 16 in a small flop array at the same address
+  assign low_wdata = {new_q.im[SampleWidth-1:0], new_q.re[SampleWidth-1:0]};
+  assign top_wdata = {2{new_q.im[SampleWidth+:TopWidth], new_q.re[SampleWidth+:TopWidth]}};
+  assign top_wmask = half_q ? {{TopRamWidth / 2{1'b1}}, {TopRamWidth / 2{1'b0}}} :
+      {{TopRamWidth / 2{1'b0}}, {TopRamWidth / 2{1'b1}}};
+
   mgo_sram_sp #(
       .Depth(RamDepth),
       .Width(RamWidth)
@@ -336,8 +349,21 @@ module mgo_finetime_freq
       .we   (ram_we),
       .addr (ram_addr),
       .wmask(ram_wmask),
-      .wdata({new_q, new_q}),
+      .wdata({low_wdata, low_wdata}),
       .rdata(ram_rdata)
+  );
+
+  mgo_sram_sp #(
+      .Depth(RamDepth),
+      .Width(TopRamWidth)
+  ) u_raw_line_top (
+      .clk  (clk),
+      .ce   (ram_ce),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wmask(top_wmask),
+      .wdata(top_wdata),
+      .rdata(top_rdata)
   );
 
   // Coarse stages after each popped sample
@@ -371,7 +397,15 @@ module mgo_finetime_freq
   // products ignore it there because their valid is the lap flag.
   always_ff @(posedge clk) begin
     if (coarse_age_q[1]) begin
-      old_q <= half_q ? ram_rdata[RamWidth-1:RamWidth/2] : ram_rdata[RamWidth/2-1:0];
+      if (half_q) begin
+        old_q.re <= {top_rdata[2*TopWidth+:TopWidth], ram_rdata[RamWidth/2+:SampleWidth]};
+        old_q.im <= {
+          top_rdata[3*TopWidth+:TopWidth], ram_rdata[RamWidth/2+SampleWidth+:SampleWidth]
+        };
+      end else begin
+        old_q.re <= {top_rdata[0+:TopWidth], ram_rdata[0+:SampleWidth]};
+        old_q.im <= {top_rdata[TopWidth+:TopWidth], ram_rdata[SampleWidth+:SampleWidth]};
+      end
     end
   end
 
@@ -753,7 +787,8 @@ module mgo_finetime_freq
     end
   end
 
-  // Noise in three stages: the scaled magnitude of C, the difference, then the division by 2N
+  // Noise in three stages: the scaled magnitude of C, the difference, then the division by 2N, or by N/2
+  // for a packet at half scale, which gives LSB^2 of the input
   // The upper half of the difference loads on a copy of the second stage, which reads its own
   // state so that synthesis keeps it apart
   always_ff @(posedge clk or negedge rst_n) begin
@@ -811,6 +846,6 @@ module mgo_finetime_freq
     end
   end
 
-  assign noise_scaled = NoiseFullWidth'(noise_full_q >>> (8 + int'(size_noise_q)));
+  assign noise_scaled = NoiseFullWidth'(noise_full_q >>> (8 + int'(size_noise_q) - 2 * int'(half_scale)));
 
 endmodule

@@ -20,7 +20,7 @@ module mgo_ingress
     input  logic                            seq_ing_restore,
     output logic                            ing_seq_gain_busy,
     output logic                            ing_derot_sample_valid,
-    output cplx16_t                         ing_derot_sample,
+    output cplx17_t                         ing_derot_sample,
     output logic                            ing_x_power_valid,
     output logic        [   PowerWidth-1:0] ing_x_power,
     output logic                            ing_cfg_saturated,
@@ -36,8 +36,8 @@ module mgo_ingress
   localparam int StepSumMax = (1 << (GainStepWidth - 1)) - 1;
   localparam int GainIndexWidth = $clog2(2 * StepSumMax + 1);
   localparam int ScaledWidth = SampleWidth + GainWidth + 1;
-  localparam int SquareWidth = 2 * SampleWidth - 1;
-  localparam int MagWidth = 2 * SampleWidth;
+  localparam int SquareWidth = 2 * WideSampleWidth - 1;
+  localparam int MagWidth = 2 * WideSampleWidth;
   localparam int WindowLog2Max = 15;
   localparam int AccWidth = MagWidth + WindowLog2Max;
   localparam int CountWidth = WindowLog2Max + 1;
@@ -119,15 +119,6 @@ module mgo_ingress
   logic [CountWidth-1:0] count_next;
   logic window_end;
 
-  function automatic logic signed [SampleWidth-1:0] saturate(logic signed [SampleWidth+1:0] value);
-    if (value > (SampleWidth + 2)'(SampleMax)) begin
-      return SampleMax;
-    end else if (value < (SampleWidth + 2)'(SampleMin)) begin
-      return SampleMin;
-    end
-    return SampleWidth'(value);
-  endfunction
-
   // Pipeline strobes
   // The gate can close with a strobe in flight, which would then reappear when it opens again, so a
   // start clears every strobe and masks the outputs for its own cycle.
@@ -154,20 +145,15 @@ module mgo_ingress
     end
   end
 
-  // Remove the held DC estimate
-
+  // Remove the held DC estimate, exact at 17 bits
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
       ing_derot_sample <= '0;
       hold_q1 <= '0;
       restart_q1 <= '0;
     end else if (ing_det_sample_valid) begin
-      ing_derot_sample.re <= saturate(
-          (SampleWidth + 2)'(ing_det_sample.re) - (SampleWidth + 2)'(dc_q.re)
-      );
-      ing_derot_sample.im <= saturate(
-          (SampleWidth + 2)'(ing_det_sample.im) - (SampleWidth + 2)'(dc_q.im)
-      );
+      ing_derot_sample.re <= WideSampleWidth'(ing_det_sample.re) - WideSampleWidth'(dc_q.re);
+      ing_derot_sample.im <= WideSampleWidth'(ing_det_sample.im) - WideSampleWidth'(dc_q.im);
       hold_q1 <= ing_seq_gain_busy;
       restart_q1 <= restart_pending_q;
     end
@@ -285,12 +271,16 @@ module mgo_ingress
     end
   end
 
-  // Scale the window sum to a mean
+  // Scale the window sum to a mean and limit it to the power field
+  logic [AccWidth-1:0] mean;
+
+  assign mean = total_q4 >> cfg_ing_agc.window_log2;
+
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
       ing_x_power <= '0;
     end else if (total_valid_q4) begin
-      ing_x_power <= PowerWidth'(total_q4 >> cfg_ing_agc.window_log2);
+      ing_x_power <= (|mean[AccWidth-1:PowerWidth]) ? '1 : PowerWidth'(mean);
     end
   end
 

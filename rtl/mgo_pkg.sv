@@ -7,6 +7,7 @@ package mgo_pkg;
 
   // Sample and tone widths
   localparam int SampleWidth = 16;
+  localparam int WideSampleWidth = SampleWidth + 1;
   localparam int NMax = 1024;
   localparam int Log2NMax = 10;
   localparam int BinWidth = 10;
@@ -66,6 +67,20 @@ package mgo_pkg;
     logic signed [SampleWidth-1:0] im;
     logic signed [SampleWidth-1:0] re;
   } cplx16_t;
+
+  // DC-free samples, exact for every input and DC estimate
+  typedef struct packed {
+    logic signed [WideSampleWidth-1:0] im;
+    logic signed [WideSampleWidth-1:0] re;
+  } cplx17_t;
+
+  // Rotated sample with two bits below the input scale, before the output rounding
+  localparam int RotatedWidth = WideSampleWidth + 2;
+
+  typedef struct packed {
+    logic signed [RotatedWidth-1:0] im;
+    logic signed [RotatedWidth-1:0] re;
+  } rotated_t;
 
   typedef logic [SampleIndexWidth-1:0] sample_index_t;
   typedef logic signed [FreqWidth-1:0] freq_t;

@@ -86,7 +86,7 @@ module mgo_rx_core
   cplx16_t ing_det_sample;
   logic ing_seq_gain_busy;
   logic ing_derot_sample_valid;
-  cplx16_t ing_derot_sample;
+  cplx17_t ing_derot_sample;
   logic ing_x_power_valid;
   logic [PowerWidth-1:0] ing_x_power;
   logic ing_cfg_saturated;
@@ -110,6 +110,7 @@ module mgo_rx_core
   logic ft_x_fine_valid;
   freq_t ft_x_fine_freq;
   logic [NoiseWidth-1:0] ft_x_noise;
+  logic ft_x_half_scale;
 
   // Coarse frequency refresh from fine timing
   logic ft_x_coarse_valid;
@@ -443,6 +444,7 @@ module mgo_rx_core
     .pilot_derot_track_phase(pilot_derot_track_phase),
     .fft_derot_window_valid (fft_derot_window_valid),
     .fft_derot_window_start (fft_derot_window_start),
+    .ft_derot_half_scale    (ft_x_half_scale),
     .derot_x_sample_valid   (derot_x_sample_valid),
     .derot_x_sample         (derot_x_sample),
     .derot_x_freq           (derot_x_freq)
@@ -482,7 +484,8 @@ module mgo_rx_core
     .fft_ft_delay_data       (fft_ft_delay_data),
     .ft_x_fine_valid         (ft_x_fine_valid),
     .ft_x_fine_freq          (ft_x_fine_freq),
-    .ft_x_noise              (ft_x_noise)
+    .ft_x_noise              (ft_x_noise),
+    .ft_x_half_scale         (ft_x_half_scale)
   );
 
   // FFT
@@ -543,6 +546,7 @@ module mgo_rx_core
     .cfg_ce_tone_rd_data(cfg_be_tone_rd_data),
     .ft_ce_noise_valid  (ft_x_fine_valid),
     .ft_ce_noise        (ft_x_noise),
+    .ft_ce_half_scale   (ft_x_half_scale),
     .seq_ce_pkt         (seq_x_front_pkt),
     .ce_store_wr_en     (ce_store_wr_en),
     .ce_store_addr      (ce_store_addr),

@@ -157,7 +157,7 @@ store. The unit runs on a clock gated as in the receiver core, so ``ce_x_busy`` 
 channel of two paths at an LTS2 level of about 2\ :sup:`12`, adds Gaussian noise at a chosen SNR, and derives the
 per-sample noise word from the per-bin variance and the exponent. The tone plan has guard bands, a DC null, a
 two-tone null and an isolated training tone, so every window width occurs. A double-precision model written from
-the rules above gives the expected words, with H rounded and σ² held as the unit holds them. Seventeen packets
+the rules above gives the expected words, with H rounded and σ² held as the unit holds them. Twenty packets
 cover these cases:
 
 * all four FFT sizes, every smoothing mode, exponents 0 to 15, SNR from 0 to 30 dB and zero noise
@@ -184,10 +184,10 @@ cover these cases:
      - 5.1·10\ :sup:`−4`
    * - Reliability
      - 0.5 % or 2 LSB
-     - 0.33 of the bound
+     - 0.28 of the bound
    * - Release at N = 1024
      - 3,127 cycles
      - 2,095 cycles
    * - Bins checked
      - every bin, written exactly once
-     - 6,272 bins, 3,214 / 800 / 605 training tones with 5 / 3 / 1 taps, 512 bins with σ² = 0
+     - 7,552 bins, 3,650 / 1,364 / 550 training tones with 5 / 3 / 1 taps, 512 bins with σ² = 0

@@ -152,7 +152,7 @@ Samples beyond the rail of their scale saturate, and samples of a magnitude just
    * - Latency, input strobe to output strobe
      - 25 cycles, constant
    * - Largest output error against the model
-     - 3 LSB per part (tolerance 3 LSB)
+     - 3 LSB per part at either scale (tolerance 3 LSB)
    * - Frequency word against the model
      - exact for every sample
    * - Tracking updates applied

@@ -641,7 +641,8 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
    * - ``finetime_fine``
      - N = 128 at 30 and 10 dB, N = 256 and 1,024 at 20 and 10 dB, offsets up to 0.45 bin
    * - ``finetime_scale``
-     - Levels of 60 and 9,000 LSB, gain steps of −20 and +12 dB in the preamble after the scale point
+     - Levels of 60 LSB (input scale) and 9,000 LSB (half scale), gain steps of −20 and +12 dB in the preamble
+       after the scale point, and a level of 30,000 LSB whose raw input reaches 17 bits
    * - ``finetime_taps``
      - SP taps 8, 40 and 16 with LTS taps 64, 24 and 8, and L = 32 with 32 and 48 taps
    * - ``finetime_lag128``

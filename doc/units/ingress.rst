@@ -34,9 +34,9 @@ zero, −31 to 31), the DC that is removed is
 
 when AGC_CFG.DC_GAIN is set, and D = c when it is clear. Every later raw sample x gives y = x − D per part,
 exact at 17 bits (−65,535 to 65,535), so no sample that the input carries is clipped. y leaves on
-``ing_derot_sample`` with a pulse of ``ing_derot_sample_valid`` one cycle after the raw strobe. D is computed in the cycle of ``seq_ing_start`` and in
-the cycle after every gain handshake, so a step changes D for the samples strobed from the second cycle after its
-handshake. The front end applies the step later than that, and AGC_TIME.SETTLE covers the samples in between.
+``ing_derot_sample`` with a pulse of ``ing_derot_sample_valid`` one cycle after the raw strobe. D is computed in
+the cycle of ``seq_ing_start`` and in the cycle after every gain handshake, so a step changes D for the samples
+strobed from the second cycle after its handshake. The front end applies the step later than that, and AGC_TIME.SETTLE covers the samples in between.
 ``rst_n`` sets D to zero. A sample strobed in the cycle of ``seq_ing_start`` is not passed on, and the start cycle
 masks both output strobes, so that a strobe left in the pipeline when the gate closed cannot reappear.
 
@@ -54,8 +54,8 @@ Power
 The power is the mean of \|y\|² = y\ :sub:`re`\ ² + y\ :sub:`im`\ ² over a window of 2\ :sup:`w` samples,
 w = AGC_CFG.WINDOW_LOG2 (0 to 15), rounded down and limited to 2\ :sup:`32` − 1. The squares and the window sum
 are exact (33, 34 and 49 bits), and the limit is reached only when the mean exceeds 2\ :sup:`32` − 1, which needs
-a DC estimate beyond the range given in the Interface specification, section Configuration rules. It appears on ``ing_x_power`` with a pulse of
-``ing_x_power_valid`` five cycles after the raw strobe of the window's last sample, and holds until the next
+a DC estimate beyond the range given in the Interface specification, section Configuration rules. It appears on
+``ing_x_power`` with a pulse of ``ing_x_power_valid`` five cycles after the raw strobe of the window's last sample, and holds until the next
 window ends. The first window starts with the first sample after ``seq_ing_start``. A sample strobed while
 ``ing_seq_gain_busy`` is high is not measured and discards the window in progress, so the next window starts with
 the first sample after the gain has settled.
@@ -190,11 +190,14 @@ within 1 dB. AGC_CFG.DC_GAIN is set except where the table says otherwise.
    * - DC near full scale
      - A DC offset and seed of (32,000, −32,000) with a quiet signal. Three steps up, +20 dB in total, saturate
        the held DC at ±32,767
+   * - DC at the rail
+     - AGC off, a seed of (32,767, −32,768) and an input held at the opposite rails. All 200 DC-free samples lie
+       beyond 16 bits, and the 12 power windows of 16 samples reach the limit of 2\ :sup:`32` − 1
    * - Reset in traffic
      - ``rst_n`` in the middle of a packet, ``tready`` low during it, then transfers resume
 
-In total 5,360 DC-free samples and 198 power windows match the model, and 19 gain requests are checked, six of
+In total 5,560 DC-free samples and 210 power windows match the model, and 19 gain requests are checked, six of
 them restores. The bound checker ``mgo_ingress_chk`` asserts the rate limit, the raw strobe one cycle after each
-transfer with its data, the saturation pulse, that every DC-free sample is the exact difference of its raw sample and the held DC, the
-gain handshake, that the held DC changes only after a start or a gain handshake, and that the step sum stays
-within ±31.
+transfer with its data, the saturation pulse, that every DC-free sample is the exact difference of its raw
+sample and the held DC, the gain handshake, that the held DC changes only after a start or a gain handshake, and
+that the step sum stays within ±31.

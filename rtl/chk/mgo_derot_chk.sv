@@ -7,14 +7,17 @@ module mgo_derot_chk
     input logic           rst_n,
     input logic           ing_derot_sample_valid,
     input logic           seq_derot_start,
+    input logic           ft_derot_half_scale,
     input logic           derot_x_sample_valid,
     input dsample_t       derot_x_sample,
     input logic           apply_d0,
     input logic           pending_q,
     input logic           first_pending_q,
-    input logic     [5:1] valid_q,
+    input logic     [6:1] valid_q,
+    input cplx17_t        hold_value_q,
     input logic           rotate_done,
-    input logic     [8:1] release_q,
+    input logic           rotate_out_valid,
+    input logic     [7:1] release_q,
     input logic     [2:0] stale_q,
     input logic           fft_derot_window_valid,
     input logic           pilot_derot_track_valid
@@ -22,6 +25,9 @@ module mgo_derot_chk
 
   localparam int SampleSlot = 8;
   localparam int MaxInFlight = 4;
+  localparam int SumWidth = WideSampleWidth + 1;
+  localparam logic [SumWidth-1:0] RailInput = SumWidth'(32762);
+  localparam logic [SumWidth-1:0] RailHalf = SumWidth'(65528);
 
   logic          [3:0] gap_q;
   logic          [2:0] in_flight_q;
@@ -81,6 +87,59 @@ module mgo_derot_chk
     end
   end
 
+  // Queue |re| + |im| of every CORDIC input until its result is rounded, and judge there whether the
+  // packet's scale lets an output part reach the rail.
+  logic [SumWidth-1:0] sum_q[MaxInFlight];
+  logic [2:0] sum_count_q;
+  logic rail_allowed_q;
+
+  function automatic logic [SumWidth-1:0] part_sum(cplx17_t value);
+    logic [WideSampleWidth-1:0] re_mag;
+    logic [WideSampleWidth-1:0] im_mag;
+    re_mag = value.re[WideSampleWidth-1] ? WideSampleWidth'(-value.re) : WideSampleWidth'(value.re);
+    im_mag = value.im[WideSampleWidth-1] ? WideSampleWidth'(-value.im) : WideSampleWidth'(value.im);
+    return SumWidth'(re_mag) + SumWidth'(im_mag);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_count_q <= '0;
+      rail_allowed_q <= 1'b0;
+      for (int entry = 0; entry < MaxInFlight; entry++) begin
+        sum_q[entry] <= '0;
+      end
+    end else begin
+      sum_count_q <= sum_count_q + 3'(valid_q[6]) - 3'(rotate_out_valid);
+      for (int entry = 0; entry < MaxInFlight; entry++) begin
+        if (valid_q[6] && 3'(entry) == sum_count_q - 3'(rotate_out_valid)) begin
+          sum_q[entry] <= part_sum(hold_value_q);
+        end else if (rotate_out_valid && entry < MaxInFlight - 1) begin
+          sum_q[entry] <= sum_q[entry+1];
+        end
+      end
+      if (rotate_out_valid) begin
+        rail_allowed_q <= sum_q[0] >= (ft_derot_half_scale ? RailHalf : RailInput);
+      end
+    end
+  end
+
+  a_rail_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sum_count_q <= 3'(MaxInFlight) && !(rotate_out_valid && sum_count_q == '0))
+  else $error("mgo_derot_chk: %0d CORDIC results in flight", sum_count_q);
+
+  a_rail_scale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      derot_x_sample_valid && (derot_x_sample.value.re == 16'sh7fff ||
+      derot_x_sample.value.re == 16'sh8000 || derot_x_sample.value.im == 16'sh7fff ||
+      derot_x_sample.value.im == 16'sh8000) |-> rail_allowed_q)
+  else
+    $error(
+        "mgo_derot_chk: output (%0d, %0d) at the rail of its scale from a smaller input",
+        derot_x_sample.value.re,
+        derot_x_sample.value.im
+    );
+
   // Input rate
   a_input_rate :
   assert property (@(posedge clk) disable iff (!rst_n) ing_derot_sample_valid |-> gap_q >= 4'(SampleSlot - 1))
@@ -111,7 +170,7 @@ module mgo_derot_chk
     derot_x_sample_valid && started_q |-> derot_x_sample.index == '0)
   else $error("mgo_derot_chk: first output after a start has index %0d", derot_x_sample.index);
 
-  // The CORDIC result of a sample is read in the cycle after release_q[7] at the latest, so no newer result
+  // The CORDIC result of a sample is read in the cycle of release_q[7] at the latest, so no newer result
   // may arrive while an older one still waits. A sample from before a start may be overwritten, because
   // the closed gate does not count towards its spacing and the sample is dropped anyway.
   a_result_held :

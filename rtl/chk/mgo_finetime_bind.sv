@@ -26,6 +26,8 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .slot_run                (u_corr.fetch_run_q[0]),
     .slot                    (u_corr.fetch_slot_q[0]),
     .line_shift              (u_corr.fetch_start),
+    .line_now                (u_corr.line_now),
+    .ft_x_half_scale         (ft_x_half_scale),
     .a_cand                  (a_cand),
     .b_cand                  (b_cand),
     .angle_start             (u_freq.angle_start),

@@ -31,6 +31,8 @@ module mgo_finetime_chk
     input logic                                              slot_run,
     input logic          [             2:0]                  slot,
     input logic                                              line_shift,
+    input logic                                              line_now,
+    input logic                                              ft_x_half_scale,
     input logic                                              a_cand,
     input logic                                              b_cand,
     input logic                                              angle_start,
@@ -132,6 +134,23 @@ module mgo_finetime_chk
       end
     end
   end
+
+  // The derotator rounds a sample in the cycle before its strobe here, so the scale of every line sample
+  // must have been in place one cycle before it arrives
+  logic half_scale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_scale_q <= 1'b0;
+    end else begin
+      half_scale_q <= ft_x_half_scale;
+    end
+  end
+
+  a_line_scale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      derot_ft_sample_valid && line_now |-> ft_x_half_scale == half_scale_q)
+  else $error("mgo_finetime_chk: scale changed as a line sample arrived");
 
   // Stage selects of the shared multipliers
   a_coarse_stages_onehot :

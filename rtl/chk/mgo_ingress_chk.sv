@@ -4,6 +4,7 @@ module mgo_ingress_chk
   import mgo_pkg::*;
 (
     input logic                            clk,
+    input logic                            gclk,
     input logic                            rst_n,
     input logic                            seq_ing_accept,
     input logic                            s_axis_tvalid,
@@ -12,6 +13,7 @@ module mgo_ingress_chk
     input logic                            ing_det_sample_valid,
     input cplx16_t                         ing_det_sample,
     input logic                            ing_cfg_saturated,
+    input cplx17_t                         ing_derot_sample,
     input logic                            ing_seq_gain_busy,
     input logic                            gain_valid,
     input logic                            gain_ready,
@@ -65,6 +67,29 @@ module mgo_ingress_chk
       dc_seen_q <= dc_q;
     end
   end
+
+  // Form the DC-free sample on the same edges as the ingress
+  cplx17_t dc_free_q;
+
+  always_ff @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_free_q <= '0;
+    end else if (ing_det_sample_valid) begin
+      dc_free_q.re <= WideSampleWidth'(ing_det_sample.re) - WideSampleWidth'(dc_q.re);
+      dc_free_q.im <= WideSampleWidth'(ing_det_sample.im) - WideSampleWidth'(dc_q.im);
+    end
+  end
+
+  a_dc_free_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_derot_sample == dc_free_q)
+  else
+    $error(
+        "mgo_ingress_chk: DC-free sample (%0d, %0d) is not the exact difference (%0d, %0d)",
+        ing_derot_sample.re,
+        ing_derot_sample.im,
+        dc_free_q.re,
+        dc_free_q.im
+    );
 
   a_dc_held :
   assert property (@(posedge clk) disable iff (!rst_n) dc_q != dc_seen_q |-> dc_load_q)

@@ -24,6 +24,7 @@ module tb_chanest;
   tone_entry_t                  cfg_ce_tone_rd_data;
   logic                         ft_ce_noise_valid;
   logic        [NoiseWidth-1:0] ft_ce_noise;
+  logic                         ft_ce_half_scale;
   pkt_id_t                      seq_ce_pkt;
   logic                         ce_store_wr_en;
   bin_t                         ce_store_addr;
@@ -150,7 +151,7 @@ module tb_chanest;
   task automatic run_packet(input fft_size_e size, input logic [1:0] taps, input pkt_id_t pkt,
                             input int exponent, input real snr_db, input bit zero_noise,
                             input int reset_at = 0, input longint noise_force = -1,
-                            input real amp_scale = 1.0);
+                            input real amp_scale = 1.0, input bit half = 1'b0);
     int size_n;
     int guard;
     int reports_before;
@@ -165,6 +166,7 @@ module tb_chanest;
     longint noise_word;
     longint sigma_word;
     int sigma_shift;
+    int scale_exp;
     int deadline;
     real delay;
     real phase0;
@@ -203,14 +205,16 @@ module tb_chanest;
 
     // Noise per bin and the matching per-sample word
     sigma_bin = zero_noise ? 0.0 : amp * amp / (10.0 ** (snr_db / 10.0));
-    noise_sample = sigma_bin * (4.0 ** exponent) / real'(size_n);
+    // The noise word is in LSB^2 of the input, four times larger for a packet at half scale
+    scale_exp = half ? exponent + 1 : exponent;
+    noise_sample = sigma_bin * (4.0 ** scale_exp) / real'(size_n);
     noise_word = longint'(noise_sample);
     if (noise_word > 64'hFFFF_FFFF) noise_word = 64'hFFFF_FFFF;
     if (noise_force >= 0) noise_word = noise_force;
-    sigma_bin = real'(noise_word) * real'(size_n) / (4.0 ** exponent);
+    sigma_bin = real'(noise_word) * real'(size_n) / (4.0 ** scale_exp);
 
     // The estimator holds sigma^2 with 6 fraction bits and rounds a right shift half up
-    sigma_shift = 7 + int'(size) + 6 - 2 * exponent;
+    sigma_shift = 13 + int'(size) - 2 * scale_exp;
     if (sigma_shift >= 0) begin
       sigma_word = noise_word << sigma_shift;
     end else begin
@@ -239,6 +243,7 @@ module tb_chanest;
     @(posedge clk);
     ft_ce_noise_valid <= 1'b1;
     ft_ce_noise       <= NoiseWidth'(noise_word);
+    ft_ce_half_scale  <= half;
     seq_ce_pkt        <= pkt;
     @(posedge clk);
     ft_ce_noise_valid <= 1'b0;
@@ -421,6 +426,7 @@ module tb_chanest;
     fft_ce_sym        = '0;
     ft_ce_noise_valid = 1'b0;
     ft_ce_noise       = '0;
+    ft_ce_half_scale  = 1'b0;
     seq_ce_pkt        = '0;
     cfg_ce_size       = Fft128;
     cfg_ce            = '0;
@@ -442,17 +448,24 @@ module tb_chanest;
     run_packet(Fft128, 2'd3, 2'd0, 4, 15.0, 1'b1);
     run_packet(Fft256, 2'd2, 2'd1, 6, 20.0, 1'b0, 150);
     run_packet(Fft128, 2'd1, 2'd2, 5, 20.0, 1'b0, 5);
+    run_packet(Fft1024, 2'd2, 2'd3, 8, 10.0, 1'b0, 0, -1, 1.0, 1'b1);
+
+    // Both scales at the same exponent
+    $display("chanest: one exponent at the input scale and at half scale");
+    run_packet(Fft256, 2'd2, 2'd0, 6, 20.0, 1'b0, 0, -1, 1.0, 1'b0);
+    run_packet(Fft256, 2'd2, 2'd1, 6, 20.0, 1'b0, 0, -1, 1.0, 1'b1);
 
     // Random packets
     for (int packet = 0; packet < NumPackets; packet++) begin
       run_packet(fft_size_e'($urandom_range(0, 3)), 2'($urandom_range(0, 2)), 2'(packet),
-                 $urandom_range(3, 10), real'($urandom_range(0, 30)), 1'b0);
+                 $urandom_range(3, 10), real'($urandom_range(0, 30)), 1'b0, 0, -1, 1.0,
+                 1'($urandom_range(0, 1)));
     end
 
-    // Noise shifts of -17 and +16, the second with the largest noise word, so sigma^2 fills 48
-    // bits and the gain is flushed
-    $display("chanest: noise shift -17 and +16");
-    run_packet(Fft128, 2'd2, 2'd0, 15, 20.0, 1'b0);
+    // Noise shifts of -19 at half scale and +16 at the input scale, the second with the largest noise
+    // word, so sigma^2 fills 48 bits and the gain is flushed
+    $display("chanest: noise shift -19 and +16");
+    run_packet(Fft128, 2'd2, 2'd0, 15, 20.0, 1'b0, 0, -1, 1.0, 1'b1);
     run_packet(Fft1024, 2'd2, 2'd1, 0, 20.0, 1'b0, 0, 64'hFFFF_FFFF);
 
     // Noise 3 shifted right by 3 rounds once to sigma^2 = 0, and zero noise, each on a channel of a

@@ -10,8 +10,8 @@ module tb_derot;
 
   typedef struct {
     sample_index_t index;
-    longint        re;
-    longint        im;
+    real           re;
+    real           im;
     longint        freq;
     int            cycle;
   } expect_t;
@@ -21,7 +21,7 @@ module tb_derot;
   int            cycle = 0;
 
   logic          ing_derot_sample_valid = 1'b0;
-  cplx16_t       ing_derot_sample = '0;
+  cplx17_t       ing_derot_sample = '0;
   logic          seq_derot_start = 1'b0;
   pkt_id_t       seq_derot_pkt = '0;
   logic          seq_derot_coarse_load = 1'b0;
@@ -34,13 +34,16 @@ module tb_derot;
   phase_t        pilot_derot_track_phase = '0;
   logic          fft_derot_window_valid = 1'b0;
   sample_index_t fft_derot_window_start = '0;
+  logic          ft_derot_half_scale = 1'b0;
+  logic          half_at_edge = 1'b0;
   logic          derot_x_sample_valid;
   dsample_t      derot_x_sample;
   freq_t         derot_x_freq;
 
   // Stimulus schedule by cycle
   bit            sched_strobe                   [int];
-  cplx16_t       sched_value                    [int];
+  cplx17_t       sched_value                    [int];
+  bit            sched_half                     [int];
   pkt_id_t       sched_start                    [int];
   freq_t         sched_coarse                   [int];
   freq_t         sched_fine                     [int];
@@ -71,6 +74,10 @@ module tb_derot;
   int            failures = 0;
   int            latency = -1;
   int            max_error = 0;
+  int            max_error_half = 0;
+  int            railed = 0;
+  int            railed_half = 0;
+  int            outputs_half = 0;
   int            last_strobe = 0;
 
   always #5 clk = !clk;
@@ -92,6 +99,7 @@ module tb_derot;
       .pilot_derot_track_phase(pilot_derot_track_phase),
       .fft_derot_window_valid (fft_derot_window_valid),
       .fft_derot_window_start (fft_derot_window_start),
+      .ft_derot_half_scale    (ft_derot_half_scale),
       .derot_x_sample_valid   (derot_x_sample_valid),
       .derot_x_sample         (derot_x_sample),
       .derot_x_freq           (derot_x_freq)
@@ -106,6 +114,7 @@ module tb_derot;
     return wrapped;
   endfunction
 
+  // Round half up and saturate to the output range
   function automatic longint clamp16(real value);
     longint rounded;
     rounded = longint'($floor(value + 0.5));
@@ -125,19 +134,37 @@ module tb_derot;
     at = 30;
     sched_start[20] = 2'd1;
     sched_coarse[20] = hz_word(0.0123);
+    // Samples 1000 to 1999, 2500 to 2999 and 3500 on are rounded at half scale, and their inputs span the
+    // 17-bit range. Diagonal full-scale samples saturate, and samples just inside the rail do not.
     for (int sample = 0; sample < NumSamples; sample ++) begin
-      cplx16_t value;
-      value.re = 16'($urandom_range(0, 46000)) - 16'sd23000;
-      value.im = 16'($urandom_range(0, 46000)) - 16'sd23000;
+      cplx17_t value;
+      bit      half;
+      int      span;
+      half = (sample >= 1000 && sample < 2000) || (sample >= 2500 && sample < 3000) || sample >= 3500;
+      span = half ? 46000 : 23000;
+      value.re = 17'($urandom_range(0, 2 * span)) - 17'(span);
+      value.im = 17'($urandom_range(0, 2 * span)) - 17'(span);
       if (sample % 97 == 5) begin
-        value.re = 16'sh7FFF;
-        value.im = 16'sh7FFF;
+        value.re = half ? 17'sd65535 : 17'sd32767;
+        value.im = half ? -17'sd65535 : 17'sd32767;
+      end else if (sample % 89 == 7) begin
+        value.re = half ? -17'sd65520 : 17'sd32755;
+        value.im = '0;
+      end else if (sample % 83 == 11) begin
+        value.re = '0;
+        value.im = half ? 17'sd65520 : -17'sd32755;
       end
       sched_strobe[at] = 1'b1;
       sched_value[at]  = value;
       strobe_cycles.push_back(at);
       at += 8 + $urandom_range(0, 4);
     end
+
+    // Raise the scale between the output of one sample and the rounding of the next, as fine timing does,
+    // and drop it at the restarts
+    sched_half[strobe_cycles[999]+27] = 1'b1;
+    sched_half[strobe_cycles[2499]+27] = 1'b1;
+    sched_half[strobe_cycles[3499]+27] = 1'b1;
 
     // Coarse reloads one cycle before, on and one cycle after a strobe
     for (int event_index = 0; event_index < 12; event_index++) begin
@@ -178,6 +205,7 @@ module tb_derot;
 
     // Restart one cycle after a strobe, then on a strobe
     sched_start[strobe_cycles[2000]+1] = 2'd2;
+    sched_half[strobe_cycles[2000]+2] = 1'b0;
     sched_coarse[strobe_cycles[2000]+1] = hz_word(-0.0201);
     sched_window_off[strobe_cycles[2000]+1] = 1'b1;
     sched_track_pkt[strobe_cycles[2100]] = 2'd1;
@@ -188,6 +216,7 @@ module tb_derot;
     sched_track_phase[strobe_cycles[2200]] = phase_t'(32'h3000_0000);
     sched_window[strobe_cycles[2210]] = sample_index_t'(400);
     sched_start[strobe_cycles[3000]] = 2'd3;
+    sched_half[strobe_cycles[3000]+1] = 1'b0;
     sched_window_off[strobe_cycles[3000]] = 1'b1;
     last_strobe = strobe_cycles[NumSamples-1];
   end
@@ -196,7 +225,10 @@ module tb_derot;
   always @(posedge clk) begin
     #1;
     ing_derot_sample_valid <= sched_strobe.exists(cycle);
-    ing_derot_sample <= sched_value.exists(cycle) ? sched_value[cycle] : cplx16_t'('x);
+    ing_derot_sample <= sched_value.exists(cycle) ? sched_value[cycle] : cplx17_t'('x);
+    if (sched_half.exists(cycle)) begin
+      ft_derot_half_scale <= sched_half[cycle];
+    end
     seq_derot_start <= sched_start.exists(cycle);
     seq_derot_pkt <= sched_start.exists(cycle) ? sched_start[cycle] : pkt_id_t'(0);
     seq_derot_coarse_load <= sched_coarse.exists(cycle);
@@ -255,18 +287,10 @@ module tb_derot;
         model_first = 1'b0;
         turns = real'(model_phase) / 4294967296.0;
         entry.index = sample_index_t'(model_count);
-        entry.re = clamp16(
-          real'(ing_derot_sample.re) * $cos(
-              2.0 * Pi * turns
-          ) + real'(ing_derot_sample.im) * $sin(
-              2.0 * Pi * turns)
-        );
-        entry.im = clamp16(
-          real'(ing_derot_sample.im) * $cos(
-              2.0 * Pi * turns
-          ) - real'(ing_derot_sample.re) * $sin(
-              2.0 * Pi * turns)
-        );
+        entry.re = real'(ing_derot_sample.re) * $cos(2.0 * Pi * turns) +
+            real'(ing_derot_sample.im) * $sin(2.0 * Pi * turns);
+        entry.im = real'(ing_derot_sample.im) * $cos(2.0 * Pi * turns) -
+            real'(ing_derot_sample.re) * $sin(2.0 * Pi * turns);
         entry.freq = freq;
         entry.cycle = cycle;
         expected.push_back(entry);
@@ -286,10 +310,18 @@ module tb_derot;
     end
   end
 
+  // The output register takes the scale at the edge before the output strobe
+  always @(posedge clk) begin
+    half_at_edge <= ft_derot_half_scale;
+  end
+
   // Compare outputs
   always @(posedge clk) begin
     if (rst_n && derot_x_sample_valid) begin
       expect_t entry;
+      longint expect_re;
+      longint expect_im;
+      real divisor;
       int error_re;
       int error_im;
       if (expected.size() == 0) begin
@@ -305,23 +337,38 @@ module tb_derot;
                  latency);
         failures++;
       end
-      error_re = int'(longint'(derot_x_sample.value.re) - entry.re);
-      error_im = int'(longint'(derot_x_sample.value.im) - entry.im);
+      divisor = half_at_edge ? 2.0 : 1.0;
+      expect_re = clamp16(entry.re / divisor);
+      expect_im = clamp16(entry.im / divisor);
+      error_re = int'(longint'(derot_x_sample.value.re) - expect_re);
+      error_im = int'(longint'(derot_x_sample.value.im) - expect_im);
       if (error_re < 0) error_re = -error_re;
       if (error_im < 0) error_im = -error_im;
-      if (error_re > max_error) max_error = error_re;
-      if (error_im > max_error) max_error = error_im;
+      if (half_at_edge) begin
+        outputs_half++;
+        if (error_re > max_error_half) max_error_half = error_re;
+        if (error_im > max_error_half) max_error_half = error_im;
+      end else begin
+        if (error_re > max_error) max_error = error_re;
+        if (error_im > max_error) max_error = error_im;
+      end
+      if (entry.re / divisor > 32768.0 || entry.re / divisor < -32769.0 ||
+          entry.im / divisor > 32768.0 || entry.im / divisor < -32769.0) begin
+        if (half_at_edge) railed_half++;
+        else railed++;
+      end
       if (derot_x_sample.index != entry.index || error_re > Tolerance || error_im > Tolerance) begin
         if (failures < 10) begin
-          $display("derot: sample %0d index %0d (%0d) value %0d,%0d expected %0d,%0d", outputs,
-                   derot_x_sample.index, entry.index, derot_x_sample.value.re,
-                   derot_x_sample.value.im, entry.re, entry.im);
+          $display("derot: sample %0d index %0d (%0d) scale %0d value %0d,%0d expected %0d,%0d",
+                   outputs, derot_x_sample.index, entry.index, half_at_edge,
+                   derot_x_sample.value.re, derot_x_sample.value.im, expect_re, expect_im);
         end
         failures++;
       end
       outputs++;
       if (outputs % 1000 == 0) begin
-        $display("derot: %0d samples checked, largest error %0d LSB", outputs, max_error);
+        $display("derot: %0d samples checked, largest error %0d LSB at the input scale, %0d at half scale",
+                 outputs, max_error, max_error_half);
       end
     end
     if (freq_check_cycle.size() != 0 && freq_check_cycle[0] == cycle) begin
@@ -358,13 +405,19 @@ module tb_derot;
       $display("FAIL derot: model applied %0d tracking updates, schedule expects 4", applied);
       $fatal(1);
     end
+    if (outputs_half < 1000 || railed == 0 || railed_half == 0) begin
+      $display("FAIL derot: %0d outputs at half scale, %0d and %0d beyond the rail, schedule expects more",
+               outputs_half, railed, railed_half);
+      $fatal(1);
+    end
     if (failures != 0) begin
       $display("FAIL derot: %0d mismatches", failures);
       $fatal(1);
     end
-    $display(
-        "derot: %0d samples, %0d dropped at starts, largest error %0d LSB, %0d tracking updates",
-        outputs, dropped, max_error, applied);
+    $display("derot: %0d samples (%0d at half scale), %0d dropped at starts, %0d tracking updates",
+             outputs, outputs_half, dropped, applied);
+    $display("derot: largest error %0d LSB at the input scale and %0d at half scale, %0d and %0d beyond the rail",
+             max_error, max_error_half, railed, railed_half);
     $display("PASS derot");
     $finish;
   end

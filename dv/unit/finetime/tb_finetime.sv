@@ -37,7 +37,7 @@ module tb_finetime;
   tap_t          [   NumTaps-1:0] cfg_ft_sp_taps;
   tap_t          [   NumTaps-1:0] cfg_ft_lts_taps;
   logic                           ing_ft_sample_valid = 1'b0;
-  cplx16_t                        ing_ft_sample;
+  cplx17_t                        ing_ft_sample;
   logic                           derot_ft_sample_valid = 1'b0;
   dsample_t                       derot_ft_sample;
   freq_t                          derot_ft_freq = '0;
@@ -62,6 +62,7 @@ module tb_finetime;
   logic                           ft_x_fine_valid;
   freq_t                          ft_x_fine_freq;
   logic          [NoiseWidth-1:0] ft_x_noise;
+  logic                           ft_x_half_scale;
 
   mgo_finetime dut (
       .clk                     (clk),
@@ -96,7 +97,8 @@ module tb_finetime;
       .fft_ft_delay_data       (fft_ft_delay_data),
       .ft_x_fine_valid         (ft_x_fine_valid),
       .ft_x_fine_freq          (ft_x_fine_freq),
-      .ft_x_noise              (ft_x_noise)
+      .ft_x_noise              (ft_x_noise),
+      .ft_x_half_scale         (ft_x_half_scale)
   );
 
   // Sequences and streams
@@ -108,7 +110,7 @@ module tb_finetime;
   real           cand_im         [NMax];
   real           tx_re           [MaxSamples];
   real           tx_im           [MaxSamples];
-  cplx16_t       raw             [MaxSamples];
+  cplx17_t       raw             [MaxSamples];
   cplx16_t       derotated       [MaxSamples];
   real           applied_freq    [MaxSamples];
   int            raw_cycle       [MaxSamples];
@@ -129,6 +131,7 @@ module tb_finetime;
   bit            follow_refresh;
   real           derot_freq_now;
   real           derot_phase;
+  bit            derot_half;
   int            refresh_count;
   int            refresh_errors;
   int            refresh_worst_latency;
@@ -295,11 +298,19 @@ module tb_finetime;
     end
   end
 
-  // Check the scale shift against E16 of the first 16 derotated samples
-  task automatic check_scale();
+  // Round half up and saturate a derotated part to 16 bits
+  function automatic logic signed [15:0] clamp_part(real value);
+    real rounded;
+    rounded = $floor(value + 0.5);
+    if (rounded > 32767.0) return 16'sh7fff;
+    if (rounded < -32768.0) return 16'sh8000;
+    return 16'(int'(rounded));
+  endfunction
+
+  // Shift s0 from E16 of the first 16 derotated samples
+  function automatic int first_shift();
     longint energy;
     int     msb;
-    int     expected;
     energy = 0;
     for (int index = 0; index < ScaleSamples; index++) begin
       energy += longint'(derotated[index].re) * derotated[index].re +
@@ -309,11 +320,17 @@ module tb_finetime;
     for (int bit_index = 0; bit_index < 40; bit_index++) begin
       if (energy[bit_index]) msb = bit_index;
     end
-    expected = (msb >= 18) ? (msb - 18) / 2 : 0;
-    if (int'(dut.u_corr.shift_q) != expected) begin
+    return (msb >= 18) ? (msb - 18) / 2 : 0;
+  endfunction
+
+  // Check the line shift s0 - h and the scale flag, which a loud packet (s0 >= 2) raises
+  task automatic check_scale();
+    int expected;
+    expected = first_shift() - int'(derot_half);
+    if (int'(dut.u_corr.shift_q) != expected || ft_x_half_scale != derot_half) begin
       scale_errors++;
-      $display("finetime: scale shift %0d, expected %0d from E16 %0d", dut.u_corr.shift_q, expected,
-               energy);
+      $display("finetime: scale shift %0d and half scale %0d, expected %0d and %0d", dut.u_corr.shift_q,
+               ft_x_half_scale, expected, derot_half);
     end
   endtask
 
@@ -440,6 +457,7 @@ module tb_finetime;
     real       first_gain;
     real       late_gain;
     real       amplitude;
+    real       raw_limit;
     int        step_at;
     real       step_gain;
     int        false_after;
@@ -478,6 +496,7 @@ module tb_finetime;
     job.first_gain    = 0.8;
     job.late_gain     = 1.0;
     job.amplitude     = 2000.0;
+    job.raw_limit     = 32767.0;
     job.step_at       = -1;
     job.step_gain     = 1.0;
     job.false_after   = -1;
@@ -664,12 +683,14 @@ module tb_finetime;
       gain = (job.step_at >= 0 && index >= job.step_at) ? job.amplitude * job.step_gain : job.amplitude;
       rot_re = (rot_re + noise_rms * gauss()) * gain;
       rot_im = (rot_im + noise_rms * gauss()) * gain;
-      if (rot_re > 32767.0) rot_re = 32767.0;
-      if (rot_re < -32768.0) rot_re = -32768.0;
-      if (rot_im > 32767.0) rot_im = 32767.0;
-      if (rot_im < -32768.0) rot_im = -32768.0;
-      raw[index].re = 16'(int'($floor(rot_re + 0.5)));
-      raw[index].im = 16'(int'($floor(rot_im + 0.5)));
+      if (rot_re > job.raw_limit) rot_re = job.raw_limit;
+      if (rot_re < -job.raw_limit - 1.0) rot_re = -job.raw_limit - 1.0;
+      if (rot_im > job.raw_limit) rot_im = job.raw_limit;
+      if (rot_im < -job.raw_limit - 1.0) rot_im = -job.raw_limit - 1.0;
+      if (rot_re < -65535.0) rot_re = -65535.0;
+      if (rot_im < -65535.0) rot_im = -65535.0;
+      raw[index].re = 17'(int'($floor(rot_re + 0.5)));
+      raw[index].im = 17'(int'($floor(rot_im + 0.5)));
     end
     stream_len = total;
   endfunction
@@ -702,6 +723,7 @@ module tb_finetime;
     int next_raw;
     int due[$];
     derot_phase = 0.0;
+    derot_half = 1'b0;
     @(posedge clk);
     #1;
     seq_ft_start <= 1'b1;
@@ -722,8 +744,15 @@ module tb_finetime;
         applied_freq[raw_sent] = derot_freq_now;
         rot_re = real'(raw[raw_sent].re) * $cos(angle) - real'(raw[raw_sent].im) * $sin(angle);
         rot_im = real'(raw[raw_sent].re) * $sin(angle) + real'(raw[raw_sent].im) * $cos(angle);
-        derotated[raw_sent].re = 16'(int'($floor(rot_re + 0.5)));
-        derotated[raw_sent].im = 16'(int'($floor(rot_im + 0.5)));
+
+        // The scale samples leave at the input scale, and a loud packet at half scale after them
+        if (raw_sent == ScaleSamples) derot_half = first_shift() >= 2;
+        if (raw_sent >= ScaleSamples && derot_half) begin
+          rot_re = rot_re / 2.0;
+          rot_im = rot_im / 2.0;
+        end
+        derotated[raw_sent].re = clamp_part(rot_re);
+        derotated[raw_sent].im = clamp_part(rot_im);
         ing_ft_sample_valid <= 1'b1;
         ing_ft_sample       <= raw[raw_sent];
         raw_cycle[raw_sent] = cycle;
@@ -795,10 +824,15 @@ module tb_finetime;
       p2 += r2_re * r2_re + r2_im * r2_im;
     end
     model_freq = $atan2(c_im, c_re) / (2.0 * Pi * size_n) * TurnScale;
+    // The noise is reported in LSB^2 of the input, four times the derotated unit at half scale
     model_noise = (p1 + p2 - 2.0 * $sqrt(c_re * c_re + c_im * c_im)) / (2.0 * size_n);
     rtl_freq = real'(fine_freq);
     freq_tolerance = 8.0 * 4096.0 / size_n;
     noise_tolerance = 0.02 * model_noise + (p1 + p2) / (2.0 * size_n) * 3.0e-5 + 2.0;
+    if (derot_half) begin
+      model_noise = 4.0 * model_noise;
+      noise_tolerance = 4.0 * noise_tolerance;
+    end
     $display("finetime: %s fine %0d (model %0.1f), noise %0d (model %0.1f), %0d cycles after LTS2",
              label, fine_freq, model_freq, fine_noise, model_noise,
              fine_cycle - derot_cycle[s+2*size_n-1]);
@@ -1091,6 +1125,10 @@ module tb_finetime;
         job.amplitude = 500.0;
         job.step_at = 300;
         job.step_gain = 4.0;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft256, "level 30000, raw input beyond 16 bits");
+        job.amplitude = 30000.0;
+        job.raw_limit = 65535.0;
         jobs.push_back(job);
       end
       "taps": begin

@@ -107,17 +107,22 @@ class Line {
     strobes_ = 0;
     scale_energy_ = 0;
     shift_ = 0;
+    half_ = false;
     fill_ = 0;
     sp_count_ = tap_count(sp_field);
     lts_count_ = tap_count(lts_field);
   }
 
-  // Take one sample and return false while it is a scale sample, which fixes the shift and stays out of the line
+  // Take one sample and return false while it is a scale sample, which fixes the shift and stays out of the line.
+  // A loud packet (s0 >= 2) is derotated at half scale from here on, so its line shift is s0 - 1.
   bool push(int x_re, int x_im) {
     if (strobes_ < ScaleSamples) {
       scale_energy_ += uint64_t(int64_t(x_re) * x_re + int64_t(x_im) * x_im);
-      if (++strobes_ == ScaleSamples)
-        shift_ = scale_energy_ < (1ull << 18) ? 0 : std::max(0, (top_bit(scale_energy_) - 18) / 2);
+      if (++strobes_ == ScaleSamples) {
+        const int first_shift = scale_energy_ < (1ull << 18) ? 0 : std::max(0, (top_bit(scale_energy_) - 18) / 2);
+        half_ = first_shift >= 2;
+        shift_ = first_shift - (half_ ? 1 : 0);
+      }
       return false;
     }
 
@@ -129,6 +134,8 @@ class Line {
   }
 
   int shift() const { return shift_; }
+  bool half() const { return half_; }
+  bool scaled() const { return strobes_ == ScaleSamples; }
   int fill() const { return fill_; }
   int sp_count() const { return sp_count_; }
   int lts_count() const { return lts_count_; }
@@ -162,6 +169,7 @@ class Line {
   int strobes_ = 0;
   uint64_t scale_energy_ = 0;
   int shift_ = 0;
+  bool half_ = false;
   int fill_ = 0;
   int sp_count_ = 64, lts_count_ = 64;
   std::array<Part, LineLength> line_{};

@@ -47,6 +47,8 @@ class Reference {
   }
 
   int shift() const { return line_.shift(); }
+  bool half() const { return line_.half(); }
+  bool scaled() const { return line_.scaled(); }
   int sp_count() const { return line_.sp_count(); }
   int lts_count() const { return line_.lts_count(); }
 
@@ -128,6 +130,7 @@ class Bench : public Harness<Result> {
 
   uint64_t sp_above = 0, sp_strong = 0, lts_above = 0, lts_strong = 0, cand_above = 0, cand_results = 0;
   uint64_t clipped = 0;
+  uint64_t half_samples = 0;
 
   // Start a packet, dropping whatever is in flight
   void start(const Settings& settings) {
@@ -161,14 +164,19 @@ class Bench : public Harness<Result> {
     cand_ready_cycles_ = std::max(cand_ready_cycles_, waited + 1);
   }
 
-  // One sample strobe followed by a random gap
+  // One sample strobe followed by a random gap. The packet's scale flag must be in place at every line sample.
   void sample(uint32_t index, int re, int im, bool a_cand, bool b_cand, int gap) {
+    const bool want_half = reference_.scaled() && reference_.half();
+    check(bool(top_->half_scale) == want_half, "half_scale " + std::to_string(top_->half_scale) + " at sample " +
+                                                   std::to_string(index) + ", expected " + std::to_string(want_half));
+    if (want_half) ++half_samples;
     drive_sample(index, re, im, a_cand, b_cand, reference_.push(index, re, im, a_cand, b_cand));
     tick();
     idle(gap - 1);
   }
 
   int shift() const { return reference_.shift(); }
+  bool half() const { return reference_.scaled() && reference_.half(); }
   int sp_count() const { return reference_.sp_count(); }
   int lts_count() const { return reference_.lts_count(); }
   int cand_ready_cycles() const { return cand_ready_cycles_; }
@@ -224,8 +232,10 @@ void run_packet(Bench& bench, const PacketPlan& plan, uint32_t first_index, bool
   bool candidate_loaded = false;
   for (size_t i = 0; i < wave.size(); ++i) {
     const double gain = i >= step_at ? step : 1.0;
+    // The derotator halves every sample after the scale samples of a loud packet
+    const double scale = bench.half() ? 0.5 : 1.0;
     const std::complex<double> value =
-        gain * (wave[i] * plan.level + std::complex<double>(normal(rng), normal(rng)) * noise);
+        scale * gain * (wave[i] * plan.level + std::complex<double>(normal(rng), normal(rng)) * noise);
     auto part = [&](double v) {
       const long q = std::lround(v);
       if (q > 32767 || q < -32768) ++bench.clipped;
@@ -243,8 +253,9 @@ void run_packet(Bench& bench, const PacketPlan& plan, uint32_t first_index, bool
                  gap(rng));
   }
   bench.idle(ResultLatency + 2);
-  std::printf("packet %s: L %d, level %.0f LSB rms, shift %d, M_sp %d, M_lts %d, %zu samples, step %+.0f dB%s%s\n",
-              plan.name, plan.period, plan.level, bench.shift(), bench.sp_count(), bench.lts_count(), wave.size(),
+  std::printf("packet %s: L %d, level %.0f LSB rms, shift %d%s, M_sp %d, M_lts %d, %zu samples, step %+.0f dB%s%s\n",
+              plan.name, plan.period, plan.level, bench.shift(), bench.half() ? " at half scale" : "",
+              bench.sp_count(), bench.lts_count(), wave.size(),
               plan.step_db, plan.candidate ? ", candidates" : "",
               restart_in_flight ? ", start with a sample in flight" : "");
 }
@@ -316,7 +327,9 @@ int main(int argc, char** argv) {
     std::printf("FAIL finetime_corr: %d checks failed\n", bench.errors);
     return 1;
   }
-  if (bench.compared == 0 || bench.sp_above == 0 || bench.lts_above == 0 || bench.cand_above == 0) {
+  std::printf("%llu samples at half scale\n", (unsigned long long)bench.half_samples);
+  if (bench.compared == 0 || bench.sp_above == 0 || bench.lts_above == 0 || bench.cand_above == 0 ||
+      bench.half_samples == 0) {
     std::printf("FAIL finetime_corr: the stimulus did not reach every threshold test\n");
     return 1;
   }

@@ -138,6 +138,7 @@ class Reference {
   }
 
   int shift() const { return line_.shift(); }
+  bool half() const { return line_.scaled() && line_.half(); }
   int sp_count() const { return line_.sp_count(); }
   int lts_count() const { return line_.lts_count(); }
 
@@ -209,6 +210,7 @@ class Bench : public Harness<SpanResult> {
   }
 
   int shift() const { return reference_.shift(); }
+  bool half() const { return reference_.half(); }
   int sp_count() const { return reference_.sp_count(); }
   int lts_count() const { return reference_.lts_count(); }
   std::mt19937_64& rng() { return rng_; }
@@ -337,8 +339,11 @@ void run_packet(Bench& bench, const PacketPlan& plan, uint32_t first_index) {
   bool loaded = false;
   for (size_t i = 0; i < wave.size(); ++i) {
     const double gain = i >= step_at ? step : 1.0;
+
+    // The derotator halves every sample after the scale samples of a loud packet
+    const double scale = bench.half() ? 0.5 : 1.0;
     const std::complex<double> value =
-        gain * (wave[i] * plan.level + std::complex<double>(normal(rng), normal(rng)) * noise);
+        scale * gain * (wave[i] * plan.level + std::complex<double>(normal(rng), normal(rng)) * noise);
     auto part = [](double v) { return int(std::clamp(std::lround(v), -32768L, 32767L)); };
     if (plan.candidate && !loaded && i == step_at / 3) {
       bench.load_candidate(settings.sp);

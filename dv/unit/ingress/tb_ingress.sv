@@ -22,7 +22,7 @@ module tb_ingress;
   logic restore = 1'b0;
   logic busy;
   logic out_valid;
-  cplx16_t out_sample;
+  cplx17_t out_sample;
   logic power_valid;
   logic [PowerWidth-1:0] power;
   logic saturated;
@@ -126,12 +126,14 @@ module tb_ingress;
   cplx16_t model_seed;
   int model_sum;
   bit model_sum_pending = 1'b0;
-  cplx16_t expect_out[$];
+  cplx17_t expect_out[$];
   longint expect_power[$];
   longint window_sum;
   int window_count;
   bit window_restart;
   int sat_expected = 0;
+  int wide_samples = 0;
+  int limited_windows = 0;
   int sat_seen = 0;
   int accepted = 0;
   int last_accept_cycle = -100;
@@ -153,14 +155,17 @@ module tb_ingress;
     return longint'(clamp16(shift_down(longint'(seed) * gain + 32768, 16)));
   endfunction
 
+  // The DC-free sample is the exact difference, and the mean power is limited to the 32-bit field
   task automatic model_sample(cplx16_t x, bit hold);
     longint  y_re;
     longint  y_im;
-    cplx16_t y;
+    cplx17_t y;
     y_re = longint'(x.re) - model_dc(model_seed.re);
     y_im = longint'(x.im) - model_dc(model_seed.im);
-    y.re = clamp16(y_re);
-    y.im = clamp16(y_im);
+    y.re = 17'(y_re);
+    y.im = 17'(y_im);
+    if (longint'(y.re) != y_re || longint'(y.im) != y_im) error("model DC-free sample beyond 17 bits");
+    if (y_re > 32767 || y_re < -32768 || y_im > 32767 || y_im < -32768) wide_samples++;
     expect_out.push_back(y);
     if (hold) begin
       window_sum   = 0;
@@ -170,10 +175,16 @@ module tb_ingress;
         window_sum   = 0;
         window_count = 0;
       end
-      window_sum += longint'(y.re) * longint'(y.re) + longint'(y.im) * longint'(y.im);
+      window_sum += y_re * y_re + y_im * y_im;
       window_count++;
       if (window_count == (1 << cfg.window_log2)) begin
-        expect_power.push_back(window_sum >>> cfg.window_log2);
+        longint mean;
+        mean = window_sum >>> cfg.window_log2;
+        if (mean > 64'hFFFF_FFFF) begin
+          mean = 64'hFFFF_FFFF;
+          limited_windows++;
+        end
+        expect_power.push_back(mean);
         window_sum   = 0;
         window_count = 0;
       end
@@ -336,7 +347,7 @@ module tb_ingress;
       if (expect_out.size() == 0) begin
         error("DC-removed sample without a model sample");
       end else begin
-        cplx16_t y;
+        cplx17_t y;
         y = expect_out.pop_front();
         samples_checked++;
         if (y != out_sample) begin
@@ -568,6 +579,23 @@ module tb_ingress;
              total_sum);
     if (total_sum <= 0) error("no step up with the DC near full scale");
     packet_end();
+
+    // Packet 8: AGC off, DC at full scale and an input held at the opposite rails, so that every
+    // DC-free part lies beyond 16 bits and every power window reaches the limit of its field
+    cfg.enable = 1'b0;
+    cfg.window_log2 = 4'd4;
+    dc_re = -40000.0;
+    dc_im = 40000.0;
+    signal_rms = 0.0;
+    noise_rms = 20.0;
+    packet_start('{re: 16'sh7fff, im: -16'sh8000});
+    wait_samples(200);
+    packet_end();
+    $display("ingress: packet 8, %0d DC-free samples beyond 16 bits, %0d power windows limited",
+             wide_samples, limited_windows);
+    if (limited_windows == 0) error("no power window reached the limit");
+    cfg.enable = 1'b1;
+    cfg.window_log2 = 4'd5;
     dc_re = 700.0;
     dc_im = -450.0;
     signal_rms = 2000.0;
@@ -598,6 +626,7 @@ module tb_ingress;
     $display("ingress: %0d DC-removed samples and %0d power windows matched the model",
              samples_checked, windows_checked);
     if (samples_checked < 3000 || windows_checked < 50) error("too few model comparisons");
+    if (wide_samples < 200) error($sformatf("only %0d DC-free samples beyond 16 bits", wide_samples));
     if (sat_seen != sat_expected) begin
       error($sformatf("%0d saturation pulses, %0d saturated samples", sat_seen, sat_expected));
     end
