@@ -469,11 +469,11 @@ once per line, and a ``check.py`` checks the run's output files after the simula
        input and QUANT_SHIFT 0), with the triggers against the detector equations and 2,000 metric vectors at
        and next to the trigger and re-arm boundaries
    * - ``ingress``
-     - DC removal, power windows, AGC steps with slow front ends, the gain restore, a soft reset while a step
-       settles, clipping and a reset in traffic, against a model of the equations
+     - DC removal at 17 bits, power windows and their limit, AGC steps with slow front ends, the gain restore, a
+       soft reset while a step settles, clipping and a reset in traffic, against a model of the equations
    * - ``derot``
-     - Coarse, fine and tracking terms loaded around the sample strobe, a restart, and the output against a
-       double-precision model
+     - Coarse, fine and tracking terms loaded around the sample strobe, a restart, and the output at both scales
+       against a double-precision model
    * - ``finetime``
      - Fine timing over ten cases: window timing at N = 128 and 1,024, fine frequency, scale, taps, L = 128, the
        guard, NOT_CONFIRMED, NO_LTS and a preemption candidate, against double-precision models of the coarse
@@ -485,8 +485,8 @@ once per line, and a ``check.py`` checks the run's output files after the simula
    * - ``fft``
      - Transforms at every size against NumPy (``check.py``), cycles per transform, overruns and resets
    * - ``chanest``
-     - Channel estimator against a model: least-squares estimate, smoothing, noise, MMSE gain and reliability,
-       with directed and random packets and resets in mid-pass
+     - Channel estimator against a model: least-squares estimate, smoothing, noise at both scales, MMSE gain and
+       reliability, with directed and random packets and resets in mid-pass
    * - ``pilot``
      - Pilot estimator and both loops against a double-precision model, the slope accuracy at N = 1,024, slips,
        inserts and a long packet

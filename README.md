@@ -37,10 +37,12 @@ map and pilots) is loaded by the host at run time.
   quiet input, so that each packet's DC estimate is taken from noise before the packet. The blocker starts as a
   running mean after reset, takes limited steps on loud input during a packet and its guard, and is reloaded with
   the packet's estimate afterwards, so that neither its start nor loud data makes the detector trigger.
-- Ingress that removes the packet's DC estimate, held through the packet and scaled by the accepted gain steps,
-  with windowed power, saturation count, AGC gain steps within a span after the trigger, and a gain restore after
-  each packet and before a soft reset.
-- Derotator with coarse, fine and tracking terms and a pipelined CORDIC of two micro-rotations per stage.
+- Ingress that removes the packet's DC estimate exactly at 17 bits, held through the packet and scaled by the
+  accepted gain steps, with windowed power, saturation count, AGC gain steps within a span after the trigger,
+  and a gain restore after each packet and before a soft reset.
+- Derotator with coarse, fine and tracking terms and a pipelined CORDIC of two micro-rotations per stage. It
+  delivers a packet at the input scale, or at half of it when fine timing finds the packet loud, so that no
+  sample the input carries is clipped on its way to the 16-bit FFT buffers.
 - Fine timing on a 12-bit line whose scale is fixed 16 samples after the trigger, two time-shared correlator
   arrays with thresholds normalized by the correlated energy, a leading-edge search, a coarse frequency refreshed at
   every short-preamble peak from the lag-L autocorrelation of the raw input at full precision (a 64 × 64 SRAM
@@ -263,9 +265,11 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - The preemption candidate shares the correlator arrays, so it is not evaluated on the current packet's period,
   from 2 samples before it to L/8 + 2 after. A false alarm that confirms on a later preamble at a large frequency
   error therefore ends in NO_LTS, and the packet is received on a new trigger.
-- A level rise of more than 21 dB after fine timing's scale point clips its 12-bit samples. With the input clipped
-  throughout (40,000 LSB rms, AGC off) the block is 0.88 to 0.93 dB below the model and its noise estimate 1.1 to
-  1.4 dB low (probe, three seeds).
+- A level rise of more than 21 dB after fine timing's scale point clips its 12-bit samples. A packet below
+  362 LSB rms per part at that point is derotated at the input scale, so a rise of more than about 27 dB leaves
+  less than 12 dB to the derotator's rail (found by reasoning, no run). With the input clipped throughout
+  (40,000 LSB rms, AGC off) the block was 0.88 to 0.93 dB below the model and its noise estimate 1.1 to 1.4 dB
+  low (probe, three seeds, on the RTL before the 17-bit DC removal and the per-packet scale; not rerun).
 - While the FFT exponent is zero (input below about 400 LSB rms at N = 128), the equalizer's pilot values scale
   with the square of the input level, and their rounding sets the common phase. By a model of the pilot values,
   the least-squares estimate and the common phase (not measured on the RTL), N = 128 at 0 dB loses about 1.9 dB
