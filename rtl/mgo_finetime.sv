@@ -98,6 +98,7 @@ module mgo_finetime
 
   // Correlator results
   logic                              res_valid;
+  logic                              res_raw_valid;
   sample_index_t                     res_index;
   logic                              res_line;
   logic                              sp_valid;
@@ -274,6 +275,7 @@ module mgo_finetime
       .cand_load     (rotate_done),
       .cand_ready    (cand_ready),
       .res_valid     (res_valid),
+      .res_raw_valid (res_raw_valid),
       .res_index     (res_index),
       .res_line      (res_line),
       .sp_valid      (sp_valid),
@@ -662,7 +664,7 @@ module mgo_finetime
       .raw_valid         (ing_ft_sample_valid),
       .raw_sample        (ing_ft_sample),
       .coarse_run        (coarse_run),
-      .res_valid         (res_valid),
+      .res_valid         (res_raw_valid),
       .res_peak          (sp_peak_d),
       .window_valid      (ft_x_window_valid),
       .window_start      (ft_x_window_start),

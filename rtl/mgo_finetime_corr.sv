@@ -22,6 +22,7 @@ module mgo_finetime_corr
     input  logic                              cand_load,
     output logic                              cand_ready,
     output logic                              res_valid,
+    output logic                              res_raw_valid,
     output sample_index_t                     res_index,
     output logic                              res_line,
     output logic                              sp_valid,
@@ -1030,6 +1031,17 @@ module mgo_finetime_corr
       res_valid <= 1'b0;
     end else if (age_q[ResultStage] || res_valid) begin
       res_valid <= age_q[ResultStage];
+    end
+  end
+
+  // Copy of the result strobe for the raw queue of the coarse frequency, whose pop enables about 300
+  // flops. The strobe itself drives almost 200 loads, which left no time for that fanout. The copy loads
+  // only when it differs, which keeps synthesis from merging the two.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_raw_valid <= 1'b0;
+    end else if (res_raw_valid != (age_q[ResultStage] && !start)) begin
+      res_raw_valid <= age_q[ResultStage] && !start;
     end
   end
 

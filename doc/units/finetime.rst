@@ -115,6 +115,11 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 1
      - One result per sample, 20 cycles after its ``sample_valid``
+   * - ``res_raw_valid``
+     - out
+     - 1
+     - Copy of ``res_valid`` that pops the raw queue of the coarse frequency, so that its fanout stays off the
+       strobe's
    * - ``res_index``
      - out
      - 20

@@ -20,6 +20,7 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .ft_x_fine_valid         (ft_x_fine_valid),
     .cfg_ft_size             (cfg_ft_size),
     .res_valid               (res_valid),
+    .res_raw_valid           (res_raw_valid),
     .coarse_run              (coarse_run),
     .raw_count               (raw_count),
     .raw_have                (u_freq.raw_have),

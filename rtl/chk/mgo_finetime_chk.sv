@@ -25,6 +25,7 @@ module mgo_finetime_chk
     input logic                                              ft_x_fine_valid,
     input fft_size_e                                         cfg_ft_size,
     input logic                                              res_valid,
+    input logic                                              res_raw_valid,
     input logic                                              coarse_run,
     input logic          [             3:0]                  raw_count,
     input logic                                              raw_have,
@@ -146,6 +147,10 @@ module mgo_finetime_chk
       half_scale_q <= ft_x_half_scale;
     end
   end
+
+  a_result_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) res_raw_valid == res_valid)
+  else $error("mgo_finetime_chk: copy of the result strobe differs");
 
   a_line_scale :
   assert property (@(posedge clk) disable iff (!rst_n)

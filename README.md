@@ -212,6 +212,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   endpoints per receiver). The worst paths run from the preamble-tracking counter through the short-preamble
   peak decision into the enable of the kept LTS result, where one gate drives 98 loads (5.4 ns). Before the spans
   the unit had 1.86 ns. The decision must be registered or its enables replicated before the RTL meets 80 MHz.
+  On the current RTL, `make synth SYNTH_TOP=mgo_rx_core` gives −1.23 ns on the same path (34 endpoints, one
+  gate driving 93 loads in 5.5 ns), while the same target passed with 1.52 ns on the RTL before the 17-bit DC
+  removal, where synthesis mapped that net to a gate of 3.7 ns. Every other unit has 2.90 ns or more.
 - Fine timing is 158,867 cells in `make synth` against its budget of 40,000 (130,066 before the spans), and about
   148,000 in the layout flow's synthesis before the spans.
 - One receiver is 316,506 cells against an aim of 150,000 (egress 5,558 with its tone FIFO in two-port macros,
