@@ -245,11 +245,13 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
    * - 1
      - NOT_CONFIRMED
      - No short-preamble correlation peak within FT_CFG.CONFIRM_PERIODS periods of L samples after the 16
-       samples that follow the trigger
+       samples that follow the trigger. Samples whose correlation is not tested because of a gain step (see Gain
+       steps) are not counted
    * - 2
      - NO_LTS
      - No long-training peak within FT_TIMING.SEARCH_TIMEOUT samples after the last short-preamble peak, or
-       before the long-training position reaches L + N − 8 samples after the start of that peak's period
+       before the long-training position reaches L + N − 8 samples after the start of that peak's period. Never
+       within L samples after a short-preamble correlation that was not tested because of a gain step
    * - 3
      - PREEMPTED
      - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
@@ -282,7 +284,14 @@ Gain steps
 The receiver's AGC asks the RF front end to change its gain by ``gain_step`` dB with a valid/ready handshake. The
 request stays valid with a stable step until ``gain_ready``. Steps are requested only between the trigger and
 AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, with AGC_TIME.SETTLE samples between a
-step's acceptance and the next power measurement. Detector triggers are not taken while a step settles. When a
+step's acceptance and the next power measurement. The front end must have applied a step, and settled, within
+AGC_TIME.SETTLE samples of its acceptance. Detector triggers are not taken while a step settles.
+
+Fine timing does not test a correlation that holds a sample from a step's request to the end of its settle
+time. This covers the M\ :sub:`sp` + W\ :sub:`sp` − 1 samples after the settle time for the short-preamble test
+and M\ :sub:`lts` + W − 1 for the LTS test. Such a correlation is dominated by the samples on the louder side of
+the step and can cross its threshold off the period. The chain of short-preamble peaks bridges the untested
+samples, so a step neither confirms a detection nor moves its period. When a
 packet's last window has been captured, or when a packet ends with an abort, the receiver requests one step equal
 to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
 sums are cleared once that step has settled. The settle time counts accepted input samples, so it ends at once
@@ -413,11 +422,14 @@ outside them is undefined, with one guarantee: every detection still ends in exa
      - 16 to 128 samples
    * - Coarse products
      - The coarse estimate sums the products of the short-preamble periods between the packet's own
-       correlation peaks, from the first peak after the trigger on. There must be enough of them for its error
-       to stay inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at
-       L = 16, 32, 64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger,
-       so count the preamble from there, less one period. With fewer than two peaks the detector's estimate at
-       the trigger stays in use
+       correlation peaks, from the first peak after the trigger on, and leaves out the segments of the last
+       Q = ⌊(M\ :sub:`sp` − 1)/L⌋ peaks. There must be enough of them for its error to stay inside ±fs/(2N). At
+       3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at L = 16, 32, 64 and 128. The first
+       peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger, so count the preamble from there,
+       less Q + 1 periods. With fewer than Q + 2 peaks the detector's estimate at the trigger stays in use. When
+       a segment's angle departs from the sum by more than the bound of the Fine timing document (section
+       Coarse frequency), for example where a second preamble continues the chain of peaks, the sum restarts
+       and the count starts again from the next peak
    * - Fine-timing taps
      - FT_CFG.SP_TAPS and LTS_TAPS are whole groups of 8, M = 8 to 64
    * - Fine-timing thresholds
@@ -457,7 +469,9 @@ outside them is undefined, with one guarantee: every detection still ends in exa
      - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
        by more than about 21 dB clips the correlator input
    * - AGC span
-     - Must end before the long training field
+     - Every gain step, from its request to the end of its settle time and M\ :sub:`sp` + W\ :sub:`sp` − 1
+       samples more, must end before the last short-preamble period ends, so that the last short-preamble peak
+       is tested. The span therefore also ends before the long training field
    * - Header symbols H
      - 1 to 15
    * - Pilots

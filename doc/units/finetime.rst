@@ -12,7 +12,8 @@ consecutive samples, so that they collect the energy of every path (FT_SPAN).
 
 Each sample is reduced once to 12 bits per part with a shift that is fixed early in the packet, and every
 threshold is normalized by the energy of the samples actually correlated, so thresholds follow clipping, gain
-steps and a second, stronger packet without any power measurement from the ingress.
+steps and a second, stronger packet without any power measurement from the ingress. A result whose correlation
+holds a sample taken while a gain step settles is not tested at all.
 
 .. list-table::
    :header-rows: 1
@@ -142,6 +143,11 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 16
      - code(\|c\ :sub:`sp`\|\ :sup:`2`), zero when not valid
+   * - ``sp_tested``, ``lts_tested``
+     - in
+     - 1
+     - The short-preamble and candidate tests (LTS test) of the next result are made. Stable from 7 cycles before
+       ``res_valid``
    * - ``sp_span_log2``, ``lts_span_log2``
      - in
      - 2, 3
@@ -280,7 +286,9 @@ off the energy of the sample that left the window. The candidate uses P\ :sub:`s
    |c|^2 = c_{re}^2 + c_{im}^2, \qquad T = \left\lfloor \frac{TE \cdot P}{2^{16}} \right\rfloor
 
 A valid result is *above* when \|c\|\ :sup:`2` ≥ T and \|c\|\ :sup:`2` > 0, and *strong* when \|c\|\ :sup:`2` ≥ 2T
-and \|c\|\ :sup:`2` > 0. The short-preamble and candidate tests use P\ :sub:`sp`, the LTS test P\
+and \|c\|\ :sup:`2` > 0. The test flags that the search reads (``sp_test_above``, ``lts_test_above`` and
+``cand_above``) are also low when ``sp_tested`` (``lts_tested``) is low. ``sp_above``, ``lts_above``, the codes,
+levels and span sums are not affected. The short-preamble and candidate tests use P\ :sub:`sp`, the LTS test P\
 :sub:`lts`. Because \|c\|\ :sup:`2` ≤ E·P, the threshold field is the squared normalized correlation ρ\ :sup:`2`
 in UQ0.16 of exactly the samples and taps that were correlated. A noise-only input gives ρ\ :sup:`2` of about 1/M
 on average, and a matched signal at an SNR γ about γ/(1 + γ). The reset value 0x2000 is ρ\ :sup:`2` = 0.125.
@@ -297,10 +305,22 @@ Search and window
 ``seq_ft_start`` restarts the unit for a new packet and ``seq_ft_stop`` returns it to idle. The period L is
 DET_CFG.LAG, the detector's lag, and results are counted from the first line sample.
 
+**Gain steps.** A raw sample is *unsettled* when the ingress holds a gain step busy at its strobe, which is from
+the step's request until AGC_TIME.SETTLE samples after its acceptance (see the Ingress document, section Gain
+control). Each raw sample carries this flag through the raw FIFO to its own result. With K\ :sub:`sp` = M\
+:sub:`sp` + W\ :sub:`sp` − 1 and K\ :sub:`lts` = M\ :sub:`lts` + W − 1, the short-preamble and candidate tests
+of result k are made only when none of the samples k − K\ :sub:`sp` + 1 to k is unsettled, and the LTS test only
+when none of k − K\ :sub:`lts` + 1 to k is. A result that is not tested is never above. Its values still enter the
+span sums and the edge history.
+
+A window across a step is dominated by the samples on its louder side, so it behaves like a short correlation
+that is normalized as a full one. At an alignment off the period such a window can cross the threshold, which is
+why it is not tested.
+
 **Confirmation.** The first short-preamble result that is above T\ :sub:`sp` confirms the trigger.
 ``ft_seq_confirm`` and ``ft_x_sp_peak`` pulse one cycle after that result, and its sample becomes the end e\
-:sub:`1` of the first peak. If CONFIRM_PERIODS × L results pass without one, ``ft_seq_abort`` pulses with
-``CauseNotConfirmed``.
+:sub:`1` of the first peak. If CONFIRM_PERIODS × L line results whose short-preamble test is made pass without
+one, ``ft_seq_abort`` pulses with ``CauseNotConfirmed``. Results that are not tested do not count.
 
 **Later peaks.** After the confirmation, a result at sample k with r = k − e\ :sub:`last` is accepted as a
 short-preamble peak when all of these hold:
@@ -361,7 +381,10 @@ LTS, so a window that starts up to the guard length before the first path still 
 symbol.
 
 **NO_LTS.** While no LTS result is held, ``ft_seq_abort`` pulses with ``CauseNoLts`` at the result for which r
-reaches SEARCH_TIMEOUT or n − n\ :sub:`last` reaches L + N − 8, whichever comes first.
+reaches SEARCH_TIMEOUT or n − n\ :sub:`last` reaches L + N − 8, whichever comes first. It is not taken at a result
+that comes less than L results after the last result whose short-preamble test was not made. It then pulses at
+the first result after that for which the condition still holds, so that peaks hidden by a gain step cannot end
+the search inside the preamble.
 
 Spans and preamble tracking
 ---------------------------
@@ -455,14 +478,46 @@ reads r[k − L] from slot k mod L, writes r[k] there and forms
    p[k] = r[k]\,\overline{r[k-L]} \quad (k \ge L), \qquad p[k] = 0 \quad (k < L)
 
 at full precision (33-bit parts), which is added to the segment sum S (48-bit parts). At every accepted
-short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, S is added into the packet sum A and
-cleared. The segment before the first peak is discarded, so A holds the products between the packet's own
-peaks. When any part of A or S reaches 2\ :sup:`46` in magnitude, A and S are shifted right by one bit and every
-later product is shifted right by one bit more.
+short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, S is closed as the segment S\ :sub:`j` of
+the products from e\ :sub:`j−1` + 1 to e\ :sub:`j` and cleared. The segment before the first peak is discarded.
 
-From the second peak on, every peak refreshes the coarse frequency. A is shifted right by the smallest b for
-which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of 20 iterations gives its angle θ in
-turns times 2\ :sup:`20`, and
+A correlation window of M\ :sub:`sp` samples that ends Q periods or fewer after the end of the preamble, with
+
+.. math::
+
+   Q = \left\lfloor \frac{M_{sp} - 1}{L} \right\rfloor
+
+still holds part of the preamble, so up to Q peaks on the period can follow the last full one, and their
+segments hold products of the guard with the preamble. Closed segments therefore wait in a line of Q segments,
+and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line and is added into the packet sum A. With
+M\ :sub:`sp` ≤ L, Q is zero and each segment is added at its own peak. Segments still in the line when the window
+is decided are never used, so A holds the products from e\ :sub:`1` to the last peak less Q periods (less when
+peaks were missed). When any part of A, S or a waiting segment reaches 2\ :sup:`46` in magnitude, all of them are
+shifted right by one bit and every later product is shifted right by one bit more.
+
+**Restart.** One packet has one carrier, so every segment of its preamble has the same expected angle, and a
+new preamble that the chain takes on the same period has the angle of its own carrier. When a segment S\
+:sub:`j−Q` is added into an A that already holds a segment, its angle is compared with the angle of A before the
+addition, which is the angle of the previous refresh:
+
+.. math::
+
+   \Delta = \arg S - \arg A \in [-\pi, \pi), \qquad
+   \sigma^2 = \frac{1}{2}\left(\frac{1}{\kappa^2} - 1\right)\left(\frac{1}{n_S} + \frac{1}{n_A}\right), \qquad
+   \kappa = \frac{\mathrm{SP\_THRESHOLD}}{2^{16}}\, 2^{v/1024}
+
+where v is the level of the peak e\ :sub:`j`, and n\ :sub:`S` and n\ :sub:`A` count the products in S and A.
+κ is the peak's ρ\ :sup:`2`, limited to 1. It estimates the share of signal in a product and only falls with a
+residual offset or a dispersive channel, so σ errs on the large side. When \|Δ\| > max(6σ, 2π/256), A, the line and S
+are cleared, and the next accepted peak starts a new sum as the first peak does (its segment is discarded). The
+refresh of e\ :sub:`j` has already been made and stays in force until the next one. The bound is evaluated with
+code() and may be off by up to 6% of σ. The restart does not touch the chain of peaks, the LTS search or the
+window.
+
+Every peak at which A holds at least one segment refreshes the coarse frequency, so the first refresh comes with
+peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is shifted right by the
+smallest b for which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of 20 iterations gives
+its angle θ in turns times 2\ :sup:`20`, and
 
 .. math::
 
@@ -471,12 +526,15 @@ turns times 2\ :sup:`20`, and
 
 in turns per sample times 2\ :sup:`32`, pulsed with ``ft_x_coarse_valid``. The value is the absolute estimate
 angle(A)/(2πL), which the sequencer loads into the derotator's coarse term at once. Its difference from the
-double-precision value lies within 2\ :sup:`14`/L + 1,100 words, below 3 Hz at 10 MS/s. If fewer than two peaks are found before the window
-is decided, no refresh is made and the derotator keeps the detector's trigger estimate.
+double-precision value lies within 2\ :sup:`14`/L + 1,100 words, below 3 Hz at 10 MS/s. If fewer than Q + 2
+peaks are found before the window is decided, no refresh is made and the derotator keeps the detector's trigger
+estimate.
 
 The refresh of peak e\ :sub:`j` pulses 58 to 62 cycles after the derotated strobe of e\ :sub:`j` (38 to 42
 after its result), the spread coming from the multiplier that the coarse products of later samples also use. At
-the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11.
+the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. The CORDIC then takes
+the angle of the added segment, and the restart decision is made before the next segment can be added, which
+the blanking of ⌊L/2⌋ results (64 cycles at L = 16) guarantees.
 
 Fine frequency and noise
 ------------------------
@@ -536,7 +594,8 @@ packet, whose search takes it, so a trigger that repeats the current packet's ow
 After the confirmation a candidate result exists only where the current search cannot take a peak. If
 CONFIRM_PERIODS × L results pass after the candidate pulse without a confirmation, ``ft_seq_candidate_fail``
 pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse
-restarts it.
+restarts it. Results whose short-preamble test is not made (see Gain steps) do not count towards CONFIRM_PERIODS
+× L.
 
 Timing rules
 ------------
@@ -567,9 +626,18 @@ Limitations
   packet's short-preamble result there.
 * Before the confirmation, a new preamble whose residual offset is small enough for the unrotated taps to cross
   their threshold confirms the current detection instead of the candidate. The current search then receives
-  that packet, and the coarse refresh corrects its frequency.
+  that packet. The segment before its first peak is discarded, so the coarse sum holds only that packet's
+  products, and the refreshes from peak Q + 2 on correct its frequency.
 * After the confirmation, a candidate on the current packet's period is taken by the current search as a later
-  peak if its level is within two octaves of the previous peak.
+  peak if its level is within two octaves of the previous peak. The coarse sum restarts when a segment of the new
+  preamble departs from it by more than max(6σ, 2π/256) (see Coarse frequency). A new preamble whose carrier
+  differs by less is blended into the sum, with an error of at most that bound divided by 2πL, for example
+  1.2·10\ :sup:`−4` turns per sample at L = 32 on a clean channel and about 0.013 at L = 16 and 3 dB. A carrier
+  difference of a whole multiple of 1/L turns per sample is not seen at all. A restart at the last peak of the
+  chain leaves the refresh that was made with the blended sum.
+* The coarse sum weights each product by the gain at its two samples. After a falling gain step of S dB between
+  the first and the last peak, the products before the step count 10\ :sup:`S/10` times more than those after it,
+  so the accuracy is that of the products on the louder side of the step.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047.
 * A detection on an interferer can confirm on a real preamble that follows it while the derotator still holds
