@@ -508,9 +508,9 @@ addition, which is the angle of the previous refresh:
 
 where v is the level of the peak e\ :sub:`j`, and n\ :sub:`S` and n\ :sub:`A` count the products in S and A.
 κ is the peak's ρ\ :sup:`2`, limited to 1. It estimates the share of signal in a product and only falls with a
-residual offset or a dispersive channel, so σ errs on the large side. When \|Δ\| > max(6σ, 2π/256), A, the line and S
-are cleared, and the next accepted peak starts a new sum as the first peak does (its segment is discarded). The
-refresh of e\ :sub:`j` has already been made and stays in force until the next one. The bound is evaluated with
+residual offset or a dispersive channel, so σ errs on the large side. When \|Δ\| > max(7σ, 2π/256), A, the line
+and S are cleared, and the next accepted peak starts a new sum as the first peak does (its segment is discarded).
+The refresh of e\ :sub:`j` has already been made and stays in force until the next one. The bound is evaluated with
 code() and may be off by up to 6% of σ. The restart does not touch the chain of peaks, the LTS search or the
 window.
 
@@ -630,9 +630,9 @@ Limitations
   products, and the refreshes from peak Q + 2 on correct its frequency.
 * After the confirmation, a candidate on the current packet's period is taken by the current search as a later
   peak if its level is within two octaves of the previous peak. The coarse sum restarts when a segment of the new
-  preamble departs from it by more than max(6σ, 2π/256) (see Coarse frequency). A new preamble whose carrier
+  preamble departs from it by more than max(7σ, 2π/256) (see Coarse frequency). A new preamble whose carrier
   differs by less is blended into the sum, with an error of at most that bound divided by 2πL, for example
-  1.2·10\ :sup:`−4` turns per sample at L = 32 on a clean channel and about 0.013 at L = 16 and 3 dB. A carrier
+  about 4·10\ :sup:`−4` turns per sample at L = 32 and 24 dB and about 0.014 at L = 16 and 3 dB. A carrier
   difference of a whole multiple of 1/L turns per sample is not seen at all. A restart at the last peak of the
   chain leaves the refresh that was made with the blended sum.
 * The coarse sum weights each product by the gain at its two samples. After a falling gain step of S dB between
