@@ -509,10 +509,10 @@ addition, which is the angle of the previous refresh:
 where v is the level of the peak e\ :sub:`j`, and n\ :sub:`S` and n\ :sub:`A` count the products in S and A.
 κ is the peak's ρ\ :sup:`2`, limited to 1. It estimates the share of signal in a product and only falls with a
 residual offset or a dispersive channel, so σ errs on the large side. When \|Δ\| > max(7σ, 2π/256), A, the line
-and S are cleared, and the next accepted peak starts a new sum as the first peak does (its segment is discarded).
-The refresh of e\ :sub:`j` has already been made and stays in force until the next one. The bound is evaluated with
-code() and may be off by up to 6% of σ. The restart does not touch the chain of peaks, the LTS search or the
-window.
+and S are cleared, no refresh is made at e\ :sub:`j`, and the next accepted peak starts a new sum as the first
+peak does (its segment is discarded). The derotator keeps the previous refresh until the new sum makes one. The
+bound is evaluated with code() and may be off by up to 6% of σ. The restart does not touch the chain of peaks,
+the LTS search or the window.
 
 Every peak at which A holds at least one segment refreshes the coarse frequency, so the first refresh comes with
 peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is shifted right by the
@@ -532,9 +532,9 @@ estimate.
 
 The refresh of peak e\ :sub:`j` pulses 58 to 62 cycles after the derotated strobe of e\ :sub:`j` (38 to 42
 after its result), the spread coming from the multiplier that the coarse products of later samples also use. At
-the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. The CORDIC then takes
-the angle of the added segment, and the restart decision is made before the next segment can be added, which
-the blanking of ⌊L/2⌋ results (64 cycles at L = 16) guarantees.
+the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. A second CORDIC takes
+the angle of the added segment at the same time, and the restart decision is made while the refresh word is
+scaled, so a restart withholds the pulse without moving it.
 
 Fine frequency and noise
 ------------------------
@@ -633,8 +633,8 @@ Limitations
   preamble departs from it by more than max(7σ, 2π/256) (see Coarse frequency). A new preamble whose carrier
   differs by less is blended into the sum, with an error of at most that bound divided by 2πL, for example
   about 4·10\ :sup:`−4` turns per sample at L = 32 and 24 dB and about 0.014 at L = 16 and 3 dB. A carrier
-  difference of a whole multiple of 1/L turns per sample is not seen at all. A restart at the last peak of the
-  chain leaves the refresh that was made with the blended sum.
+  difference of a whole multiple of 1/L turns per sample is not seen at all. After a restart the new preamble
+  gets its own refresh only from the peak Q + 2 of the new sum, so it must continue for Q + 2 more peaks.
 * The coarse sum weights each product by the gain at its two samples. After a falling gain step of S dB between
   the first and the last peak, the products before the step count 10\ :sup:`S/10` times more than those after it,
   so the accuracy is that of the products on the louder side of the step.
