@@ -637,7 +637,9 @@ Limitations
   gets its own refresh only from the peak Q + 2 of the new sum, so it must continue for Q + 2 more peaks.
 * The coarse sum weights each product by the gain at its two samples. After a falling gain step of S dB between
   the first and the last peak, the products before the step count 10\ :sup:`S/10` times more than those after it,
-  so the accuracy is that of the products on the louder side of the step.
+  so the accuracy is that of the products on the louder side of the step. A falling step a few samples after the
+  first peak leaves only those few products in charge, and at low SNR the coarse estimate can then fall outside
+  ±1/(2N) turns per sample.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047.
 * A detection on an interferer can confirm on a real preamble that follows it while the derotator still holds
