@@ -285,13 +285,7 @@ The receiver's AGC asks the RF front end to change its gain by ``gain_step`` dB 
 request stays valid with a stable step until ``gain_ready``. Steps are requested only between the trigger and
 AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, with AGC_TIME.SETTLE samples between a
 step's acceptance and the next power measurement. The front end must have applied a step, and settled, within
-AGC_TIME.SETTLE samples of its acceptance. Detector triggers are not taken while a step settles.
-
-Fine timing does not test a correlation that holds a sample from a step's request to the end of its settle
-time. This covers the M\ :sub:`sp` + W\ :sub:`sp` − 1 samples after the settle time for the short-preamble test
-and M\ :sub:`lts` + W − 1 for the LTS test. Such a correlation is dominated by the samples on the louder side of
-the step and can cross its threshold off the period. The chain of short-preamble peaks bridges the untested
-samples, so a step neither confirms a detection nor moves its period. When a
+AGC_TIME.SETTLE samples of its acceptance. Detector triggers are not taken while a step settles. When a
 packet's last window has been captured, or when a packet ends with an abort, the receiver requests one step equal
 to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
 sums are cleared once that step has settled. The settle time counts accepted input samples, so it ends at once
@@ -301,6 +295,12 @@ A packet that starts without the end of the previous one, a preemption or a trig
 packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
 end of the newer packet returns the gain of both. A soft reset restores the gain before the datapath enters
 reset, and ``rst_n`` does not (see Reset).
+
+Fine timing does not test a correlation that holds a sample from a step's request to the end of its settle
+time. Short-preamble results that end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the settle time, and
+LTS results up to M\ :sub:`lts` + W − 2, are therefore not tested. Such a correlation is dominated by the samples
+on the louder side of the step and can cross its threshold off the period. The chain of short-preamble peaks
+bridges the untested results, so a step neither confirms a detection nor moves its period.
 
 DC offset
 ---------
