@@ -635,8 +635,8 @@ Limitations
   about 4·10\ :sup:`−4` turns per sample at L = 32 and 24 dB and about 0.014 at L = 16 and 3 dB. A carrier
   difference of a whole multiple of 1/L turns per sample is not seen at all. After a restart the new preamble
   gets its own refresh only from the peak Q + 2 of the new sum, so it must continue for Q + 2 more peaks.
-* The coarse sum weights each product by the gain at its two samples. After a falling gain step of S dB between
-  the first and the last peak, the products before the step count 10\ :sup:`S/10` times more than those after it,
+* The coarse sum weights each product by the gain at its two samples. After a falling gain step of x dB between
+  the first and the last peak, the products before the step count 10\ :sup:`x/10` times more than those after it,
   so the accuracy is that of the products on the louder side of the step. A falling step a few samples after the
   first peak leaves only those few products in charge, and at low SNR the coarse estimate can then fall outside
   ±1/(2N) turns per sample.
