@@ -249,7 +249,10 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
    * - 2
      - NO_LTS
      - No long-training peak within FT_TIMING.SEARCH_TIMEOUT samples after the last short-preamble peak, or
-       before the long-training position reaches L + N − 8 samples after the start of that peak's period
+       before the long-training position reaches L + N − 8 samples after the start of that peak's period. With
+       FT_SPAN.TRACK set, short-preamble peaks are taken only within SEARCH_TIMEOUT samples after the confirming
+       peak, so NO_LTS comes at most SEARCH_TIMEOUT − 1 + min(SEARCH_TIMEOUT, L + N − 8 + M\ :sub:`lts` − M\
+       :sub:`sp`) samples after it
    * - 3
      - PREEMPTED
      - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
@@ -429,6 +432,10 @@ outside them is undefined, with one guarantee: every detection still ends in exa
      - M\ :sub:`lts` + 16 + D' + TIMING_ADVANCE < N − 16, and with FT_SPAN.TRACK clear ⌊5L/4⌋ + D' +
        TIMING_ADVANCE + 5 ≤ N + G + L − M\ :sub:`sp`, at the configured N. D' is HISTORY_DEPTH when
        FT_SPAN.LTS_SPAN is 0 and min(63, W − 1 + HISTORY_DEPTH) otherwise, and G is the guard
+   * - Fine-timing search timeout
+     - With FT_SPAN.TRACK set, FT_TIMING.SEARCH_TIMEOUT must be at least the length of the short preamble, so
+       that the chain of short-preamble peaks ends with the preamble and not before it. The reset value 1,024
+       covers 16 periods of 64
    * - Fine-timing guard
      - G ≥ 11 + D' + TIMING_ADVANCE + M\ :sub:`sp` + W\ :sub:`sp` − 1 − L − 1, so that the last coarse refresh
        is in place before the LTS1 window. W\ :sub:`sp` is 2\ :sup:`SP_SPAN`. A packet stays receivable after
@@ -452,7 +459,11 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        keep the deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8
        the LTS threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780, 0x067A and 0x05C0 at W =
        8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at
-       N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63
+       N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63. Use these settings on
+       every channel, AWGN included. The detection target at 3 dB on AWGN is checked with them by the
+       top-level runs ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128) of
+       ``make test-top``. With L = 32 a false alarm of the detector is nearly always confirmed (see the Fine
+       timing document, section Limitations)
    * - Level after the trigger
      - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
        by more than about 21 dB clips the correlator input

@@ -529,7 +529,9 @@ holding a signal and does not trust it.
      - SEARCH_TIMEOUT
      - 1024
      - Samples after the last short-preamble peak within which an LTS peak must be found. The search also
-       ends when the LTS position passes L + N − 8 samples after the start of that peak's period
+       ends when the LTS position passes L + N − 8 samples after the start of that peak's period. With
+       FT_SPAN.TRACK set, short-preamble peaks are also taken only within this many samples after the confirming
+       peak
 
 .. list-table:: FT_SPAN (0x04C)
    :header-rows: 1
@@ -552,8 +554,9 @@ holding a signal and does not trust it.
      - TRACK
      - 0
      - Preamble tracking for dispersive channels: a later short-preamble peak is measured against the largest
-       accepted level, quiet is counted from the last strong short-preamble result at any alignment, and the
-       window is released at its deadline
+       accepted level and the noise floor of the test, at most one peak may be missed, quiet is counted from
+       the last short-preamble result at the preamble's level near the period, and the window is released at
+       its deadline
 
 With the reset value the search works exactly as the other fine-timing fields describe. With a span above one,
 LTS_THRESHOLD and SP_THRESHOLD give the mean ρ² over the span. The Fine timing document (section Spans and

@@ -367,7 +367,7 @@ Spans and preamble tracking
 ---------------------------
 
 On a dispersive channel a single result carries one path, which can hold a small part of the channel energy.
-FT_SPAN lets both tests sum consecutive results and changes three rules of the short-preamble chain. With its
+FT_SPAN lets both tests sum consecutive results and, with TRACK, changes the rules of the short-preamble chain. With its
 reset value the search is exactly the one described above.
 
 **Spans.** Each term of a span is the value of the code of \|c\|\ :sup:`2`, which keeps the 11 leading bits:
@@ -411,9 +411,8 @@ T\ :sub:`lts`. The result of position n stands for the positions n − W + 1 to 
    L \le n - W + 1 - n_{last}, \qquad n - n_{last} < L + N - 8
 
 The unit keeps the largest eligible S\ :sub:`lts` that is above, and H = 16 results without a larger one keep it
-at position n\ :sub:`p`, the newest position of the span. A later eligible result with a larger S\ :sub:`lts`
-replaces it, also after it has been kept, because every span carries a noise floor of about W/M that the ratio
-of 2.25 would have to overcome. The span decides presence and the peak, and the leading edge places the window.
+at position n\ :sub:`p`, the newest position of the span. Until then any eligible result with a larger S\
+:sub:`lts` replaces it. The span decides presence and the peak, and the leading edge places the window.
 The edge search works as for a single result with n\ :sub:`p`, but it compares D' = min(63, W − 1 +
 HISTORY_DEPTH) positions and takes the limit from the largest single result of the span:
 
@@ -426,21 +425,69 @@ The window then starts at s = n\ :sub:`p` − k − TIMING_ADVANCE as above. Bec
 span reaches its own limit, k is at least the distance from n\ :sub:`p` back to it, and a weaker first path up
 to D' positions before n\ :sub:`p` is found even when a later path is stronger. The NO_LTS rule is unchanged.
 
-**Preamble tracking.** With TRACK set:
+A kept span is replaced only by an eligible result with a larger S\ :sub:`lts`, and only once a single LTS result
+after the result that kept it, up to and including the replacing one, is more than 2.25 times the strongest
+single result of the kept span:
 
-* A later short-preamble peak needs v ≥ v\ :sub:`max` − 1536 in place of v ≥ v\ :sub:`prev` − 2048, where v\
-  :sub:`max` is the largest level of the confirming result and of the peaks accepted since. A weak crossing on
-  the period after the preamble then does not move the LTS search.
-* The preamble is quiet when q ≥ ⌊5L/4⌋, which replaces r ≥ ⌊5L/4⌋ in the later-peak rule. A result counts
-  for q when it is above and r mod L lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last accepted peak as
-  above. The unit keeps k\ :sub:`1`, the last such result, and k\ :sub:`0`. The confirming result sets both. A
-  later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\
-  :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0`
-  otherwise, both taken before k updates them. A preamble whose peaks wander a few samples off the period, or
-  drop in level across a gain step, therefore does not look quiet, while crossings elsewhere in the LTS and a
-  burst of them near the period do not keep it alive.
-* The window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a
-  crossing after the preamble never holds it past its deadline.
+.. math::
+
+   4\,|c_{lts}(j)|^2 > 9\,t\left(|c|^2_{max}\right) \quad \text{for some result } j \text{ after the one that kept it}
+
+where the right-hand side is the value that the edge search takes for its limit. This is the single-result
+rule applied to the strongest path. A span kept on noise before LTS1 is replaced by the LTS1 span, whose
+strongest path normally lies well above the largest noise result, while a span of noise or LTS content after
+the first path does not move a kept window later.
+
+**Preamble tracking.** With TRACK set the chain of later peaks follows the level of the preamble, which the
+channel does not change within a packet, and ends with it. The noise floor of a short-preamble result is
+
+.. math::
+
+   F_n = \mathrm{round}\left(65536 \cdot \frac{1 + 3.5/\sqrt{W_{sp}}}{M_{sp}}\right), \qquad
+   v_n = \mathrm{code}(F_n) - \mathrm{code}(\mathrm{SP\_THRESHOLD})
+
+that is the ρ\ :sup:`2` of a mean of W\ :sub:`sp` noise results 3.5 standard deviations above its mean 1/M\
+:sub:`sp`, as a level against the threshold (code of the 16-bit values). A later short-preamble result at r
+results after the last accepted peak is accepted when all of these hold:
+
+* it is above T\ :sub:`sp`, r ≥ ⌊L/2⌋ and it lies on the period, as without TRACK,
+* v ≥ F = max(v\ :sub:`max` − 1536, v\ :sub:`n`), where v\ :sub:`max` is the largest level of the
+  confirming result and of the peaks accepted since,
+* r < ⌊9L/4⌋, so at most one peak is missed in between, and v ≥ v\ :sub:`n` + 512 when r ≥ ⌊5L/4⌋,
+* fewer than SEARCH_TIMEOUT results have passed since the confirming result,
+* no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below).
+
+A result counts for q when it is above, v ≥ F and r mod L lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last
+accepted peak. The unit keeps k\ :sub:`1`, the last such result, and k\ :sub:`0`. The confirming result sets
+both. A later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\
+:sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0` otherwise,
+both taken before k updates them.
+
+With these rules a preamble result that falls below F once, or whose peaks wander a few samples off the period,
+does not end the chain, while a crossing of noise or training content after the preamble must lie within two
+periods of the last peak and reach the noise floor, or half an octave of \|c\|\ :sup:`2` above it after a
+missed period. F\ :sub:`n` lies below SP_THRESHOLD in the reset setting and in the settings for dispersive
+channels at M\ :sub:`sp` = 64 (v\ :sub:`n` = −896 against 0x2000, −128 against 0x0C00), and 896 above 0x0C00
+at M\ :sub:`sp` = 32 with W\ :sub:`sp` = 4.
+
+Once no later peak can be accepted (r ≥ ⌊9L/4⌋ or SEARCH_TIMEOUT results since the confirmation), array A forms
+the candidate at every sample, as after the window is decided. The window is released at the first result at or
+after sample s + N − 6 without waiting for quiet, so a crossing after the preamble never holds it past its
+deadline.
+
+**Search bound.** With TRACK the last accepted peak e\ :sub:`last` lies less than SEARCH_TIMEOUT results after
+the confirming peak e\ :sub:`1`. While no LTS result is held, NO_LTS comes at result e\ :sub:`last` + B with
+
+.. math::
+
+   B = \min(\mathrm{SEARCH\_TIMEOUT},\ L + N - 8 + M_{lts} - M_{sp})
+
+so no later than SEARCH_TIMEOUT − 1 + B results after e\ :sub:`1`. A held LTS result is kept within H results
+of the end of the eligible range, and its window is released by sample s + N − 6.
+
+The decisions on the LTS result (new best, keep, release, NO_LTS) are registered and take effect one cycle after
+the result, where a short-preamble peak of the same result cancels them. The short-preamble peak, the
+confirmation and the coarse segment keep their timing.
 
 Coarse frequency
 ----------------
@@ -569,7 +616,12 @@ Limitations
   their threshold confirms the current detection instead of the candidate. The current search then receives
   that packet, and the coarse refresh corrects its frequency.
 * After the confirmation, a candidate on the current packet's period is taken by the current search as a later
-  peak if its level is within two octaves of the previous peak.
+  peak if its level is within two octaves of the previous peak, or with TRACK if it reaches F within two periods
+  of the last peak.
+* With L = M\ :sub:`sp` = 32 and the settings for dispersive channels, SP_THRESHOLD 0x0C00 is 1.5/M\ :sub:`sp`,
+  one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
+  almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
+  LTS_THRESHOLD.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047.
 * A detection on an interferer can confirm on a real preamble that follows it while the derotator still holds
