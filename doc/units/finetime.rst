@@ -426,12 +426,12 @@ span reaches its own limit, k is at least the distance from n\ :sub:`p` back to 
 to D' positions before n\ :sub:`p` is found even when a later path is stronger. The NO_LTS rule is unchanged.
 
 A kept span is replaced only by an eligible result with a larger S\ :sub:`lts`, and only once a single LTS result
-after the result that kept it, up to and including the replacing one, is more than 2.25 times the strongest
-single result of the kept span:
+after the kept result, up to and including the replacing one, is more than 2.25 times the strongest single
+result of the kept span:
 
 .. math::
 
-   4\,|c_{lts}(j)|^2 > 9\,t\left(|c|^2_{max}\right) \quad \text{for some result } j \text{ after the one that kept it}
+   4\,|c_{lts}(j)|^2 > 9\,t\left(|c|^2_{max}\right) \quad \text{for some position } n_p < j \le n
 
 where the right-hand side is the value that the edge search takes for its limit. This is the single-result
 rule applied to the strongest path. A span kept on noise before LTS1 is replaced by the LTS1 span, whose
