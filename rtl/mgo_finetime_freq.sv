@@ -3,31 +3,35 @@
 module mgo_finetime_freq
   import mgo_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           start,
-    input  logic                           stop,
-    input  logic          [           7:0] lag,
-    input  fft_size_e                      size,
-    input  logic                           raw_valid,
-    input  cplx16_t                        raw_sample,
-    input  logic                           coarse_run,
-    input  logic                           res_valid,
-    input  logic                           res_peak,
-    input  logic                           window_valid,
-    input  sample_index_t                  window_start,
-    input  logic                           sample_valid,
-    input  dsample_t                       sample,
-    output logic                           ft_fft_delay_req,
-    output bin_t                           ft_fft_delay_addr,
-    input  logic                           fft_ft_delay_valid,
-    input  cplx16_t                        fft_ft_delay_data,
-    output logic                           coarse_valid,
-    output freq_t                          coarse_freq,
-    output logic                           fine_valid,
-    output freq_t                          fine_freq,
-    output logic          [NoiseWidth-1:0] noise,
-    output logic          [           3:0] raw_count
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             start,
+    input  logic                             stop,
+    input  logic          [             7:0] lag,
+    input  logic          [             3:0] sp_groups,
+    input  logic          [             1:0] sp_span,
+    input  logic          [            15:0] sp_threshold,
+    input  logic signed   [FtLevelWidth-1:0] peak_level,
+    input  fft_size_e                        size,
+    input  logic                             raw_valid,
+    input  cplx16_t                          raw_sample,
+    input  logic                             coarse_run,
+    input  logic                             res_valid,
+    input  logic                             res_peak,
+    input  logic                             window_valid,
+    input  sample_index_t                    window_start,
+    input  logic                             sample_valid,
+    input  dsample_t                         sample,
+    output logic                             ft_fft_delay_req,
+    output bin_t                             ft_fft_delay_addr,
+    input  logic                             fft_ft_delay_valid,
+    input  cplx16_t                          fft_ft_delay_data,
+    output logic                             coarse_valid,
+    output freq_t                            coarse_freq,
+    output logic                             fine_valid,
+    output freq_t                            fine_freq,
+    output logic          [  NoiseWidth-1:0] noise,
+    output logic          [             3:0] raw_count
 );
 
   localparam int MinPoints = 128;
@@ -156,7 +160,8 @@ module mgo_finetime_freq
   logic                                 lap_use_q;
   logic                                 peak_q;
   logic                                 peak_late_q;
-  logic          [                 1:0] peaks_q;
+  logic                                 move_re;
+  logic                                 move_im;
   logic          [  ProdShiftWidth-1:0] prod_shift_q;
 
   // Fine product stages
@@ -190,6 +195,16 @@ module mgo_finetime_freq
   sum_t          [                 3:0] sum_d;
   logic          [                 3:0] sum_we;
   logic                                 range_shift;
+  logic                                 range_taken;
+
+  // Segment line and restart test
+  logic                                 head_add;
+  sum_t                                 head_re;
+  sum_t                                 head_im;
+  logic                                 refresh_start;
+  logic                                 refresh_issue;
+  logic                                 total_clear;
+  logic                                 withhold;
 
   // Angles and results
   logic                                 angle_start;
@@ -604,16 +619,16 @@ module mgo_finetime_freq
       sum_we[add_target_q] = 1'b1;
       sum_d[add_target_q]  = add_negate_q ? sum_q[add_target_q] - addend_q :
           sum_q[add_target_q] + addend_q;
-    end else if (coarse_age_q[9] && peak_late_q) begin
+    end else if (move_re) begin
+      sum_we[SumTotalRe] = head_add;
+      sum_d[SumTotalRe]  = sum_q[SumTotalRe] + head_re;
+    end else if (move_im) begin
       sum_we[SumSegRe]   = 1'b1;
-      sum_we[SumTotalRe] = peaks_q != '0;
-      sum_d[SumSegRe]    = '0;
-      sum_d[SumTotalRe]  = sum_q[SumTotalRe] + sum_q[SumSegRe];
-    end else if (coarse_age_q[10] && peak_late_q) begin
       sum_we[SumSegIm]   = 1'b1;
-      sum_we[SumTotalIm] = peaks_q != '0;
+      sum_we[SumTotalIm] = head_add;
+      sum_d[SumSegRe]    = '0;
       sum_d[SumSegIm]    = '0;
-      sum_d[SumTotalIm]  = sum_q[SumTotalIm] + sum_q[SumSegIm];
+      sum_d[SumTotalIm]  = sum_q[SumTotalIm] + head_im;
     end else if (range_shift) begin
       sum_we = '1;
       for (int index = 0; index < 4; index++) begin
@@ -621,6 +636,11 @@ module mgo_finetime_freq
       end
     end
   end
+
+  // The segment leaves the open sum into the line at the peak, the head of the line into the total
+  assign move_re = coarse_age_q[9] && peak_late_q;
+  assign move_im = coarse_age_q[10] && peak_late_q;
+  assign range_taken = range_shift && !add_valid_q;
 
   assign range_shift = coarse_age_q[11] && (at_limit(
       sum_q[0]
@@ -637,7 +657,7 @@ module mgo_finetime_freq
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         sum_q[index] <= '0;
-      end else if (clear_q[index]) begin
+      end else if (clear_q[index] || (total_clear && (index == SumTotalRe || index == SumTotalIm))) begin
         sum_q[index] <= '0;
       end else if (sum_we[index]) begin
         sum_q[index] <= sum_d[index];
@@ -647,24 +667,48 @@ module mgo_finetime_freq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      peaks_q      <= '0;
       prod_shift_q <= '0;
     end else if (clear_q[0]) begin
-      peaks_q      <= '0;
       prod_shift_q <= '0;
-    end else begin
-      if (coarse_age_q[10] && peak_late_q && peaks_q != 2'd2) begin
-        peaks_q <= peaks_q + 1'b1;
-      end
-      if (range_shift && prod_shift_q != '1) begin
-        prod_shift_q <= prod_shift_q + 1'b1;
-      end
+    end else if (range_shift && prod_shift_q != '1) begin
+      prod_shift_q <= prod_shift_q + 1'b1;
     end
   end
 
-  // Refresh from the second peak on, fine angle after the last LTS2 product
-  assign angle_start = (coarse_age_q[11] && peak_late_q && peaks_q == 2'd2) ||
-      (fine_age_q[FineOps] && fine_last_q);
+  mgo_finetime_coarse #(
+      .SumWidth (SumWidth),
+      .TurnWidth(VectorAngleWidth)
+  ) u_coarse (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (start || window_valid),
+      .config_load  (start_late_q[0]),
+      .config_late  (start_late_q[1]),
+      .lag          (9'(lag_q)),
+      .sp_groups    (sp_groups),
+      .sp_span      (sp_span),
+      .sp_threshold (sp_threshold),
+      .peak_level   (peak_level),
+      .level_load   (coarse_age_q[1] && peak_q),
+      .product_count(coarse_age_q[8] && lap_use_q),
+      .move_im      (move_im),
+      .range_shift  (range_taken),
+      .seg_re       (sum_q[SumSegRe]),
+      .seg_im       (sum_q[SumSegIm]),
+      .refresh_stage(coarse_age_q[11] && peak_late_q),
+      .refresh_done (angle_done && !angle_fine_q),
+      .refresh_angle(angle),
+      .refresh_issue(refresh_issue),
+      .head_add     (head_add),
+      .head_re      (head_re),
+      .head_im      (head_im),
+      .refresh_start(refresh_start),
+      .total_clear  (total_clear),
+      .withhold     (withhold)
+  );
+
+  // Refresh at every peak that moves a segment into the sum, fine angle after the last LTS2 product
+  assign angle_start = refresh_start || (fine_age_q[FineOps] && fine_last_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -721,14 +765,16 @@ module mgo_finetime_freq
     end
   end
 
-  // Coarse word
+  // Coarse word, withheld when its segment restarted the sum
+  assign refresh_issue = prod_tag_q.misc == MiscRecip;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coarse_valid <= 1'b0;
       coarse_freq  <= '0;
     end else begin
-      if (prod_tag_q.misc == MiscRecip || coarse_valid) begin
-        coarse_valid <= prod_tag_q.misc == MiscRecip;
+      if (refresh_issue || coarse_valid) begin
+        coarse_valid <= refresh_issue && !withhold;
       end
       if (prod_tag_q.misc == MiscRecip) begin
         coarse_freq <= freq_t'((prod_q + ProductWidth'(1 << (CoarseDrop - 1))) >>> CoarseDrop);

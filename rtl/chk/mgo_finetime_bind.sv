@@ -46,5 +46,13 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .span_lts_hist           (u_edge.hist_q[63:0]),
     .release_now             (release_d),
     .release_index           (res_index),
-    .release_start           (pending_start_q)
+    .release_start           (pending_start_q),
+    .coarse_move             (u_freq.move_im),
+    .coarse_fresh            (u_freq.u_coarse.fresh_q),
+    .coarse_sum_have         (u_freq.u_coarse.sum_have),
+    .coarse_line_valid       (u_freq.u_coarse.line_valid_q),
+    .coarse_line_len         (u_freq.u_coarse.line_len_q),
+    .coarse_test_open        (u_freq.u_coarse.test_open),
+    .coarse_withhold         (u_freq.u_coarse.withhold),
+    .coarse_total_clear      (u_freq.u_coarse.total_clear)
 );

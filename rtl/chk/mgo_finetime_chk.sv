@@ -51,7 +51,15 @@ module mgo_finetime_chk
     input logic          [            63:0][FtCodeWidth-1:0] span_lts_hist,
     input logic                                              release_now,
     input sample_index_t                                     release_index,
-    input sample_index_t                                     release_start
+    input sample_index_t                                     release_start,
+    input logic                                              coarse_move,
+    input logic                                              coarse_fresh,
+    input logic                                              coarse_sum_have,
+    input logic          [             4:0]                  coarse_line_valid,
+    input logic          [             2:0]                  coarse_line_len,
+    input logic                                              coarse_test_open,
+    input logic                                              coarse_withhold,
+    input logic                                              coarse_total_clear
 );
 
   localparam int SampleSlot = 8;
@@ -73,6 +81,7 @@ module mgo_finetime_chk
   logic              coarse_valid_q;
   logic              sp_peak_q;
   logic              cand_answer_q;
+  logic              withhold_q;
   logic [Log2NMax:0] size_n;
 
   assign size_n = (Log2NMax + 1)'(128) << cfg_ft_size;
@@ -93,7 +102,9 @@ module mgo_finetime_chk
       coarse_valid_q <= 1'b0;
       sp_peak_q      <= 1'b0;
       cand_answer_q  <= 1'b0;
+      withhold_q     <= 1'b0;
     end else begin
+      withhold_q     <= coarse_withhold;
       pulse_q        <= ft_seq_confirm || ft_x_window_valid || ft_x_fine_valid || ft_seq_abort;
       coarse_valid_q <= ft_x_coarse_valid;
       sp_peak_q      <= ft_x_sp_peak;
@@ -232,6 +243,35 @@ module mgo_finetime_chk
   a_coarse_after_peaks :
   assert property (@(posedge clk) disable iff (!rst_n) ft_x_coarse_valid |-> peaks_q >= 2'd2 && !window_seen_q)
   else $error("mgo_finetime_chk: coarse refresh after %0d peaks", peaks_q);
+
+  // Segment line: waiting segments enter at place Q - 1 and move towards the head without gaps, and
+  // the sum holds a segment only once the line is full
+  a_coarse_line_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coarse_line_valid == '0 ||
+      coarse_line_valid + (coarse_line_valid & -coarse_line_valid) == (5'd1 << coarse_line_len))
+  else
+    $error("mgo_finetime_chk: segment line %b with %0d places", coarse_line_valid, coarse_line_len);
+
+  a_coarse_sum_full_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coarse_sum_have |-> coarse_line_valid == (5'd1 << coarse_line_len) - 5'd1 && !coarse_fresh)
+  else $error("mgo_finetime_chk: coarse sum used with the line at %b", coarse_line_valid);
+
+  // A refresh holds a segment, follows its restart test and is withheld when the test failed
+  a_coarse_refresh_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ft_x_coarse_valid |-> coarse_sum_have && !coarse_test_open && !withhold_q)
+  else $error("mgo_finetime_chk: coarse refresh with an empty sum, an open test or a failed test");
+
+  a_coarse_move_after_test :
+  assert property (@(posedge clk) disable iff (!rst_n) coarse_move |-> !coarse_test_open && !coarse_withhold)
+  else $error("mgo_finetime_chk: coarse segment moved while a restart test was open");
+
+  a_coarse_restart_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coarse_total_clear |-> !coarse_sum_have && coarse_line_valid == '0 && coarse_fresh)
+  else $error("mgo_finetime_chk: coarse restart left a segment");
 
   // Each span sum equals the values of the codes in its history since the start
   function automatic logic [FtPowerWidth-1:0] code_value(logic [FtCodeWidth-1:0] code);

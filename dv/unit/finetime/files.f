@@ -8,6 +8,7 @@ rtl/mgo_finetime_corr.sv
 rtl/mgo_finetime_edge.sv
 rtl/mgo_finetime_span.sv
 rtl/mgo_finetime_angle.sv
+rtl/mgo_finetime_coarse.sv
 rtl/mgo_finetime_freq.sv
 rtl/mgo_finetime_taprot.sv
 rtl/mgo_finetime.sv

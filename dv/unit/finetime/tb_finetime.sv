@@ -135,6 +135,34 @@ module tb_finetime;
   real           refresh_worst_error;
   int            refresh_last_cycle;
 
+  // Coarse sum model: the segments between peaks, a line of Q waiting segments, the packet sum and
+  // its restart test, fed with the observed peaks and their levels
+  typedef enum {
+    ExpectNone,
+    ExpectRefresh,
+    ExpectRestart,
+    ExpectEither
+  } expect_e;
+
+  typedef struct {
+    real re;
+    real im;
+    int  count;
+  } segment_t;
+
+  segment_t      model_line          [$];
+  segment_t      model_sum;
+  segment_t      model_head;
+  bit            model_have;
+  bit            model_fresh;
+  int            model_q;
+  expect_e       model_expect;
+  real           model_value;
+  int            model_seen;
+  int            model_refreshes;
+  int            model_restarts;
+  int            model_close_calls;
+
   // Observed events
   int            window_count;
   int            window_sample;
@@ -195,19 +223,143 @@ module tb_finetime;
     return -1;
   endfunction
 
-  // Coarse estimate over the packet's own peaks in double precision, turns per sample
-  function automatic real coarse_model();
-    real a_re;
-    real a_im;
-    a_re = 0.0;
-    a_im = 0.0;
-    for (int k = peak_index[0] + 1; k <= peak_index[peak_index.size()-1]; k++) begin
+  function automatic real wrap(real angle);
+    while (angle >= Pi) angle -= 2.0 * Pi;
+    while (angle < -Pi) angle += 2.0 * Pi;
+    return angle;
+  endfunction
+
+  // Products of the raw samples after one peak up to the next, in double precision
+  function automatic segment_t segment_between(int first, int last);
+    segment_t segment;
+    segment.re = 0.0;
+    segment.im = 0.0;
+    segment.count = 0;
+    for (int k = first + 1; k <= last; k++) begin
       if (k >= lag) begin
-        a_re += real'(raw[k].re) * real'(raw[k-lag].re) + real'(raw[k].im) * real'(raw[k-lag].im);
-        a_im += real'(raw[k].im) * real'(raw[k-lag].re) - real'(raw[k].re) * real'(raw[k-lag].im);
+        segment.re += real'(raw[k].re) * real'(raw[k-lag].re) + real'(raw[k].im) * real'(raw[k-lag].im);
+        segment.im += real'(raw[k].im) * real'(raw[k-lag].re) - real'(raw[k].re) * real'(raw[k-lag].im);
+        segment.count++;
       end
     end
-    return $atan2(a_im, a_re) / (2.0 * Pi * real'(lag));
+    return segment;
+  endfunction
+
+  function automatic void model_clear();
+    model_line.delete();
+    model_sum = '{0.0, 0.0, 0};
+    model_have = 1'b0;
+    model_fresh = 1'b1;
+    model_expect = ExpectNone;
+    model_seen = 0;
+    model_refreshes = 0;
+    model_restarts = 0;
+    model_close_calls = 0;
+  endfunction
+
+  function automatic void model_restart();
+    model_line.delete();
+    model_sum = '{0.0, 0.0, 0};
+    model_have = 1'b0;
+    model_fresh = 1'b1;
+    model_restarts++;
+  endfunction
+
+  function automatic void model_add(segment_t segment);
+    model_sum.re += segment.re;
+    model_sum.im += segment.im;
+    model_sum.count += segment.count;
+    model_have = 1'b1;
+    model_value = $atan2(model_sum.im, model_sum.re) / (2.0 * Pi * real'(lag)) * TurnScale;
+  endfunction
+
+  // Settle what the previous peak left open: a refresh that had to come, or a test too close to its
+  // bound for the model to decide, which follows the unit
+  function automatic void model_close();
+    case (model_expect)
+      ExpectRefresh: begin
+        if (model_seen == 0) begin
+          refresh_errors++;
+          $display("finetime: no refresh after the peak at %0d", peak_index[peak_index.size()-1]);
+        end
+      end
+      ExpectEither: begin
+        if (model_seen == 0) begin
+          $display("finetime: restart within the precision of the bound");
+          model_restart();
+        end
+      end
+      default: ;
+    endcase
+    model_expect = ExpectNone;
+    model_seen = 0;
+  endfunction
+
+  // Apply a peak to the model and set what the unit must do next
+  function automatic void model_peak(int index, int level);
+    segment_t segment;
+    model_close();
+    if (peak_index.size() < 2) begin
+      model_fresh = 1'b0;
+      return;
+    end
+    segment = segment_between(peak_index[peak_index.size()-2], index);
+    if (model_fresh) begin
+      model_fresh = 1'b0;
+      return;
+    end
+    model_line.push_back(segment);
+    if (model_line.size() <= model_q) return;
+    model_head = model_line.pop_front();
+    if (!model_have) begin
+      model_add(model_head);
+      model_expect = ExpectRefresh;
+    end else begin
+      real kappa;
+      real sigma;
+      real delta;
+      real bound;
+      real ratio;
+      kappa = real'(cfg_ft.sp_threshold) / 65536.0 * $pow(2.0, real'(level) / 1024.0);
+      if (kappa > 1.0) kappa = 1.0;
+      sigma = $sqrt((1.0 / (kappa * kappa) - 1.0) / 2.0 *
+                    (1.0 / real'(model_head.count) + 1.0 / real'(model_sum.count)));
+      delta = wrap($atan2(model_head.im, model_head.re) - $atan2(model_sum.im, model_sum.re));
+      bound = (7.0 * sigma > 2.0 * Pi / 256.0) ? 7.0 * sigma : 2.0 * Pi / 256.0;
+      ratio = absolute(delta) / bound;
+      if ($test$plusargs("trace")) begin
+        $display("finetime: test at %0d, delta %0.4f rad, kappa %0.4f, bound %0.4f rad, %0d and %0d products",
+                 index, delta, kappa, bound, model_head.count, model_sum.count);
+      end
+      if (ratio > 1.33) begin
+        $display("finetime: restart expected at the peak at %0d (delta %0.3f rad, bound %0.3f)", index,
+                 delta, bound);
+        model_restart();
+        model_expect = ExpectRestart;
+      end else if (ratio < 0.75) begin
+        model_add(model_head);
+        model_expect = ExpectRefresh;
+      end else begin
+        model_expect = ExpectEither;
+      end
+    end
+  endfunction
+
+  // Check a refresh against the model of the last peak
+  function automatic real model_refresh(real rtl);
+    if (model_expect == ExpectEither && model_seen == 0) begin
+      $display("finetime: no restart within the precision of the bound");
+      model_add(model_head);
+      model_expect = ExpectRefresh;
+    end
+    model_seen++;
+    if (model_expect != ExpectRefresh || model_seen > 1) begin
+      refresh_errors++;
+      $display("finetime: refresh %0.0f after %0d peaks, none expected", rtl, peak_index.size());
+      return 0.0;
+    end
+    model_refreshes++;
+    return rtl - model_value;
   endfunction
 
   // Record unit events against the samples sent so far
@@ -228,6 +380,7 @@ module tb_finetime;
         index = sample_at(cycle - ResultLatency - 1);
         check(index >= 0, "peak pulse not 20 cycles after a strobe");
         peak_index.push_back(index);
+        model_peak(index, int'(dut.peak_level_q));
         last_peak_sample = derot_sent;
         if ($test$plusargs("trace")) $display("finetime: peak at sample %0d", index);
       end
@@ -246,13 +399,13 @@ module tb_finetime;
         real error;
         int  latency;
         refresh_count++;
-        model = coarse_model() * TurnScale;
         rtl = real'(ft_x_coarse_freq);
+        model = rtl - model_refresh(rtl);
         error = absolute(rtl - model);
         latency = cycle - derot_cycle[peak_index[peak_index.size()-1]];
         if (latency > refresh_worst_latency) refresh_worst_latency = latency;
         if (error > refresh_worst_error) refresh_worst_error = error;
-        if (error > 16384.0 / real'(lag) + 1100.0 || peak_index.size() < 2) begin
+        if (error > 16384.0 / real'(lag) + 1100.0) begin
           refresh_errors++;
           $display("finetime: refresh %0d after %0d peaks off the model by %0.1f", ft_x_coarse_freq,
                    peak_index.size(), rtl - model);
@@ -453,6 +606,9 @@ module tb_finetime;
     channel_e  channel;
     real       decay;
     int        cp;
+    int        confirm;
+    real       old_offset;
+    int        old_cut;
     string     label;
   } job_t;
 
@@ -460,6 +616,7 @@ module tb_finetime;
   int   job_lts1;
   int   job_second_sp;
   int   job_preamble_end;
+  int   job_new_start;
 
   function automatic job_t new_job(job_kind_e kind, fft_size_e size, string label);
     job_t job;
@@ -491,6 +648,9 @@ module tb_finetime;
     job.channel       = ChannelTwoPath;
     job.decay         = 0.0;
     job.cp            = (128 << size) / 4;
+    job.confirm       = 4;
+    job.old_offset    = 0.0;
+    job.old_cut       = -1;
     job.label         = label;
     return job;
   endfunction
@@ -510,7 +670,7 @@ module tb_finetime;
     lts_count = job.lts_taps;
     cfg_ft.sp_taps = 7'(job.sp_taps);
     cfg_ft.lts_taps = 7'(job.lts_taps);
-    cfg_ft.confirm_periods = 5'd4;
+    cfg_ft.confirm_periods = 5'(job.confirm);
     cfg_ft.edge_fraction = 8'd128;
     cfg_ft.history_depth = 6'(job.depth);
     cfg_ft.timing_advance = 6'(job.advance);
@@ -520,6 +680,7 @@ module tb_finetime;
     cfg_ft.lts_span = 3'(job.span_log2);
     cfg_ft.sp_span = 2'(job.sp_span_log2);
     cfg_ft.track = job.track;
+    model_q = (job.sp_taps + (1 << job.sp_span_log2) - 2) / job.lag + 1;
     if (job.lts_taps + PeakHold + span_back(job) + job.advance >= size_n - 16) begin
       $display("FAIL finetime: %s breaks the deadline rule", job.label);
       $fatal(1);
@@ -592,6 +753,17 @@ module tb_finetime;
       tx_im[index] = 0.0;
     end
     at = (pre < 0) ? 0 : pre;
+    job_new_start = 0;
+    if (job.old_cut >= 0) begin
+      for (int index = (pre < 0) ? -pre : 0; index < job.periods * lag - job.old_cut; index++) begin
+        tx_re[at] = sp_re[index%lag];
+        tx_im[at] = sp_im[index%lag];
+        at++;
+      end
+      at += 6;
+      job_new_start = at;
+      pre = 0;
+    end
     if (with_sp) begin
       for (int index = (pre < 0) ? -pre : 0; index < job.periods * lag; index++) begin
         tx_re[at] = sp_re[index%lag];
@@ -645,6 +817,7 @@ module tb_finetime;
       real rot_re;
       real rot_im;
       real gain;
+      real carrier;
       y_re = job.first_gain * tx_re[index];
       y_im = job.first_gain * tx_im[index];
       if (index >= 4) begin
@@ -659,8 +832,9 @@ module tb_finetime;
           y_im += path_re[tap] * tx_im[index-tap] + path_im[tap] * tx_re[index-tap];
         end
       end
-      rot_re = y_re * $cos(2.0 * Pi * job.offset * index) - y_im * $sin(2.0 * Pi * job.offset * index);
-      rot_im = y_re * $sin(2.0 * Pi * job.offset * index) + y_im * $cos(2.0 * Pi * job.offset * index);
+      carrier = (index < job_new_start) ? job.old_offset : job.offset;
+      rot_re = y_re * $cos(2.0 * Pi * carrier * index) - y_im * $sin(2.0 * Pi * carrier * index);
+      rot_im = y_re * $sin(2.0 * Pi * carrier * index) + y_im * $cos(2.0 * Pi * carrier * index);
       gain = (job.step_at >= 0 && index >= job.step_at) ? job.amplitude * job.step_gain : job.amplitude;
       rot_re = (rot_re + noise_rms * gauss()) * gain;
       rot_im = (rot_im + noise_rms * gauss()) * gain;
@@ -692,6 +866,7 @@ module tb_finetime;
     refresh_worst_latency = 0;
     refresh_worst_error = 0.0;
     refresh_last_cycle = -1;
+    model_clear();
     raw_sent = 0;
     derot_sent = 0;
   endfunction
@@ -835,6 +1010,12 @@ module tb_finetime;
     job_lts1 = pre + job.periods * lag + job.guard;
     case (job.kind)
       JobTiming: begin
+        if (job.old_cut >= 0) begin
+          // A cut preamble at its own carrier, then the packet on its period
+          derot_freq_now = job.old_offset + job.start_error;
+          derot_ft_freq = freq_t'(longint'($floor(derot_freq_now * TurnScale)));
+          job_lts1 = pre + 2 * job.periods * lag - job.old_cut + 6 + job.guard;
+        end
         build_stream(job, pre, 1'b1, 1'b1, 1'b0, job_lts1 + 3 * size_n);
         return -1;
       end
@@ -873,6 +1054,7 @@ module tb_finetime;
   // Judge a job against the channel geometry and the models
   function automatic void evaluate_job(job_t job);
     int timeout;
+    model_close();
     check(scale_errors == 0, $sformatf("%s: scale shift wrong", job.label));
     case (job.kind)
       JobTiming: begin
@@ -897,9 +1079,15 @@ module tb_finetime;
         check(window_count == 1 && window_sample <= int'(window_start) + size_n - 1, $sformatf(
               "%s: window decided after %0d samples, deadline %0d", job.label, window_sample,
               int'(window_start) + size_n - 1));
-        check(peak_count >= 2 && refresh_count == peak_count - 1 && refresh_errors == 0, $sformatf(
-              "%s: %0d peaks, %0d refreshes, %0d off the model", job.label, peak_count, refresh_count,
-              refresh_errors));
+        $display("finetime: %s coarse %0.2e turns per sample off the carrier, %0d restarts",
+                 job.label, derot_freq_now - job.offset, model_restarts);
+        check(model_refreshes >= 1 && refresh_count == model_refreshes && refresh_errors == 0,
+              $sformatf("%s: %0d peaks, %0d refreshes, %0d expected, %0d off the model", job.label,
+                        peak_count, refresh_count, model_refreshes, refresh_errors));
+        if (job.old_cut >= 0) begin
+          check(model_restarts >= 1, $sformatf("%s: the second preamble did not restart the sum",
+                                               job.label));
+        end
         check(refresh_worst_latency <= ResultLatency + 1 + 41, $sformatf(
               "%s: refresh %0d cycles after its peak", job.label, refresh_worst_latency));
         check(absolute(derot_freq_now - job.offset) * size_n < 0.25, $sformatf(
@@ -999,6 +1187,9 @@ module tb_finetime;
   // Add the jobs of a case
   task automatic add_case(string name);
     job_t job;
+    int   taps_list   [2] = '{32, 48};
+    real  carrier_list[3] = '{0.002, -0.002, 0.0129};
+    real  second_list [4] = '{0.008, -0.008, 0.004, -0.011};
     case (name)
       "timing128": begin
         job = new_job(JobTiming, Fft128, "N=128 two-path");
@@ -1149,6 +1340,79 @@ module tb_finetime;
         job = new_job(JobTiming, Fft256, "late false crossing");
         job.guard = 128;
         job.false_after = 32;
+        jobs.push_back(job);
+      end
+      "coarse_taps": begin
+        // More short-preamble taps than the period: windows past the preamble still hold part of it
+        foreach (taps_list[taps]) begin
+          foreach (carrier_list[carrier]) begin
+            job = new_job(JobTiming, Fft256, $sformatf(
+                          "L=16, SP %0d taps, %0.4f", taps_list[taps], carrier_list[carrier]));
+            job.lag = 16;
+            job.periods = 25;
+            job.sp_taps = taps_list[taps];
+            job.sp_threshold = 8 * 65536 / taps_list[taps];
+            job.guard = 64;
+            job.depth = 16;
+            job.advance = 4;
+            job.confirm = 5;
+            job.snr_db = 26.0;
+            job.offset = carrier_list[carrier];
+            job.first_gain = 1.0;
+            job.late_gain = 0.0;
+            jobs.push_back(job);
+          end
+        end
+        job = new_job(JobTiming, Fft256, "L=32, SP 40 taps, 0.0021");
+        job.lag = 32;
+        job.periods = 12;
+        job.sp_taps = 40;
+        job.sp_threshold = 8 * 65536 / 40;
+        job.depth = 16;
+        job.advance = 4;
+        job.confirm = 5;
+        job.snr_db = 26.0;
+        job.offset = 0.0021;
+        job.first_gain = 1.0;
+        job.late_gain = 0.0;
+        jobs.push_back(job);
+      end
+      "coarse_second": begin
+        // A preamble cut 40 samples before its end, and 6 samples later a packet on its period at
+        // another carrier
+        foreach (second_list[carrier]) begin
+          for (int size = 2; size <= 3; size++) begin
+            job = new_job(JobTiming, fft_size_e'(size), $sformatf(
+                          "N=%0d second preamble at %0.4f", 128 << size, second_list[carrier]));
+            job.lag = 32;
+            job.periods = 14;
+            job.sp_taps = 32;
+            job.sp_threshold = 16384;
+            job.snr_db = 24.0;
+            job.offset = second_list[carrier];
+            job.old_offset = -second_list[carrier] / 4.0;
+            job.old_cut = 40;
+            job.first_gain = 1.0;
+            job.late_gain = 0.0;
+            if (size == 3) begin
+              job.depth = 16;
+              job.advance = 16;
+            end
+            jobs.push_back(job);
+          end
+        end
+      end
+      "coarse_second_two_path": begin
+        // The same on the two-path channel, where the level gives a low kappa
+        job = new_job(JobTiming, Fft512, "N=512 second preamble at 0.0080, two paths");
+        job.lag = 32;
+        job.periods = 14;
+        job.sp_taps = 32;
+        job.sp_threshold = 16384;
+        job.snr_db = 24.0;
+        job.offset = 0.008;
+        job.old_offset = -0.002;
+        job.old_cut = 40;
         jobs.push_back(job);
       end
       "not_confirmed": jobs.push_back(new_job(JobNotConfirmed, Fft128, "not confirmed"));
