@@ -9,7 +9,8 @@ equalizer and channel estimator 34 to 38, and the smaller detector and derotator
 trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
 packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
 macros 55 to 62, the detector's DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking
-69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78. Each row gives
+69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78, and the review of the
+coarse sum's waiting segments and restart test, before their RTL, findings 79 and 80. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -583,3 +584,26 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - ``mgo_reset_sync`` takes ``test_en``. It then drives its output from ``rst_n`` and masks the soft-reset
        request.
      - ``reset_sync``, ``scan_reset``
+   * - 79
+     - With M\ :sub:`sp` = L = 16 no segment waited, yet a crossing on the guard one period after the last full
+       peak is still taken now and then, and its segment holds guard products. The restart test rejects such a
+       segment only 30 to 46% of the time, because κ from a crossing near the threshold gives 7σ of 1.7 to
+       2.2 rad, against the 97% the plan claimed. In 40,000 packets at 26 dB, 3 guard crossings were added,
+       none restarted, and the coarse error was 1.8·10\ :sup:`−4` to 3.4·10\ :sup:`−4` turns per sample.
+     - medium
+     - One more segment waits than the window geometry needs, Q = ⌊(M\ :sub:`sp` + W\ :sub:`sp` − 2)/L⌋ + 1,
+       and the coarse-products rule of the interface counts the preamble less Q + 1 periods. Guard crossings
+       no longer rely on the restart test.
+     - ``finetime_coarse_taps``, ``finetime_taps`` and every other fine-timing run through the model of the
+       line. No run provokes a guard crossing at M\ :sub:`sp` = L.
+   * - 80
+     - The plan formed the log of κ as code(SP_THRESHOLD) + v − 16·1024, which is 9 octaves off with
+       ``mgo_finetime_code`` (code = 1024 (e + m) − 9·1024). It also gave the precision of the bound as 6% of
+       σ, but κ from the level is 0.3% to 11% low at 0.996, so σ can be up to 5.8 times larger, and the
+       blend bound at L = 32 and 24 dB is up to about 2.4·10\ :sup:`−3` turns per sample, not 4·10\ :sup:`−4`.
+     - low
+     - The unit forms −1024 log\ :sub:`2` κ as 13,312 − code(2\ :sup:`6`·SP_THRESHOLD) − v with the
+       mantissa part that code() leaves out added to the threshold's code, never overestimating κ. The
+       Fine timing document states both errors, and its Limitations give the corrected blend bound.
+     - ``finetime_coarse_second``, ``finetime_coarse_taps`` (every restart decision against the rule in double
+       precision)

@@ -35,6 +35,8 @@ holds a sample taken while a gain step settles is not tested at all.
      - Bases of the span sums, from the short-preamble codes and the LTS history
    * - ``mgo_finetime_freq``
      - Raw delay line, coarse products and sums, LTS1 delay reads, fine sums, shared multiplier
+   * - ``mgo_finetime_coarse``
+     - Line of waiting coarse segments, restart test with its own CORDIC
    * - ``mgo_finetime_angle``
      - Normalization, iterative vectoring CORDIC, coarse and fine frequency words, noise
    * - ``mgo_finetime_taprot``
@@ -528,19 +530,21 @@ at full precision (33-bit parts), which is added to the segment sum S (48-bit pa
 short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, S is closed as the segment S\ :sub:`j` of
 the products from e\ :sub:`j−1` + 1 to e\ :sub:`j` and cleared. The segment before the first peak is discarded.
 
-A correlation window of M\ :sub:`sp` samples that ends Q periods or fewer after the end of the preamble, with
+A short-preamble test whose window and span end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the end of
+the preamble still holds part of it, so peaks on the period can follow the last full one, and their segments hold
+products of the guard with the preamble. One period further on, a crossing on the guard's own content can still
+be taken, and its segment's angle lies near that of the sum too often for the restart test below to reject it.
+Closed segments therefore wait in a line of
 
 .. math::
 
-   Q = \left\lfloor \frac{M_{sp} - 1}{L} \right\rfloor
+   Q = \left\lfloor \frac{M_{sp} + W_{sp} - 2}{L} \right\rfloor + 1
 
-still holds part of the preamble, so up to Q peaks on the period can follow the last full one, and their
-segments hold products of the guard with the preamble. Closed segments therefore wait in a line of Q segments,
-and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line and is added into the packet sum A. With
-M\ :sub:`sp` ≤ L, Q is zero and each segment is added at its own peak. Segments still in the line when the window
-is decided are never used, so A holds the products from e\ :sub:`1` to the last peak less Q periods (less when
-peaks were missed). When any part of A, S or a waiting segment reaches 2\ :sup:`46` in magnitude, all of them are
-shifted right by one bit and every later product is shifted right by one bit more.
+segments (1 to 5), and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line and is added into the
+packet sum A. Segments still in the line when the window is decided are never used, so A holds the products from
+e\ :sub:`1` to the last peak less Q periods (less when peaks were missed). When any part of A, S or a waiting
+segment reaches 2\ :sup:`46` in magnitude, all of them are shifted right by one bit and every later product is
+shifted right by one bit more. The line and the restart test below are placed in ``mgo_finetime_coarse``.
 
 **Restart.** One packet has one carrier, so every segment of its preamble has the same expected angle, and a
 new preamble that the chain takes on the same period has the angle of its own carrier. When a segment S\
@@ -558,8 +562,26 @@ where v is the level of the peak e\ :sub:`j`, and n\ :sub:`S` and n\ :sub:`A` co
 residual offset or a dispersive channel, so σ errs on the large side. When \|Δ\| > max(7σ, 2π/256), A, the line
 and S are cleared, no refresh is made at e\ :sub:`j`, and the next accepted peak starts a new sum as the first
 peak does (its segment is discarded). The derotator keeps the previous refresh until the new sum makes one. The
-bound is evaluated with code() and may be off by up to 6% of σ. The restart does not touch the chain of peaks,
-the LTS search or the window.
+restart does not touch the chain of peaks, the LTS search or the window.
+
+The test is made without division, as 2 code(\|Δ\|) > B with Δ in turns times 2\ :sup:`20` and
+
+.. math::
+
+   B = G(u) + \mathrm{code}(2^{10}(n_S + n_A)) - \mathrm{code}(2^{10} n_S) - \mathrm{code}(2^{10} n_A) + 23{,}872,
+   \qquad u = 13{,}312 - c_T - v
+
+where u = −1024 log\ :sub:`2` κ is limited to 0 and 8,191, c\ :sub:`T` = code(2\ :sup:`6`·SP_THRESHOLD)
+plus the part of 1024 log\ :sub:`2` that code() leaves out of its mantissa (taken at the lower end of 64 bins,
+so that κ is never overestimated), and G(u) = 1024 log\ :sub:`2`\ ((1/κ\ :sup:`2` − 1)/2), read as 2u − 1024
+plus a table of 1024 log\ :sub:`2`\ (1 − 2\ :sup:`−2u/1024`) with u exact below 16 and eight bins per octave
+above (G = −∞ at u = 0, where only the floor applies). code() is the one of the leading-edge search in Search
+and window, 1024 (b + f) − 9·1024 for a value 2\ :sup:`b`\ (1 + f) of 1,024 or more. The tables are computed at
+elaboration from constant functions in the RTL. These approximations move the compared ratio
+\|Δ\|/max(7σ, 2π/256) by less than about 10%, from the error of code() of at most 0.086 octave per term.
+Larger is the error of κ itself. The level v carries the code() error of both of its terms, so κ can be up to
+about 11% low at a true ρ\ :sup:`2` of 0.996, and σ, which grows as (1 − κ)\ :sup:`1/2` near 1, up to 5.8 times
+larger than with the exact ρ\ :sup:`2`.
 
 Every peak at which A holds at least one segment refreshes the coarse frequency, so the first refresh comes with
 peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is shifted right by the
@@ -579,9 +601,10 @@ estimate.
 
 The refresh of peak e\ :sub:`j` pulses 58 to 62 cycles after the derotated strobe of e\ :sub:`j` (38 to 42
 after its result), the spread coming from the multiplier that the coarse products of later samples also use. At
-the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. A second CORDIC takes
-the angle of the added segment at the same time, and the restart decision is made while the refresh word is
-scaled, so a restart withholds the pulse without moving it.
+the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. A second CORDIC starts
+on the added segment one cycle before the refresh's own, and the restart decision is registered three cycles
+after its angle, one cycle before the refresh word can reach the output. A restart therefore withholds the pulse
+without moving it.
 
 Fine frequency and noise
 ------------------------
@@ -676,19 +699,23 @@ Limitations
   that packet. The segment before its first peak is discarded, so the coarse sum holds only that packet's
   products, and the refreshes from peak Q + 2 on correct its frequency.
 * After the confirmation, a candidate on the current packet's period is taken by the current search as a later
-  peak if its level is within two octaves of the previous peak. The coarse sum restarts when a segment of the new
-  preamble departs from it by more than max(7σ, 2π/256) (see Coarse frequency). A new preamble whose carrier
-  differs by less is blended into the sum, with an error of at most that bound divided by 2πL, for example
-  about 4·10\ :sup:`−4` turns per sample at L = 32 and 24 dB and about 0.014 at L = 16 and 3 dB. A carrier
-  difference of a whole multiple of 1/L turns per sample is not seen at all. After a restart the new preamble
-  gets its own refresh only from the peak Q + 2 of the new sum, so it must continue for Q + 2 more peaks.
+  peak if its level is within two octaves of the previous peak, or with TRACK if it reaches F within two periods
+  of the last peak. The coarse sum restarts when a segment of the new preamble departs from it by more than
+  max(7σ, 2π/256) (see Coarse frequency). A new preamble whose carrier differs by less is blended into the sum,
+  with an error of at most that bound divided by 2πL. Because κ from the level can be well below the peak's true
+  ρ\ :sup:`2`, that is up to about 2.4·10\ :sup:`−3` turns per sample at L = 32 and 24 dB, and about 0.014 at
+  L = 16 and 3 dB. A channel whose energy is spread over paths lowers κ in the same way. On the unit
+  testbench's two-path channel (gains 0.8 and 1.0, 24 dB) κ is about 0.5 on a clean preamble and 0.35 on a new
+  one 0.01 turns per sample off, so a second preamble at +0.008 after one at −0.002 departs by 2.0 rad against a
+  bound of 2.5 rad, is blended, and leaves the coarse term 2.2 bins off at N = 512
+  (``finetime_coarse_second_two_path``). A carrier difference of a whole multiple of 1/L turns per sample is not
+  seen at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so
+  it must continue for Q + 2 more peaks.
 * The coarse sum weights each product by the gain at its two samples. After a falling gain step of x dB between
   the first and the last peak, the products before the step count 10\ :sup:`x/10` times more than those after it,
   so the accuracy is that of the products on the louder side of the step. A falling step a few samples after the
   first peak leaves only those few products in charge, and at low SNR the coarse estimate can then fall outside
   ±1/(2N) turns per sample.
-  peak if its level is within two octaves of the previous peak, or with TRACK if it reaches F within two periods
-  of the last peak.
 * With L = M\ :sub:`sp` = 32 and the settings for dispersive channels, SP_THRESHOLD 0x0C00 is 1.5/M\ :sub:`sp`,
   one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
   almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
@@ -729,8 +756,12 @@ port.
 Every window must start at the first path's LTS1 position minus the advance and be decided before its deadline.
 With an LTS span the window must start no earlier than the first path minus the CP and no later than the first
 path whose magnitude reaches half that of the strongest.
-Every coarse refresh is compared with angle(A)/(2πL) in double precision over the raw samples between the
-observed peaks, within 2\ :sup:`14`/L + 1,100 words. The coarse term must end within a quarter bin of the true
+A double-precision model of the coarse sum follows the observed peaks: it discards the segment before the first
+peak, keeps Q segments waiting, and makes the restart test with κ from the level of each peak as the unit
+registered it. Every peak at which the model adds a segment must bring exactly one refresh, within 2\ :sup:`14`/L
++ 1,100 words of angle(A)/(2πL), and a peak at which it restarts must bring none. A test whose \|Δ\| lies between
+0.75 and 1.33 times its bound is within the precision of the unit's arithmetic, and the model then follows the
+unit's choice and reports it. The coarse term must end within a quarter bin of the true
 offset, the derotator frequency must be the same over LTS1 and LTS2, and the fine frequency and noise are compared
 with a double-precision model of the sums over the decided window (8·2\ :sup:`12`/N words, and 2% plus
 3·10\ :sup:`−5` of the mean power). The scale shift is compared with the value computed from the first 16
@@ -772,18 +803,33 @@ samples.
        samples before a stronger one, and RMS CP/8 at 20 dB
    * - ``finetime_span1024_cp4``
      - The same setting with RMS CP/4 (64 samples) at 20 dB
+   * - ``finetime_coarse_taps``
+     - L = 16 with 25 periods, SP taps 32 and 48 (Q = 2 and 3), carriers of +0.002, −0.002 and +0.0129 turns
+       per sample at 26 dB on one path, a guard of 64, and L = 32 with 40 taps. Windows past the preamble are
+       taken as peaks, and their segments must stay out of the sum
+   * - ``finetime_coarse_second``
+     - L = M\ :sub:`sp` = 32, N = 512 and 1,024, 24 dB on one path: a preamble at −c/4 cut 40 samples before
+       its end, and 6 samples later a packet on its period at c = +0.008, −0.008, +0.004 and −0.011. The sum
+       must restart and the window and coarse term must be the new packet's
+   * - ``finetime_coarse_second_two_path``
+     - The same at c = +0.008, N = 512 on the two-path channel. Fails, and is listed as a known failure: the
+       new preamble is blended (see Limitations)
    * - ``finetime_candidate``
      - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm within
        70 samples of the preamble. A candidate on noise, one whose Δ is forced to zero at +0.012, and one on the
        current packet's own preamble fail, and a candidate on a second preamble after the window confirms
 
-In every timing run the window lay at its expected position, the refreshes were within 313 words of the model
-(L = 32) and 173 words otherwise, and pulsed 58 to 62 cycles after the derotated strobe of their peak, and the
-fine result came 42 cycles after the last LTS2 sample. The fine frequency stayed within 35 words of the model.
+In every timing run except the known failure the window lay at its expected position, the refreshes were within
+677 words of the model at L = 16, 372 at L = 32, 173 at L = 64 and 78 at L = 128, and pulsed at most 62 cycles
+after the derotated strobe of their peak, and the fine result came 42 cycles after the last LTS2 sample. The fine
+frequency stayed within 42 words of the model.
 
 The checker (``mgo_finetime_chk``) reads only the present cycle and flops that the reset clears, so that no
 property attempt outlives a reset on the gated clock, whether ``test_en`` is high or low. It asserts the input
 rates, one result per sample, that a raw sample waits for every result of the coarse line and that its queue never
 fills, one confirm, window and fine result per packet in that order, exactly N delay reads before the fine
-result, refreshes only after two peaks and before the window, abort causes that match the phase of the search,
+result, refreshes only after two peaks and before the window, a segment line that fills without gaps up to Q
+places, a sum that holds segments only behind a full line, refreshes only from a non-empty sum after their
+restart test has passed, no segment move while a test is open, a restart that empties the sum and the line,
+abort causes that match the phase of the search,
 one-cycle pulses, and candidate answers only for an open candidate.

@@ -43,8 +43,9 @@ map and pilots) is loaded by the host at run time.
 - Derotator with coarse, fine and tracking terms and a pipelined CORDIC of two micro-rotations per stage.
 - Fine timing on a 12-bit line whose scale is fixed 16 samples after the trigger, two time-shared correlator
   arrays with thresholds normalized by the correlated energy, a leading-edge search, a coarse frequency refreshed at
-  every short-preamble peak from the lag-L autocorrelation of the raw input at full precision (a 64 × 64 SRAM
-  line), and the fine frequency from the LTS pair. On dispersive channels FT_SPAN sums the correlation magnitudes
+  short-preamble peaks from the lag-L autocorrelation of the raw input at full precision (a 64 × 64 SRAM
+  line), with the segments of the last peaks held back and a restart when a segment's angle departs from the sum,
+  and the fine frequency from the LTS pair. On dispersive channels FT_SPAN sums the correlation magnitudes
   of up to 8 short-preamble and 64 LTS results, so that the tests and the kept LTS peak see the energy of every
   path, and its preamble tracking keeps the short-preamble chain on the period when single peaks wander or a
   false crossing follows the preamble. At reset the search is the single-result one.
@@ -129,7 +130,7 @@ customer's.
 | Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.825% of 95,090 bits (flop table from `make synth` of `091d8b8`), no SRAM enabled, the egress macros included | `make test-listen_power` |
 | Equalized tones beyond the output range, saturated after the phase correction | as the model | every railed part at the model's rail, in-range parts within 0.05 dB | `make test-top`, `eq_saturation` |
 | Mean square error of coarse plus fine frequency at 10 dB, AWGN, 200 packets per N, as a multiple of the variance bound 1/(4π²N³ρ) | at most 2 | 1.10, 1.19, 0.91, 1.14 at N = 128 to 1,024 | `make test-top`, `fine_freq_128` to `fine_freq_1024` |
-| Coarse frequency error at ±36.6 kHz, L = 128 | | 34 Hz worst | `make test-top`, `coarse_edge` |
+| Coarse frequency error at ±36.6 kHz, L = 128 | | 94.5 Hz worst | `make test-top`, `coarse_edge` |
 | FFT cycles per transform, N = 128, 256, 512, 1,024 | 5,120 butterflies plus drains at 1,024 | 505, 1,089, 2,377, 5,201 | `make test-fft` |
 | FFT output against NumPy after the exponent | within the stated bound | 0.55 of the bound worst | `make test-fft` |
 | Slope phase error at the band edge, N = 1,024, 128 pilots, 10 dB | | 0.042 rad (neighbour differences: 0.43 rad) | `make test-pilot`, `pilot_accuracy` |
@@ -192,6 +193,12 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `leading_edge_span_128` and `leading_edge_span_1024` (fine timing on dispersive channels, below) and
   `multipath_cp4_0db` (its first data window fails the check against the channel taps, with the reset
   registers).
+- The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
+  through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
+  on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
+  2.4·10⁻³ turns per sample at L = 32 and 24 dB in AWGN, and on the unit testbench's two-path channel a carrier
+  step of 0.01 turns per sample (`finetime_coarse_second_two_path`, known failure, coarse term 2.2 bins off at
+  N = 512). Segments of guard crossings at M_sp = L are now held back, but no run provokes such a crossing.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
