@@ -711,6 +711,12 @@ Limitations
   (``finetime_coarse_second_two_path``). A carrier difference of a whole multiple of 1/L turns per sample is not
   seen at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so
   it must continue for Q + 2 more peaks.
+* The line holds back Q segments, so more than Q crossings on the guard after the last full peak put a guard
+  segment into the coarse sum. Its restart test uses κ from the level of the later, weaker crossing, whose bound
+  is wide. In the top-level run ``coarse_second_preamble`` (N = 512, L = M\ :sub:`sp` = 32, 24 dB, one path)
+  receiver 0 took crossings 64 and 95 samples after the preamble (levels 1,202 and 275, Q = 1). The segment up to
+  the first departed by 2.6 rad, passed with κ at 0.15, and left the coarse term 8.4·10\ :sup:`−5` turns per
+  sample off and the tones 2.1 dB below the model.
 * The coarse sum weights each product by the gain at its two samples. After a falling gain step of x dB between
   the first and the last peak, the products before the step count 10\ :sup:`x/10` times more than those after it,
   so the accuracy is that of the products on the louder side of the step. A falling step a few samples after the

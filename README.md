@@ -198,7 +198,13 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
   2.4·10⁻³ turns per sample at L = 32 and 24 dB in AWGN, and on the unit testbench's two-path channel a carrier
   step of 0.01 turns per sample (`finetime_coarse_second_two_path`, known failure, coarse term 2.2 bins off at
-  N = 512). Segments of guard crossings at M_sp = L are now held back, but no run provokes such a crossing.
+  N = 512). Segments of guard crossings at M_sp = L are now held back, but no unit run provokes such a crossing.
+- More than Q short-preamble crossings on the guard after the last full peak put a guard segment into the coarse
+  sum, and the restart test passes it because κ comes from the later, weaker crossing. The top-level run
+  `coarse_second_preamble` (rx0, N = 512, L = M_sp = 32, 24 dB) took two such crossings, 64 and 95 samples after
+  the preamble: coarse term 8.4·10⁻⁵ turns per sample off, tones 2.1 dB below the model. Its run
+  `coarse_sp_taps_above_lag` fails narrowly (rx3 packet 0, 4.7·10⁻⁶ against a limit of 4.6·10⁻⁶) because its
+  model still holds back ⌊(M_sp − 1)/L⌋ segments where the specification holds back ⌊(M_sp + W_sp − 2)/L⌋ + 1.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
