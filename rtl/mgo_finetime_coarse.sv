@@ -18,7 +18,7 @@ module mgo_finetime_coarse
     input  logic signed [FtLevelWidth-1:0] peak_level,
     input  logic                           level_load,
     input  logic                           product_count,
-    input  logic                           move_im,
+    input  logic                           move_early,
     input  logic                           range_shift,
     input  logic signed [    SumWidth-1:0] seg_re,
     input  logic signed [    SumWidth-1:0] seg_im,
@@ -116,7 +116,12 @@ module mgo_finetime_coarse
   logic                               fresh_q;
   logic                               moved_q;
   logic                               move_into;
-  logic                               test_begin;
+  logic                               test_begin_q;
+  logic                               move_q;
+  logic        [       LineDepth-1:0] shift_re_q;
+  logic        [       LineDepth-1:0] shift_im_q;
+  logic        [       LineDepth-1:0] halve_re_q;
+  logic        [       LineDepth-1:0] halve_im_q;
   logic                               fail;
   logic                               test_open;
   logic                               sum_have;
@@ -186,7 +191,7 @@ module mgo_finetime_coarse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_count_q <= '0;
-    end else if (clear || move_im) begin
+    end else if (clear || move_q) begin
       seg_count_q <= '0;
     end else if (product_count && seg_count_q != '1) begin
       seg_count_q <= seg_count_q + 1'b1;
@@ -195,25 +200,69 @@ module mgo_finetime_coarse
 
   // Move the line at a peak. The head leaves into the sum once the line is full, and the first peak
   // of a sum drops its segment.
-  assign head_add = !fresh_q && line_valid_q[0];
-  assign head_re = line_q[0].re;
-  assign head_im = line_q[0].im;
-  assign move_into = move_im && head_add;
-  assign test_begin = move_into && sum_have;
+  assign head_add  = !fresh_q && line_valid_q[0];
+  assign head_re   = line_q[0].re;
+  assign head_im   = line_q[0].im;
+  assign move_into = move_q && head_add;
+
+  // Register the move and the range shift a stage ahead, in one copy per half of each line entry,
+  // because a single strobe would drive every line flop. Each copy reads its own state, so synthesis
+  // keeps the copies apart. The line halves one cycle after the sums, before anything reads it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_q       <= 1'b0;
+      test_begin_q <= 1'b0;
+      shift_re_q   <= '0;
+      shift_im_q   <= '0;
+      halve_re_q   <= '0;
+      halve_im_q   <= '0;
+    end else begin
+      if (move_early || move_q) begin
+        move_q <= move_early && !move_q;
+      end
+      if ((move_early && head_add && sum_have) || test_begin_q) begin
+        test_begin_q <= move_early && head_add && sum_have && !test_begin_q;
+      end
+      for (int copy = 0; copy < LineDepth; copy++) begin
+        if ((move_early && !fresh_q) || shift_re_q[copy]) begin
+          shift_re_q[copy] <= move_early && !fresh_q && !shift_re_q[copy];
+        end
+        if ((move_early && !fresh_q) || shift_im_q[copy]) begin
+          shift_im_q[copy] <= move_early && !fresh_q && !shift_im_q[copy];
+        end
+        if (range_shift || halve_re_q[copy]) begin
+          halve_re_q[copy] <= range_shift && !halve_re_q[copy];
+        end
+        if (range_shift || halve_im_q[copy]) begin
+          halve_im_q[copy] <= range_shift && !halve_im_q[copy];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_q <= '0;
     end else begin
       for (int entry = 0; entry < LineDepth; entry++) begin
-        if (move_im && !fresh_q) begin
+        if (shift_re_q[entry]) begin
           if (3'(entry) == line_len_q - 3'd1) begin
-            line_q[entry] <= '{re: seg_re, im: seg_im, count: seg_count_q};
+            line_q[entry].re    <= seg_re;
+            line_q[entry].count <= seg_count_q;
           end else if (entry < LineDepth - 1) begin
-            line_q[entry] <= line_q[entry+1];
+            line_q[entry].re    <= line_q[entry+1].re;
+            line_q[entry].count <= line_q[entry+1].count;
           end
-        end else if (range_shift) begin
+        end else if (halve_re_q[entry]) begin
           line_q[entry].re <= line_q[entry].re >>> 1;
+        end
+        if (shift_im_q[entry]) begin
+          if (3'(entry) == line_len_q - 3'd1) begin
+            line_q[entry].im <= seg_im;
+          end else if (entry < LineDepth - 1) begin
+            line_q[entry].im <= line_q[entry+1].im;
+          end
+        end else if (halve_im_q[entry]) begin
           line_q[entry].im <= line_q[entry].im >>> 1;
         end
       end
@@ -234,12 +283,12 @@ module mgo_finetime_coarse
       total_count_q <= '0;
       moved_q       <= 1'b0;
     end else begin
-      if (move_im) begin
+      if (move_q) begin
         moved_q <= move_into;
       end
-      if (move_im && fresh_q) begin
+      if (move_q && fresh_q) begin
         fresh_q <= 1'b0;
-      end else if (move_im) begin
+      end else if (move_q) begin
         for (int entry = 0; entry < LineDepth; entry++) begin
           if (3'(entry) == line_len_q - 3'd1) begin
             line_valid_q[entry] <= 1'b1;
@@ -314,8 +363,8 @@ module mgo_finetime_coarse
       bound_stage_q <= '0;
     end else if (clear) begin
       bound_stage_q <= '0;
-    end else if (test_begin || bound_stage_q != '0) begin
-      bound_stage_q <= {bound_stage_q[0], test_begin};
+    end else if (test_begin_q || bound_stage_q != '0) begin
+      bound_stage_q <= {bound_stage_q[0], test_begin_q};
     end
   end
 
@@ -330,7 +379,7 @@ module mgo_finetime_coarse
       total_code_q <= '0;
       bound_q      <= '0;
     end else begin
-      if (test_begin) begin
+      if (test_begin_q) begin
         seg_n_q <= line_q[0].count;
         total_n_q <= total_count_q;
         kappa_loss_q   <= (kappa_loss_d < 0) ? '0 : (kappa_loss_d > bound_t'({KappaWidth{1'b1}})) ? '1 :
@@ -358,7 +407,7 @@ module mgo_finetime_coarse
   ) u_angle_test (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (test_begin),
+      .start    (test_begin_q),
       .in_re    (line_q[0].re),
       .in_im    (line_q[0].im),
       .done     (test_done),
@@ -427,14 +476,14 @@ module mgo_finetime_coarse
       withhold      <= 1'b0;
       total_clear_q <= 1'b0;
     end else begin
-      if (test_begin) begin
+      if (test_begin_q) begin
         test_open <= 1'b1;
       end else if (decide_stage_q[2]) begin
         test_open <= 1'b0;
       end
       if (fail) begin
         withhold <= 1'b1;
-      end else if (refresh_issue || test_begin) begin
+      end else if (refresh_issue || test_begin_q) begin
         withhold <= 1'b0;
       end
       total_clear_q <= fail;

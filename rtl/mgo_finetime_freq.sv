@@ -691,7 +691,7 @@ module mgo_finetime_freq
       .peak_level   (peak_level),
       .level_load   (coarse_age_q[1] && peak_q),
       .product_count(coarse_age_q[8] && lap_use_q),
-      .move_im      (move_im),
+      .move_early   (move_re),
       .range_shift  (range_taken),
       .seg_re       (sum_q[SumSegRe]),
       .seg_im       (sum_q[SumSegIm]),
