@@ -743,10 +743,13 @@ Limitations
   with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, which is 8 samples.
 * In the synthesis of ``make synth`` the unit maps to about 159,000 cells with the spans (129,000 before them, of
   which about 69,000 were buffers), against a budget of 40,000, and misses 12.5 ns by 1.34 ns on the path from
-  the short-preamble decision to the enables of the kept LTS result. Its logic area puts it in the largest wire-load class that abc selects, which
-  buffers almost every net with more than three loads. With each submodule mapped on its own it is about
-  79,500 cells, and without buffers about 60,000. The two correlator arrays are about 9,100 cells each, and
-  the correlator's own line, tap selection, multiplier and squares about 29,000.
+  the short-preamble decision to the enables of the kept LTS result. With the coarse segment line and restart
+  test it is about 175,000 cells and misses by 0.62 ns on paths from the result strobe to the abort cause, the
+  search state and the kept LTS result (``make synth SYNTH_TOP=mgo_rx_core``). Its logic area puts it in the
+  largest wire-load class that abc selects, which buffers almost every net with more than three loads. With each
+  submodule mapped on its own it is about 79,500 cells, and without buffers about 60,000. The two correlator
+  arrays are about 9,100 cells each, and the correlator's own line, tap selection, multiplier and squares about
+  29,000.
 
 Verification
 ------------

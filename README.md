@@ -219,12 +219,16 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   inside LTS1 that passes the tracking rules by less than 1% can move the window to LTS2
   (`leading_edge_span_1024`, model and block differ on it). On `acq_cp4_256_30db` one packet's window lies 588
   samples after the model's, not traced.
-- `make synth` fails: fine timing has −1.34 ns of setup slack at 12.5 ns (RTL of `091d8b8`, 104 failing
+- `make synth` fails: fine timing has −1.34 ns of setup slack at 12.5 ns (quad, RTL of `091d8b8`, 104 failing
   endpoints per receiver). The worst paths run from the preamble-tracking counter through the short-preamble
   peak decision into the enable of the kept LTS result, where one gate drives 98 loads (5.4 ns). Before the spans
   the unit had 1.86 ns. The decision must be registered or its enables replicated before the RTL meets 80 MHz.
+  With the coarse segment line and restart test (`make synth SYNTH_TOP=mgo_rx_core`, RTL of `b02aea5`) fine
+  timing has −0.62 ns on 11 endpoints, all on paths from the result strobe to the abort cause, the search state
+  and the kept LTS result. The worst path through the coarse line and test has 3.1 ns of slack.
 - Fine timing is 158,867 cells in `make synth` against its budget of 40,000 (130,066 before the spans), and about
-  148,000 in the layout flow's synthesis before the spans.
+  148,000 in the layout flow's synthesis before the spans. With the coarse segment line and restart test it is
+  174,924 cells (`make synth SYNTH_TOP=mgo_rx_core`, RTL of `b02aea5`).
 - One receiver is 316,506 cells against an aim of 150,000 (egress 5,558 with its tone FIFO in two-port macros,
   12,445 before). The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173
   cells).
