@@ -289,11 +289,16 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
    * - 1
      - NOT_CONFIRMED
      - No short-preamble correlation peak within FT_CFG.CONFIRM_PERIODS periods of L samples after the 16
-       samples that follow the trigger
+       samples that follow the trigger. Samples whose correlation is not tested because of a gain step (see Gain
+       steps) are not counted
    * - 2
      - NO_LTS
      - No long-training peak within FT_TIMING.SEARCH_TIMEOUT samples after the last short-preamble peak, or
-       before the long-training position reaches L + N − 8 samples after the start of that peak's period
+       before the long-training position reaches L + N − 8 samples after the start of that peak's period. With
+       FT_SPAN.TRACK set, short-preamble peaks are taken only within SEARCH_TIMEOUT samples after the confirming
+       peak, so NO_LTS comes at most SEARCH_TIMEOUT − 1 + min(SEARCH_TIMEOUT, L + N − 8 + M\ :sub:`lts` − M\
+       :sub:`sp`) samples after it. Never
+       within L samples after a short-preamble correlation that was not tested because of a gain step
    * - 3
      - PREEMPTED
      - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
@@ -326,7 +331,8 @@ Gain steps
 The receiver's AGC asks the RF front end to change its gain by ``gain_step`` dB with a valid/ready handshake. The
 request stays valid with a stable step until ``gain_ready``. Steps are requested only between the trigger and
 AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, with AGC_TIME.SETTLE samples between a
-step's acceptance and the next power measurement. Detector triggers are not taken while a step settles. When a
+step's acceptance and the next power measurement. The front end must have applied a step, and settled, within
+AGC_TIME.SETTLE samples of its acceptance. Detector triggers are not taken while a step settles. When a
 packet's last window has been captured, or when a packet ends with an abort, the receiver requests one step equal
 to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
 sums are cleared and the detector is re-armed at every end of a packet's front end other than a preemption or a
@@ -343,6 +349,12 @@ wait the detector's DC filter also holds the DC that the ingress removes, scaled
 AGC_CFG.DC_GAIN is set, because the front end stays open when a trigger is taken in TRACK and the filter is not
 reloaded after the waiting packet. A soft reset restores the gain before the datapath enters reset, and ``rst_n``
 does not (see Reset).
+
+Fine timing does not test a correlation that holds a sample from a step's request to the end of its settle
+time. Short-preamble results that end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the settle time, and
+LTS results up to M\ :sub:`lts` + W − 2, are therefore not tested. Such a correlation is dominated by the samples
+on the louder side of the step and can cross its threshold off the period. The chain of short-preamble peaks
+bridges the untested results, so a step neither confirms a detection nor moves its period.
 
 DC offset
 ---------
@@ -472,11 +484,14 @@ outside them is undefined, with one guarantee: every detection still ends in exa
      - 16 to 128 samples
    * - Coarse products
      - The coarse estimate sums the products of the short-preamble periods between the packet's own
-       correlation peaks, from the first peak after the trigger on. There must be enough of them for its error
-       to stay inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at
-       L = 16, 32, 64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger,
-       so count the preamble from there, less one period. With fewer than two peaks the detector's estimate at
-       the trigger stays in use
+       correlation peaks, from the first peak after the trigger on, and leaves out the segments of the last
+       Q = ⌊(M\ :sub:`sp` + W\ :sub:`sp` − 2)/L⌋ + 1 peaks. There must be enough of them for its error to stay
+       inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at L = 16, 32,
+       64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger, so count the
+       preamble from there, less Q + 1 periods (2 to 6). With fewer than Q + 2 peaks the detector's estimate at
+       the trigger stays in use. When a segment's angle departs from the sum by more than the bound of the Fine
+       timing document (section Coarse frequency), for example where a second preamble continues the chain of
+       peaks, the sum restarts and the count starts again from the next peak
    * - Fine-timing taps
      - FT_CFG.SP_TAPS and LTS_TAPS are whole groups of 8, M = 8 to 64
    * - Fine-timing thresholds
@@ -495,6 +510,10 @@ outside them is undefined, with one guarantee: every detection still ends in exa
      - M\ :sub:`lts` + 16 + D' + TIMING_ADVANCE < N − 16, and with FT_SPAN.TRACK clear ⌊5L/4⌋ + D' +
        TIMING_ADVANCE + 5 ≤ N + G + L − M\ :sub:`sp`, at the configured N. D' is HISTORY_DEPTH when
        FT_SPAN.LTS_SPAN is 0 and min(63, W − 1 + HISTORY_DEPTH) otherwise, and G is the guard
+   * - Fine-timing search timeout
+     - With FT_SPAN.TRACK set, FT_TIMING.SEARCH_TIMEOUT must be at least the length of the short preamble, so
+       that the chain of short-preamble peaks ends with the preamble and not before it. The reset value 1,024
+       covers 16 periods of 64
    * - Fine-timing guard
      - G ≥ 11 + D' + TIMING_ADVANCE + M\ :sub:`sp` + W\ :sub:`sp` − 1 − L − 1, so that the last coarse refresh
        is in place before the LTS1 window. W\ :sub:`sp` is 2\ :sup:`SP_SPAN`. A packet stays receivable after
@@ -518,7 +537,11 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        keep the deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8
        the LTS threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780, 0x067A and 0x05C0 at W =
        8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at
-       N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63
+       N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63. Use these settings on
+       every channel, AWGN included. The detection target at 3 dB on AWGN is checked with them by the
+       top-level runs ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128) of
+       ``make test-top``. With L = 32 a false alarm of the detector is nearly always confirmed (see the Fine
+       timing document, section Limitations)
    * - Level after the trigger
      - Fine timing fixes its scale and the packet's derotator scale from the 16 samples that follow the
        trigger. A later rise of the input level by more than about 21 dB clips the correlator input. A packet
@@ -531,7 +554,9 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        ±13,570 LSB in both parts (±23,980 in one part with the other at zero). Beyond that, samples near the
        opposite rail saturate at the derotator, and the power and noise fields can reach their limit
    * - AGC span
-     - Must end before the long training field
+     - Every gain step, from its request to the end of its settle time and M\ :sub:`sp` + W\ :sub:`sp` − 1
+       samples more, must end before the last short-preamble period ends, so that the last short-preamble peak
+       is tested. The span therefore also ends before the long training field
    * - Header symbols H
      - 1 to 15
    * - Pilots

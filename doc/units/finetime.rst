@@ -12,7 +12,8 @@ consecutive samples, so that they collect the energy of every path (FT_SPAN).
 
 Each sample is reduced once to 12 bits per part with a shift that is fixed early in the packet, and every
 threshold is normalized by the energy of the samples actually correlated, so thresholds follow clipping, gain
-steps and a second, stronger packet without any power measurement from the ingress.
+steps and a second, stronger packet without any power measurement from the ingress. A result whose correlation
+holds a sample taken while a gain step settles is not tested at all.
 
 .. list-table::
    :header-rows: 1
@@ -34,6 +35,8 @@ steps and a second, stronger packet without any power measurement from the ingre
      - Bases of the span sums, from the short-preamble codes and the LTS history
    * - ``mgo_finetime_freq``
      - Raw delay line, coarse products and sums, LTS1 delay reads, fine sums, shared multiplier
+   * - ``mgo_finetime_coarse``
+     - Line of waiting coarse segments, restart test with its own CORDIC
    * - ``mgo_finetime_angle``
      - Normalization, iterative vectoring CORDIC, coarse and fine frequency words, noise
    * - ``mgo_finetime_taprot``
@@ -152,6 +155,11 @@ integer arithmetic and is specified here bit for bit.
      - out
      - 16
      - code(\|c\ :sub:`sp`\|\ :sup:`2`), zero when not valid
+   * - ``sp_tested``, ``lts_tested``
+     - in
+     - 1
+     - The short-preamble and candidate tests (LTS test) of the next result are made. Stable from 7 cycles before
+       ``res_valid``
    * - ``sp_span_log2``, ``lts_span_log2``
      - in
      - 2, 3
@@ -295,7 +303,9 @@ off the energy of the sample that left the window. The candidate uses P\ :sub:`s
    |c|^2 = c_{re}^2 + c_{im}^2, \qquad T = \left\lfloor \frac{TE \cdot P}{2^{16}} \right\rfloor
 
 A valid result is *above* when \|c\|\ :sup:`2` ≥ T and \|c\|\ :sup:`2` > 0, and *strong* when \|c\|\ :sup:`2` ≥ 2T
-and \|c\|\ :sup:`2` > 0. The short-preamble and candidate tests use P\ :sub:`sp`, the LTS test P\
+and \|c\|\ :sup:`2` > 0. The test flags that the search reads (``sp_test_above``, ``lts_test_above`` and
+``cand_above``) are also low when ``sp_tested`` (``lts_tested``) is low. ``sp_above``, ``lts_above``, the codes,
+levels and span sums are not affected. The short-preamble and candidate tests use P\ :sub:`sp`, the LTS test P\
 :sub:`lts`. Because \|c\|\ :sup:`2` ≤ E·P, the threshold field is the squared normalized correlation ρ\ :sup:`2`
 in UQ0.16 of exactly the samples and taps that were correlated. A noise-only input gives ρ\ :sup:`2` of about 1/M
 on average, and a matched signal at an SNR γ about γ/(1 + γ). The reset value 0x2000 is ρ\ :sup:`2` = 0.125.
@@ -312,10 +322,22 @@ Search and window
 ``seq_ft_start`` restarts the unit for a new packet and ``seq_ft_stop`` returns it to idle. The period L is
 DET_CFG.LAG, the detector's lag, and results are counted from the first line sample.
 
+**Gain steps.** A raw sample is *unsettled* when the ingress holds a gain step busy at its strobe, which is from
+the step's request until AGC_TIME.SETTLE samples after its acceptance (see the Ingress document, section Gain
+control). Each raw sample carries this flag through the raw FIFO to its own result. With K\ :sub:`sp` = M\
+:sub:`sp` + W\ :sub:`sp` − 1 and K\ :sub:`lts` = M\ :sub:`lts` + W − 1, the short-preamble and candidate tests
+of result k are made only when none of the samples k − K\ :sub:`sp` + 1 to k is unsettled, and the LTS test only
+when none of k − K\ :sub:`lts` + 1 to k is. A result that is not tested is never above. Its values still enter the
+span sums and the edge history.
+
+A window across a step is dominated by the samples on its louder side, so it behaves like a short correlation
+that is normalized as a full one. At an alignment off the period such a window can cross the threshold, which is
+why it is not tested.
+
 **Confirmation.** The first short-preamble result that is above T\ :sub:`sp` confirms the trigger.
 ``ft_seq_confirm`` and ``ft_x_sp_peak`` pulse one cycle after that result, and its sample becomes the end e\
-:sub:`1` of the first peak. If CONFIRM_PERIODS × L results pass without one, ``ft_seq_abort`` pulses with
-``CauseNotConfirmed``.
+:sub:`1` of the first peak. If CONFIRM_PERIODS × L line results whose short-preamble test is made pass without
+one, ``ft_seq_abort`` pulses with ``CauseNotConfirmed``. Results that are not tested do not count.
 
 **Later peaks.** After the confirmation, a result at sample k with r = k − e\ :sub:`last` is accepted as a
 short-preamble peak when all of these hold:
@@ -376,13 +398,16 @@ LTS, so a window that starts up to the guard length before the first path still 
 symbol.
 
 **NO_LTS.** While no LTS result is held, ``ft_seq_abort`` pulses with ``CauseNoLts`` at the result for which r
-reaches SEARCH_TIMEOUT or n − n\ :sub:`last` reaches L + N − 8, whichever comes first.
+reaches SEARCH_TIMEOUT or n − n\ :sub:`last` reaches L + N − 8, whichever comes first. It is not taken at a result
+that comes less than L results after the last result whose short-preamble test was not made. It then pulses at
+the first result after that for which the condition still holds, so that peaks hidden by a gain step cannot end
+the search inside the preamble.
 
 Spans and preamble tracking
 ---------------------------
 
 On a dispersive channel a single result carries one path, which can hold a small part of the channel energy.
-FT_SPAN lets both tests sum consecutive results and changes three rules of the short-preamble chain. With its
+FT_SPAN lets both tests sum consecutive results and, with TRACK, changes the rules of the short-preamble chain. With its
 reset value the search is exactly the one described above.
 
 **Spans.** Each term of a span is the value of the code of \|c\|\ :sup:`2`, which keeps the 11 leading bits:
@@ -426,9 +451,8 @@ T\ :sub:`lts`. The result of position n stands for the positions n − W + 1 to 
    L \le n - W + 1 - n_{last}, \qquad n - n_{last} < L + N - 8
 
 The unit keeps the largest eligible S\ :sub:`lts` that is above, and H = 16 results without a larger one keep it
-at position n\ :sub:`p`, the newest position of the span. A later eligible result with a larger S\ :sub:`lts`
-replaces it, also after it has been kept, because every span carries a noise floor of about W/M that the ratio
-of 2.25 would have to overcome. The span decides presence and the peak, and the leading edge places the window.
+at position n\ :sub:`p`, the newest position of the span. Until then any eligible result with a larger S\
+:sub:`lts` replaces it. The span decides presence and the peak, and the leading edge places the window.
 The edge search works as for a single result with n\ :sub:`p`, but it compares D' = min(63, W − 1 +
 HISTORY_DEPTH) positions and takes the limit from the largest single result of the span:
 
@@ -441,21 +465,69 @@ The window then starts at s = n\ :sub:`p` − k − TIMING_ADVANCE as above. Bec
 span reaches its own limit, k is at least the distance from n\ :sub:`p` back to it, and a weaker first path up
 to D' positions before n\ :sub:`p` is found even when a later path is stronger. The NO_LTS rule is unchanged.
 
-**Preamble tracking.** With TRACK set:
+A kept span is replaced only by an eligible result with a larger S\ :sub:`lts`, and only once a single LTS result
+after the kept result, up to and including the replacing one, is more than 2.25 times the strongest single
+result of the kept span:
 
-* A later short-preamble peak needs v ≥ v\ :sub:`max` − 1536 in place of v ≥ v\ :sub:`prev` − 2048, where v\
-  :sub:`max` is the largest level of the confirming result and of the peaks accepted since. A weak crossing on
-  the period after the preamble then does not move the LTS search.
-* The preamble is quiet when q ≥ ⌊5L/4⌋, which replaces r ≥ ⌊5L/4⌋ in the later-peak rule. A result counts
-  for q when it is above and r mod L lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last accepted peak as
-  above. The unit keeps k\ :sub:`1`, the last such result, and k\ :sub:`0`. The confirming result sets both. A
-  later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\
-  :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0`
-  otherwise, both taken before k updates them. A preamble whose peaks wander a few samples off the period, or
-  drop in level across a gain step, therefore does not look quiet, while crossings elsewhere in the LTS and a
-  burst of them near the period do not keep it alive.
-* The window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a
-  crossing after the preamble never holds it past its deadline.
+.. math::
+
+   4\,|c_{lts}(j)|^2 > 9\,t\left(|c|^2_{max}\right) \quad \text{for some position } n_p < j \le n
+
+where the right-hand side is the value that the edge search takes for its limit. This is the single-result
+rule applied to the strongest path. A span kept on noise before LTS1 is replaced by the LTS1 span, whose
+strongest path normally lies well above the largest noise result, while a span of noise or LTS content after
+the first path does not move a kept window later.
+
+**Preamble tracking.** With TRACK set the chain of later peaks follows the level of the preamble, which the
+channel does not change within a packet, and ends with it. The noise floor of a short-preamble result is
+
+.. math::
+
+   F_n = \mathrm{round}\left(65536 \cdot \frac{1 + 3.5/\sqrt{W_{sp}}}{M_{sp}}\right), \qquad
+   v_n = \mathrm{code}(F_n) - \mathrm{code}(\mathrm{SP\_THRESHOLD})
+
+that is the ρ\ :sup:`2` of a mean of W\ :sub:`sp` noise results 3.5 standard deviations above its mean 1/M\
+:sub:`sp`, as a level against the threshold (code of the 16-bit values). A later short-preamble result at r
+results after the last accepted peak is accepted when all of these hold:
+
+* it is above T\ :sub:`sp`, r ≥ ⌊L/2⌋ and it lies on the period, as without TRACK,
+* v ≥ F = max(v\ :sub:`max` − 1536, v\ :sub:`n`), where v\ :sub:`max` is the largest level of the
+  confirming result and of the peaks accepted since,
+* r < ⌊9L/4⌋, so at most one peak is missed in between, and v ≥ v\ :sub:`n` + 512 when r ≥ ⌊5L/4⌋,
+* fewer than SEARCH_TIMEOUT results have passed since the confirming result,
+* no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below).
+
+A result counts for q when it is above, v ≥ F and r mod L lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last
+accepted peak. The unit keeps k\ :sub:`1`, the last such result, and k\ :sub:`0`. The confirming result sets
+both. A later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\
+:sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0` otherwise,
+both taken before k updates them.
+
+With these rules a preamble result that falls below F once, or whose peaks wander a few samples off the period,
+does not end the chain, while a crossing of noise or training content after the preamble must lie within two
+periods of the last peak and reach the noise floor, or half an octave of \|c\|\ :sup:`2` above it after a
+missed period. F\ :sub:`n` lies below SP_THRESHOLD in the reset setting and in the settings for dispersive
+channels at M\ :sub:`sp` = 64 (v\ :sub:`n` = −896 against 0x2000, −128 against 0x0C00), and 896 above 0x0C00
+at M\ :sub:`sp` = 32 with W\ :sub:`sp` = 4.
+
+Once no later peak can be accepted (r ≥ ⌊9L/4⌋ or SEARCH_TIMEOUT results since the confirmation), array A forms
+the candidate at every sample, as after the window is decided. The window is released at the first result at or
+after sample s + N − 6 without waiting for quiet, so a crossing after the preamble never holds it past its
+deadline.
+
+**Search bound.** With TRACK the last accepted peak e\ :sub:`last` lies less than SEARCH_TIMEOUT results after
+the confirming peak e\ :sub:`1`. While no LTS result is held, NO_LTS comes at result e\ :sub:`last` + B with
+
+.. math::
+
+   B = \min(\mathrm{SEARCH\_TIMEOUT},\ L + N - 8 + M_{lts} - M_{sp})
+
+so no later than SEARCH_TIMEOUT − 1 + B results after e\ :sub:`1`. A held LTS result is kept within H results
+of the end of the eligible range, and its window is released by sample s + N − 6.
+
+The decisions on the LTS result (new best, keep, release, NO_LTS) are registered and take effect one cycle after
+the result, where a short-preamble peak of the same result cancels them. The short-preamble peak, the
+confirmation and the coarse segment keep their timing.
 
 Coarse frequency
 ----------------
@@ -471,14 +543,66 @@ of sample k the unit reads r[k − L] from slot k mod L, writes r[k] there and f
    p[k] = r[k]\,\overline{r[k-L]} \quad (k \ge L), \qquad p[k] = 0 \quad (k < L)
 
 at full precision (34-bit parts), which is added to the segment sum S (48-bit parts). At every accepted
-short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, S is added into the packet sum A and
-cleared. The segment before the first peak is discarded, so A holds the products between the packet's own
-peaks. When any part of A or S reaches 2\ :sup:`46` in magnitude, A and S are shifted right by one bit and every
-later product is shifted right by one bit more.
+short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, S is closed as the segment S\ :sub:`j` of
+the products from e\ :sub:`j−1` + 1 to e\ :sub:`j` and cleared. The segment before the first peak is discarded.
 
-From the second peak on, every peak refreshes the coarse frequency. A is shifted right by the smallest b for
-which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of 20 iterations gives its angle θ in
-turns times 2\ :sup:`20`, and
+A short-preamble test whose window and span end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the end of
+the preamble still holds part of it, so peaks on the period can follow the last full one, and their segments hold
+products of the guard with the preamble. One period further on, a crossing on the guard's own content can still
+be taken, and its segment's angle lies near that of the sum too often for the restart test below to reject it.
+Closed segments therefore wait in a line of
+
+.. math::
+
+   Q = \left\lfloor \frac{M_{sp} + W_{sp} - 2}{L} \right\rfloor + 1
+
+segments (1 to 5), and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line and is added into the
+packet sum A. Segments still in the line when the window is decided are never used, so A holds the products from
+e\ :sub:`1` to the last peak less Q periods (less when peaks were missed). When any part of A, S or a waiting
+segment reaches 2\ :sup:`46` in magnitude, all of them are shifted right by one bit and every later product is
+shifted right by one bit more. The line and the restart test below are placed in ``mgo_finetime_coarse``.
+
+**Restart.** One packet has one carrier, so every segment of its preamble has the same expected angle, and a
+new preamble that the chain takes on the same period has the angle of its own carrier. When a segment S\
+:sub:`j−Q` is added into an A that already holds a segment, its angle is compared with the angle of A before the
+addition, which is the angle of the previous refresh:
+
+.. math::
+
+   \Delta = \arg S - \arg A \in [-\pi, \pi), \qquad
+   \sigma^2 = \frac{1}{2}\left(\frac{1}{\kappa^2} - 1\right)\left(\frac{1}{n_S} + \frac{1}{n_A}\right), \qquad
+   \kappa = \frac{\mathrm{SP\_THRESHOLD}}{2^{16}}\, 2^{v/1024}
+
+where v is the level of the peak e\ :sub:`j`, and n\ :sub:`S` and n\ :sub:`A` count the products in S and A.
+κ is the peak's ρ\ :sup:`2`, limited to 1. It estimates the share of signal in a product and only falls with a
+residual offset or a dispersive channel, so σ errs on the large side. When \|Δ\| > max(7σ, 2π/256), A, the line
+and S are cleared, no refresh is made at e\ :sub:`j`, and the next accepted peak starts a new sum as the first
+peak does (its segment is discarded). The derotator keeps the previous refresh until the new sum makes one. The
+restart does not touch the chain of peaks, the LTS search or the window.
+
+The test is made without division, as 2 code(\|Δ\|) > B with Δ in turns times 2\ :sup:`20` and
+
+.. math::
+
+   B = G(u) + \mathrm{code}(2^{10}(n_S + n_A)) - \mathrm{code}(2^{10} n_S) - \mathrm{code}(2^{10} n_A) + 23{,}872,
+   \qquad u = 13{,}312 - c_T - v
+
+where u = −1024 log\ :sub:`2` κ is limited to 0 and 8,191, c\ :sub:`T` = code(2\ :sup:`6`·SP_THRESHOLD)
+plus the part of 1024 log\ :sub:`2` that code() leaves out of its mantissa (taken at the lower end of 64 bins,
+so that κ is never overestimated), and G(u) = 1024 log\ :sub:`2`\ ((1/κ\ :sup:`2` − 1)/2), read as 2u − 1024
+plus a table of 1024 log\ :sub:`2`\ (1 − 2\ :sup:`−2u/1024`) with u exact below 16 and eight bins per octave
+above (G = −∞ at u = 0, where only the floor applies). code() is the one of the leading-edge search in Search
+and window, 1024 (b + f) − 9·1024 for a value 2\ :sup:`b`\ (1 + f) of 1,024 or more. The tables are computed at
+elaboration from constant functions in the RTL. These approximations move the compared ratio
+\|Δ\|/max(7σ, 2π/256) by less than about 10%, from the error of code() of at most 0.086 octave per term.
+Larger is the error of κ itself. The level v carries the code() error of both of its terms, so κ can be up to
+about 11% low at a true ρ\ :sup:`2` of 0.996, and σ, which grows as (1 − κ)\ :sup:`1/2` near 1, up to 5.8 times
+larger than with the exact ρ\ :sup:`2`.
+
+Every peak at which A holds at least one segment refreshes the coarse frequency, so the first refresh comes with
+peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is shifted right by the
+smallest b for which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of 20 iterations gives
+its angle θ in turns times 2\ :sup:`20`, and
 
 .. math::
 
@@ -487,12 +611,16 @@ turns times 2\ :sup:`20`, and
 
 in turns per sample times 2\ :sup:`32`, pulsed with ``ft_x_coarse_valid``. The value is the absolute estimate
 angle(A)/(2πL), which the sequencer loads into the derotator's coarse term at once. Its difference from the
-double-precision value lies within 2\ :sup:`14`/L + 1,100 words, below 3 Hz at 10 MS/s. If fewer than two peaks are found before the window
-is decided, no refresh is made and the derotator keeps the detector's trigger estimate.
+double-precision value lies within 2\ :sup:`14`/L + 1,100 words, below 3 Hz at 10 MS/s. If fewer than Q + 2
+peaks are found before the window is decided, no refresh is made and the derotator keeps the detector's trigger
+estimate.
 
 The refresh of peak e\ :sub:`j` pulses 58 to 62 cycles after the derotated strobe of e\ :sub:`j` (38 to 42
 after its result), the spread coming from the multiplier that the coarse products of later samples also use. At
-the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11.
+the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. A second CORDIC starts
+on the added segment one cycle before the refresh's own, and the restart decision is registered three cycles
+after its angle, one cycle before the refresh word can reach the output. A restart therefore withholds the pulse
+without moving it.
 
 Fine frequency and noise
 ------------------------
@@ -553,7 +681,8 @@ packet, whose search takes it, so a trigger that repeats the current packet's ow
 After the confirmation a candidate result exists only where the current search cannot take a peak. If
 CONFIRM_PERIODS × L results pass after the candidate pulse without a confirmation, ``ft_seq_candidate_fail``
 pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse
-restarts it.
+restarts it. Results whose short-preamble test is not made (see Gain steps) do not count towards CONFIRM_PERIODS
+× L.
 
 Timing rules
 ------------
@@ -584,9 +713,36 @@ Limitations
   packet's short-preamble result there.
 * Before the confirmation, a new preamble whose residual offset is small enough for the unrotated taps to cross
   their threshold confirms the current detection instead of the candidate. The current search then receives
-  that packet, and the coarse refresh corrects its frequency.
+  that packet. The segment before its first peak is discarded, so the coarse sum holds only that packet's
+  products, and the refreshes from peak Q + 2 on correct its frequency.
 * After the confirmation, a candidate on the current packet's period is taken by the current search as a later
-  peak if its level is within two octaves of the previous peak.
+  peak if its level is within two octaves of the previous peak, or with TRACK if it reaches F within two periods
+  of the last peak. The coarse sum restarts when a segment of the new preamble departs from it by more than
+  max(7σ, 2π/256) (see Coarse frequency). A new preamble whose carrier differs by less is blended into the sum,
+  with an error of at most that bound divided by 2πL. Because κ from the level can be well below the peak's true
+  ρ\ :sup:`2`, that is up to about 2.4·10\ :sup:`−3` turns per sample at L = 32 and 24 dB, and about 0.014 at
+  L = 16 and 3 dB. A channel whose energy is spread over paths lowers κ in the same way. On the unit
+  testbench's two-path channel (gains 0.8 and 1.0, 24 dB) κ is about 0.5 on a clean preamble and 0.35 on a new
+  one 0.01 turns per sample off, so a second preamble at +0.008 after one at −0.002 departs by 2.0 rad against a
+  bound of 2.5 rad, is blended, and leaves the coarse term 2.2 bins off at N = 512
+  (``finetime_coarse_second_two_path``). A carrier difference of a whole multiple of 1/L turns per sample is not
+  seen at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so
+  it must continue for Q + 2 more peaks.
+* The line holds back Q segments, so more than Q crossings on the guard after the last full peak put a guard
+  segment into the coarse sum. Its restart test uses κ from the level of the later, weaker crossing, whose bound
+  is wide. In the top-level run ``coarse_second_preamble`` (N = 512, L = M\ :sub:`sp` = 32, 24 dB, one path)
+  receiver 0 took crossings 64 and 95 samples after the preamble (levels 1,202 and 275, Q = 1). The segment up to
+  the first departed by 2.6 rad, passed with κ at 0.15, and left the coarse term 8.4·10\ :sup:`−5` turns per
+  sample off and the tones 2.1 dB below the model.
+* The coarse sum weights each product by the gain at its two samples. After a falling gain step of x dB between
+  the first and the last peak, the products before the step count 10\ :sup:`x/10` times more than those after it,
+  so the accuracy is that of the products on the louder side of the step. A falling step a few samples after the
+  first peak leaves only those few products in charge, and at low SNR the coarse estimate can then fall outside
+  ±1/(2N) turns per sample.
+* With L = M\ :sub:`sp` = 32 and the settings for dispersive channels, SP_THRESHOLD 0x0C00 is 1.5/M\ :sub:`sp`,
+  one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
+  almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
+  LTS_THRESHOLD.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047 in the correlator line. The fine frequency, the noise and the FFT do not use
   that line.
@@ -605,10 +761,13 @@ Limitations
   with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, which is 8 samples.
 * In the synthesis of ``make synth`` the unit maps to about 159,000 cells with the spans (129,000 before them, of
   which about 69,000 were buffers), against a budget of 40,000, and misses 12.5 ns by 1.34 ns on the path from
-  the short-preamble decision to the enables of the kept LTS result. Its logic area puts it in the largest wire-load class that abc selects, which
-  buffers almost every net with more than three loads. With each submodule mapped on its own it is about
-  79,500 cells, and without buffers about 60,000. The two correlator arrays are about 9,100 cells each, and
-  the correlator's own line, tap selection, multiplier and squares about 29,000.
+  the short-preamble decision to the enables of the kept LTS result. With the coarse segment line and restart
+  test it is about 175,000 cells and misses by 0.62 ns on paths from the result strobe to the abort cause, the
+  search state and the kept LTS result (``make synth SYNTH_TOP=mgo_rx_core``). Its logic area puts it in the
+  largest wire-load class that abc selects, which buffers almost every net with more than three loads. With each
+  submodule mapped on its own it is about 79,500 cells, and without buffers about 60,000. The two correlator
+  arrays are about 9,100 cells each, and the correlator's own line, tap selection, multiplier and squares about
+  29,000.
 
 Verification
 ------------
@@ -624,8 +783,12 @@ port.
 Every window must start at the first path's LTS1 position minus the advance and be decided before its deadline.
 With an LTS span the window must start no earlier than the first path minus the CP and no later than the first
 path whose magnitude reaches half that of the strongest.
-Every coarse refresh is compared with angle(A)/(2πL) in double precision over the raw samples between the
-observed peaks, within 2\ :sup:`14`/L + 1,100 words. The coarse term must end within a quarter bin of the true
+A double-precision model of the coarse sum follows the observed peaks: it discards the segment before the first
+peak, keeps Q segments waiting, and makes the restart test with κ from the level of each peak as the unit
+registered it. Every peak at which the model adds a segment must bring exactly one refresh, within 2\ :sup:`14`/L
++ 1,100 words of angle(A)/(2πL), and a peak at which it restarts must bring none. A test whose \|Δ\| lies between
+0.75 and 1.33 times its bound is within the precision of the unit's arithmetic, and the model then follows the
+unit's choice and reports it. The coarse term must end within a quarter bin of the true
 offset, the derotator frequency must be the same over LTS1 and LTS2, and the fine frequency and noise are compared
 with a double-precision model of the sums over the decided window, taken on the samples that the modelled
 derotator delivers at the packet's scale (8·2\ :sup:`12`/N words, and 2% plus 3·10\ :sup:`−5` of the mean power).
@@ -669,18 +832,33 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
        samples before a stronger one, and RMS CP/8 at 20 dB
    * - ``finetime_span1024_cp4``
      - The same setting with RMS CP/4 (64 samples) at 20 dB
+   * - ``finetime_coarse_taps``
+     - L = 16 with 25 periods, SP taps 32 and 48 (Q = 2 and 3), carriers of +0.002, −0.002 and +0.0129 turns
+       per sample at 26 dB on one path, a guard of 64, and L = 32 with 40 taps. Windows past the preamble are
+       taken as peaks, and their segments must stay out of the sum
+   * - ``finetime_coarse_second``
+     - L = M\ :sub:`sp` = 32, N = 512 and 1,024, 24 dB on one path: a preamble at −c/4 cut 40 samples before
+       its end, and 6 samples later a packet on its period at c = +0.008, −0.008, +0.004 and −0.011. The sum
+       must restart and the window and coarse term must be the new packet's
+   * - ``finetime_coarse_second_two_path``
+     - The same at c = +0.008, N = 512 on the two-path channel. Fails, and is listed as a known failure: the
+       new preamble is blended (see Limitations)
    * - ``finetime_candidate``
      - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm within
        70 samples of the preamble. A candidate on noise, one whose Δ is forced to zero at +0.012, and one on the
        current packet's own preamble fail, and a candidate on a second preamble after the window confirms
 
-In every timing run the window lay at its expected position, the refreshes were within 313 words of the model
-(L = 32) and 173 words otherwise, and pulsed 58 to 62 cycles after the derotated strobe of their peak, and the
-fine result came 42 cycles after the last LTS2 sample. The fine frequency stayed within 35 words of the model.
+In every timing run except the known failure the window lay at its expected position, the refreshes were within
+677 words of the model at L = 16, 372 at L = 32, 173 at L = 64 and 78 at L = 128, and pulsed at most 62 cycles
+after the derotated strobe of their peak, and the fine result came 42 cycles after the last LTS2 sample. The fine
+frequency stayed within 42 words of the model.
 
 The checker (``mgo_finetime_chk``) reads only the present cycle and flops that the reset clears, so that no
 property attempt outlives a reset on the gated clock, whether ``test_en`` is high or low. It asserts the input
 rates, one result per sample, that a raw sample waits for every result of the coarse line and that its queue never
 fills, one confirm, window and fine result per packet in that order, exactly N delay reads before the fine
-result, refreshes only after two peaks and before the window, abort causes that match the phase of the search,
+result, refreshes only after two peaks and before the window, a segment line that fills without gaps up to Q
+places, a sum that holds segments only behind a full line, refreshes only from a non-empty sum after their
+restart test has passed, no segment move while a test is open, a restart that empties the sum and the line,
+abort causes that match the phase of the search,
 one-cycle pulses, and candidate answers only for an open candidate.
