@@ -1301,6 +1301,7 @@ int main(int argc, char** argv) {
   if (test == "acq_overrun_128_0db") return test_acq_overrun(seed);
   if (test == "acq_false_crossing_128") return test_acq_false_crossing(seed);
   if (test == "abort_sweep") return test_abort_sweep(seed);
+  if (test == "dc_step_listen") return test_dc_step_listen(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }
