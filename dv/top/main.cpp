@@ -1232,6 +1232,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_acq.h"
 #include "tests_cov.h"
 #include "tests_abort.h"
+#include "tests_agc.h"
 
 }  // namespace
 
@@ -1302,6 +1303,7 @@ int main(int argc, char** argv) {
   if (test == "acq_false_crossing_128") return test_acq_false_crossing(seed);
   if (test == "abort_sweep") return test_abort_sweep(seed);
   if (test == "dc_step_listen") return test_dc_step_listen(seed);
+  if (test == "agc_held_wait") return test_agc_held_wait(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }
