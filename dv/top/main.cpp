@@ -1233,6 +1233,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_cov.h"
 #include "tests_abort.h"
 #include "tests_agc.h"
+#include "tests_scale.h"
 
 }  // namespace
 
@@ -1304,6 +1305,7 @@ int main(int argc, char** argv) {
   if (test == "abort_sweep") return test_abort_sweep(seed);
   if (test == "dc_step_listen") return test_dc_step_listen(seed);
   if (test == "agc_held_wait") return test_agc_held_wait(seed);
+  if (test == "full_scale") return test_full_scale(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

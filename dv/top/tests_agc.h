@@ -1,5 +1,49 @@
 // Gain steps held across packets
 
+// Fine-timing thresholds above the largest squared correlation of the taps away from their own peaks
+// SP_THRESHOLD must exceed that of the short-preamble taps more than two samples off the period and over the guard
+// and the first L samples of LTS1, and LTS_THRESHOLD that of the LTS taps over the guard and LTS1 away from its
+// start. Both keep a margin of 30 % over the noiseless packet and never go below the harness's value.
+struct FtThresholds {
+  uint32_t sp = SpThreshold;
+  uint32_t lts = LtsThreshold;
+};
+
+FtThresholds ft_thresholds(const AirInterface& air) {
+  const TxPacket packet = make_packet(air, 0, 1);
+  const int sp_count = model_tap_count(air.sp_tap_count), lts_count = model_tap_count(air.lts_tap_count);
+  const int guard_start = air.sp_length(), lts1 = guard_start + air.guard;
+  auto rho2 = [&](const std::vector<Tap>& taps, int count, int newest) {
+    const ModelCorrelation c = model_correlate(packet.wave, newest, taps, count);
+    return c.power / std::max(c.tap_energy * c.sample_energy, 1e-30);
+  };
+  double sp = 0.0, lts = 0.0;
+  for (int k = sp_count - 1; k < lts1 + air.lag; ++k) {
+    const int phase = ((k - sp_count + 1) % air.lag + air.lag) % air.lag;
+    if (k < guard_start && (phase <= 2 || phase >= air.lag - 2)) continue;
+    sp = std::max(sp, rho2(air.sp_taps, sp_count, k));
+  }
+  for (int start = guard_start; start + lts_count <= lts1 + air.n; ++start)
+    if (start != lts1) lts = std::max(lts, rho2(air.lts_taps, lts_count, start + lts_count - 1));
+  FtThresholds out;
+  out.sp = std::clamp<uint32_t>(uint32_t(std::ceil(1.3 * sp * 65536.0)), out.sp, 0xFFFF);
+  out.lts = std::clamp<uint32_t>(uint32_t(std::ceil(1.3 * lts * 65536.0)), out.lts, 0xFFFF);
+  return out;
+}
+
+// Queue FT_THRESH and take the thresholds into a model configuration
+void ft_threshold_writes(Bench& bench, int r, const FtThresholds& thresholds) {
+  bench.write(r, MGO_FT_THRESH,
+              MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, thresholds.sp) |
+                  MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, thresholds.lts));
+}
+
+ModelConfig with_thresholds(ModelConfig config, const FtThresholds& thresholds) {
+  config.sp_threshold = std::sqrt(thresholds.sp / 65536.0);
+  config.lts_threshold = std::sqrt(thresholds.lts / 65536.0);
+  return config;
+}
+
 // Packet pairs in which a loud packet A steps the gain down and waits for its header result while packet B, at
 // the same level, arrives behind it. N = 128, CP 16, L = M_sp = 32, H = 1, QUANT_SHIFT 5.
 // A's result (L_pkt = H) comes 1,500 cycles after its header tones, so B is taken while A waits and starts with
