@@ -1234,6 +1234,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_abort.h"
 #include "tests_agc.h"
 #include "tests_scale.h"
+#include "tests_listen.h"
 
 }  // namespace
 

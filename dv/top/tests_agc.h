@@ -58,6 +58,7 @@ int test_agc_held_wait(uint64_t seed) {
   Bench bench(seed);
   std::vector<double> gap_b[NumRx];
   std::vector<uint64_t> result_cycle[NumRx];
+  FtThresholds thresholds[NumRx];
   int total_samples = 0;
   for (int r = 0; r < NumRx; ++r) {
     RxAgent& a = bench.rx[r];
@@ -65,6 +66,7 @@ int test_agc_held_wait(uint64_t seed) {
                       .amplitude = level, .agc = true, .header_symbols = 1};
     a.active = true;
     a.air = make_air_interface(plan.n, plan.cp, plan.n / 4, seed * 7 + r, Lag);
+    thresholds[r] = ft_thresholds(a.air);
     apply_plan(a, plan);
     a.lengths.clear();
     a.packets.clear();
@@ -101,8 +103,10 @@ int test_agc_held_wait(uint64_t seed) {
       results[index] = bench.cycle + uint64_t(delay);
     };
     std::printf("rx%d: N %d, CP %d, L %d, %d pairs of packets of %d and %d symbols at %.0f LSB rms (%.1f dB above the "
-                "AGC target, %.1f dB SNR), noise %.0f LSB rms per part, QUANT_SHIFT %d, B after A by",
-                r, plan.n, plan.cp, Lag, Pairs, LengthA, LengthB, level, AboveTarget, snr, NoisePerPart, a.quant_shift);
+                "AGC target, %.1f dB SNR), noise %.0f LSB rms per part, QUANT_SHIFT %d, FT_THRESH 0x%04x and 0x%04x, B after A "
+                "by",
+                r, plan.n, plan.cp, Lag, Pairs, LengthA, LengthB, level, AboveTarget, snr, NoisePerPart, a.quant_shift,
+                thresholds[r].sp, thresholds[r].lts);
     for (double gap : gap_b[r]) std::printf(" %.1f", gap);
     std::printf(" samples\n");
     if (a.quant_shift != 5) bench.fail("rx" + std::to_string(r) + " noise does not give QUANT_SHIFT 5");
@@ -111,7 +115,10 @@ int test_agc_held_wait(uint64_t seed) {
   bench.watchdog = uint64_t(total_samples) * SamplePeriod + 400000;
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
-  const bool up = bring_up_with(bench, {0, 1, 2, 3}, [&](int r) { bench.write(r, MGO_AGC_CFG, AgcConfig); });
+  const bool up = bring_up_with(bench, {0, 1, 2, 3}, [&](int r) {
+    bench.write(r, MGO_AGC_CFG, AgcConfig);
+    ft_threshold_writes(bench, r, thresholds[r]);
+  });
   if (!up || !perf_run_to_end(bench)) return finish(bench, "agc_held_wait");
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
 
@@ -183,7 +190,8 @@ int test_agc_held_wait(uint64_t seed) {
     // Both packets of every pair against the model on the same samples
     for (size_t j = 0; j < a.packets.size(); ++j) {
       const ModelPacket model =
-          model_receive(a.fed, std::max(0, int(a.starts[j]) - 200), a.lengths[j], a.air, model_config(a));
+          model_receive(a.fed, std::max(0, int(a.starts[j]) - 200), a.lengths[j], a.air,
+                        with_thresholds(model_config(a), thresholds[r]));
       const double rtl_snr = snr_db(a.scoreboard.results[j].tones, a.packets[j].data);
       const double model_snr = model.found ? snr_db(model.tones, a.packets[j].data) : -99.0;
       std::printf("rx%d pair %zu %c: SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB)\n", r, j / 2, j % 2 ? 'B' : 'A',
