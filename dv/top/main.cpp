@@ -1229,12 +1229,12 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_gls.h"
 #include "tests_perf.h"
 #include "tests_dc.h"
-#include "tests_acq.h"
-#include "tests_cov.h"
 #include "tests_abort.h"
 #include "tests_agc.h"
 #include "tests_scale.h"
 #include "tests_listen.h"
+#include "tests_acq.h"
+#include "tests_cov.h"
 
 }  // namespace
 
@@ -1248,6 +1248,7 @@ int main(int argc, char** argv) {
   if (test == "multipath_quad") return test_multipath_quad(seed);
   if (test == "drift_slip") return test_drift_slip(seed);
   if (test == "agc_levels") return test_agc_levels(seed);
+  if (test == "agc_held_wait") return test_agc_held_wait(seed);
   if (test == "mode_change") return test_mode_change(seed);
   if (test == "detect_3db") return test_detect_3db(seed);
   if (test == "noise_only") return test_noise_only(seed, 250000);
@@ -1263,7 +1264,9 @@ int main(int argc, char** argv) {
   if (test == "mode_change_isolation") return test_mode_change_isolation(seed);
   if (test == "abort_records") return test_abort_records(seed);
   if (test == "abort_records_stalled") return test_abort_records_stalled(seed);
+  if (test == "abort_sweep") return test_abort_sweep(seed);
   if (test == "saturation") return test_saturation(seed);
+  if (test == "full_scale") return test_full_scale(seed);
   if (test == "soft_reset_isolation") return test_soft_reset_isolation(seed);
   if (test == "rst_n_mid_packet") return test_rst_n_mid_packet(seed);
   if (test == "false_alarm_128") return test_false_alarm_size(seed, 128);
@@ -1296,6 +1299,7 @@ int main(int argc, char** argv) {
   if (test == "perf_false_alarm") return test_perf_false_alarm(seed);
   if (test == "dc_tone_256") return test_dc_tone(seed, 256);
   if (test == "dc_tone_1024") return test_dc_tone(seed, 1024);
+  if (test == "dc_step_listen") return test_dc_step_listen(seed);
   if (test == "eq_saturation") return test_eq_saturation(seed);
   if (test == "gls_packet") return test_gls_packet(seed);
   if (test == "acq_cp4_1024_0db") return test_acq_spread(seed, 1024, 256, 0.0, 3, 4);
@@ -1303,10 +1307,6 @@ int main(int argc, char** argv) {
   if (test == "acq_cp4_256_30db") return test_acq_spread(seed, 256, 64, 30.0, 6, 6);
   if (test == "acq_overrun_128_0db") return test_acq_overrun(seed);
   if (test == "acq_false_crossing_128") return test_acq_false_crossing(seed);
-  if (test == "abort_sweep") return test_abort_sweep(seed);
-  if (test == "dc_step_listen") return test_dc_step_listen(seed);
-  if (test == "agc_held_wait") return test_agc_held_wait(seed);
-  if (test == "full_scale") return test_full_scale(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }
