@@ -343,6 +343,62 @@ struct ModelSpan {
 // Shift of the blocker's running-mean start for settle count c, floor(log2(c))
 inline int model_settle_shift(int settle) { return std::ilogb(double(settle)); }
 
+// Fresh reload of the blocker after a DC change
+// Every reload opens a window of min(2D, 512) quiet samples. While it is open, the mean of the first
+// M = 2^floor(log2 L) quiet samples after the last busy sample is stored, and a take made while the window is open
+// with that mean stored reloads it in place of the block mean. Every reload discards the fresh mean.
+struct ModelFreshReload {
+  int mean_length = 32;
+  int window = ModelDcBlock;
+  int quiet = 0;
+  bool open = false;
+  bool stored = false;
+  bool use_fresh = false;
+  bool in_span = false;
+  double sum_re = 0.0, sum_im = 0.0;
+  cplx fresh = 0.0;
+
+  ModelFreshReload(int lag, const ModelConfig& config) {
+    const int period = std::clamp(lag, 16, 128);
+    mean_length = 1 << model_settle_shift(period);
+    const int trust_age = period + std::clamp(config.window, 1, 128) + std::max(config.hold, 1) + 1;
+    window = std::min(2 * trust_age, ModelDcBlock);
+  }
+
+  // Decide at the first busy sample of a span, which holds the take
+  void busy() {
+    if (!in_span) use_fresh = open && stored;
+    in_span = true;
+    quiet = 0;
+  }
+
+  // Count a quiet raw sample into the fresh mean and the window
+  void quiet_sample(const cplx& x) {
+    in_span = false;
+    if (quiet == 0) sum_re = sum_im = 0.0;
+    ++quiet;
+    if (quiet <= mean_length) {
+      sum_re += x.real();
+      sum_im += x.imag();
+    }
+    if (open && quiet == mean_length) {
+      const double half = mean_length / 2;
+      fresh = cplx(std::floor((sum_re + half) / mean_length), std::floor((sum_im + half) / mean_length));
+      stored = true;
+    }
+    if (open && quiet >= window) open = false;
+  }
+
+  // Value a reload loads in place of the block mean handed over at the take
+  cplx reload(const cplx& block) {
+    const cplx value = use_fresh ? fresh : block;
+    open = true;
+    stored = false;
+    use_fresh = false;
+    return value;
+  }
+};
+
 // Packet DC estimate handed over at the take after a trigger on sample trigger
 // Block means of quiet input become trusted once L + W + K + 1 quiet samples have followed them. Samples in a
 // busy span restart the block and discard the next one, and a block with 8 loud samples is never used.
@@ -362,6 +418,7 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
   int settle = 1;
   bool settled = false, reload = false;
   cplx reload_value = 0.0;
+  ModelFreshReload fresh(lag, config);
   const int last = std::min(trigger + ModelTakeDelay, int(input.size()) - 1);
   for (int i = 0; i <= last; ++i) {
     const int64_t x_re = std::llround(input[i].real()), x_im = std::llround(input[i].imag());
@@ -372,6 +429,7 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
     if (is_busy) {
       reload = busy[span].reload;
       reload_value = busy[span].dc;
+      fresh.busy();
     }
 
     // Blocker output before its update, for the loud test
@@ -387,8 +445,9 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
         d += ((x << 16) - d) >> shift;
     };
     if (!is_busy && reload) {
-      blocker_re = std::llround(reload_value.real()) << 16;
-      blocker_im = std::llround(reload_value.imag()) << 16;
+      const cplx value = fresh.reload(reload_value);
+      blocker_re = std::llround(value.real()) << 16;
+      blocker_im = std::llround(value.imag()) << 16;
       reload = false;
     } else {
       update(x_re, y_re, blocker_re);
@@ -407,7 +466,8 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
       continue;
     }
 
-    // Quiet sample into the block, and the age of the newest snapshot
+    // Quiet sample into the fresh mean and the block, and the age of the newest snapshot
+    fresh.quiet_sample(cplx(double(x_re), double(x_im)));
     sum_re = count ? sum_re + x_re : x_re;
     sum_im = count ? sum_im + x_im : x_im;
     if (count == 0) louds = 0;
@@ -484,6 +544,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     bool reload = false;
     int guard_last = -1;
     size_t span = 0;
+    ModelFreshReload fresh(lag, config);
     for (int i = 0; i < length; ++i) {
       r[i] = input[i] - dc;
 
@@ -495,14 +556,17 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
         reload = spans[span].reload;
         reload_value = spans[span].dc;
         guard_last = spans[span].last + ModelDcBlock;
+        fresh.busy();
       }
 
       // Reload after a span, loud step in a span and its guard, running mean from the first sample
       if (!is_busy && reload) {
-        dc = reload_value;
+        dc = fresh.reload(reload_value);
+        fresh.quiet_sample(input[i]);
         reload = false;
         continue;
       }
+      if (!is_busy) fresh.quiet_sample(input[i]);
       const bool settled = i + 1 >= (1 << config.dc_shift);
       const double weight = std::ldexp(1.0, -(settled ? config.dc_shift : model_settle_shift(i + 1)));
       auto update = [&](double y) {
