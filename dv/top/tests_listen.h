@@ -1,11 +1,12 @@
 // Runs on changes while the receivers listen
 
 // DC step while the receivers listen, then a packet, N = 256, L = W = 32, DC_SHIFT 6
-// The step is 16 and -12 times 2^QUANT_SHIFT. After it the blocker may cause a few detections while it follows,
-// then the receiver must stay quiet, renew its packet DC estimate and receive the packet at its own carrier.
+// The step is 16 and -12 times 2^QUANT_SHIFT. After it the blocker may cause up to two detections, one on the
+// decaying offset and one on the reload, then the receiver must stay quiet, renew its packet DC estimate and
+// receive the packet at its own carrier.
 int test_dc_step_listen(uint64_t seed) {
   constexpr int Lag = 32, Window = 32, StepAt = 3000, PacketAt = 15000, Length = 4;
-  constexpr int FollowSamples = 2048, MaxFollowDetections = 3;
+  constexpr int FollowSamples = 2048, MaxFollowDetections = 2;
   const int shifts[NumRx] = {5, 7, 5, 7};
   const double noise_after_shift[NumRx] = {1.2, 1.5, 1.9, 1.1};
   const double carriers[NumRx] = {30000.0, -25000.0, 15000.0, -36000.0};
@@ -97,6 +98,10 @@ int test_dc_step_listen(uint64_t seed) {
     ModelConfig ideal_config = config;
     ideal_config.packet_dc = false;
     const ModelPacket ideal = model_receive(clean, from, Length, a.air, ideal_config);
+    const ModelPacket from_start = model_receive(a.fed, 0, Length, a.air, config);
+    std::printf("rx%d: the model takes %zu detections without a packet, at", r, from_start.attempts.size());
+    for (const ModelAttempt& attempt : from_start.attempts) std::printf(" %+d", attempt.trigger - StepAt);
+    std::printf(" samples from the step\n");
     const Record& record = a.scoreboard.results[0].record;
     const double rtl_snr = snr_db(a.scoreboard.results[0].tones, a.packets[0].data);
     const double model_snr = model.found ? snr_db(model.tones, a.packets[0].data) : -99.0;
