@@ -345,17 +345,19 @@ inline int model_settle_shift(int settle) { return std::ilogb(double(settle)); }
 
 // Fresh reload of the blocker after a DC change
 // Every reload opens a window of min(2D, 512) quiet samples. While it is open, the mean of the first
-// M = 2^floor(log2 L) quiet samples after the last busy sample is stored, and a take made while the window is open
-// with that mean stored reloads it in place of the block mean. Every reload discards the fresh mean.
+// M = 2^floor(log2 L) quiet samples after the last busy sample is stored unless the sums of its two halves differ
+// by 2^QUANT_SHIFT M or more in a part, and a take made while the window is open with that mean stored reloads it
+// in place of the block mean. Every reload discards the fresh mean.
 struct ModelFreshReload {
   int mean_length = 32;
   int window = ModelDcBlock;
+  double halves_limit = 0.0;
   int quiet = 0;
   bool open = false;
   bool stored = false;
   bool use_fresh = false;
   bool in_span = false;
-  double sum_re = 0.0, sum_im = 0.0;
+  cplx first_half = 0.0, second_half = 0.0;
   cplx fresh = 0.0;
 
   ModelFreshReload(int lag, const ModelConfig& config) {
@@ -363,6 +365,7 @@ struct ModelFreshReload {
     mean_length = 1 << model_settle_shift(period);
     const int trust_age = period + std::clamp(config.window, 1, 128) + std::max(config.hold, 1) + 1;
     window = std::min(2 * trust_age, ModelDcBlock);
+    halves_limit = std::ldexp(double(mean_length), config.dc_loud_shift);
   }
 
   // Decide at the first busy sample of a span, which holds the take
@@ -375,15 +378,18 @@ struct ModelFreshReload {
   // Count a quiet raw sample into the fresh mean and the window
   void quiet_sample(const cplx& x) {
     in_span = false;
-    if (quiet == 0) sum_re = sum_im = 0.0;
+    if (quiet == 0) first_half = second_half = 0.0;
     ++quiet;
-    if (quiet <= mean_length) {
-      sum_re += x.real();
-      sum_im += x.imag();
-    }
-    if (open && quiet == mean_length) {
+    if (quiet <= mean_length / 2)
+      first_half += x;
+    else if (quiet <= mean_length)
+      second_half += x;
+    const cplx difference = first_half - second_half;
+    const bool agree = std::abs(difference.real()) < halves_limit && std::abs(difference.imag()) < halves_limit;
+    if (open && quiet == mean_length && agree) {
+      const cplx sum = first_half + second_half;
       const double half = mean_length / 2;
-      fresh = cplx(std::floor((sum_re + half) / mean_length), std::floor((sum_im + half) / mean_length));
+      fresh = cplx(std::floor((sum.real() + half) / mean_length), std::floor((sum.imag() + half) / mean_length));
       stored = true;
     }
     if (open && quiet >= window) open = false;
