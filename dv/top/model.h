@@ -17,6 +17,7 @@ struct ModelConfig {
   bool packet_dc = true;  // remove the packet DC estimate, or leave the input as it is
   bool dc_gain = true;    // AGC_CFG.DC_GAIN, scale the estimate with the accepted gain steps
   std::vector<std::pair<int, int>> gain_steps;  // accepted gain steps: first sample at the new gain, dB
+  std::vector<std::pair<int, int>> header_waits;  // first and last input sample of each wait for a header result
   double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
   double edge_fraction = 0.5;
@@ -405,6 +406,25 @@ struct ModelFreshReload {
   }
 };
 
+// DC that the ingress removes at sample i for a packet estimate c, scaled by the accepted steps with DC_GAIN
+inline cplx model_removed_dc(const ModelConfig& config, const cplx& c, int i) {
+  if (!config.dc_gain) return c;
+  int sum = 0;
+  for (const std::pair<int, int>& step : config.gain_steps)
+    if (step.first <= i) sum += step.second;
+  if (sum == 0) return c;
+  const double gain = std::round(65536.0 * std::pow(10.0, sum / 20.0));
+  auto part = [gain](double v) { return std::clamp(std::floor((v * gain + 32768.0) / 65536.0), -32768.0, 32767.0); };
+  return cplx(part(c.real()), part(c.imag()));
+}
+
+// Whether the front packet waits for its header result at sample i, which holds the blocker at the removed DC
+inline bool model_in_header_wait(const ModelConfig& config, int i) {
+  for (const std::pair<int, int>& wait : config.header_waits)
+    if (i >= wait.first && i <= wait.second) return true;
+  return false;
+}
+
 // Packet DC estimate handed over at the take after a trigger on sample trigger
 // Block means of quiet input become trusted once L + W + K + 1 quiet samples have followed them. Samples in a
 // busy span restart the block and discard the next one, and a block with 8 loud samples is never used.
@@ -450,7 +470,11 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
       else
         d += ((x << 16) - d) >> shift;
     };
-    if (!is_busy && reload) {
+    if (is_busy && model_in_header_wait(config, i)) {
+      const cplx held = model_removed_dc(config, reload_value, i);
+      blocker_re = std::llround(held.real()) << 16;
+      blocker_im = std::llround(held.imag()) << 16;
+    } else if (!is_busy && reload) {
       const cplx value = fresh.reload(reload_value);
       blocker_re = std::llround(value.real()) << 16;
       blocker_im = std::llround(value.imag()) << 16;
@@ -565,7 +589,12 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
         fresh.busy();
       }
 
-      // Reload after a span, loud step in a span and its guard, running mean from the first sample
+      // Hold in a header wait, reload after a span, loud step in a span and its guard, running mean from the
+      // first sample
+      if (is_busy && model_in_header_wait(config, i)) {
+        dc = model_removed_dc(config, reload_value, i);
+        continue;
+      }
       if (!is_busy && reload) {
         dc = fresh.reload(reload_value);
         fresh.quiet_sample(input[i]);
@@ -612,6 +641,13 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   std::vector<ModelSpan> busy;
 
   // Record the take before the newest busy span, and remove DC again with it
+  // Keep the front end open through a header wait that starts in the newest span, up to the next take
+  auto open_span = [&](int first, int last) {
+    if (!busy.empty() && busy.back().last >= first) busy.back().last = first - 1;
+    for (const std::pair<int, int>& wait : config.header_waits)
+      if (wait.first <= last + 1 && wait.second > last) last = wait.second;
+    busy.push_back({first, last});
+  };
   auto follow = [&](int trigger) {
     bool from_block = false;
     const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config, &from_block) : 0.0;
@@ -629,7 +665,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (outcome == ModelStreamEnd) break;
     const int last = outcome == ModelWindow ? earlier.window_start + 2 * n + symbols * air.symbol_length() - 1
                                             : earlier.ended;
-    busy.push_back({earlier.trigger + ModelTakeDelay + 1, last});
+    open_span(earlier.trigger + ModelTakeDelay + 1, last);
     follow(earlier.trigger);
     search = last + 1;
   }
@@ -647,7 +683,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (outcome == ModelNotConfirmed) ++packet.unconfirmed;
     else ++packet.no_lts;
     packet.attempts.push_back({packet.trigger, packet.ended, outcome == ModelNoLts, packet.sp_best_rho2});
-    busy.push_back({packet.trigger + ModelTakeDelay + 1, packet.ended});
+    open_span(packet.trigger + ModelTakeDelay + 1, packet.ended);
     follow(packet.trigger);
     search = packet.ended + 1;
   }
