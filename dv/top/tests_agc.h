@@ -187,15 +187,25 @@ int test_agc_held_wait(uint64_t seed) {
     std::printf("rx%d: B taken while A waits in %d of %d pairs\n", r, waiting_pairs, Pairs);
     if (2 * waiting_pairs < Pairs) bench.fail(where + "B is taken while A waits in fewer than half of the pairs");
 
-    // Both packets of every pair against the model on the same samples
+    // Both packets of every pair against the model on the same samples, with A's header waits from its last
+    // window to its result
+    ModelConfig config = with_thresholds(model_config(a), thresholds[r]);
+    for (int k = 0; k < Pairs; ++k) {
+      const size_t ja = 2 * k;
+      const ModelPacket model_a = model_receive(a.fed, std::max(0, int(a.starts[ja]) - 200), LengthA, a.air, config);
+      if (!model_a.found || ja >= result_cycle[r].size()) continue;
+      const int first = model_a.window_start + 2 * a.air.n + LengthA * a.air.symbol_length();
+      config.header_waits.push_back({first, int(samples_before(a, result_cycle[r][ja])) - 1});
+    }
     for (size_t j = 0; j < a.packets.size(); ++j) {
       const ModelPacket model =
-          model_receive(a.fed, std::max(0, int(a.starts[j]) - 200), a.lengths[j], a.air,
-                        with_thresholds(model_config(a), thresholds[r]));
+          model_receive(a.fed, std::max(0, int(a.starts[j]) - 200), a.lengths[j], a.air, config);
       const double rtl_snr = snr_db(a.scoreboard.results[j].tones, a.packets[j].data);
       const double model_snr = model.found ? snr_db(model.tones, a.packets[j].data) : -99.0;
-      std::printf("rx%d pair %zu %c: SNR RTL %.2f dB, model %.2f dB (loss %+.2f dB)\n", r, j / 2, j % 2 ? 'B' : 'A',
-                  rtl_snr, model_snr, model_snr - rtl_snr);
+      std::printf("rx%d pair %zu %c: model trigger %+d samples from the packet, SNR RTL %.2f dB, model %.2f dB (loss "
+                  "%+.2f dB)\n",
+                  r, j / 2, j % 2 ? 'B' : 'A', model.trigger - int(a.starts[j]), rtl_snr, model_snr,
+                  model_snr - rtl_snr);
       if (!model.found)
         bench.fail(where + "packet " + std::to_string(j) + ": the model finds no packet");
       else if (rtl_snr < model_snr - 0.5)
