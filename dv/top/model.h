@@ -17,7 +17,6 @@ struct ModelConfig {
   bool packet_dc = true;  // remove the packet DC estimate, or leave the input as it is
   bool dc_gain = true;    // AGC_CFG.DC_GAIN, scale the estimate with the accepted gain steps
   std::vector<std::pair<int, int>> gain_steps;  // accepted gain steps: first sample at the new gain, dB
-  std::vector<std::pair<int, int>> header_waits;  // first and last input sample of each wait for a header result
   double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
   double edge_fraction = 0.5;
@@ -34,6 +33,7 @@ struct ModelConfig {
   double timing_kp = 0.0, timing_ki = 0.0;
   double w3_center = 1.0, w3_side = 0.0;
   double w5_center = 1.0, w5_inner = 0.0, w5_outer = 0.0;
+  std::vector<std::pair<int, int>> header_waits;  // first and last input sample of each wait for a header result
 };
 
 // Fixed quantities of the fine-timing search
