@@ -1229,12 +1229,12 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_gls.h"
 #include "tests_perf.h"
 #include "tests_dc.h"
-#include "tests_abort.h"
 #include "tests_agc.h"
 #include "tests_scale.h"
 #include "tests_listen.h"
 #include "tests_acq.h"
 #include "tests_cov.h"
+#include "tests_abort.h"
 
 }  // namespace
 
@@ -1264,7 +1264,6 @@ int main(int argc, char** argv) {
   if (test == "mode_change_isolation") return test_mode_change_isolation(seed);
   if (test == "abort_records") return test_abort_records(seed);
   if (test == "abort_records_stalled") return test_abort_records_stalled(seed);
-  if (test == "abort_sweep") return test_abort_sweep(seed);
   if (test == "saturation") return test_saturation(seed);
   if (test == "full_scale") return test_full_scale(seed);
   if (test == "soft_reset_isolation") return test_soft_reset_isolation(seed);
@@ -1307,6 +1306,7 @@ int main(int argc, char** argv) {
   if (test == "acq_cp4_256_30db") return test_acq_spread(seed, 256, 64, 30.0, 6, 6);
   if (test == "acq_overrun_128_0db") return test_acq_overrun(seed);
   if (test == "acq_false_crossing_128") return test_acq_false_crossing(seed);
+  if (test == "abort_sweep") return test_abort_sweep(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }
