@@ -33,6 +33,7 @@ struct ModelConfig {
   double timing_kp = 0.0, timing_ki = 0.0;
   double w3_center = 1.0, w3_side = 0.0;
   double w5_center = 1.0, w5_inner = 0.0, w5_outer = 0.0;
+  std::vector<std::pair<int, int>> header_waits;  // first and last input sample of each wait for a header result
 };
 
 // Fixed quantities of the fine-timing search
@@ -343,6 +344,87 @@ struct ModelSpan {
 // Shift of the blocker's running-mean start for settle count c, floor(log2(c))
 inline int model_settle_shift(int settle) { return std::ilogb(double(settle)); }
 
+// Fresh reload of the blocker after a DC change
+// Every reload opens a window of min(2D, 512) quiet samples. While it is open, the mean of the first
+// M = 2^floor(log2 L) quiet samples after the last busy sample is stored unless the sums of its two halves differ
+// by 2^QUANT_SHIFT M or more in a part, and a take made while the window is open with that mean stored reloads it
+// in place of the block mean. Every reload discards the fresh mean.
+struct ModelFreshReload {
+  int mean_length = 32;
+  int window = ModelDcBlock;
+  double halves_limit = 0.0;
+  int quiet = 0;
+  bool open = false;
+  bool stored = false;
+  bool use_fresh = false;
+  bool in_span = false;
+  cplx first_half = 0.0, second_half = 0.0;
+  cplx fresh = 0.0;
+
+  ModelFreshReload(int lag, const ModelConfig& config) {
+    const int period = std::clamp(lag, 16, 128);
+    mean_length = 1 << model_settle_shift(period);
+    const int trust_age = period + std::clamp(config.window, 1, 128) + std::max(config.hold, 1) + 1;
+    window = std::min(2 * trust_age, ModelDcBlock);
+    halves_limit = std::ldexp(double(mean_length), config.dc_loud_shift);
+  }
+
+  // Decide at the first busy sample of a span, which holds the take
+  void busy() {
+    if (!in_span) use_fresh = open && stored;
+    in_span = true;
+    quiet = 0;
+  }
+
+  // Count a quiet raw sample into the fresh mean and the window
+  void quiet_sample(const cplx& x) {
+    in_span = false;
+    if (quiet == 0) first_half = second_half = 0.0;
+    ++quiet;
+    if (quiet <= mean_length / 2)
+      first_half += x;
+    else if (quiet <= mean_length)
+      second_half += x;
+    const cplx difference = first_half - second_half;
+    const bool agree = std::abs(difference.real()) < halves_limit && std::abs(difference.imag()) < halves_limit;
+    if (open && quiet == mean_length && agree) {
+      const cplx sum = first_half + second_half;
+      const double half = mean_length / 2;
+      fresh = cplx(std::floor((sum.real() + half) / mean_length), std::floor((sum.imag() + half) / mean_length));
+      stored = true;
+    }
+    if (open && quiet >= window) open = false;
+  }
+
+  // Value a reload loads in place of the block mean handed over at the take
+  cplx reload(const cplx& block) {
+    const cplx value = use_fresh ? fresh : block;
+    open = true;
+    stored = false;
+    use_fresh = false;
+    return value;
+  }
+};
+
+// DC that the ingress removes at sample i for a packet estimate c, scaled by the accepted steps with DC_GAIN
+inline cplx model_removed_dc(const ModelConfig& config, const cplx& c, int i) {
+  if (!config.dc_gain) return c;
+  int sum = 0;
+  for (const std::pair<int, int>& step : config.gain_steps)
+    if (step.first <= i) sum += step.second;
+  if (sum == 0) return c;
+  const double gain = std::round(65536.0 * std::pow(10.0, sum / 20.0));
+  auto part = [gain](double v) { return std::clamp(std::floor((v * gain + 32768.0) / 65536.0), -32768.0, 32767.0); };
+  return cplx(part(c.real()), part(c.imag()));
+}
+
+// Whether the front packet waits for its header result at sample i, which holds the blocker at the removed DC
+inline bool model_in_header_wait(const ModelConfig& config, int i) {
+  for (const std::pair<int, int>& wait : config.header_waits)
+    if (i >= wait.first && i <= wait.second) return true;
+  return false;
+}
+
 // Packet DC estimate handed over at the take after a trigger on sample trigger
 // Block means of quiet input become trusted once L + W + K + 1 quiet samples have followed them. Samples in a
 // busy span restart the block and discard the next one, and a block with 8 loud samples is never used.
@@ -362,6 +444,7 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
   int settle = 1;
   bool settled = false, reload = false;
   cplx reload_value = 0.0;
+  ModelFreshReload fresh(lag, config);
   const int last = std::min(trigger + ModelTakeDelay, int(input.size()) - 1);
   for (int i = 0; i <= last; ++i) {
     const int64_t x_re = std::llround(input[i].real()), x_im = std::llround(input[i].imag());
@@ -372,6 +455,7 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
     if (is_busy) {
       reload = busy[span].reload;
       reload_value = busy[span].dc;
+      fresh.busy();
     }
 
     // Blocker output before its update, for the loud test
@@ -386,9 +470,14 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
       else
         d += ((x << 16) - d) >> shift;
     };
-    if (!is_busy && reload) {
-      blocker_re = std::llround(reload_value.real()) << 16;
-      blocker_im = std::llround(reload_value.imag()) << 16;
+    if (is_busy && model_in_header_wait(config, i)) {
+      const cplx held = model_removed_dc(config, reload_value, i);
+      blocker_re = std::llround(held.real()) << 16;
+      blocker_im = std::llround(held.imag()) << 16;
+    } else if (!is_busy && reload) {
+      const cplx value = fresh.reload(reload_value);
+      blocker_re = std::llround(value.real()) << 16;
+      blocker_im = std::llround(value.imag()) << 16;
       reload = false;
     } else {
       update(x_re, y_re, blocker_re);
@@ -407,7 +496,8 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
       continue;
     }
 
-    // Quiet sample into the block, and the age of the newest snapshot
+    // Quiet sample into the fresh mean and the block, and the age of the newest snapshot
+    fresh.quiet_sample(cplx(double(x_re), double(x_im)));
     sum_re = count ? sum_re + x_re : x_re;
     sum_im = count ? sum_im + x_im : x_im;
     if (count == 0) louds = 0;
@@ -484,6 +574,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     bool reload = false;
     int guard_last = -1;
     size_t span = 0;
+    ModelFreshReload fresh(lag, config);
     for (int i = 0; i < length; ++i) {
       r[i] = input[i] - dc;
 
@@ -495,14 +586,22 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
         reload = spans[span].reload;
         reload_value = spans[span].dc;
         guard_last = spans[span].last + ModelDcBlock;
+        fresh.busy();
       }
 
-      // Reload after a span, loud step in a span and its guard, running mean from the first sample
+      // Hold in a header wait, reload after a span, loud step in a span and its guard, running mean from the
+      // first sample
+      if (is_busy && model_in_header_wait(config, i)) {
+        dc = model_removed_dc(config, reload_value, i);
+        continue;
+      }
       if (!is_busy && reload) {
-        dc = reload_value;
+        dc = fresh.reload(reload_value);
+        fresh.quiet_sample(input[i]);
         reload = false;
         continue;
       }
+      if (!is_busy) fresh.quiet_sample(input[i]);
       const bool settled = i + 1 >= (1 << config.dc_shift);
       const double weight = std::ldexp(1.0, -(settled ? config.dc_shift : model_settle_shift(i + 1)));
       auto update = [&](double y) {
@@ -542,6 +641,13 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   std::vector<ModelSpan> busy;
 
   // Record the take before the newest busy span, and remove DC again with it
+  // Keep the front end open through a header wait that starts in the newest span, up to the next take
+  auto open_span = [&](int first, int last) {
+    if (!busy.empty() && busy.back().last >= first) busy.back().last = first - 1;
+    for (const std::pair<int, int>& wait : config.header_waits)
+      if (wait.first <= last + 1 && wait.second > last) last = wait.second;
+    busy.push_back({first, last});
+  };
   auto follow = [&](int trigger) {
     bool from_block = false;
     const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config, &from_block) : 0.0;
@@ -559,7 +665,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (outcome == ModelStreamEnd) break;
     const int last = outcome == ModelWindow ? earlier.window_start + 2 * n + symbols * air.symbol_length() - 1
                                             : earlier.ended;
-    busy.push_back({earlier.trigger + ModelTakeDelay + 1, last});
+    open_span(earlier.trigger + ModelTakeDelay + 1, last);
     follow(earlier.trigger);
     search = last + 1;
   }
@@ -577,7 +683,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (outcome == ModelNotConfirmed) ++packet.unconfirmed;
     else ++packet.no_lts;
     packet.attempts.push_back({packet.trigger, packet.ended, outcome == ModelNoLts, packet.sp_best_rho2});
-    busy.push_back({packet.trigger + ModelTakeDelay + 1, packet.ended});
+    open_span(packet.trigger + ModelTakeDelay + 1, packet.ended);
     follow(packet.trigger);
     search = packet.ended + 1;
   }
