@@ -253,16 +253,16 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
    * - 1
      - NOT_CONFIRMED
      - No short-preamble correlation peak within FT_CFG.CONFIRM_PERIODS periods of L samples after the 16
-       samples that follow the trigger. Samples whose correlation is not tested because of a gain step (see Gain
-       steps) are not counted
+       samples that follow the trigger. Samples whose correlation is hidden by a gain step (see Gain steps) are not
+       counted
    * - 2
      - NO_LTS
      - No long-training peak within FT_TIMING.SEARCH_TIMEOUT samples after the last short-preamble peak, or
-       before the long-training position reaches L + N − 8 samples after the start of that peak's period. With
-       FT_SPAN.TRACK set, short-preamble peaks are taken only within SEARCH_TIMEOUT samples after the confirming
-       peak, so NO_LTS comes at most SEARCH_TIMEOUT − 1 + min(SEARCH_TIMEOUT, L + N − 8 + M\ :sub:`lts` − M\
-       :sub:`sp`) samples after it. Never
-       within L samples after a short-preamble correlation that was not tested because of a gain step
+       before the long-training position reaches L + N − 8 samples after the start of that peak's period. Never
+       within 2L + 2 samples after a correlation hidden by a gain step. With FT_SPAN.TRACK set, also never while
+       the input is still periodic (the chain of short-preamble peaks is open), and never later than
+       SEARCH_TIMEOUT − 1 + min(SEARCH_TIMEOUT, L + N − 8 + M\ :sub:`lts` − M\ :sub:`sp`) samples after the
+       confirming peak
    * - 3
      - PREEMPTED
      - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
@@ -313,7 +313,11 @@ Fine timing does not test a correlation that holds a sample from a step's reques
 time. Short-preamble results that end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the settle time, and
 LTS results up to M\ :sub:`lts` + W − 2, are therefore not tested. Such a correlation is dominated by the samples
 on the louder side of the step and can cross its threshold off the period. The chain of short-preamble peaks
-bridges the untested results, so a step neither confirms a detection nor moves its period.
+bridges the untested results, so a step neither confirms a detection nor moves its period. An untested
+short-preamble correlation is *hidden*, and left out of the counts of NOT_CONFIRMED and of a preemption
+candidate, only while the step has been busy for fewer than AGC_TIME.SETTLE + M\ :sub:`sp` + W\ :sub:`sp` − 1
+samples. A front end that withholds ``gain_ready`` therefore delays an abort by at most AGC_CFG.STEP_LIMIT ×
+(AGC_TIME.SETTLE + 2(M\ :sub:`sp` + W\ :sub:`sp` − 1) − 1) samples.
 
 DC offset
 ---------
@@ -467,8 +471,9 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        FT_SPAN.LTS_SPAN is 0 and min(63, W − 1 + HISTORY_DEPTH) otherwise, and G is the guard
    * - Fine-timing search timeout
      - With FT_SPAN.TRACK set, FT_TIMING.SEARCH_TIMEOUT must be at least the length of the short preamble, so
-       that the chain of short-preamble peaks ends with the preamble and not before it. The reset value 1,024
-       covers 16 periods of 64
+       that the chain of short-preamble peaks can last as long as the preamble. The reset value 1,024 covers 16
+       periods of 64. The chain ends earlier, with the preamble, when the detector's lag-L metric stays below
+       DET_THRESH.REARM_THRESHOLD for ⌈W/2⌉ samples, W being DET_CFG.WINDOW
    * - Fine-timing guard
      - G ≥ 11 + D' + TIMING_ADVANCE + M\ :sub:`sp` + W\ :sub:`sp` − 1 − L − 1, so that the last coarse refresh
        is in place before the LTS1 window. W\ :sub:`sp` is 2\ :sup:`SP_SPAN`. A packet stays receivable after
@@ -492,11 +497,12 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        keep the deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8
        the LTS threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780, 0x067A and 0x05C0 at W =
        8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at
-       N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63. Use these settings on
-       every channel, AWGN included. The detection target at 3 dB on AWGN is checked with them by the
-       top-level runs ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128) of
-       ``make test-top``. With L = 32 a false alarm of the detector is nearly always confirmed (see the Fine
-       timing document, section Limitations)
+       N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63. Use these settings with L = 16
+       to 64 on every channel, AWGN included. The chain of peaks then ends with the detector's periodicity, not
+       with the level of the short-preamble span. The detection target at 3 dB on AWGN is checked with them by the top-level runs
+       ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128) of ``make test-top``.
+       With L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing document, section
+       Limitations)
    * - Level after the trigger
      - Fine timing fixes its scale from the 16 samples that follow the trigger. A later rise of the input level
        by more than about 21 dB clips the correlator input

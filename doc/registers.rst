@@ -531,7 +531,7 @@ holding a signal and does not trust it.
      - Samples after the last short-preamble peak within which an LTS peak must be found. The search also
        ends when the LTS position passes L + N − 8 samples after the start of that peak's period. With
        FT_SPAN.TRACK set, short-preamble peaks are also taken only within this many samples after the confirming
-       peak
+       peak, and NO_LTS waits until the chain of peaks has ended
 
 .. list-table:: FT_SPAN (0x04C)
    :header-rows: 1
@@ -554,9 +554,8 @@ holding a signal and does not trust it.
      - TRACK
      - 0
      - Preamble tracking for dispersive channels: a later short-preamble peak is measured against the largest
-       accepted level and the noise floor of the test, at most one peak may be missed, quiet is counted from
-       the last short-preamble result at the preamble's level near the period, and the window is released at
-       its deadline
+       accepted level, the chain of peaks lasts while the detector finds the input periodic and each peak
+       needs the detector's periodic flag, and the window is released at its deadline
 
 With the reset value the search works exactly as the other fine-timing fields describe. With a span above one,
 LTS_THRESHOLD and SP_THRESHOLD give the mean ρ² over the span. The Fine timing document (section Spans and

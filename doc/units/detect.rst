@@ -101,6 +101,12 @@ with i ≥ L + W − 1:
 A sample with i < L + W − 1 clears the counter and the trigger. ``seq_det_take`` disarms the detector and clears
 the counter and the trigger, so a trigger that is not taken leaves the detector armed.
 
+**Period flags.** For every sample the detector also drives ``det_ft_flags`` with a one-cycle
+``det_ft_flags_valid``, in the cycle of that sample's trigger decision and whether armed or not. The flags are
+*full* (i ≥ L + W − 1), *periodic* (the sample is above) and *aperiodic* (it is below). Fine timing uses them to
+find the end of the preamble (see the Fine timing document, section Spans and preamble tracking). They add no
+flop that runs while the receiver listens.
+
 **Clear.** ``seq_det_clear`` (enable, soft reset, commit and the end of a gain restore) zeroes P, E, the sample
 count i and the counter, arms the detector and lowers the trigger. Every sample in flight is dropped, so the first
 sample strobed after the clear cycle is i = 0 and no trigger can occur before sample L + W − 1 + K − 1 of the new
@@ -221,6 +227,8 @@ All times count from the cycle in which ``ing_det_sample_valid`` is high for sam
      - from n + 7
    * - Trigger decision for sample n
      - n + 16
+   * - ``det_ft_flags_valid`` for sample n
+     - n + 16
    * - ``det_seq_trigger`` reflects sample n
      - from n + 17
    * - ``det_x_coarse_valid`` after a launch in cycle c
@@ -271,6 +279,9 @@ Ports
    * - ``det_x_coarse_valid``, ``det_x_coarse_freq``
      - out
      - Coarse frequency word and its strobe
+   * - ``det_ft_flags_valid``, ``det_ft_flags``
+     - out
+     - Full, periodic and aperiodic flags of one sample and their strobe (see Period flags)
 
 Flops and listen power
 ----------------------

@@ -311,16 +311,22 @@ control). Each raw sample carries this flag through the raw FIFO to its own resu
 :sub:`sp` + W\ :sub:`sp` − 1 and K\ :sub:`lts` = M\ :sub:`lts` + W − 1, the short-preamble and candidate tests
 of result k are made only when none of the samples k − K\ :sub:`sp` + 1 to k is unsettled, and the LTS test only
 when none of k − K\ :sub:`lts` + 1 to k is. A result that is not tested is never above. Its values still enter the
-span sums and the edge history.
+span sums and the edge history. Samples before ``seq_ft_start`` count as settled.
 
 A window across a step is dominated by the samples on its louder side, so it behaves like a short correlation
 that is normalized as a full one. At an alignment off the period such a window can cross the threshold, which is
 why it is not tested.
 
+A result whose short-preamble test is not made is *hidden* when the busy stretch of its newest unsettled sample
+had lasted fewer than U = AGC_TIME.SETTLE + K\ :sub:`sp` samples at that sample. Hidden results do not count
+towards the confirmation and candidate counts, and they hold NO_LTS and the LTS search as described below. A
+step that the front end accepts late is therefore still not tested, but the counts run on after U samples, and
+one busy stretch hides at most U + K\ :sub:`sp` − 1 results.
+
 **Confirmation.** The first short-preamble result that is above T\ :sub:`sp` confirms the trigger.
 ``ft_seq_confirm`` and ``ft_x_sp_peak`` pulse one cycle after that result, and its sample becomes the end e\
-:sub:`1` of the first peak. If CONFIRM_PERIODS × L line results whose short-preamble test is made pass without
-one, ``ft_seq_abort`` pulses with ``CauseNotConfirmed``. Results that are not tested do not count.
+:sub:`1` of the first peak. If CONFIRM_PERIODS × L line results that are not hidden pass without one,
+``ft_seq_abort`` pulses with ``CauseNotConfirmed``.
 
 **Later peaks.** After the confirmation, a result at sample k with r = k − e\ :sub:`last` is accepted as a
 short-preamble peak when all of these hold:
@@ -344,7 +350,7 @@ e\ :sub:`last` − M\ :sub:`sp` + 1, the start of the last accepted peak's perio
 
    L \le n - n_{last} < L + N - 8
 
-The unit keeps the largest eligible result above T\ :sub:`lts`. Once H = 16 results have passed without a
+and it comes at least 2L + 2 results after the last hidden result. The unit keeps the largest eligible result above T\ :sub:`lts`. Once H = 16 results have passed without a
 larger one it is kept as the LTS peak at position n\ :sub:`p`, and the leading edge and the window start are
 computed at once. After that, only an eligible result with \|c\|\ :sup:`2` more than 2.25 times the kept one
 (1.5 times in magnitude) replaces it. The LTS2 head lies at least G + N + L positions after n\ :sub:`last`, so it
@@ -380,11 +386,11 @@ once r ≥ ⌊5L/4⌋. A replacing LTS result or a new short-preamble peak befor
 LTS, so a window that starts up to the guard length before the first path still holds a clean copy of the
 symbol.
 
-**NO_LTS.** While no LTS result is held, ``ft_seq_abort`` pulses with ``CauseNoLts`` at the result for which r
-reaches SEARCH_TIMEOUT or n − n\ :sub:`last` reaches L + N − 8, whichever comes first. It is not taken at a result
-that comes less than L results after the last result whose short-preamble test was not made. It then pulses at
-the first result after that for which the condition still holds, so that peaks hidden by a gain step cannot end
-the search inside the preamble.
+**NO_LTS.** While no LTS result is held, ``ft_seq_abort`` pulses with ``CauseNoLts`` at the first result for
+which r ≥ SEARCH_TIMEOUT or n − n\ :sub:`last` ≥ L + N − 8, and which comes at least 2L + 2 results after the last
+hidden result. A step that hides peaks of the preamble therefore neither ends the search inside the preamble nor
+lets the LTS test run on it. With TRACK, NO_LTS also waits until the chain of peaks has ended (see Preamble
+tracking).
 
 Spans and preamble tracking
 ---------------------------
@@ -448,65 +454,55 @@ The window then starts at s = n\ :sub:`p` − k − TIMING_ADVANCE as above. Bec
 span reaches its own limit, k is at least the distance from n\ :sub:`p` back to it, and a weaker first path up
 to D' positions before n\ :sub:`p` is found even when a later path is stronger. The NO_LTS rule is unchanged.
 
-A kept span is replaced only by an eligible result with a larger S\ :sub:`lts`, and only once a single LTS result
-after the kept result, up to and including the replacing one, is more than 2.25 times the strongest single
-result of the kept span:
+A kept span is still replaced by an eligible result with a larger S\ :sub:`lts`, and the edge search and window
+start are computed again for the new one. A span kept on noise in the guard is then corrected by the LTS1 span.
+Once the window has been released the search is over and nothing replaces it.
 
-.. math::
+**Preamble tracking.** With TRACK set the chain of later peaks ends with the preamble, and the detector tells
+where that is. A channel keeps a periodic input periodic after its own memory, so the detector's lag-L metric
+(see the Detector document) stays high through the preamble on every channel and falls once the window of its
+products leaves it, whatever the level of the fine-timing results. The detector hands two flags per raw sample,
+*periodic* (the metric is at or above DET_THRESH.THRESHOLD, the trigger test) and *aperiodic* (it is below
+DET_THRESH.REARM_THRESHOLD, the re-arm test), and each travels with its raw sample to that sample's result. The
+flags of a result are *known* when the detector's sums held at least L + W\ :sub:`det` − 1 samples and none of the
+samples k − L − W\ :sub:`det` + 2 to k is unsettled, W\ :sub:`det` being DET_CFG.WINDOW.
 
-   4\,|c_{lts}(j)|^2 > 9\,t\left(|c|^2_{max}\right) \quad \text{for some position } n_p < j \le n
+The chain is *open* from the confirmation until the first result at which either holds:
 
-where the right-hand side is the value that the edge search takes for its limit. This is the single-result
-rule applied to the strongest path. A span kept on noise before LTS1 is replaced by the LTS1 span, whose
-strongest path normally lies well above the largest noise result, while a span of noise or LTS content after
-the first path does not move a kept window later.
+* the last ⌈W\ :sub:`det`/2⌉ results with known flags were all aperiodic (results with unknown flags neither
+  count nor break the run),
+* SEARCH_TIMEOUT results have passed since the confirming result e\ :sub:`1`, every result counted.
 
-**Preamble tracking.** With TRACK set the chain of later peaks follows the level of the preamble, which the
-channel does not change within a packet, and ends with it. The noise floor of a short-preamble result is
-
-.. math::
-
-   F_n = \mathrm{round}\left(65536 \cdot \frac{1 + 3.5/\sqrt{W_{sp}}}{M_{sp}}\right), \qquad
-   v_n = \mathrm{code}(F_n) - \mathrm{code}(\mathrm{SP\_THRESHOLD})
-
-that is the ρ\ :sup:`2` of a mean of W\ :sub:`sp` noise results 3.5 standard deviations above its mean 1/M\
-:sub:`sp`, as a level against the threshold (code of the 16-bit values). A later short-preamble result at r
-results after the last accepted peak is accepted when all of these hold:
+It then stays closed until ``seq_ft_start``. A later short-preamble result is accepted as a peak when the chain
+is open, its flags are periodic or unknown, and:
 
 * it is above T\ :sub:`sp`, r ≥ ⌊L/2⌋ and it lies on the period, as without TRACK,
-* v ≥ F = max(v\ :sub:`max` − 1536, v\ :sub:`n`), where v\ :sub:`max` is the largest level of the
-  confirming result and of the peaks accepted since,
-* r < ⌊9L/4⌋, so at most one peak is missed in between, and v ≥ v\ :sub:`n` + 512 when r ≥ ⌊5L/4⌋,
-* fewer than SEARCH_TIMEOUT results have passed since the confirming result,
+* v ≥ v\ :sub:`max` − 1536, where v\ :sub:`max` is the largest level of the confirming result and of the peaks
+  accepted since, in place of v ≥ v\ :sub:`prev` − 2048,
 * no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below).
 
-A result counts for q when it is above, v ≥ F and r mod L lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last
-accepted peak. The unit keeps k\ :sub:`1`, the last such result, and k\ :sub:`0`. The confirming result sets
-both. A later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\
-:sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0` otherwise,
-both taken before k updates them.
+Any number of peaks may be missed while the chain is open. A result counts for q when it is above and r mod L
+lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last accepted peak. The unit keeps k\ :sub:`1`, the last such
+result, and k\ :sub:`0`. The confirming result sets both. A later such result at k first sets k\ :sub:`0` = k\
+:sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\ :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\
+:sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0` otherwise, both taken before k updates them.
 
-With these rules a preamble result that falls below F once, or whose peaks wander a few samples off the period,
-does not end the chain, while a crossing of noise or training content after the preamble must lie within two
-periods of the last peak and reach the noise floor, or half an octave of \|c\|\ :sup:`2` above it after a
-missed period. F\ :sub:`n` lies below SP_THRESHOLD in the reset setting and in the settings for dispersive
-channels at M\ :sub:`sp` = 64 (v\ :sub:`n` = −896 against 0x2000, −128 against 0x0C00), and 896 above 0x0C00
-at M\ :sub:`sp` = 32 with W\ :sub:`sp` = 4.
-
-Once no later peak can be accepted (r ≥ ⌊9L/4⌋ or SEARCH_TIMEOUT results since the confirmation), array A forms
-the candidate at every sample, as after the window is decided. The window is released at the first result at or
-after sample s + N − 6 without waiting for quiet, so a crossing after the preamble never holds it past its
-deadline.
+Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
+window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a crossing
+after the preamble never holds it past its deadline.
 
 **Search bound.** With TRACK the last accepted peak e\ :sub:`last` lies less than SEARCH_TIMEOUT results after
-the confirming peak e\ :sub:`1`. While no LTS result is held, NO_LTS comes at result e\ :sub:`last` + B with
+e\ :sub:`1`, and the chain closes no later than SEARCH_TIMEOUT results after it. While no LTS result is held,
+NO_LTS comes at the first result after the close at which r ≥ B or n − n\ :sub:`last` ≥ L + N − 8, with
 
 .. math::
 
    B = \min(\mathrm{SEARCH\_TIMEOUT},\ L + N - 8 + M_{lts} - M_{sp})
 
-so no later than SEARCH_TIMEOUT − 1 + B results after e\ :sub:`1`. A held LTS result is kept within H results
-of the end of the eligible range, and its window is released by sample s + N − 6.
+so no later than SEARCH_TIMEOUT − 1 + B results after e\ :sub:`1`, gain steps included, because hidden results
+lie inside the AGC span, which ends inside the preamble (see the interface, section Configuration rules). A held
+LTS result is kept within H results of the end of the eligible range, and its window is released by sample
+s + N − 6.
 
 The decisions on the LTS result (new best, keep, release, NO_LTS) are registered and take effect one cycle after
 the result, where a short-preamble peak of the same result cancels them. The short-preamble peak, the
@@ -687,12 +683,17 @@ Limitations
   so the accuracy is that of the products on the louder side of the step. A falling step a few samples after the
   first peak leaves only those few products in charge, and at low SNR the coarse estimate can then fall outside
   ±1/(2N) turns per sample.
-  peak if its level is within two octaves of the previous peak, or with TRACK if it reaches F within two periods
-  of the last peak.
 * With L = M\ :sub:`sp` = 32 and the settings for dispersive channels, SP_THRESHOLD 0x0C00 is 1.5/M\ :sub:`sp`,
   one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
   almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
   LTS_THRESHOLD.
+* With TRACK, a preamble peak whose detector flag is not periodic is missed. If that happens to a peak inside
+  the preamble and the LTS test then crosses on the preamble's own content, the window is placed there. This is
+  most likely at N = L = 128 and 3 dB with a short detector window.
+* With TRACK, peaks whose first crossing wanders more than two samples off the period, which happens on channels
+  longer than L, are missed, and a confirmation on a crossing off the period leaves the chain with one peak.
+* On a channel whose energy spreads well beyond the LTS span, a span of LTS1 content can hold more than the
+  span of the first paths and replace it, which moves the window late.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047.
 * A detection on an interferer can confirm on a real preamble that follows it while the derotator still holds
