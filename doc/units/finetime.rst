@@ -473,7 +473,8 @@ The chain is *open* from the confirmation until the first result at which either
   count nor break the run),
 * SEARCH_TIMEOUT results have passed since the confirming result e\ :sub:`1`, every result counted.
 
-It then stays closed until ``seq_ft_start``. A later short-preamble result is accepted as a peak when the chain
+It then stays closed until ``seq_ft_start``. With TRACK an LTS result whose flags are known and periodic is not
+eligible, because its window lies on periodic input, which LTS1 never is. A later short-preamble result is accepted as a peak when the chain
 is open, its flags are periodic or unknown, and:
 
 * it is above T\ :sub:`sp`, r ≥ ⌊L/2⌋ and it lies on the period, as without TRACK,
@@ -687,9 +688,10 @@ Limitations
   one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
   almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
   LTS_THRESHOLD.
-* With TRACK, a preamble peak whose detector flag is not periodic is missed. If that happens to a peak inside
-  the preamble and the LTS test then crosses on the preamble's own content, the window is placed there. This is
-  most likely at N = L = 128 and 3 dB with a short detector window.
+* With TRACK, a preamble peak whose detector flag is not periodic is missed. If that happens to the last peaks
+  and the LTS test then crosses on preamble content whose flag is not periodic either, the window is placed
+  there, or the LTS range ends before LTS1. This is most likely at N = L = 128 and 3 dB with a detector window
+  shorter than L.
 * With TRACK, peaks whose first crossing wanders more than two samples off the period, which happens on channels
   longer than L, are missed, and a confirmation on a crossing off the period leaves the chain with one peak.
 * On a channel whose energy spreads well beyond the LTS span, a span of LTS1 content can hold more than the
