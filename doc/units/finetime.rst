@@ -473,8 +473,7 @@ The chain is *open* from the confirmation until the first result at which either
   count nor break the run),
 * SEARCH_TIMEOUT results have passed since the confirming result e\ :sub:`1`, every result counted.
 
-It then stays closed until ``seq_ft_start``. With TRACK an LTS result whose flags are known and periodic is not
-eligible, because its window lies on periodic input, which LTS1 never is. A later short-preamble result is accepted as a peak when the chain
+It then stays closed until ``seq_ft_start``. A later short-preamble result is accepted as a peak when the chain
 is open, its flags are periodic or unknown, and:
 
 * it is above T\ :sub:`sp`, r ≥ ⌊L/2⌋ and it lies on the period, as without TRACK,
@@ -488,7 +487,8 @@ result, and k\ :sub:`0`. The confirming result sets both. A later such result at
 :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\ :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\
 :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0` otherwise, both taken before k updates them.
 
-Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
+An LTS result whose flags are known and periodic is not eligible, because its window lies on periodic input,
+which LTS1 never is. Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
 window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a crossing
 after the preamble never holds it past its deadline.
 
