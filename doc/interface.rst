@@ -262,7 +262,7 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
        within 2L + 2 samples after a correlation hidden by a gain step. With FT_SPAN.TRACK set, also never while
        the input is still periodic (the chain of short-preamble peaks is open), and never later than
        SEARCH_TIMEOUT − 1 + min(SEARCH_TIMEOUT, L + N − 8 + M\ :sub:`lts` − M\ :sub:`sp`) samples after the
-       confirming peak
+       confirming peak, or 2L + 2 samples after the last hidden correlation if that is later
    * - 3
      - PREEMPTED
      - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
