@@ -501,8 +501,8 @@ NO_LTS comes at the first result after the close at which r ≥ B or n − n\ :s
    B = \min(\mathrm{SEARCH\_TIMEOUT},\ L + N - 8 + M_{lts} - M_{sp})
 
 so no later than SEARCH_TIMEOUT − 1 + B results after e\ :sub:`1`, or 2L + 2 results after the last hidden
-result if that is later. Hidden results end within U + K\ :sub:`sp` − 1 results of a step's request, so under the
-AGC span rule (see the interface, section Configuration rules) the first bound holds whatever the steps. A held
+result if that is later. Hidden results end within U + K\ :sub:`sp` − 1 results of a step's request, and steps are
+requested only within the AGC span. A held
 LTS result is kept within H results of the end of the eligible range, and its window is released by sample
 s + N − 6.
 
