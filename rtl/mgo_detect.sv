@@ -3,19 +3,21 @@
 module mgo_detect
   import mgo_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  logic     test_en,
-    input  det_cfg_t cfg_det,
-    input  logic     ing_det_sample_valid,
-    input  cplx16_t  ing_det_sample,
-    input  logic     seq_det_clear,
-    input  logic     seq_det_take,
-    input  logic     seq_x_front_en,
-    output logic     det_seq_trigger,
-    output cplx16_t  det_ing_dc,
-    output logic     det_x_coarse_valid,
-    output freq_t    det_x_coarse_freq
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       test_en,
+    input  det_cfg_t   cfg_det,
+    input  logic       ing_det_sample_valid,
+    input  cplx16_t    ing_det_sample,
+    input  logic       seq_det_clear,
+    input  logic       seq_det_take,
+    input  logic       seq_x_front_en,
+    output logic       det_seq_trigger,
+    output cplx16_t    det_ing_dc,
+    output logic       det_x_coarse_valid,
+    output freq_t      det_x_coarse_freq,
+    output logic       det_ft_flags_valid,
+    output det_flags_t det_ft_flags
 );
 
   // Reduced-precision samples keep four bits per part after a programmable shift
@@ -561,6 +563,10 @@ module mgo_detect
       .out_above      (metric_above),
       .out_below      (metric_below)
   );
+
+  // Hand the metric's own flags to fine timing
+  assign det_ft_flags_valid = metric_valid;
+  assign det_ft_flags = '{full: metric_ready, periodic: metric_above, aperiodic: metric_below};
 
   // Arm, count and trigger
   logic armed_q;

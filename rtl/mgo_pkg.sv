@@ -156,6 +156,13 @@ package mgo_pkg;
     logic [3:0]  quant_shift;
   } det_cfg_t;
 
+  // Detector flags of one sample
+  typedef struct packed {
+    logic full;
+    logic periodic;
+    logic aperiodic;
+  } det_flags_t;
+
   typedef struct packed {
     logic        enable;
     logic [3:0]  window_log2;
