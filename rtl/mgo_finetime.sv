@@ -8,10 +8,15 @@ module mgo_finetime
     input  ft_cfg_t                        cfg_ft,
     input  fft_size_e                      cfg_ft_size,
     input  logic          [           7:0] cfg_ft_lag,
+    input  logic          [           7:0] cfg_ft_det_window,
+    input  logic          [          11:0] cfg_ft_agc_settle,
     input  tap_t          [   NumTaps-1:0] cfg_ft_sp_taps,
     input  tap_t          [   NumTaps-1:0] cfg_ft_lts_taps,
     input  logic                           ing_ft_sample_valid,
     input  cplx16_t                        ing_ft_sample,
+    input  logic                           ing_ft_gain_busy,
+    input  logic                           det_ft_flags_valid,
+    input  det_flags_t                     det_ft_flags,
     input  logic                           derot_ft_sample_valid,
     input  dsample_t                       derot_ft_sample,
     input  freq_t                          derot_ft_freq,
@@ -171,6 +176,35 @@ module mgo_finetime
   logic                              release_d;
   logic                              no_lts_d;
 
+  // LTS decisions, registered and applied unless the same result was a peak
+  logic                              lts_eligible;
+  logic                              lts_new_best_d;
+  logic                              lts_keep_d;
+  logic                              res_search_q;
+  logic                              lts_new_best_q;
+  logic                              lts_keep_q;
+  logic                              release_q;
+  logic                              no_lts_q;
+  logic                              lts_count;
+  logic                              window_release;
+  logic                              no_lts;
+
+  // Gain-step masks and the preamble chain
+  logic                              raw_push;
+  logic                              raw_pop;
+  logic                              raw_flush;
+  logic                              sp_tested_q;
+  logic                              lts_tested_q;
+  logic                              hidden_q;
+  logic                              mask_hold_q;
+  logic                              flags_known_q;
+  logic                              flags_periodic_q;
+  logic                              chain_open_q;
+  logic          [   CountWidth-1:0] chain_age_q;
+  logic                              flag_write;
+  logic          [              3:0] flag_count_q;
+  logic                              chain_gate;
+
   // Strobe-side period phase that assigns the arrays
   logic          [     LagWidth-1:0] strobe_phase_q;
   logic          [     LagWidth-1:0] strobe_phase_d;
@@ -272,6 +306,8 @@ module mgo_finetime
       .cand_energy   (cand_energy),
       .cand_load     (rotate_done),
       .cand_ready    (cand_ready),
+      .sp_tested     (sp_tested_q),
+      .lts_tested    (lts_tested_q),
       .res_valid     (res_valid),
       .res_index     (res_index),
       .res_line      (res_line),
@@ -370,11 +406,17 @@ module mgo_finetime
   assign sp_peak_d = res_valid && sp_hit &&
       (state_q == FtConfirm ||
        (state_q == FtSearch && since_next >= blank_len_q && on_period && level_kept &&
-        !(best_kept_q && peak_quiet)));
+        !(best_kept_q && peak_quiet) && chain_gate));
+
+  // With tracking, a later peak needs the open chain and a periodic or unknown detector flag
+  assign chain_gate = !track_q || (chain_open_q && !(flags_known_q && !flags_periodic_q));
 
   // An LTS position counts from the start of the last peak's period
   assign lts_dist = dist_t'(since_next) + tap_skew_q;
   assign eligible = lts_dist >= dist_t'(lag_q) + dist_t'(span_back_q) && lts_dist < eligible_end_q;
+
+  // LTS1 is never periodic at lag L, and a hidden correlation holds the LTS test back for 2L + 2
+  assign lts_eligible = eligible && !mask_hold_q && !(track_q && flags_known_q && flags_periodic_q);
 
   // A kept peak is replaced only by a result 2.25 times larger in |c|^2. A kept span is replaced by
   // any larger one, because its noise floor would make that ratio out of reach.
@@ -382,17 +424,43 @@ module mgo_finetime
       ({1'b0, lts_power, 2'b00} > ({3'b000, best_power_q[FtPowerWidth-1:0]} << 3) +
                                   {3'b000, best_power_q[FtPowerWidth-1:0]}) :
       lts_value > best_power_q;
-  assign lts_new_best = res_valid && state_q == FtSearch && !sp_peak_d && eligible && lts_hit &&
+  assign lts_new_best_d = res_valid && state_q == FtSearch && lts_eligible && lts_hit &&
       (!best_valid_q || lts_replaces);
-  assign lts_keep = res_valid && state_q == FtSearch && !sp_peak_d && !lts_new_best &&
-      best_valid_q && !best_kept_q && hold_q == HoldWidth'(PeakHold - 1);
+  assign lts_keep_d = res_valid && state_q == FtSearch && !lts_new_best_d && best_valid_q &&
+      !best_kept_q && hold_q == HoldWidth'(PeakHold - 1);
 
   // The window waits for the latest result that meets its deadline
   assign deadline_diff = res_index - deadline_q;
-  assign release_d = res_valid && state_q == FtSearch && !sp_peak_d && !lts_new_best && pending_q &&
+  assign release_d = res_valid && state_q == FtSearch && !lts_new_best_d && pending_q &&
       !deadline_diff[SampleIndexWidth-1] && (quiet || track_q);
-  assign no_lts_d = res_valid && state_q == FtSearch && !sp_peak_d && !best_valid_q &&
-      !lts_new_best && (since_next >= cfg_ft.search_timeout || lts_dist >= eligible_end_q);
+  assign no_lts_d = res_valid && state_q == FtSearch && !best_valid_q && !lts_new_best_d &&
+      !mask_hold_q && !(track_q && chain_open_q) &&
+      (since_next >= cfg_ft.search_timeout || lts_dist >= eligible_end_q);
+
+  // Register the LTS decisions, so that the short-preamble peak of the same result reaches the
+  // wide enables of the kept result from a flop only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_search_q   <= 1'b0;
+      lts_new_best_q <= 1'b0;
+      lts_keep_q     <= 1'b0;
+      release_q      <= 1'b0;
+      no_lts_q       <= 1'b0;
+    end else if (res_valid || res_search_q) begin
+      res_search_q   <= res_valid && state_q == FtSearch;
+      lts_new_best_q <= lts_new_best_d;
+      lts_keep_q     <= lts_keep_d;
+      release_q      <= release_d;
+      no_lts_q       <= no_lts_d;
+    end
+  end
+
+  assign lts_new_best = lts_new_best_q && !ft_x_sp_peak;
+  assign lts_keep = lts_keep_q && !ft_x_sp_peak;
+  assign window_release = release_q && !ft_x_sp_peak;
+  assign no_lts = no_lts_q && !ft_x_sp_peak;
+  assign lts_count = res_search_q && !ft_x_sp_peak && !lts_new_best_q && !lts_keep_q &&
+      best_valid_q && !best_kept_q;
 
   // Search state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -433,7 +501,7 @@ module mgo_finetime
               state_q <= FtSearch;
               since_q <= '0;
               phase_q <= '0;
-            end else if (res_valid && res_line) begin
+            end else if (res_valid && res_line && !hidden_q) begin
               line_count_q <= line_count_q + 1'b1;
               if (line_count_q + 1'b1 >= confirm_limit_q) begin
                 state_q            <= FtIdle;
@@ -443,6 +511,9 @@ module mgo_finetime
             end
           end
           FtSearch: begin
+            if (edge_done && best_kept_q) begin
+              pending_q <= 1'b1;
+            end
             if (sp_peak_d) begin
               since_q      <= '0;
               phase_q      <= '0;
@@ -453,25 +524,25 @@ module mgo_finetime
             end else if (res_valid) begin
               since_q <= since_next;
               phase_q <= phase_next;
-              if (lts_new_best) begin
-                best_valid_q <= 1'b1;
-                best_kept_q  <= 1'b0;
-                hold_q       <= '0;
-                pending_q    <= 1'b0;
-              end else if (lts_keep) begin
-                best_kept_q <= 1'b1;
-              end else if (best_valid_q && !best_kept_q) begin
-                hold_q <= hold_q + 1'b1;
-              end
-              if (release_d) begin
-                state_q <= FtWindow;
-              end else if (no_lts_d) begin
-                state_q            <= FtIdle;
-                ft_seq_abort       <= 1'b1;
-                ft_seq_abort_cause <= CauseNoLts;
-              end
-            end else if (edge_done && best_kept_q) begin
-              pending_q <= 1'b1;
+            end
+
+            // Apply the decisions of the previous cycle's result
+            if (lts_new_best) begin
+              best_valid_q <= 1'b1;
+              best_kept_q  <= 1'b0;
+              hold_q       <= '0;
+              pending_q    <= 1'b0;
+            end else if (lts_keep) begin
+              best_kept_q <= 1'b1;
+            end else if (lts_count) begin
+              hold_q <= hold_q + 1'b1;
+            end
+            if (window_release) begin
+              state_q <= FtWindow;
+            end else if (no_lts) begin
+              state_q            <= FtIdle;
+              ft_seq_abort       <= 1'b1;
+              ft_seq_abort_cause <= CauseNoLts;
             end
           end
           FtWindow: begin
@@ -536,7 +607,7 @@ module mgo_finetime
             SampleIndexWidth'(edge_offset) - SampleIndexWidth'(advance_q) + SampleIndexWidth'(size_n_q) -
             SampleIndexWidth'(DeadlineMargin);
       end
-      if (release_d) begin
+      if (window_release) begin
         ft_x_window_start <= pending_start_q;
       end
     end
@@ -579,7 +650,7 @@ module mgo_finetime
       strobe_phase_d >= lag_q - LagWidth'(PeriodSlack);
   assign b_cand = cand_state_q == CandSearch && state_q == FtConfirm;
   assign a_cand = cand_state_q == CandSearch && state_q != FtConfirm &&
-      !(state_q == FtSearch && sp_needed);
+      !(state_q == FtSearch && sp_needed && (chain_open_q || !track_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -635,12 +706,12 @@ module mgo_finetime
         end else if (cand_state_q == CandLoad && cand_ready) begin
           cand_state_q <= CandSearch;
         end
-        if (res_valid) begin
+        if (res_valid && cand_peak_d) begin
+          cand_state_q             <= CandIdle;
+          ft_seq_candidate_confirm <= 1'b1;
+        end else if (res_valid && !hidden_q) begin
           cand_count_q <= cand_count_q + 1'b1;
-          if (cand_peak_d) begin
-            cand_state_q             <= CandIdle;
-            ft_seq_candidate_confirm <= 1'b1;
-          end else if (cand_count_q + 1'b1 >= confirm_limit_q) begin
+          if (cand_count_q + 1'b1 >= confirm_limit_q) begin
             cand_state_q          <= CandIdle;
             ft_seq_candidate_fail <= 1'b1;
           end
@@ -678,6 +749,45 @@ module mgo_finetime
       .raw_count         (raw_count)
   );
 
+  // Follow the raw queue of the frequency unit, one gain and flag entry per raw sample
+  assign raw_flush = seq_ft_start || seq_ft_stop || ft_x_window_valid;
+  assign raw_push  = ing_ft_sample_valid && coarse_run && !raw_flush;
+  assign raw_pop   = res_valid && coarse_run && raw_count != '0 && !raw_flush;
+
+  mgo_finetime_chain u_chain (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (seq_ft_start),
+      .config_due      (start_late_q),
+      .lag             (cfg_ft_lag),
+      .det_window      (cfg_ft_det_window),
+      .settle          (cfg_ft_agc_settle),
+      .search_timeout  (cfg_ft.search_timeout),
+      .sp_groups       (sp_groups),
+      .sp_span_log2    (cfg_ft.sp_span),
+      .lts_groups      (lts_groups),
+      .lts_span_log2   (lts_span_log2),
+      .track           (track_q),
+      .raw_push        (raw_push),
+      .raw_pop         (raw_pop),
+      .raw_flush       (raw_flush),
+      .gain_busy       (ing_ft_gain_busy),
+      .flags_valid     (det_ft_flags_valid),
+      .flags           (det_ft_flags),
+      .res_valid       (res_valid),
+      .confirm         (sp_peak_d && state_q == FtConfirm),
+      .sp_tested_q     (sp_tested_q),
+      .lts_tested_q    (lts_tested_q),
+      .hidden_q        (hidden_q),
+      .mask_hold_q     (mask_hold_q),
+      .flags_known_q   (flags_known_q),
+      .flags_periodic_q(flags_periodic_q),
+      .chain_open_q    (chain_open_q),
+      .chain_age_q     (chain_age_q),
+      .flag_write      (flag_write),
+      .flag_count_q    (flag_count_q)
+  );
+
   // Read by the checker
   logic unused_result_bits;
   assign unused_result_bits = ^{
@@ -690,6 +800,9 @@ module mgo_finetime
       sp_limit,
       sp_level,
       lts_above,
+      chain_age_q,
+      flag_write,
+      flag_count_q,
       span_sp_above,
       span_sp_level,
       span_lts_above

@@ -20,6 +20,8 @@ module mgo_finetime_corr
     input  tap_t          [      NumTaps-1:0] cand_taps,
     input  logic          [FtEnergyWidth-1:0] cand_energy,
     input  logic                              cand_load,
+    input  logic                              sp_tested,
+    input  logic                              lts_tested,
     output logic                              cand_ready,
     output logic                              res_valid,
     output sample_index_t                     res_index,
@@ -992,17 +994,17 @@ module mgo_finetime_corr
       sp_span_level  <= span_sp_level;
       lts_span_above <= span_lts_above;
       if (sp_span_log2 != '0) begin
-        sp_test_above <= span_sp_above;
+        sp_test_above <= sp_tested && span_sp_above;
         sp_test_level <= span_sp_level;
       end else begin
-        sp_test_above <= span_a_ok && above_a_q;
+        sp_test_above <= sp_tested && span_a_ok && above_a_q;
         sp_test_level <= span_a_ok ? FtLevelWidth'(power_code_a) - FtLevelWidth'(limit_code_a) : '0;
       end
       if (lts_span_log2 != '0) begin
-        lts_test_above <= span_lts_above;
+        lts_test_above <= lts_tested && span_lts_above;
         lts_test_value <= span_lts_pre_q;
       end else begin
-        lts_test_above <= span_b_ok && above_b;
+        lts_test_above <= lts_tested && span_b_ok && above_b;
         lts_test_value <= span_b_ok ? FtSpanWidth'(power_b_q) : '0;
       end
     end
@@ -1054,7 +1056,7 @@ module mgo_finetime_corr
       lts_above <= !tag_res_q.b_cand && tag_res_q.lts_full && above_b;
       lts_strong <= !tag_res_q.b_cand && tag_res_q.lts_full && strong_b;
       cand_valid <= (tag_res_q.a_cand || tag_res_q.b_cand) && tag_res_q.sp_full;
-      cand_above <= tag_res_q.sp_full &&
+      cand_above <= sp_tested && tag_res_q.sp_full &&
           ((tag_res_q.a_cand && above_a_q) || (!tag_res_q.a_cand && tag_res_q.b_cand && above_b));
     end
   end

@@ -54,7 +54,6 @@ module mgo_finetime_edge
   logic                                       span_mode;
   logic  [              2:0]                  limit_delay_q;
   logic                                       limit_single_q;
-  code_t                                      push_code_q;
   logic  [   SpanLeaves-1:1]                  leaf_on_d;
   logic  [   SpanLeaves-1:1]                  leaf_on_q;
   code_t [   SpanGroups-1:0]                  group_max_q;
@@ -113,18 +112,11 @@ module mgo_finetime_edge
     return FtPowerWidth'({1'b1, code[MantWidth-1:0]}) << (code[FtCodeWidth-1:MantWidth] - 1'b1);
   endfunction
 
-  // Largest single result of a span, the new one and the W - 1 before it. The tree runs over two
-  // cycles from the one after the new best, while the history still holds the results before it.
+  // Largest single result of a span, the new one and the W - 1 before it. The new best comes one
+  // cycle after its push, so the tree starts once the history has shifted and holds it at 0.
   assign span_mode = span_log2 != '0;
 
-  // Keep the code of the newest result and the leaves a span covers in flops, off the tree's path
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      push_code_q <= '0;
-    end else if (push) begin
-      push_code_q <= push_code;
-    end
-  end
+  // Keep the leaves a span covers in flops, off the tree's path
 
   always_comb begin
     for (int leaf = 1; leaf < SpanLeaves; leaf++) begin
@@ -143,9 +135,9 @@ module mgo_finetime_edge
   always_comb begin
     for (int leaf = 0; leaf < SpanLeaves; leaf++) begin
       if (leaf == 0) begin
-        max_node[SpanLeaves+leaf] = push_code_q;
+        max_node[SpanLeaves+leaf] = hist_q[0];
       end else if (leaf_on_q[leaf]) begin
-        max_node[SpanLeaves+leaf] = hist_q[leaf-1];
+        max_node[SpanLeaves+leaf] = hist_q[leaf];
       end else begin
         max_node[SpanLeaves+leaf] = '0;
       end

@@ -36,6 +36,7 @@ rtl/mgo_finetime_array.sv
 rtl/mgo_finetime_corr.sv
 rtl/mgo_finetime_edge.sv
 rtl/mgo_finetime_span.sv
+rtl/mgo_finetime_chain.sv
 rtl/mgo_finetime_freq.sv
 rtl/mgo_finetime_taprot.sv
 rtl/mgo_ingress.sv

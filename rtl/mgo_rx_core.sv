@@ -85,6 +85,8 @@ module mgo_rx_core
   logic ing_det_sample_valid;
   cplx16_t ing_det_sample;
   logic ing_seq_gain_busy;
+  logic det_ft_flags_valid;
+  det_flags_t det_ft_flags;
   logic ing_derot_sample_valid;
   cplx16_t ing_derot_sample;
   logic ing_x_power_valid;
@@ -418,7 +420,9 @@ module mgo_rx_core
     .det_seq_trigger     (det_seq_trigger),
     .det_ing_dc          (det_ing_dc),
     .det_x_coarse_valid  (det_x_coarse_valid),
-    .det_x_coarse_freq   (det_x_coarse_freq)
+    .det_x_coarse_freq   (det_x_coarse_freq),
+    .det_ft_flags_valid  (det_ft_flags_valid),
+    .det_ft_flags        (det_ft_flags)
   );
 
   // Fine timing refreshes the coarse frequency itself, so its short-preamble peak has no reader here.
@@ -455,10 +459,15 @@ module mgo_rx_core
     .cfg_ft                  (cfg_x_active.ft),
     .cfg_ft_size             (cfg_x_active.fft.size),
     .cfg_ft_lag              (cfg_x_active.det.lag),
+    .cfg_ft_det_window       (cfg_x_active.det.window),
+    .cfg_ft_agc_settle       (cfg_x_active.agc.settle),
     .cfg_ft_sp_taps          (cfg_x_sp_taps),
     .cfg_ft_lts_taps         (cfg_x_lts_taps),
     .ing_ft_sample_valid     (ing_derot_sample_valid),
     .ing_ft_sample           (ing_derot_sample),
+    .ing_ft_gain_busy        (ing_seq_gain_busy),
+    .det_ft_flags_valid      (det_ft_flags_valid),
+    .det_ft_flags            (det_ft_flags),
     .derot_ft_sample_valid   (derot_x_sample_valid),
     .derot_ft_sample         (derot_x_sample),
     .derot_ft_freq           (derot_x_freq),

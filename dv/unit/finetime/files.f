@@ -7,6 +7,7 @@ rtl/mgo_finetime_code.sv
 rtl/mgo_finetime_corr.sv
 rtl/mgo_finetime_edge.sv
 rtl/mgo_finetime_span.sv
+rtl/mgo_finetime_chain.sv
 rtl/mgo_finetime_angle.sv
 rtl/mgo_finetime_freq.sv
 rtl/mgo_finetime_taprot.sv

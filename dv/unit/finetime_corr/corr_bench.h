@@ -274,6 +274,8 @@ class Harness {
     top_->b_cand = 0;
     top_->cand_load = 0;
     top_->cand_energy = 0;
+    top_->sp_tested = 1;
+    top_->lts_tested = 1;
     top_->eval();
     top_->rst_n = 0;
     top_->eval();

@@ -1,0 +1,286 @@
+// Fine timing gain-step masks and preamble chain
+
+module mgo_finetime_chain
+  import mgo_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              start,
+    input  logic              config_due,
+    input  logic       [ 7:0] lag,
+    input  logic       [ 7:0] det_window,
+    input  logic       [11:0] settle,
+    input  logic       [15:0] search_timeout,
+    input  logic       [ 3:0] sp_groups,
+    input  logic       [ 1:0] sp_span_log2,
+    input  logic       [ 3:0] lts_groups,
+    input  logic       [ 2:0] lts_span_log2,
+    input  logic              track,
+    input  logic              raw_push,
+    input  logic              raw_pop,
+    input  logic              raw_flush,
+    input  logic              gain_busy,
+    input  logic              flags_valid,
+    input  det_flags_t        flags,
+    input  logic              res_valid,
+    input  logic              confirm,
+    output logic              sp_tested_q,
+    output logic              lts_tested_q,
+    output logic              hidden_q,
+    output logic              mask_hold_q,
+    output logic              flags_known_q,
+    output logic              flags_periodic_q,
+    output logic              chain_open_q,
+    output logic       [15:0] chain_age_q,
+    output logic              flag_write,
+    output logic       [ 3:0] flag_count_q
+);
+
+  localparam int RawDepth = 8;
+  localparam int FlagDelay = 15;
+  localparam int LagMin = 16;
+  localparam int LagMax = 128;
+  localparam int WindowMax = 128;
+  localparam int SettledWidth = 9;
+  localparam int AgeWidth = 13;
+  localparam int SinceWidth = 9;
+  localparam int RunWidth = 7;
+
+  typedef struct packed {
+    logic busy;
+    logic overdue;
+  } gain_entry_t;
+
+  typedef struct packed {
+    logic       seen;
+    det_flags_t flags;
+  } flag_entry_t;
+
+  // Lengths latched at start
+  logic        [SettledWidth-1:0] sp_reach_q;
+  logic        [SettledWidth-1:0] lts_reach_q;
+  logic        [SettledWidth-1:0] det_reach_q;
+  logic        [    AgeWidth-1:0] overdue_len_q;
+  logic        [  SinceWidth-1:0] hold_len_q;
+  logic        [    RunWidth-1:0] close_len_q;
+  logic        [             7:0] lag_clamped;
+  logic        [             7:0] window_clamped;
+
+  // Gain and flag queues beside the raw queue
+  gain_entry_t [    RawDepth-1:0] gain_q;
+  flag_entry_t [    RawDepth-1:0] flag_q;
+  logic        [             3:0] gain_count_q;
+  logic        [             3:0] gain_tail;
+  logic        [             3:0] flag_tail;
+  logic        [   FlagDelay-1:0] push_delay_q;
+  logic        [    AgeWidth-1:0] busy_age_q;
+  gain_entry_t                    gain_head;
+  flag_entry_t                    flag_head;
+  logic                           head_valid;
+
+  // Counts over popped samples and results
+  logic        [SettledWidth-1:0] settled_q;
+  logic                           tail_overdue_q;
+  logic        [  SinceWidth-1:0] hidden_since_q;
+  logic        [    RunWidth-1:0] aperiodic_run_q;
+  logic                           flags_aperiodic_q;
+  logic                           decide_due;
+  logic                           sp_tested_d;
+  logic                           hidden_d;
+  logic                           chain_end;
+
+  assign lag_clamped = (lag < 8'(LagMin)) ? 8'(LagMin) : (lag > 8'(LagMax)) ? 8'(LagMax) : lag;
+  assign window_clamped = (det_window == '0) ? 8'd1 :
+      (det_window > 8'(WindowMax)) ? 8'(WindowMax) : det_window;
+
+  // Latch the reaches of both tests, the detector's sums and the hidden stretch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_reach_q    <= '0;
+      lts_reach_q   <= '0;
+      det_reach_q   <= '0;
+      overdue_len_q <= '0;
+      hold_len_q    <= '0;
+      close_len_q   <= '0;
+    end else if (config_due) begin
+      sp_reach_q <= SettledWidth'({sp_groups, 3'b000}) + (SettledWidth'(1) << sp_span_log2) -
+          SettledWidth'(1);
+      lts_reach_q <= SettledWidth'({lts_groups, 3'b000}) + (SettledWidth'(1) << lts_span_log2) -
+          SettledWidth'(1);
+      det_reach_q <= SettledWidth'(lag_clamped) + SettledWidth'(window_clamped) - SettledWidth'(1);
+      overdue_len_q <= AgeWidth'(settle) + AgeWidth'({sp_groups, 3'b000}) +
+          (AgeWidth'(1) << sp_span_log2) - AgeWidth'(1);
+      hold_len_q <= {lag_clamped, 1'b0} + SinceWidth'(2);
+      close_len_q <= RunWidth'((window_clamped + 8'd1) >> 1);
+    end
+  end
+
+  // Gain state of each raw sample, with the age of its busy stretch
+  assign gain_tail = gain_count_q - 4'(raw_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_age_q <= '0;
+    end else if (raw_push) begin
+      busy_age_q <= !gain_busy ? '0 : (busy_age_q == '1) ? busy_age_q : busy_age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_count_q <= '0;
+    end else if (raw_flush) begin
+      gain_count_q <= '0;
+    end else if (raw_push != raw_pop) begin
+      gain_count_q <= raw_push ? gain_count_q + 1'b1 : gain_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gain_q <= '0;
+    end else if (raw_push || raw_pop) begin
+      for (int entry = 0; entry < RawDepth; entry++) begin
+        if (raw_push && gain_tail == 4'(entry)) begin
+          gain_q[entry] <= '{busy: gain_busy, overdue: gain_busy && busy_age_q >= overdue_len_q};
+        end else if (raw_pop && entry < RawDepth - 1) begin
+          gain_q[entry] <= gain_q[entry+1];
+        end
+      end
+    end
+  end
+
+  // The detector decides sample n 15 cycles after fine timing strobes it, so the flags of that cycle
+  // belong to the sample pushed 15 cycles earlier. A push without its flags (after a detector clear)
+  // leaves the entry unseen.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_delay_q <= '0;
+    end else if (raw_flush) begin
+      push_delay_q <= '0;
+    end else if (raw_push || push_delay_q != '0) begin
+      push_delay_q <= {push_delay_q[FlagDelay-2:0], raw_push};
+    end
+  end
+
+  assign flag_write = push_delay_q[FlagDelay-1] && !raw_flush;
+  assign flag_tail  = flag_count_q - 4'(raw_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_count_q <= '0;
+    end else if (raw_flush) begin
+      flag_count_q <= '0;
+    end else if (flag_write != raw_pop) begin
+      flag_count_q <= flag_write ? flag_count_q + 1'b1 : flag_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_q <= '0;
+    end else if (flag_write || raw_pop) begin
+      for (int entry = 0; entry < RawDepth; entry++) begin
+        if (flag_write && flag_tail == 4'(entry)) begin
+          flag_q[entry] <= '{seen: flags_valid, flags: flags};
+        end else if (raw_pop && entry < RawDepth - 1) begin
+          flag_q[entry] <= flag_q[entry+1];
+        end
+      end
+    end
+  end
+
+  assign head_valid = gain_count_q != '0;
+  assign gain_head  = head_valid ? gain_q[0] : '0;
+  assign flag_head  = (flag_count_q != '0) ? flag_q[0] : '0;
+
+  // Settled samples before the head and the overdue state of the newest unsettled one. Samples
+  // before the start count as settled.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q      <= '1;
+      tail_overdue_q <= 1'b0;
+    end else if (start) begin
+      settled_q      <= '1;
+      tail_overdue_q <= 1'b0;
+    end else if (raw_pop) begin
+      settled_q <= gain_head.busy ? '0 : (settled_q == '1) ? settled_q : settled_q + 1'b1;
+      if (gain_head.busy) begin
+        tail_overdue_q <= gain_head.overdue;
+      end
+    end
+  end
+
+  // Decide the tests of the next result from the queue heads, well before it arrives
+  assign sp_tested_d = !gain_head.busy && settled_q >= sp_reach_q - 1'b1;
+  assign hidden_d = !sp_tested_d && !(gain_head.busy ? gain_head.overdue : tail_overdue_q);
+  assign decide_due = head_valid || !sp_tested_q || !lts_tested_q || hidden_q || flags_known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_tested_q       <= 1'b1;
+      lts_tested_q      <= 1'b1;
+      hidden_q          <= 1'b0;
+      flags_known_q     <= 1'b0;
+      flags_periodic_q  <= 1'b0;
+      flags_aperiodic_q <= 1'b0;
+    end else if (decide_due) begin
+      sp_tested_q <= !head_valid || sp_tested_d;
+      lts_tested_q <= !head_valid || (!gain_head.busy && settled_q >= lts_reach_q - 1'b1);
+      hidden_q <= head_valid && hidden_d;
+      flags_known_q <= head_valid && flag_head.seen && flag_head.flags.full && !gain_head.busy &&
+          settled_q >= det_reach_q - 1'b1;
+      flags_periodic_q <= flag_head.flags.periodic;
+      flags_aperiodic_q <= flag_head.flags.aperiodic;
+    end
+  end
+
+  // Results since the last hidden one; the LTS test and NO_LTS wait 2L + 2 results after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hidden_since_q <= '1;
+      mask_hold_q    <= 1'b0;
+    end else if (start) begin
+      hidden_since_q <= '1;
+      mask_hold_q    <= 1'b0;
+    end else begin
+      if (res_valid) begin
+        hidden_since_q <= hidden_q ? '0 : (hidden_since_q == '1) ? hidden_since_q :
+            hidden_since_q + 1'b1;
+      end
+      if (decide_due || mask_hold_q) begin
+        mask_hold_q <= hidden_q || {1'b0, hidden_since_q} + 1'b1 < {1'b0, hold_len_q};
+      end
+    end
+  end
+
+  // Chain of short-preamble peaks: open from the confirmation until the detector finds ceil(W/2)
+  // aperiodic results in a row, or until SEARCH_TIMEOUT results have passed
+  assign chain_end = (flags_known_q && flags_aperiodic_q && aperiodic_run_q + 1'b1 >= close_len_q) ||
+      chain_age_q + 16'd2 >= search_timeout;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_open_q    <= 1'b0;
+      chain_age_q     <= '0;
+      aperiodic_run_q <= '0;
+    end else if (start) begin
+      chain_open_q    <= 1'b0;
+      chain_age_q     <= '0;
+      aperiodic_run_q <= '0;
+    end else if (confirm) begin
+      chain_open_q    <= track;
+      chain_age_q     <= '0;
+      aperiodic_run_q <= '0;
+    end else if (res_valid && chain_open_q) begin
+      chain_age_q <= chain_age_q + 1'b1;
+      if (flags_known_q) begin
+        aperiodic_run_q <= flags_aperiodic_q ? aperiodic_run_q + 1'b1 : '0;
+      end
+      if (chain_end) begin
+        chain_open_q <= 1'b0;
+      end
+    end
+  end
+
+endmodule
