@@ -44,7 +44,21 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .span_lts_log2           (lts_log2_q),
     .span_sp_hist            (u_span.sp_hist_q),
     .span_lts_hist           (u_edge.hist_q[63:0]),
-    .release_now             (release_d),
+    .release_now             (window_release),
     .release_index           (res_index),
-    .release_start           (pending_start_q)
+    .release_start           (pending_start_q),
+    .search_timeout          (cfg_ft.search_timeout),
+    .lag                     (lag_q),
+    .tap_skew                (tap_skew_q),
+    .size_latched            (size_n_q),
+    .chain_open              (chain_open_q),
+    .hidden                  (hidden_q),
+    .line_count              (line_count_q),
+    .cand_count              (cand_count_q),
+    .lts_new_best            (lts_new_best),
+    .best_index              (best_index_q),
+    .window_start            (ft_x_window_start),
+    .raw_pop                 (raw_pop),
+    .flag_count              (flag_count_q),
+    .gain_count              (u_chain.gain_count_q)
 );

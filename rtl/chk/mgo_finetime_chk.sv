@@ -51,7 +51,21 @@ module mgo_finetime_chk
     input logic          [            63:0][FtCodeWidth-1:0] span_lts_hist,
     input logic                                              release_now,
     input sample_index_t                                     release_index,
-    input sample_index_t                                     release_start
+    input sample_index_t                                     release_start,
+    input logic          [            15:0]                  search_timeout,
+    input logic          [             7:0]                  lag,
+    input logic signed   [            17:0]                  tap_skew,
+    input logic          [      Log2NMax:0]                  size_latched,
+    input logic                                              chain_open,
+    input logic                                              hidden,
+    input logic          [            15:0]                  line_count,
+    input logic          [            15:0]                  cand_count,
+    input logic                                              lts_new_best,
+    input sample_index_t                                     best_index,
+    input sample_index_t                                     window_start,
+    input logic                                              raw_pop,
+    input logic          [             3:0]                  flag_count,
+    input logic          [             3:0]                  gain_count
 );
 
   localparam int SampleSlot = 8;
@@ -60,20 +74,32 @@ module mgo_finetime_chk
 
   // Every property reads only this cycle and the flops below, which the reset clears. A property
   // that spans cycles would keep an attempt from before a reset alive on the gated clock.
-  logic [       3:0] gap_q;
-  logic [       3:0] raw_gap_q;
-  logic              confirmed_q;
-  logic              window_seen_q;
-  logic              fine_seen_q;
-  logic              cand_active_q;
-  logic [Log2NMax:0] requests_q;
-  logic [       3:0] in_flight_q;
-  logic [       1:0] peaks_q;
-  logic              pulse_q;
-  logic              coarse_valid_q;
-  logic              sp_peak_q;
-  logic              cand_answer_q;
-  logic [Log2NMax:0] size_n;
+  logic          [       3:0] gap_q;
+  logic          [       3:0] raw_gap_q;
+  logic                       confirmed_q;
+  logic                       window_seen_q;
+  logic                       fine_seen_q;
+  logic                       cand_active_q;
+  logic          [Log2NMax:0] requests_q;
+  logic          [       3:0] in_flight_q;
+  logic          [       1:0] peaks_q;
+  logic                       pulse_q;
+  logic                       coarse_valid_q;
+  logic                       sp_peak_q;
+  logic                       cand_answer_q;
+  logic          [Log2NMax:0] size_n;
+
+  // Results since the confirmation and since the last hidden one, and the counts of the last result
+  logic          [      16:0] since_confirm_q;
+  logic          [      16:0] since_hidden_q;
+  logic                       hidden_result_q;
+  logic          [      15:0] line_count_q;
+  logic          [      15:0] cand_count_q;
+  logic                       chain_open_q;
+  sample_index_t              best_index_q;
+  sample_index_t              window_start_q;
+  logic          [      17:0] search_bound;
+  logic signed   [      18:0] lts_range;
 
   assign size_n = (Log2NMax + 1)'(128) << cfg_ft_size;
 
@@ -132,6 +158,48 @@ module mgo_finetime_chk
       end
     end
   end
+
+  // Results since the confirmation and since the last hidden result, counted here on their own
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_confirm_q <= '0;
+      since_hidden_q  <= '1;
+      hidden_result_q <= 1'b0;
+      chain_open_q <= 1'b0;
+      line_count_q    <= '0;
+      cand_count_q    <= '0;
+      best_index_q    <= '0;
+      window_start_q  <= '0;
+    end else begin
+      hidden_result_q <= res_valid && hidden;
+      chain_open_q <= chain_open;
+      line_count_q    <= line_count;
+      cand_count_q    <= cand_count;
+      best_index_q    <= best_index;
+      window_start_q  <= window_start;
+      if (seq_ft_start) begin
+        since_confirm_q <= '0;
+        since_hidden_q  <= '1;
+      end else begin
+        if (ft_seq_confirm) begin
+          since_confirm_q <= '0;
+        end else if (res_valid && since_confirm_q != '1) begin
+          since_confirm_q <= since_confirm_q + 1'b1;
+        end
+        if (res_valid && hidden) begin
+          since_hidden_q <= '0;
+        end else if (res_valid && since_hidden_q != '1) begin
+          since_hidden_q <= since_hidden_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // NO_LTS comes SEARCH_TIMEOUT - 1 + min(SEARCH_TIMEOUT, L + N - 8 + M_lts - M_sp) results after the
+  // confirmation at the latest, or 2L + 2 after the last hidden result
+  assign lts_range = 19'(lag) + 19'(size_latched) - 19'sd8 - 19'(tap_skew);
+  assign search_bound = 18'(search_timeout) - 18'd1 +
+      ((19'(search_timeout) < lts_range) ? 18'(search_timeout) : 18'(lts_range));
 
   // Stage selects of the shared multipliers
   a_coarse_stages_onehot :
@@ -286,6 +354,72 @@ module mgo_finetime_chk
         "mgo_finetime_chk: window released %0d samples after its start",
         sample_index_t'(release_index - release_start)
     );
+
+  // Tracked chain: no peak once the chain has closed or SEARCH_TIMEOUT results after the confirmation
+  a_chain_peak_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ft_x_sp_peak && track && !ft_seq_confirm |-> chain_open_q && since_confirm_q < 17'(search_timeout))
+  else
+    $error(
+        "mgo_finetime_chk: peak %0d results after the confirmation with the chain closed",
+        since_confirm_q
+    );
+
+  a_chain_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track && confirmed_q && !window_seen_q && since_confirm_q > 17'(search_timeout) |-> !chain_open)
+  else $error("mgo_finetime_chk: chain open %0d results after the confirmation", since_confirm_q);
+
+  // NO_LTS waits for the close and for 2L + 2 results after a hidden one, and keeps its bound
+  a_no_lts_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ft_seq_abort && ft_seq_abort_cause == CauseNoLts |->
+      since_hidden_q >= 17'({lag, 1'b0}) + 17'd2 && !(track && chain_open))
+  else
+    $error(
+        "mgo_finetime_chk: NO_LTS %0d results after a hidden result or with the chain open",
+        since_hidden_q
+    );
+
+  a_no_lts_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ft_seq_abort && ft_seq_abort_cause == CauseNoLts && track |->
+      since_confirm_q <= 17'(search_bound) || since_hidden_q == 17'({lag, 1'b0}) + 17'd2)
+  else
+    $error(
+        "mgo_finetime_chk: NO_LTS %0d results after the confirmation, bound %0d",
+        since_confirm_q,
+        search_bound
+    );
+
+  // Hidden results advance neither the confirmation count nor the candidate count
+  a_hidden_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hidden_result_q && !seq_ft_start && !seq_ft_candidate |->
+      line_count == line_count_q && cand_count == cand_count_q)
+  else $error("mgo_finetime_chk: a hidden result advanced a count");
+
+  // Nothing replaces the kept LTS result once the window is released
+  a_kept_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    window_seen_q && !seq_ft_start |->
+      !lts_new_best && best_index == best_index_q && window_start == window_start_q)
+  else $error("mgo_finetime_chk: kept LTS result or window start changed after the release");
+
+  // The gain and flag queues follow the raw queue, and the flags of a sample arrive before its result
+  a_gain_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_count == raw_count && flag_count <= raw_count)
+  else
+    $error(
+        "mgo_finetime_chk: gain queue %0d, flag queue %0d, raw queue %0d",
+        gain_count,
+        flag_count,
+        raw_count
+    );
+
+  a_flags_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_pop |-> flag_count != '0)
+  else $error("mgo_finetime_chk: result popped before the flags of its sample");
 
   a_angle_free :
   assert property (@(posedge clk) disable iff (!rst_n) angle_start |-> !angle_busy)

@@ -34,10 +34,15 @@ module tb_finetime;
   ft_cfg_t                        cfg_ft;
   fft_size_e                      cfg_ft_size;
   logic          [           7:0] cfg_ft_lag;
+  logic          [           7:0] cfg_ft_det_window;
+  logic          [          11:0] cfg_ft_agc_settle;
   tap_t          [   NumTaps-1:0] cfg_ft_sp_taps;
   tap_t          [   NumTaps-1:0] cfg_ft_lts_taps;
   logic                           ing_ft_sample_valid = 1'b0;
   cplx16_t                        ing_ft_sample;
+  logic                           ing_ft_gain_busy = 1'b0;
+  logic                           det_ft_flags_valid = 1'b0;
+  det_flags_t                     det_ft_flags = '0;
   logic                           derot_ft_sample_valid = 1'b0;
   dsample_t                       derot_ft_sample;
   freq_t                          derot_ft_freq = '0;
@@ -69,10 +74,15 @@ module tb_finetime;
       .cfg_ft                  (cfg_ft),
       .cfg_ft_size             (cfg_ft_size),
       .cfg_ft_lag              (cfg_ft_lag),
+      .cfg_ft_det_window       (cfg_ft_det_window),
+      .cfg_ft_agc_settle       (cfg_ft_agc_settle),
       .cfg_ft_sp_taps          (cfg_ft_sp_taps),
       .cfg_ft_lts_taps         (cfg_ft_lts_taps),
       .ing_ft_sample_valid     (ing_ft_sample_valid),
       .ing_ft_sample           (ing_ft_sample),
+      .ing_ft_gain_busy        (ing_ft_gain_busy),
+      .det_ft_flags_valid      (det_ft_flags_valid),
+      .det_ft_flags            (det_ft_flags),
       .derot_ft_sample_valid   (derot_ft_sample_valid),
       .derot_ft_sample         (derot_ft_sample),
       .derot_ft_freq           (derot_ft_freq),
@@ -150,6 +160,7 @@ module tb_finetime;
   int            fine_cycle;
   freq_t         fine_freq;
   logic          [NoiseWidth-1:0] fine_noise;
+  int            keep_count;
   int            cand_confirm_count;
   int            cand_fail_count;
   int            cand_sample;
@@ -233,6 +244,9 @@ module tb_finetime;
       end
       if ($test$plusargs("trace") && dut.lts_new_best) begin
         $display("finetime: LTS best at result %0d, value %0d", dut.res_index, dut.lts_value);
+      end
+      if (dut.lts_keep) begin
+        keep_count++;
       end
       if ($test$plusargs("trace") && dut.lts_keep) begin
         $display("finetime: LTS kept at result %0d", dut.res_index);
@@ -414,6 +428,13 @@ module tb_finetime;
     ChannelLateStrong
   } channel_e;
 
+  // Detector flags that the bench hands with each sample
+  typedef enum {
+    FlagsNone,
+    FlagsPreamble,
+    FlagsPeriodic
+  } flag_mode_e;
+
   // One packet of a case
   typedef enum {
     JobTiming,
@@ -453,10 +474,23 @@ module tb_finetime;
     channel_e  channel;
     real       decay;
     int        cp;
+    flag_mode_e flag_mode;
+    int        det_window;
+    int        busy_from;
+    int        busy_to;
+    int        settle;
+    int        search_timeout;
+    int        copy_at;
+    real       copy_gain;
+    bit        expect_no_lts;
     string     label;
   } job_t;
 
   job_t jobs[$];
+  flag_mode_e job_flags;
+  int   job_window;
+  int   job_busy_from;
+  int   job_busy_to;
   int   job_lts1;
   int   job_second_sp;
   int   job_preamble_end;
@@ -491,6 +525,15 @@ module tb_finetime;
     job.channel       = ChannelTwoPath;
     job.decay         = 0.0;
     job.cp            = (128 << size) / 4;
+    job.flag_mode     = FlagsNone;
+    job.det_window    = 32;
+    job.busy_from     = -1;
+    job.busy_to       = -1;
+    job.settle        = 32;
+    job.search_timeout = 0;
+    job.copy_at       = -1;
+    job.copy_gain     = 0.5;
+    job.expect_no_lts = 1'b0;
     job.label         = label;
     return job;
   endfunction
@@ -515,6 +558,19 @@ module tb_finetime;
     cfg_ft.history_depth = 6'(job.depth);
     cfg_ft.timing_advance = 6'(job.advance);
     cfg_ft.search_timeout = 16'(size_n / 2 + size_n + 2 * job.lag);
+    // Tracking needs a timeout of at least the short preamble
+    if (job.track && job.periods * job.lag > int'(cfg_ft.search_timeout)) begin
+      cfg_ft.search_timeout = 16'(job.periods * job.lag);
+    end
+    if (job.search_timeout > 0) begin
+      cfg_ft.search_timeout = 16'(job.search_timeout);
+    end
+    cfg_ft_det_window = 8'(job.det_window);
+    cfg_ft_agc_settle = 12'(job.settle);
+    job_flags = job.flag_mode;
+    job_window = job.det_window;
+    job_busy_from = job.busy_from;
+    job_busy_to = job.busy_to;
     cfg_ft.sp_threshold = 16'(job.sp_threshold);
     cfg_ft.lts_threshold = 16'(job.lts_threshold);
     cfg_ft.lts_span = 3'(job.span_log2);
@@ -618,6 +674,12 @@ module tb_finetime;
         at++;
       end
     end
+    if (job.copy_at >= 0) begin
+      for (int index = 0; index < lts_count; index++) begin
+        tx_re[job_preamble_end+job.copy_at+index] = job.copy_gain * lts_re[index];
+        tx_im[job_preamble_end+job.copy_at+index] = job.copy_gain * lts_im[index];
+      end
+    end
     if (job.false_after >= 0) begin
       for (int index = 0; index < lag; index++) begin
         tx_re[job_preamble_end+job.false_after+index] = sp_re[index];
@@ -683,6 +745,7 @@ module tb_finetime;
     peak_index.delete();
     abort_count = 0;
     fine_count = 0;
+    keep_count = 0;
     cand_confirm_count = 0;
     cand_fail_count = 0;
     request_count = 0;
@@ -696,11 +759,29 @@ module tb_finetime;
     derot_sent = 0;
   endfunction
 
+  // Flags the detector would give a sample: periodic while its window of products lies mostly in the
+  // short preamble
+  function automatic det_flags_t flags_of(int index);
+    det_flags_t flags;
+    bit periodic;
+    periodic = (job_flags == FlagsPeriodic) || index < job_preamble_end + job_window / 2;
+    flags.full = 1'b1;
+    flags.periodic = periodic;
+    flags.aperiodic = !periodic;
+    return flags;
+  endfunction
+
+  function automatic bit busy_at(int index);
+    return job_busy_from >= 0 && index >= job_busy_from && index <= job_busy_to;
+  endfunction
+
   // Start the unit and stream the packet. Raw samples go to the coarse line at one sample per 8 to 10
   // cycles, and each comes out of the derotator model 25 cycles later.
   task automatic send_stream(int candidate_at);
     int next_raw;
     int due[$];
+    int flag_due[$];
+    int flag_sample[$];
     derot_phase = 0.0;
     @(posedge clk);
     #1;
@@ -713,6 +794,12 @@ module tb_finetime;
       ing_ft_sample_valid   <= 1'b0;
       derot_ft_sample_valid <= 1'b0;
       seq_ft_candidate      <= 1'b0;
+      det_ft_flags_valid    <= 1'b0;
+      if (flag_due.size() != 0 && flag_due[0] == cycle) begin
+        void'(flag_due.pop_front());
+        det_ft_flags_valid <= 1'b1;
+        det_ft_flags       <= flags_of(flag_sample.pop_front());
+      end
       if (raw_sent < stream_len && cycle >= next_raw) begin
         real rot_re;
         real rot_im;
@@ -726,6 +813,11 @@ module tb_finetime;
         derotated[raw_sent].im = 16'(int'($floor(rot_im + 0.5)));
         ing_ft_sample_valid <= 1'b1;
         ing_ft_sample       <= raw[raw_sent];
+        ing_ft_gain_busy    <= busy_at(raw_sent);
+        if (job_flags != FlagsNone) begin
+          flag_due.push_back(cycle + 15);
+          flag_sample.push_back(raw_sent);
+        end
         raw_cycle[raw_sent] = cycle;
         due.push_back(cycle + DerotLatency);
         raw_sent++;
@@ -755,6 +847,8 @@ module tb_finetime;
     ing_ft_sample_valid   <= 1'b0;
     derot_ft_sample_valid <= 1'b0;
     seq_ft_candidate      <= 1'b0;
+    det_ft_flags_valid    <= 1'b0;
+    ing_ft_gain_busy      <= 1'b0;
     repeat (200) @(posedge clk);
     #1;
     seq_ft_stop <= 1'b1;
@@ -870,16 +964,99 @@ module tb_finetime;
     endcase
   endfunction
 
+  // A result is tested when none of the last reach samples is unsettled
+  function automatic bit tested(int result, int reach);
+    for (int index = result - reach + 1; index <= result; index++) begin
+      if (busy_at(index)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Last hidden result: untested while the newest unsettled sample of its window had been busy for
+  // fewer than SETTLE + K_sp samples
+  function automatic int last_hidden(job_t job);
+    int sp_reach;
+    int hidden;
+    sp_reach = job.sp_taps + (1 << job.sp_span_log2) - 1;
+    hidden = -1;
+    for (int result = job.busy_from; job.busy_from >= 0 && result < job.busy_to + sp_reach; result++) begin
+      int newest;
+      newest = (result > job.busy_to) ? job.busy_to : result;
+      if (newest - job.busy_from < job.settle + sp_reach) hidden = result;
+    end
+    return hidden;
+  endfunction
+
+  // Result at which the tracked chain closes: a run of ceil(W/2) aperiodic results with known flags,
+  // or SEARCH_TIMEOUT results after the confirming one
+  function automatic int chain_close(int first_peak);
+    int run;
+    int timeout;
+    run = 0;
+    timeout = int'(cfg_ft.search_timeout);
+    for (int result = first_peak + 1; result < first_peak + timeout; result++) begin
+      if (job_flags != FlagsNone && tested(result, lag + job_window - 1)) begin
+        run = flags_of(result).aperiodic ? run + 1 : 0;
+        if (run >= (job_window + 1) / 2) return result;
+      end
+    end
+    return first_peak + timeout - 1;
+  endfunction
+
+  // Check the chain rules on the recorded peaks
+  function automatic void check_chain(job_t job);
+    int sp_reach;
+    int close;
+    sp_reach = job.sp_taps + (1 << job.sp_span_log2) - 1;
+    foreach (peak_index[index]) begin
+      check(tested(peak_index[index], sp_reach), $sformatf(
+            "%s: peak at %0d across the gain step", job.label, peak_index[index]));
+      if (job.busy_from >= 0) begin
+        int phase;
+        phase = (peak_index[index] - peak_index[0]) % lag;
+        check(phase <= 2 || phase >= lag - 2, $sformatf(
+              "%s: peak at %0d off the period of %0d", job.label, peak_index[index], peak_index[0]));
+      end
+    end
+    if (job.track && peak_index.size() != 0) begin
+      close = chain_close(peak_index[0]);
+      $display("finetime: %s chain closes at result %0d, preamble ends at %0d, last peak %0d",
+               job.label, close, job_preamble_end, peak_index[peak_index.size()-1]);
+      foreach (peak_index[index]) begin
+        check(peak_index[index] < close, $sformatf("%s: peak at %0d after the chain closed at %0d",
+                                                   job.label, peak_index[index], close));
+      end
+    end
+  endfunction
+
   // Judge a job against the channel geometry and the models
   function automatic void evaluate_job(job_t job);
     int timeout;
     check(scale_errors == 0, $sformatf("%s: scale shift wrong", job.label));
+    check_chain(job);
     case (job.kind)
       JobTiming: begin
         $display("finetime: %s LTS1 first path at %0d, %0d SP peaks, %0d refreshes (worst %0.0f words, %0d cycles)",
                  job.label, job_lts1, peak_count, refresh_count, refresh_worst_error,
                  refresh_worst_latency);
         check(confirm_count == 1, $sformatf("%s: %0d confirms", job.label, confirm_count));
+        if (job.expect_no_lts) begin
+          int range;
+          int expected;
+          // Without tracking, NO_LTS at r >= B from the last peak, and 2L + 2 after the last hidden result
+          timeout = int'(cfg_ft.search_timeout);
+          range = lag + size_n - 8 + job.lts_taps - job.sp_taps;
+          expected = peak_index[peak_index.size()-1] + ((timeout < range) ? timeout : range);
+          if (expected < last_hidden(job) + 2 * lag + 2) expected = last_hidden(job) + 2 * lag + 2;
+          $display("finetime: %s NO_LTS after %0d samples, expected at result %0d", job.label,
+                   abort_sample, expected);
+          check(window_count == 0 && abort_count == 1 && abort_cause == CauseNoLts, $sformatf(
+                "%s: %0d windows, %0d aborts", job.label, window_count, abort_count));
+          check(abort_sample >= expected + 1 && abort_sample <= expected + 5, $sformatf(
+                "%s: NO_LTS after %0d samples, expected at result %0d", job.label, abort_sample,
+                expected));
+          return;
+        end
         check(abort_count == 0, $sformatf("%s: %0d aborts", job.label, abort_count));
         check(window_count == 1, $sformatf("%s: %0d windows", job.label, window_count));
         if (job.span_log2 == 0) begin
@@ -897,6 +1074,10 @@ module tb_finetime;
         check(window_count == 1 && window_sample <= int'(window_start) + size_n - 1, $sformatf(
               "%s: window decided after %0d samples, deadline %0d", job.label, window_sample,
               int'(window_start) + size_n - 1));
+        if (job.copy_at >= 0) begin
+          check(keep_count >= 2, $sformatf("%s: %0d LTS keeps, the guard copy was not kept first",
+                                           job.label, keep_count));
+        end
         check(peak_count >= 2 && refresh_count == peak_count - 1 && refresh_errors == 0, $sformatf(
               "%s: %0d peaks, %0d refreshes, %0d off the model", job.label, peak_count, refresh_count,
               refresh_errors));
@@ -934,9 +1115,25 @@ module tb_finetime;
         check(confirm_count == 1, "no LTS: not confirmed");
         check(window_count == 0, "no LTS: window decided");
         check(abort_count == 1 && abort_cause == CauseNoLts, "no LTS: no abort");
-        check(abort_sample <= last_peak_sample + timeout + 4, $sformatf(
-              "no LTS: abort after %0d samples, last peak at %0d, timeout %0d", abort_sample,
-              last_peak_sample, timeout));
+        if (job.track && peak_index.size() != 0) begin
+          int close;
+          int range;
+          int expected;
+          // After the close, at r >= SEARCH_TIMEOUT or at the end of the LTS range
+          close = chain_close(peak_index[0]);
+          range = lag + size_n - 8 + job.lts_taps - job.sp_taps;
+          expected = peak_index[peak_index.size()-1] + ((timeout < range) ? timeout : range);
+          if (expected < close + 1) expected = close + 1;
+          $display("finetime: %s NO_LTS after %0d samples, expected at result %0d", job.label,
+                   abort_sample, expected);
+          check(abort_sample >= expected + 1 && abort_sample <= expected + 5, $sformatf(
+                "%s: NO_LTS after %0d samples, expected at result %0d", job.label, abort_sample,
+                expected));
+        end else begin
+          check(abort_sample <= last_peak_sample + timeout + 4, $sformatf(
+                "no LTS: abort after %0d samples, last peak at %0d, timeout %0d", abort_sample,
+                last_peak_sample, timeout));
+        end
       end
       JobMissedLts1: begin
         $display("finetime: %s abort after %0d samples, LTS2 at %0d", job.label, abort_sample,
@@ -1151,6 +1348,90 @@ module tb_finetime;
         job.false_after = 32;
         jobs.push_back(job);
       end
+      "chain_end": begin
+        // A short-preamble period copied into the guard on the period, after the detector has seen the
+        // preamble end
+        job = new_job(JobTiming, Fft256, "chain end before a period in the guard");
+        job.track = 1'b1;
+        job.guard = 192;
+        job.false_after = 64;
+        job.flag_mode = FlagsPreamble;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft256, "chain end with a 64-sample detector window");
+        job.track = 1'b1;
+        job.guard = 192;
+        job.false_after = 128;
+        job.flag_mode = FlagsPreamble;
+        job.det_window = 64;
+        jobs.push_back(job);
+      end
+      "track_no_lts": begin
+        // The detector finds the input periodic throughout, so the chain ends with SEARCH_TIMEOUT
+        job = new_job(JobNoLts, Fft128, "no LTS, chain to the timeout");
+        job.track = 1'b1;
+        job.flag_mode = FlagsPeriodic;
+        job.search_timeout = 1300;
+        jobs.push_back(job);
+        job = new_job(JobNoLts, Fft128, "no LTS, chain to the preamble end");
+        job.track = 1'b1;
+        job.flag_mode = FlagsPreamble;
+        job.search_timeout = 1300;
+        jobs.push_back(job);
+      end
+      "gain_step": begin
+        // Gain steps of -27 dB before and after the confirmation, busy from two samples before the
+        // new gain to the end of the settle time
+        job = new_job(JobTiming, Fft256, "-27 dB step before the confirmation");
+        job.amplitude = 12000.0;
+        job.step_at = 40;
+        job.step_gain = 0.0447;
+        job.busy_from = 38;
+        job.busy_to = 72;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft256, "-27 dB step after the confirmation");
+        job.amplitude = 12000.0;
+        job.step_at = 300;
+        job.step_gain = 0.0447;
+        job.busy_from = 298;
+        job.busy_to = 332;
+        jobs.push_back(job);
+        job = new_job(JobTiming, Fft256, "-20 dB step with tracking");
+        job.amplitude = 12000.0;
+        job.step_at = 500;
+        job.step_gain = 0.1;
+        job.busy_from = 498;
+        job.busy_to = 532;
+        job.track = 1'b1;
+        job.flag_mode = FlagsPreamble;
+        jobs.push_back(job);
+        // A front end that holds the step 123 samples: hidden for SETTLE + K_sp, bridged by the chain
+        job = new_job(JobTiming, Fft256, "step held 123 samples");
+        job.amplitude = 12000.0;
+        job.step_at = 300;
+        job.step_gain = 0.1;
+        job.busy_from = 298;
+        job.busy_to = 420;
+        jobs.push_back(job);
+        // Held 201 samples, the last peak before the step is too far back and the search ends
+        job = new_job(JobTiming, Fft256, "step held 201 samples");
+        job.amplitude = 12000.0;
+        job.step_at = 300;
+        job.step_gain = 0.1;
+        job.busy_from = 298;
+        job.busy_to = 498;
+        job.expect_no_lts = 1'b1;
+        jobs.push_back(job);
+      end
+      "span_replace": begin
+        // A weaker copy of the LTS head early in the guard is kept first, then LTS1 replaces it
+        job = span_job(Fft128, ChannelTwoPath, 0.0, 20.0, "kept guard span replaced by LTS1");
+        job.size = Fft256;
+        job.guard = 128;
+        job.cp = 64;
+        job.copy_at = 16;
+        job.flag_mode = FlagsPreamble;
+        jobs.push_back(job);
+      end
       "not_confirmed": jobs.push_back(new_job(JobNotConfirmed, Fft128, "not confirmed"));
       "no_lts": begin
         jobs.push_back(new_job(JobNoLts, Fft128, "no LTS"));
@@ -1198,6 +1479,8 @@ module tb_finetime;
     cfg_ft = '0;
     cfg_ft_size = Fft128;
     cfg_ft_lag = 8'd64;
+    cfg_ft_det_window = 8'd32;
+    cfg_ft_agc_settle = 12'd32;
     size_n = 128;
     lag = 64;
     cfg_ft_sp_taps = '0;
