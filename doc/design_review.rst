@@ -9,7 +9,8 @@ equalizer and channel estimator 34 to 38, and the smaller detector and derotator
 trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
 packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
 macros 55 to 62, the detector's DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking
-69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78. Each row gives
+69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78. The end of the fine-timing preamble chain and the gain-step
+masks were reviewed in three rounds before their RTL and added findings 79 to 90. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -583,3 +584,89 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - ``mgo_reset_sync`` takes ``test_en``. It then drives its output from ``rst_n`` and masks the soft-reset
        request.
      - ``reset_sync``, ``scan_reset``
+   * - 79
+     - A level floor for later short-preamble peaks (the span noise floor F\ :sub:`n`) cuts the preamble's own
+       peaks on dispersive channels at L = M\ :sub:`sp` = 32, because the preamble and a span mean of noise are
+       only about 2 standard deviations apart. With RMS spread 16 at N = 512 only 70 of 100 windows were in the
+       CP, and at N = 256 53 of 100 packets ended in NO_LTS.
+     - high
+     - No level floor. The chain of peaks ends when the detector's lag-L metric finds the input aperiodic, and
+       a later peak needs the detector's periodic or unknown flag.
+     - ``finetime_chain_end``, ``span_noise_tail_512`` and ``span_bpsk_period_256``
+   * - 80
+     - Replacing a kept span only by a later single result 2.25 times its strongest keeps wrong spans on CP/4
+       channels: at N = 512 and RMS spread 16, 26 of 100 windows were early, 12 of them inside the short
+       preamble.
+     - high
+     - Withdrawn. Any larger eligible span replaces a kept one until the window is released. A span of LTS1
+       content that beats the first paths' span on a CP/4 channel is listed.
+     - ``finetime_span_replace``, ``lts_span_kept_peak_512``
+   * - 81
+     - A limit of ⌊9L/4⌋ results on the gap between peaks breaks the chain at every gain step after the
+       confirmation, because a step hides at least SETTLE + K\ :sub:`sp` results. At N = 128, L = 32 and a step
+       at packet sample 200, the next tested peak was refused and the search ended in NO_LTS.
+     - high
+     - No gap limit. Any number of peaks may be missed while the chain is open, and untested results with
+       unknown flags neither close nor extend it.
+     - ``finetime_gain_step``, ``agc_step_in_preamble``
+   * - 82
+     - At 3 dB on AWGN with L = 16 and the dispersive settings, a level floor after one missed peak ended the
+       chain early, so 4.3% of packets ended in NO_LTS.
+     - high
+     - As finding 79. The detector's metric stays periodic through the preamble at 3 dB.
+     - ``perf_detect_128``, ``perf_detect_1024``
+   * - 83
+     - With the chain rule reusing the confirmation count and the gain-step mask gating it, the NO_LTS bound
+       stretched by every untested result, and a mask lasted until the front end accepted the step, which has
+       no stated limit.
+     - medium
+     - The chain counts every result since the confirmation. A result is hidden only while its step has been
+       busy for fewer than SETTLE + K\ :sub:`sp` samples, and the interface states both bounds with that term.
+     - The fine-timing checker in every simulation, ``finetime_track_no_lts``
+   * - 84
+     - A gain-step mask after the confirmation with a later-peak limit of ⌊9L/4⌋ ended the chain at the step
+       (NO_LTS, or PREEMPTED by the packet's own preamble).
+     - high
+     - As finding 81.
+     - ``finetime_gain_step``, ``agc_step_in_preamble``
+   * - 85
+     - During a gain-step mask the LTS test became eligible inside the short preamble, a crossing there was kept
+       and the window was placed inside the preamble.
+     - medium
+     - LTS results are eligible only 2L + 2 results after the last hidden result, and with TRACK not where the
+       detector's flags are known and periodic.
+     - ``finetime_gain_step``, ``agc_step_in_preamble``
+   * - 86
+     - A gain step whose ``gain_ready`` is withheld stalled the confirmation count and NO_LTS without limit.
+     - medium
+     - Results count again once the step has been busy for SETTLE + K\ :sub:`sp` samples, so NOT_CONFIRMED comes
+       at most STEP_LIMIT × (SETTLE + 2K\ :sub:`sp` − 1) samples late.
+     - The fine-timing checker (hidden results per busy stretch); no directed run with ``gain_ready`` withheld
+   * - 87
+     - Holding NO_LTS for only L results after the last hidden result left the chain one grid point, so a missed
+       peak there ended the search.
+     - low
+     - The hold is 2L + 2 results.
+     - ``finetime_gain_step``
+   * - 88
+     - The count of settled samples had no start value.
+     - low
+     - It is loaded saturated at reset and at ``seq_ft_start``, so samples before the start count as settled.
+     - ``finetime_gain_step``
+   * - 89
+     - With TRACK, LTS results flagged periodic are refused, but the detector's flag at the LTS1 head still holds
+       W\ :sub:`det` − G − M\ :sub:`lts` preamble products. At N = L = 128, G = 32, M\ :sub:`lts` = 32 and
+       W\ :sub:`det` = 128, only 120 of 200 packets at 30 dB were received (47 late windows, 33 NO_LTS).
+     - high
+     - The interface requires DET_CFG.WINDOW ≤ G + M\ :sub:`lts` with TRACK, and the Limitations of the fine
+       timing document were corrected.
+     - None yet. A top-level run at N = L = 128 with the largest allowed window at 30 dB has to be added
+   * - 90
+     - With DC_GAIN, a DC offset ahead of the gain and a −16 dB step in the preamble, the detector's blocker keeps
+       the pre-step DC, which is periodic at lag L. The chain closed 364 to 525 samples after the preamble
+       instead of about 40, and the LTS1 head was refused in 2 of 3 packets.
+     - medium
+     - Not fixed. Scaling the blocker by the accepted step or holding the flags unknown until the blocker has
+       settled changes the detector's DC handling, so it is listed in the fine timing document's Limitations and
+       as a known issue.
+     - None, listed as a known issue

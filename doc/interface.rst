@@ -474,6 +474,11 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        that the chain of short-preamble peaks can last as long as the preamble. The reset value 1,024 covers 16
        periods of 64. The chain ends earlier, with the preamble, when the detector's lag-L metric stays below
        DET_THRESH.REARM_THRESHOLD for ⌈W/2⌉ samples, W being DET_CFG.WINDOW
+   * - Detector window with preamble tracking
+     - With FT_SPAN.TRACK set, DET_CFG.WINDOW ≤ G + M\ :sub:`lts`. A longer window still holds preamble
+       products at the LTS1 head, so fine timing can find that head periodic and refuse it (see the Fine timing
+       document, section Spans and preamble tracking). At N = L = 128 and G = 32 with M\ :sub:`lts` = 32 the
+       largest window is 64
    * - Fine-timing guard
      - G ≥ 11 + D' + TIMING_ADVANCE + M\ :sub:`sp` + W\ :sub:`sp` − 1 − L − 1, so that the last coarse refresh
        is in place before the LTS1 window. W\ :sub:`sp` is 2\ :sup:`SP_SPAN`. A packet stays receivable after

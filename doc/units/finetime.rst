@@ -33,6 +33,8 @@ holds a sample taken while a gain step settles is not tested at all.
      - History of LTS results and the parallel leading-edge search
    * - ``mgo_finetime_span``
      - Bases of the span sums, from the short-preamble codes and the LTS history
+   * - ``mgo_finetime_chain``
+     - Gain and detector-flag entries beside the raw queue, test masks, hidden results and the preamble chain
    * - ``mgo_finetime_freq``
      - Raw delay line, coarse products and sums, LTS1 delay reads, fine sums, shared multiplier
    * - ``mgo_finetime_angle``
@@ -488,7 +490,10 @@ result, and k\ :sub:`0`. The confirming result sets both. A later such result at
 :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0` otherwise, both taken before k updates them.
 
 An LTS result whose flags are known and periodic is not eligible, because its window lies on periodic input,
-which LTS1 never is. Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
+which LTS1 never is. The detector's flag of a result covers the products of the last W\ :sub:`det` samples, so at
+the LTS1 head it still holds W\ :sub:`det` − G − M\ :sub:`lts` products of the preamble when that is positive,
+and the head can then be refused. With TRACK the detector window must therefore not exceed G + M\ :sub:`lts`
+(see the interface specification, section Configuration rules). Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
 window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a crossing
 after the preamble never holds it past its deadline.
 
@@ -691,8 +696,17 @@ Limitations
   LTS_THRESHOLD.
 * With TRACK, a preamble peak whose detector flag is not periodic is missed. If that happens to the last peaks
   and the LTS test then crosses on preamble content whose flag is not periodic either, the window is placed
-  there, or the LTS range ends before LTS1. This is most likely at N = L = 128 and 3 dB with a detector window
-  shorter than L.
+  there, or the LTS range ends before LTS1. The flags are noisiest at low SNR with a short detector window. At
+  N = L = 128, G = 32 and 3 dB with W\ :sub:`det` = 64, the longest window that the LTS rule allows there, about
+  5 packets in 1,000 are lost this way.
+* With TRACK and AGC_CFG.DC_GAIN set, a DC offset that enters ahead of the gain and a gain step inside the
+  preamble leave the pre-step DC in the detector's blocker, which follows it only with its time constant of
+  2\ :sup:`DC_SHIFT` samples. That residual DC is periodic at lag L, so the detector keeps finding the input
+  periodic after the preamble. The chain then closes late and the LTS1 head can be flagged periodic and refused,
+  which ends in NO_LTS or no window. With a packet of 6,300 LSB rms, DC (1,000, 1,000), DC_SHIFT 10 and a −16 dB
+  step 96 samples into the packet, the chain closed 364 to 525 samples after the preamble instead of about 40,
+  and the LTS1 head was refused in 2 of 3 packets. With a DC of 300 or DC_SHIFT 6 the chain closed 38 to 44
+  samples after the preamble.
 * With TRACK, peaks whose first crossing wanders more than two samples off the period, which happens on channels
   longer than L, are missed, and a confirmation on a crossing off the period leaves the chain with one peak.
 * On a channel whose energy spreads well beyond the LTS span, a span of LTS1 content can hold more than the
@@ -776,6 +790,23 @@ samples.
        samples before a stronger one, and RMS CP/8 at 20 dB
    * - ``finetime_span1024_cp4``
      - The same setting with RMS CP/4 (64 samples) at 20 dB
+   * - ``finetime_chain_end``
+     - TRACK with detector flags that turn aperiodic W\ :sub:`det`/2 samples after the preamble (W\ :sub:`det`
+       32 and 64), and a short-preamble period copied into a 192-sample guard on the period. No peak may come
+       at or after the result at which the rules close the chain, and the window must be exact
+   * - ``finetime_track_no_lts``
+     - TRACK without a training field, with flags periodic throughout (the chain ends at SEARCH_TIMEOUT 1,300)
+       and with flags that end with the preamble. NO_LTS must come at the result that the chain and search
+       rules give, within the 1 to 5 samples of the pulse latency
+   * - ``finetime_gain_step``
+     - Gain steps of −27 dB before and after the confirmation and −20 dB with TRACK, each busy for 35 samples,
+       and −20 dB steps held busy for 123 and 201 samples. No peak may come from an untested result, all peaks
+       must lie on one period and the window must be exact. With 201 busy samples the last peak before the step
+       is L + N − 8 results back before the first tested one, so NO_LTS must come at the result that the rules
+       give
+   * - ``finetime_span_replace``
+     - An LTS span (W = 8, N = 256, 128-sample guard) first kept on a half-amplitude copy of the LTS head early
+       in the guard, then replaced by the LTS1 span before the release
    * - ``finetime_candidate``
      - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm within
        70 samples of the preamble. A candidate on noise, one whose Δ is forced to zero at +0.012, and one on the
@@ -790,4 +821,9 @@ property attempt outlives a reset on the gated clock, whether ``test_en`` is hig
 rates, one result per sample, that a raw sample waits for every result of the coarse line and that its queue never
 fills, one confirm, window and fine result per packet in that order, exactly N delay reads before the fine
 result, refreshes only after two peaks and before the window, abort causes that match the phase of the search,
-one-cycle pulses, and candidate answers only for an open candidate.
+one-cycle pulses, and candidate answers only for an open candidate. With TRACK it asserts that no later peak
+comes with the chain closed or SEARCH_TIMEOUT results after the confirmation, and that the chain is closed by
+then. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
+within the search bound. Hidden results advance no count, the kept LTS result and the window start do not change
+after the window, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
+its result.
