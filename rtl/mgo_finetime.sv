@@ -193,6 +193,8 @@ module mgo_finetime
   logic                              raw_push;
   logic                              raw_pop;
   logic                              raw_flush;
+  logic                              raw_pop_q;
+  logic                              res_late_q;
   logic                              sp_tested_q;
   logic                              lts_tested_q;
   logic                              hidden_q;
@@ -754,6 +756,17 @@ module mgo_finetime
   assign raw_push  = ing_ft_sample_valid && coarse_run && !raw_flush;
   assign raw_pop   = res_valid && coarse_run && raw_count != '0 && !raw_flush;
 
+  // Pop the gain and flag entries and count the result one cycle late, off the loaded result strobe
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_pop_q  <= 1'b0;
+      res_late_q <= 1'b0;
+    end else if (res_valid || res_late_q) begin
+      raw_pop_q  <= raw_pop;
+      res_late_q <= res_valid;
+    end
+  end
+
   mgo_finetime_chain u_chain (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -769,13 +782,13 @@ module mgo_finetime
       .lts_span_log2   (lts_span_log2),
       .track           (track_q),
       .raw_push        (raw_push),
-      .raw_pop         (raw_pop),
+      .raw_pop         (raw_pop_q),
       .raw_flush       (raw_flush),
       .gain_busy       (ing_ft_gain_busy),
       .flags_valid     (det_ft_flags_valid),
       .flags           (det_ft_flags),
-      .res_valid       (res_valid),
-      .confirm         (sp_peak_d && state_q == FtConfirm),
+      .res_valid       (res_late_q),
+      .confirm         (ft_seq_confirm),
       .sp_tested_q     (sp_tested_q),
       .lts_tested_q    (lts_tested_q),
       .hidden_q        (hidden_q),

@@ -58,7 +58,7 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .lts_new_best            (lts_new_best),
     .best_index              (best_index_q),
     .window_start            (ft_x_window_start),
-    .raw_pop                 (raw_pop),
+    .raw_pop                 (raw_pop_q),
     .flag_count              (flag_count_q),
     .gain_count              (u_chain.gain_count_q)
 );

@@ -408,7 +408,7 @@ module mgo_finetime_chk
 
   // The gain and flag queues follow the raw queue, and the flags of a sample arrive before its result
   a_gain_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_count == raw_count && flag_count <= raw_count)
+  assert property (@(posedge clk) disable iff (!rst_n) gain_count == raw_count + 4'(raw_pop) && flag_count <= gain_count)
   else
     $error(
         "mgo_finetime_chk: gain queue %0d, flag queue %0d, raw queue %0d",
