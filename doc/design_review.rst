@@ -10,7 +10,8 @@ trigger while a packet waits for its header result was reviewed after its RTL an
 packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
 macros 55 to 62, the detector's DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking
 69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78. The end of the fine-timing preamble chain and the gain-step
-masks were reviewed in three rounds before their RTL and added findings 79 to 90. Each row gives
+masks were reviewed in three rounds before their RTL and added findings 79 to 90, and the top-level runs of
+that RTL added finding 91. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -670,3 +671,13 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        settled changes the detector's DC handling, so it is listed in the fine timing document's Limitations and
        as a known issue.
      - None, listed as a known issue
+   * - 91
+     - With TRACK at 0 dB the preamble's detector metric lies at THRESHOLD, so later peaks whose flags are known
+       and not periodic are refused. In ``perf_loss_128_cp8_0db`` (N = 128, CP 8, L = 64) the chain of one
+       receiver stopped after two peaks, an LTS crossing on preamble content was kept and the packet ended in
+       OVERRUN. ``acq_overrun_128_0db`` placed a window 347 samples early the same way.
+     - high
+     - None yet. Refusing a later peak only where its flags are known and aperiodic would keep these peaks, but
+       the side calculation of the plan lost 12 more of 200 packets with that rule at N = 256 and RMS spread 16,
+       so the rule needs a new review.
+     - ``perf_loss_128_cp8_0db`` and ``acq_overrun_128_0db`` (both failing)

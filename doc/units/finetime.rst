@@ -699,6 +699,11 @@ Limitations
   there, or the LTS range ends before LTS1. The flags are noisiest at low SNR with a short detector window. At
   N = L = 128, G = 32 and 3 dB with W\ :sub:`det` = 64, the longest window that the LTS rule allows there, about
   5 packets in 1,000 are lost this way.
+* With TRACK at 0 dB the detector's metric in the short preamble, about (S/(S + N))\ :sup:`2` = 0.25, lies at
+  DET_THRESH.THRESHOLD 0x4000, so many preamble results have known flags that are not periodic and their peaks
+  are refused. The chain then stalls while it is still open, and the LTS test can keep a crossing on preamble
+  content, which places the window inside the short preamble. The top-level runs ``perf_loss_128_cp8_0db`` and
+  ``acq_overrun_128_0db`` of ``make test-top`` fail this way.
 * With TRACK and AGC_CFG.DC_GAIN set, a DC offset that enters ahead of the gain and a gain step inside the
   preamble leave the pre-step DC in the detector's blocker, which follows it only with its time constant of
   2\ :sup:`DC_SHIFT` samples. That residual DC is periodic at lag L, so the detector keeps finding the input
