@@ -235,6 +235,11 @@ class Harness {
 
   // Drive the inputs for the next edge, then compare what the edge produced
   void tick() {
+    if (!tested_.empty() && tested_.front().cycle == cycle_) {
+      top_->sp_tested = tested_.front().sp;
+      top_->lts_tested = tested_.front().lts;
+      tested_.pop_front();
+    }
     top_->clk = 0;
     top_->eval();
     observe();
@@ -290,6 +295,9 @@ class Harness {
     held_ = false;
   }
 
+  // Set the test masks of the result of a sample driven in this cycle, a few cycles before its output stage
+  void schedule_tested(bool sp, bool lts) { tested_.push_back({cycle_ + ResultLatency - 4, sp, lts}); }
+
   // Drive one sample strobe and expect its result after the latency
   void drive_sample(uint32_t index, int re, int im, bool a_cand, bool b_cand, const R& want) {
     top_->sample_valid = 1;
@@ -309,6 +317,11 @@ class Harness {
   uint64_t watchdog_cycles_;
   std::string (*describe_)(const R&);
   std::deque<Expected> pending_;
+  struct Tested {
+    uint64_t cycle;
+    bool sp, lts;
+  };
+  std::deque<Tested> tested_;
   bool held_ = false;
   R last_{};
 

@@ -201,8 +201,15 @@ class Bench : public Harness<SpanResult> {
     check(top_->cand_ready, "cand_ready not high 200 cycles after cand_load");
   }
 
-  void sample(uint32_t index, int re, int im, bool a_cand, bool b_cand, int gap) {
-    drive_sample(index, re, im, a_cand, b_cand, reference_.push(index, re, im, a_cand, b_cand));
+  // An untested result keeps its values and sums, and only its test flags are low
+  void sample(uint32_t index, int re, int im, bool a_cand, bool b_cand, int gap, bool sp_tested = true,
+              bool lts_tested = true) {
+    SpanResult want = reference_.push(index, re, im, a_cand, b_cand);
+    want.sp_test_above = want.sp_test_above && sp_tested;
+    want.lts_test_above = want.lts_test_above && lts_tested;
+    want.cand_above = want.cand_above && sp_tested;
+    schedule_tested(sp_tested, lts_tested);
+    drive_sample(index, re, im, a_cand, b_cand, want);
     bases_.push_back({reference_.sp_base(), reference_.lts_base()});
     tick();
     idle(gap - 1);
@@ -305,6 +312,7 @@ struct PacketPlan {
   double step_db;
   int periods;
   bool candidate;
+  bool masked;  // random short-preamble and LTS test masks
 };
 
 void run_packet(Bench& bench, const PacketPlan& plan, uint32_t first_index) {
@@ -346,8 +354,13 @@ void run_packet(Bench& bench, const PacketPlan& plan, uint32_t first_index) {
     }
     bool a_cand = false, b_cand = false;
     if (loaded && uniform(rng) < 0.5) (uniform(rng) < 0.5 ? a_cand : b_cand) = true;
+    bool sp_tested = true, lts_tested = true;
+    if (plan.masked) {
+      sp_tested = uniform(rng) < 0.7;
+      lts_tested = uniform(rng) < 0.7;
+    }
     bench.sample((first_index + uint32_t(i)) & 0xFFFFF, part(value.real()), part(value.imag()), a_cand, b_cand,
-                 gap(rng));
+                 gap(rng), sp_tested, lts_tested);
   }
   bench.idle(ResultLatency + 2);
   std::printf("packet %s: L %d, level %.0f, shift %d, M_sp %d, M_lts %d, W_sp %d, W %d, candidate threshold 0x%04x, "
@@ -370,12 +383,14 @@ int main(int argc, char** argv) {
   // The bench forms the bases that the span unit would hand over, so every sum, test and level is compared.
   run_edges(bench);
   const std::vector<PacketPlan> plans = {
-      {"span_cp32", 64, 32, 0x0C00, 0x11E6, 2, 3, 64, 2000.0, -6.0, 10, true},
-      {"span_cp256", 64, 64, 0x0C00, 0x05C0, 2, 6, 64, 9000.0, 0.0, 8, true},
-      {"span_clipped", 64, 64, 0x0C00, 0x0780, 2, 4, 64, 30000.0, -20.0, 6, true},
-      {"span_threshold_limit", 64, 64, 0x7000, 0x08F3, 3, 5, 64, 600.0, 12.0, 6, true},
-      {"span_short_taps", 16, 8, 0x0C00, 0x067A, 1, 1, 32, 150.0, 20.0, 12, true},
-      {"span_single", 64, 64, 0x2000, 0x2000, 0, 0, 128, 6.0, 0.0, 5, false},
+      {"span_cp32", 64, 32, 0x0C00, 0x11E6, 2, 3, 64, 2000.0, -6.0, 10, true, false},
+      {"span_cp256", 64, 64, 0x0C00, 0x05C0, 2, 6, 64, 9000.0, 0.0, 8, true, false},
+      {"span_clipped", 64, 64, 0x0C00, 0x0780, 2, 4, 64, 30000.0, -20.0, 6, true, false},
+      {"span_threshold_limit", 64, 64, 0x7000, 0x08F3, 3, 5, 64, 600.0, 12.0, 6, true, false},
+      {"span_short_taps", 16, 8, 0x0C00, 0x067A, 1, 1, 32, 150.0, 20.0, 12, true, false},
+      {"span_single", 64, 64, 0x2000, 0x2000, 0, 0, 128, 6.0, 0.0, 5, false, false},
+      {"span_masked", 64, 32, 0x0C00, 0x11E6, 2, 3, 64, 2000.0, -6.0, 10, true, true},
+      {"single_masked", 32, 32, 0x2000, 0x2000, 0, 0, 32, 2000.0, 0.0, 12, true, true},
   };
   uint32_t index = 0xFFE00;
   for (const PacketPlan& plan : plans) {
