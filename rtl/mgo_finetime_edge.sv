@@ -52,8 +52,9 @@ module mgo_finetime_edge
   logic                                       flags_valid_q;
   logic  [       MaxDepth:1]                  flags_q;
   logic                                       span_mode;
-  logic  [              2:0]                  limit_delay_q;
-  logic                                       limit_single_q;
+  logic                                       span_mode_q;
+  logic  [              1:0]                  limit_delay_q;
+  logic                                       limit_go_q;
   logic  [   SpanLeaves-1:1]                  leaf_on_d;
   logic  [   SpanLeaves-1:1]                  leaf_on_q;
   code_t [   SpanGroups-1:0]                  group_max_q;
@@ -114,7 +115,17 @@ module mgo_finetime_edge
 
   // Largest single result of a span, the new one and the W - 1 before it. The new best comes one
   // cycle after its push, so the tree starts once the history has shifted and holds it at 0.
-  assign span_mode = span_log2 != '0;
+  // Keep the span mode in a flop, because the configuration flop behind it also feeds the span
+  // leaves and its wide fan-out missed setup.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_mode_q <= 1'b0;
+    end else if (span_mode_q != (span_log2 != '0)) begin
+      span_mode_q <= span_log2 != '0;
+    end
+  end
+
+  assign span_mode = span_mode_q;
 
   // Keep the leaves a span covers in flops, off the tree's path
 
@@ -165,7 +176,7 @@ module mgo_finetime_edge
     if (!rst_n) begin
       limit_delay_q <= '0;
     end else if (limit_start || limit_delay_q != '0) begin
-      limit_delay_q <= {limit_delay_q[1:0], limit_start && span_mode};
+      limit_delay_q <= {limit_delay_q[0], limit_start && span_mode};
     end
   end
 
@@ -185,16 +196,17 @@ module mgo_finetime_edge
     end
   end
 
-  // A single result starts its limit one cycle after it is found, which the search allows by far
+  // A single result starts its limit one cycle after it is found, which the search allows by far,
+  // and a span once its largest result is in place
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_single_q <= 1'b0;
-    end else if (limit_start || limit_single_q) begin
-      limit_single_q <= limit_start && !span_mode;
+      limit_go_q <= 1'b0;
+    end else if (limit_start || limit_delay_q[1] || limit_go_q) begin
+      limit_go_q <= span_mode ? limit_delay_q[1] : limit_start;
     end
   end
 
-  assign limit_go   = span_mode ? limit_delay_q[2] : limit_single_q;
+  assign limit_go   = limit_go_q;
   assign peak_value = span_mode ? code_value(span_max_q) : peak_power;
 
   // Scale the peak by the squared fraction, most significant bit of the square first
