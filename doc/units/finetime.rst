@@ -731,9 +731,9 @@ Limitations
 * The edge search of a span reaches D' positions back from n\ :sub:`p`, which can lie W − 1 positions after the
   strongest result, so a first path more than D' − W + 1 samples before a stronger one can be missed. At N = 128
   with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, which is 8 samples.
-* In the synthesis of ``make synth`` the unit maps to about 159,000 cells with the spans (129,000 before them, of
-  which about 69,000 were buffers), against a budget of 40,000, and misses 12.5 ns by 1.34 ns on the path from
-  the short-preamble decision to the enables of the kept LTS result. Its logic area puts it in the largest wire-load class that abc selects, which
+* In the synthesis of ``make synth SYNTH_TOP=mgo_rx_core`` the unit maps to about 161,000 cells and 8,649
+  flops (129,000 cells before the spans, of which about 69,000 were buffers), against a budget of 40,000. It
+  meets 12.5 ns with 1.88 ns of setup slack. Its logic area puts it in the largest wire-load class that abc selects, which
   buffers almost every net with more than three loads. With each submodule mapped on its own it is about
   79,500 cells, and without buffers about 60,000. The two correlator arrays are about 9,100 cells each, and
   the correlator's own line, tap selection, multiplier and squares about 29,000.
