@@ -592,7 +592,7 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        CP, and at N = 256 53 of 100 packets ended in NO_LTS.
      - high
      - No level floor. The chain of peaks ends when the detector's lag-L metric finds the input aperiodic, and
-       a later peak needs the detector's periodic or unknown flag.
+       a later peak is refused where the detector flags it aperiodic (finding 91).
      - ``finetime_chain_end``, ``span_noise_tail_512`` and ``span_bpsk_period_256``
    * - 80
      - Replacing a kept span only by a later single result 2.25 times its strongest keeps wrong spans on CP/4
@@ -672,12 +672,14 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        as a known issue.
      - None, listed as a known issue
    * - 91
-     - With TRACK at 0 dB the preamble's detector metric lies at THRESHOLD, so later peaks whose flags are known
-       and not periodic are refused. In ``perf_loss_128_cp8_0db`` (N = 128, CP 8, L = 64) the chain of one
+     - With TRACK at 0 dB the preamble's detector metric lies at THRESHOLD, so later peaks whose flags were known
+       and not periodic were refused. In ``perf_loss_128_cp8_0db`` (N = 128, CP 8, L = 64) the chain of one
        receiver stopped after two peaks, an LTS crossing on preamble content was kept and the packet ended in
        OVERRUN. ``acq_overrun_128_0db`` placed a window 347 samples early the same way.
      - high
-     - None yet. Refusing a later peak only where its flags are known and aperiodic would keep these peaks, but
-       the side calculation of the plan lost 12 more of 200 packets with that rule at N = 256 and RMS spread 16,
-       so the rule needs a new review.
-     - ``perf_loss_128_cp8_0db`` and ``acq_overrun_128_0db`` (both failing)
+     - A later peak is refused only where its flags are known and aperiodic (below REARM_THRESHOLD). The LTS
+       test still refuses results flagged periodic, because refusing every result that is not aperiodic also
+       refuses the LTS1 head while the detector window holds preamble products. The cost is on long channels,
+       where crossings on the channel's tail can extend the chain (see the Limitations of the Fine timing
+       document).
+     - ``perf_loss_128_cp8_0db`` and ``acq_overrun_128_0db``

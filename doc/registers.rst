@@ -554,8 +554,8 @@ holding a signal and does not trust it.
      - TRACK
      - 0
      - Preamble tracking for dispersive channels: a later short-preamble peak is measured against the largest
-       accepted level, the chain of peaks lasts while the detector finds the input periodic and each peak
-       needs the detector's periodic flag, and the window is released at its deadline
+       accepted level, the chain of peaks lasts while the detector finds the input periodic, a peak is refused
+       where the detector flags the input aperiodic, and the window is released at its deadline
 
 With the reset value the search works exactly as the other fine-timing fields describe. With a span above one,
 LTS_THRESHOLD and SP_THRESHOLD give the mean ρ² over the span. The Fine timing document (section Spans and

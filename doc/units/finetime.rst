@@ -476,17 +476,21 @@ The chain is *open* from the confirmation until the first result at which either
 * SEARCH_TIMEOUT results have passed since the confirming result e\ :sub:`1`, every result counted.
 
 It then stays closed until ``seq_ft_start``. A later short-preamble result is accepted as a peak when the chain
-is open, its flags are periodic or unknown, and:
+is open, its flags are not known to be aperiodic, and:
 
 * it is above T\ :sub:`sp`, r ≥ ⌊L/2⌋ and it lies on the period, as without TRACK,
 * v ≥ v\ :sub:`max` − 1536, where v\ :sub:`max` is the largest level of the confirming result and of the peaks
   accepted since, in place of v ≥ v\ :sub:`prev` − 2048,
 * no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below).
 
-Any number of peaks may be missed while the chain is open. A result counts for q when it is above and r mod L
-lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last accepted peak. The unit keeps k\ :sub:`1`, the last such
-result, and k\ :sub:`0`. The confirming result sets both. A later such result at k first sets k\ :sub:`0` = k\
-:sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\ :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\
+A result whose metric lies between the two thresholds does not refuse its peak. At 0 dB the preamble's metric,
+about (S/(S + N))\ :sup:`2` = 0.25, lies at DET_THRESH.THRESHOLD, so a test on the periodic flag would refuse
+true peaks there. Any number of peaks may be missed while the chain is open.
+
+A result counts for q when it is above and r mod L lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last
+accepted peak. The unit keeps k\ :sub:`1`, the last such result, and k\ :sub:`0`. The confirming result sets
+both. A later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ :sub:`1` ≥ ⌊L/2⌋, and then k\
+:sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\
 :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0` otherwise, both taken before k updates them.
 
 An LTS result whose flags are known and periodic is not eligible, because its window lies on periodic input,
@@ -694,16 +698,16 @@ Limitations
   one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
   almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
   LTS_THRESHOLD.
-* With TRACK, a preamble peak whose detector flag is not periodic is missed. If that happens to the last peaks
-  and the LTS test then crosses on preamble content whose flag is not periodic either, the window is placed
-  there, or the LTS range ends before LTS1. The flags are noisiest at low SNR with a short detector window. At
-  N = L = 128, G = 32 and 3 dB with W\ :sub:`det` = 64, the longest window that the LTS rule allows there, about
-  5 packets in 1,000 are lost this way.
-* With TRACK at 0 dB the detector's metric in the short preamble, about (S/(S + N))\ :sup:`2` = 0.25, lies at
-  DET_THRESH.THRESHOLD 0x4000, so many preamble results have known flags that are not periodic and their peaks
-  are refused. The chain then stalls while it is still open, and the LTS test can keep a crossing on preamble
-  content, which places the window inside the short preamble. The top-level runs ``perf_loss_128_cp8_0db`` and
-  ``acq_overrun_128_0db`` of ``make test-top`` fail this way.
+* With TRACK, a preamble peak whose detector flag is aperiodic is missed. If that happens to the last peaks
+  and the LTS test then crosses on preamble content whose flag is not periodic, the window is placed there, or
+  the LTS range ends before LTS1. The flags are noisiest at low SNR with a short detector window. At N = L = 128,
+  G = 32 and 3 dB with W\ :sub:`det` = 64, the longest window that the LTS rule allows there, about 1 packet in
+  1,000 is lost this way.
+* With TRACK, a crossing on noise or training content whose metric lies between DET_THRESH.REARM_THRESHOLD and
+  DET_THRESH.THRESHOLD is accepted as a peak while the chain is open. On long channels the metric stays in that
+  band for a while after the preamble. With the settings for dispersive channels, L = 32, N = 256 or 512 and
+  22 dB, up to about 7% of windows fall outside the CP at RMS delay spread 16 and up to about 4% at RMS delay
+  spread 8.
 * With TRACK and AGC_CFG.DC_GAIN set, a DC offset that enters ahead of the gain and a gain step inside the
   preamble leave the pre-step DC in the detector's blocker, which follows it only with its time constant of
   2\ :sup:`DC_SHIFT` samples. That residual DC is periodic at lag L, so the detector keeps finding the input
