@@ -201,6 +201,7 @@ module mgo_finetime
   logic                              mask_hold_q;
   logic                              flags_known_q;
   logic                              flags_periodic_q;
+  logic                              flags_aperiodic_q;
   logic                              chain_open_q;
   logic          [   CountWidth-1:0] chain_age_q;
   logic                              flag_write;
@@ -410,8 +411,9 @@ module mgo_finetime
        (state_q == FtSearch && since_next >= blank_len_q && on_period && level_kept &&
         !(best_kept_q && peak_quiet) && chain_gate));
 
-  // With tracking, a later peak needs the open chain and a periodic or unknown detector flag
-  assign chain_gate = !track_q || (chain_open_q && !(flags_known_q && !flags_periodic_q));
+  // With tracking, a later peak needs the open chain and a detector flag that is not aperiodic.
+  // The preamble's metric sits at THRESHOLD at 0 dB, so periodic alone would refuse true peaks.
+  assign chain_gate = !track_q || (chain_open_q && !(flags_known_q && flags_aperiodic_q));
 
   // An LTS position counts from the start of the last peak's period
   assign lts_dist = dist_t'(since_next) + tap_skew_q;
@@ -768,37 +770,38 @@ module mgo_finetime
   end
 
   mgo_finetime_chain u_chain (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start           (seq_ft_start),
-      .config_due      (start_late_q),
-      .lag             (cfg_ft_lag),
-      .det_window      (cfg_ft_det_window),
-      .settle          (cfg_ft_agc_settle),
-      .search_timeout  (cfg_ft.search_timeout),
-      .sp_groups       (sp_groups),
-      .sp_span_log2    (cfg_ft.sp_span),
-      .lts_groups      (lts_groups),
-      .lts_span_log2   (lts_span_log2),
-      .track           (track_q),
-      .raw_push        (raw_push),
-      .raw_pop         (raw_pop_q),
-      .raw_flush       (raw_flush),
-      .gain_busy       (ing_ft_gain_busy),
-      .flags_valid     (det_ft_flags_valid),
-      .flags           (det_ft_flags),
-      .res_valid       (res_late_q),
-      .confirm         (ft_seq_confirm),
-      .sp_tested_q     (sp_tested_q),
-      .lts_tested_q    (lts_tested_q),
-      .hidden_q        (hidden_q),
-      .mask_hold_q     (mask_hold_q),
-      .flags_known_q   (flags_known_q),
-      .flags_periodic_q(flags_periodic_q),
-      .chain_open_q    (chain_open_q),
-      .chain_age_q     (chain_age_q),
-      .flag_write      (flag_write),
-      .flag_count_q    (flag_count_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (seq_ft_start),
+      .config_due       (start_late_q),
+      .lag              (cfg_ft_lag),
+      .det_window       (cfg_ft_det_window),
+      .settle           (cfg_ft_agc_settle),
+      .search_timeout   (cfg_ft.search_timeout),
+      .sp_groups        (sp_groups),
+      .sp_span_log2     (cfg_ft.sp_span),
+      .lts_groups       (lts_groups),
+      .lts_span_log2    (lts_span_log2),
+      .track            (track_q),
+      .raw_push         (raw_push),
+      .raw_pop          (raw_pop_q),
+      .raw_flush        (raw_flush),
+      .gain_busy        (ing_ft_gain_busy),
+      .flags_valid      (det_ft_flags_valid),
+      .flags            (det_ft_flags),
+      .res_valid        (res_late_q),
+      .confirm          (ft_seq_confirm),
+      .sp_tested_q      (sp_tested_q),
+      .lts_tested_q     (lts_tested_q),
+      .hidden_q         (hidden_q),
+      .mask_hold_q      (mask_hold_q),
+      .flags_known_q    (flags_known_q),
+      .flags_periodic_q (flags_periodic_q),
+      .flags_aperiodic_q(flags_aperiodic_q),
+      .chain_open_q     (chain_open_q),
+      .chain_age_q      (chain_age_q),
+      .flag_write       (flag_write),
+      .flag_count_q     (flag_count_q)
   );
 
   // Read by the checker

@@ -30,6 +30,7 @@ module mgo_finetime_chain
     output logic              mask_hold_q,
     output logic              flags_known_q,
     output logic              flags_periodic_q,
+    output logic              flags_aperiodic_q,
     output logic              chain_open_q,
     output logic       [15:0] chain_age_q,
     output logic              flag_write,
@@ -83,7 +84,6 @@ module mgo_finetime_chain
   logic                           tail_overdue_q;
   logic        [  SinceWidth-1:0] hidden_since_q;
   logic        [    RunWidth-1:0] aperiodic_run_q;
-  logic                           flags_aperiodic_q;
   logic                           decide_due;
   logic                           sp_tested_d;
   logic                           hidden_d;

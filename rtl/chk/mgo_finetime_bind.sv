@@ -52,6 +52,7 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .tap_skew                (tap_skew_q),
     .size_latched            (size_n_q),
     .chain_open              (chain_open_q),
+    .flags_aperiodic         (flags_known_q && flags_aperiodic_q),
     .hidden                  (hidden_q),
     .line_count              (line_count_q),
     .cand_count              (cand_count_q),

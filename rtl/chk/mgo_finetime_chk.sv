@@ -57,6 +57,7 @@ module mgo_finetime_chk
     input logic signed   [            17:0]                  tap_skew,
     input logic          [      Log2NMax:0]                  size_latched,
     input logic                                              chain_open,
+    input logic                                              flags_aperiodic,
     input logic                                              hidden,
     input logic          [            15:0]                  line_count,
     input logic          [            15:0]                  cand_count,
@@ -96,6 +97,7 @@ module mgo_finetime_chk
   logic          [      15:0] line_count_q;
   logic          [      15:0] cand_count_q;
   logic                       chain_open_q;
+  logic                       flags_aperiodic_q;
   sample_index_t              best_index_q;
   sample_index_t              window_start_q;
   logic          [      17:0] search_bound;
@@ -166,6 +168,7 @@ module mgo_finetime_chk
       since_hidden_q  <= '1;
       hidden_result_q <= 1'b0;
       chain_open_q <= 1'b0;
+      flags_aperiodic_q <= 1'b0;
       line_count_q    <= '0;
       cand_count_q    <= '0;
       best_index_q    <= '0;
@@ -173,6 +176,7 @@ module mgo_finetime_chk
     end else begin
       hidden_result_q <= res_valid && hidden;
       chain_open_q <= chain_open;
+      flags_aperiodic_q <= flags_aperiodic;
       line_count_q    <= line_count;
       cand_count_q    <= cand_count;
       best_index_q    <= best_index;
@@ -364,6 +368,12 @@ module mgo_finetime_chk
         "mgo_finetime_chk: peak %0d results after the confirmation with the chain closed",
         since_confirm_q
     );
+
+  // Tracked chain: no later peak on a result whose known flags are aperiodic
+  a_chain_peak_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ft_x_sp_peak && track && !ft_seq_confirm |-> !flags_aperiodic_q)
+  else $error("mgo_finetime_chk: later peak on a result flagged aperiodic");
 
   a_chain_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
