@@ -706,8 +706,8 @@ Limitations
 * With TRACK, a crossing on noise or training content whose metric lies between DET_THRESH.REARM_THRESHOLD and
   DET_THRESH.THRESHOLD is accepted as a peak while the chain is open. On long channels the metric stays in that
   band for a while after the preamble. With the settings for dispersive channels, L = 32, N = 256 or 512 and
-  22 dB, up to about 7% of windows fall outside the CP at RMS delay spread 16 and up to about 4% at RMS delay
-  spread 8.
+  22 dB, up to about 7% of packets are lost at RMS delay spread 16 and up to about 4% at RMS delay spread 8,
+  part of them this way.
 * With TRACK and AGC_CFG.DC_GAIN set, a DC offset that enters ahead of the gain and a gain step inside the
   preamble leave the pre-step DC in the detector's blocker, which follows it only with its time constant of
   2\ :sup:`DC_SHIFT` samples. That residual DC is periodic at lag L, so the detector keeps finding the input
@@ -802,7 +802,10 @@ samples.
    * - ``finetime_chain_end``
      - TRACK with detector flags that turn aperiodic W\ :sub:`det`/2 samples after the preamble (W\ :sub:`det`
        32 and 64), and a short-preamble period copied into a 192-sample guard on the period. No peak may come
-       at or after the result at which the rules close the chain, and the window must be exact
+       at or after the result at which the rules close the chain, and the window must be exact. A third packet
+       has flags that are neither periodic nor aperiodic in the preamble, with 12 aperiodic results over one
+       peak: no later peak may lie on an aperiodic result, the chain must reach the last period, and the
+       window must be exact
    * - ``finetime_track_no_lts``
      - TRACK without a training field, with flags periodic throughout (the chain ends at SEARCH_TIMEOUT 1,300)
        and with flags that end with the preamble. NO_LTS must come at the result that the chain and search

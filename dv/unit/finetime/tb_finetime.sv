@@ -432,7 +432,8 @@ module tb_finetime;
   typedef enum {
     FlagsNone,
     FlagsPreamble,
-    FlagsPeriodic
+    FlagsPeriodic,
+    FlagsMarginal
   } flag_mode_e;
 
   // One packet of a case
@@ -764,10 +765,19 @@ module tb_finetime;
   function automatic det_flags_t flags_of(int index);
     det_flags_t flags;
     bit periodic;
+    bit hole;
     periodic = (job_flags == FlagsPeriodic) || index < job_preamble_end + job_window / 2;
     flags.full = 1'b1;
     flags.periodic = periodic;
     flags.aperiodic = !periodic;
+
+    // Metric between the two thresholds in the preamble, as at 0 dB, with 12 aperiodic results over the
+    // peak three periods before its end
+    if (job_flags == FlagsMarginal) begin
+      hole = index >= job_preamble_end - 3 * lag - 4 && index < job_preamble_end - 3 * lag + 8;
+      flags.periodic = 1'b0;
+      flags.aperiodic = !periodic || hole;
+    end
     return flags;
   endfunction
 
@@ -1025,6 +1035,19 @@ module tb_finetime;
       foreach (peak_index[index]) begin
         check(peak_index[index] < close, $sformatf("%s: peak at %0d after the chain closed at %0d",
                                                    job.label, peak_index[index], close));
+      end
+
+      // Check that no later peak sits on a result whose known flags are aperiodic
+      for (int index = 1; index < peak_index.size(); index++) begin
+        if (job_flags != FlagsNone && tested(peak_index[index], lag + job_window - 1)) begin
+          check(!flags_of(peak_index[index]).aperiodic, $sformatf(
+                "%s: peak at %0d on a result flagged aperiodic", job.label, peak_index[index]));
+        end
+      end
+      if (job_flags == FlagsMarginal) begin
+        check(peak_index[peak_index.size()-1] >= job_preamble_end - 3, $sformatf(
+              "%s: last peak at %0d, preamble ends at %0d", job.label,
+              peak_index[peak_index.size()-1], job_preamble_end));
       end
     end
   endfunction
@@ -1363,6 +1386,11 @@ module tb_finetime;
         job.false_after = 128;
         job.flag_mode = FlagsPreamble;
         job.det_window = 64;
+        jobs.push_back(job);
+        // Flags neither periodic nor aperiodic keep the chain, and an aperiodic stretch refuses one peak
+        job = new_job(JobTiming, Fft256, "chain on marginal flags");
+        job.track = 1'b1;
+        job.flag_mode = FlagsMarginal;
         jobs.push_back(job);
       end
       "track_no_lts": begin

@@ -200,6 +200,12 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   delay spread is several short-preamble periods long (N = 1,024, CP = 256, RMS spread 64: the short-preamble
   span stays near ρ² = 0.11, so packets are not confirmed, model alike), and at 0 dB on the CP/8 profile an LTS
   span inside the short preamble can be kept.
+- With preamble tracking, a crossing on noise or LTS content whose detector metric lies between the re-arm and
+  trigger thresholds extends the chain while it is open. A side calculation with the reference model's search and
+  a 4-bit model of the detector (settings for dispersive channels, L = 32, 22 dB, 200 packets per row, not a
+  `make` target) loses 9 and 15 of 200 packets at RMS spread 16 (N = 512 and 256, one of them NO_LTS, the rest
+  windows outside the CP) and 6 and 8 of 200 at RMS spread 8 (N = 256 and 512), part of them through such
+  crossings, and 1 of 300 on AWGN at 3 dB with L = 16. No top-level run covers these channels yet.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
   FFT then closes the packet with OVERRUN on valid input (9 of the 55 subset points). The edge search of a span
   reaches only D' − W + 1 samples before the strongest path (8 at N = 128, CP = 32). A short-preamble crossing
