@@ -101,20 +101,6 @@ module mgo_finetime_chk
   logic              cand_answer_q;
   logic              withhold_q;
   logic [Log2NMax:0] size_n;
-  logic          [       3:0] gap_q;
-  logic          [       3:0] raw_gap_q;
-  logic                       confirmed_q;
-  logic                       window_seen_q;
-  logic                       fine_seen_q;
-  logic                       cand_active_q;
-  logic          [Log2NMax:0] requests_q;
-  logic          [       3:0] in_flight_q;
-  logic          [       1:0] peaks_q;
-  logic                       pulse_q;
-  logic                       coarse_valid_q;
-  logic                       sp_peak_q;
-  logic                       cand_answer_q;
-  logic          [Log2NMax:0] size_n;
 
   // Results since the confirmation and since the last hidden one, and the counts of the last result
   logic          [      16:0] since_confirm_q;
