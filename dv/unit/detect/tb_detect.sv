@@ -30,6 +30,8 @@ module tb_detect;
   cplx16_t dc;
   logic coarse_valid;
   freq_t coarse_freq;
+  logic flags_valid;
+  det_flags_t flags;
 
   always #5 clk = !clk;
 
@@ -49,7 +51,9 @@ module tb_detect;
       .det_seq_trigger     (trigger),
       .det_ing_dc          (dc),
       .det_x_coarse_valid  (coarse_valid),
-      .det_x_coarse_freq   (coarse_freq)
+      .det_x_coarse_freq   (coarse_freq),
+      .det_ft_flags_valid  (flags_valid),
+      .det_ft_flags        (flags)
   );
 
   // Stimulus state
