@@ -63,6 +63,7 @@ struct ModelPacket {
   std::vector<std::pair<int, char>> sp_refused;  // later crossings past the blanking not taken
   int last_sp_peak = -1;
   int lts_peak = -1;  // position (first sample) of the kept long-training result
+  std::vector<std::pair<int, int>> lts_replaced;  // kept positions replaced later, and their replacements
   double lts_rho2 = 0.0;  // its squared normalized correlation
   double sp_best_rho2 = 0.0;  // largest short-preamble rho^2 of the last detection
   int edge = -1;      // position of the leading edge
@@ -150,6 +151,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.sp_peaks.clear();
   packet.sp_levels.clear();
   packet.sp_refused.clear();
+  packet.lts_replaced.clear();
   packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
   packet.scale_point = line_first;
@@ -271,6 +273,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     if (eligible && lts_above) {
       const double ratio = pending.kept && span == 1 ? ModelReplaceRatio : 1.0;
       if (!pending.valid || metric > ratio * pending.power) {
+        if (pending.kept) packet.lts_replaced.push_back({pending.position, position});
         pending = Pending();
         pending.valid = true;
         pending.position = position;

@@ -197,6 +197,8 @@ bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
     if (model.sp_refused.size() > 24) std::printf(" and %zu more", model.sp_refused.size() - 24);
   }
   std::printf("; ");
+  for (const std::pair<int, int>& replaced : model.lts_replaced)
+    std::printf("kept LTS result %+.1f replaced by %+.1f; ", replaced.first - lts1, replaced.second - lts1);
   if (model.window_start < 0) {
     std::printf("no window\n");
     return false;
