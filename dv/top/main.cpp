@@ -1231,6 +1231,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_dc.h"
 #include "tests_acq.h"
 #include "tests_cov.h"
+#include "tests_chain.h"
 
 }  // namespace
 
@@ -1299,6 +1300,12 @@ int main(int argc, char** argv) {
   if (test == "acq_cp4_256_30db") return test_acq_spread(seed, 256, 64, 30.0, 6, 6);
   if (test == "acq_overrun_128_0db") return test_acq_overrun(seed);
   if (test == "acq_false_crossing_128") return test_acq_false_crossing(seed);
+  if (test == "span_noise_tail_512") return test_chain_noise_tail(seed);
+  if (test == "span_bpsk_period_256") return test_chain_bpsk_period(seed);
+  if (test == "lts_span_kept_peak_512") return test_chain_kept_lts(seed);
+  if (test == "coarse_sp_taps_above_lag") return test_chain_taps_above_period(seed);
+  if (test == "coarse_second_preamble") return test_chain_second_preamble(seed);
+  if (test == "agc_step_in_preamble") return test_chain_agc_step(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

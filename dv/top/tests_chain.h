@@ -1,0 +1,658 @@
+// Short-preamble chain, coarse sum and gain-step runs
+
+// Registers of a chain run on top of the common settings
+struct ChainRegisters {
+  FtDispersive fine;  // FT_THRESH, FT_TIMING and FT_SPAN fields
+  int det_window = DetWindow;
+  int confirm_periods = ConfirmPeriods;
+  int agc_target = AgcTarget;
+};
+
+// Fine-timing fields from register words as the host writes them
+FtDispersive chain_fine(uint32_t span, uint32_t thresh, int depth, int advance) {
+  FtDispersive fine;
+  fine.lts_span = int(MGO_FIELD_GET(span, MGO_FT_SPAN_LTS_SPAN));
+  fine.sp_span = int(MGO_FIELD_GET(span, MGO_FT_SPAN_SP_SPAN));
+  fine.track = MGO_FIELD_GET(span, MGO_FT_SPAN_TRACK) != 0;
+  fine.sp_threshold = int(MGO_FIELD_GET(thresh, MGO_FT_THRESH_SP_THRESHOLD));
+  fine.lts_threshold = int(MGO_FIELD_GET(thresh, MGO_FT_THRESH_LTS_THRESHOLD));
+  fine.history_depth = depth;
+  fine.timing_advance = advance;
+  return fine;
+}
+
+ModelConfig chain_model_config(const RxAgent& a, const ChainRegisters& regs) {
+  ModelConfig config = model_config(a);
+  config.window = regs.det_window;
+  config.confirm_periods = regs.confirm_periods;
+  ft_dispersive_model(config, regs.fine);
+  return config;
+}
+
+// Configure the listed receivers with their own registers in place of the common ones
+bool chain_bring_up(Bench& bench, const std::vector<int>& receivers, const std::vector<ChainRegisters>& regs) {
+  char note[240];
+  std::snprintf(note, sizeof note, " with DET_CFG.WINDOW %d, CONFIRM_PERIODS %d, %s", regs[receivers[0]].det_window,
+                regs[receivers[0]].confirm_periods, ft_dispersive_text(regs[receivers[0]].fine).c_str());
+  return bring_up(
+      bench, receivers,
+      [&](int r) {
+        const ChainRegisters& set = regs[r];
+        const uint32_t base = uint32_t(r) * MGO_RX_STRIDE;
+        for (ApbOp& op : bench.apb_queue) {
+          if (!op.write) continue;
+          if (op.addr == base + MGO_DET_CFG)
+            op.data = (op.data & ~MGO_DET_CFG_WINDOW_MASK) | MGO_FIELD_SET(MGO_DET_CFG_WINDOW, set.det_window);
+          if (op.addr == base + MGO_FT_CFG)
+            op.data = (op.data & ~MGO_FT_CFG_CONFIRM_PERIODS_MASK) |
+                      MGO_FIELD_SET(MGO_FT_CFG_CONFIRM_PERIODS, set.confirm_periods);
+          if (op.addr == base + MGO_AGC_CFG)
+            op.data = (op.data & ~MGO_AGC_CFG_TARGET_LEVEL_MASK) |
+                      MGO_FIELD_SET(MGO_AGC_CFG_TARGET_LEVEL, set.agc_target);
+        }
+        ft_dispersive_writes(bench, r, set.fine);
+      },
+      note);
+}
+
+// Air interface with its own period, period count and guard, and a BPSK period from a chip string when one is
+// given. Taps past one period repeat it.
+AirInterface chain_air(int n, int cp, int guard, int lag, int periods, const std::string& chips, int sp_taps,
+                       uint64_t seed) {
+  AirInterface air = make_air_interface(n, cp, guard, seed, lag);
+  air.periods = periods;
+  if (!chips.empty()) {
+    air.sp_period.clear();
+    for (char chip : chips) air.sp_period.push_back(chip == '1' ? 1.0 : -1.0);
+  }
+  air.sp_tap_count = sp_taps ? sp_taps : std::min(64, lag);
+  std::vector<cplx> wave;
+  for (int i = 0; i < air.sp_tap_count; ++i) wave.push_back(air.sp_period[i % lag]);
+  air.sp_taps = quantize_taps(wave, air.sp_tap_count);
+  return air;
+}
+
+// Set up one receiver with a given air interface, each packet through its own taps when paths are given
+void chain_prepare(Bench& bench, int r, const RxPlan& plan, const AirInterface& air,
+                   const std::vector<std::vector<cplx>>& paths, uint64_t seed, double stagger = 0.137) {
+  RxAgent& a = bench.rx[r];
+  a.active = true;
+  a.air = air;
+  apply_plan(a, plan);
+  a.lengths = plan.lengths;
+  a.packets.clear();
+  a.starts.clear();
+  double at = plan.lead_in;
+  for (size_t j = 0; j < plan.lengths.size(); ++j) {
+    a.packets.push_back(make_packet(a.air, plan.lengths[j], seed * 1000 + r * 100 + j));
+    a.starts.push_back(at + stagger * j);
+    at += double(a.packets.back().wave.size()) + plan.gap;
+  }
+  std::vector<Burst> bursts;
+  for (size_t j = 0; j < a.packets.size(); ++j)
+    bursts.push_back({&a.packets[j].wave, a.starts[j], j < paths.size() ? &paths[j] : nullptr});
+  render_and_arm(bench, r, bursts, int(at) + 200, seed);
+  std::printf("rx%d: N %d, CP %d, guard %d, L %d, %d periods, SP_TAPS %d, carrier %+.0f Hz, sampling %+.1f ppm, "
+              "level %.0f LSB rms, %.1f dB, %s, %zu packets of %d symbols %d samples apart, QUANT_SHIFT %d, %zu "
+              "samples\n",
+              r, air.n, air.cp, air.guard, air.lag, air.periods, air.sp_tap_count, plan.carrier_hz,
+              a.channel.sample_ppm, plan.amplitude, plan.snr_db, paths.empty() ? "AWGN" : "taps per packet",
+              plan.lengths.size(), plan.lengths.empty() ? 0 : plan.lengths[0], plan.gap, a.quant_shift,
+              a.received.samples.size());
+  for (size_t j = 0; j < paths.size() && j < a.packets.size(); ++j) {
+    std::printf("rx%d packet %zu: %zu taps, magnitudes", r, j, paths[j].size());
+    for (const cplx& tap : paths[j]) std::printf(" %.2f", std::abs(tap));
+    std::printf("\n");
+  }
+}
+
+// Exponential taps of an RMS delay spread cut at a last delay, one draw per packet
+std::vector<std::vector<cplx>> chain_paths(double rms, int last_delay, int packets, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  const double decay = exponential_decay(rms, last_delay);
+  std::vector<std::vector<cplx>> paths;
+  for (int j = 0; j < packets; ++j) paths.push_back(multipath_taps(decay, last_delay, rng));
+  return paths;
+}
+
+// Score every planned packet against the model searching from 200 samples before it: the block must end every
+// packet that the model receives with its window where the taps allow, and is compared with the model (strict:
+// window in the ISI-free CP and frequency against the true offset).
+struct ChainScore {
+  int lost = 0;      // received and placed by the model, not by the block
+  int missed = 0;    // not received or not placed by the model
+  int attempts = 0;  // detections that the model skips before its packets
+};
+
+ChainScore chain_score(Bench& bench, int r, const ModelConfig& config, bool strict) {
+  RxAgent& a = bench.rx[r];
+  const std::vector<int> owner = ft_match(bench, r);
+  ChainScore score;
+  std::vector<FtPacket> scored;
+  for (size_t j = 0; j < a.starts.size(); ++j) {
+    bool receives = false;
+    const ModelPacket model = ft_model_packet(a, j, a.fed, config, &receives);
+    const bool placed = ft_trace_model(a, j, model, config.edge_fraction) && receives;
+    score.attempts += int(model.attempts.size());
+    if (!placed) ++score.missed;
+    if (owner[j] < 0 || !placed) {
+      const char* block = owner[j] < 0 ? "no end record" : "received";
+      std::printf("rx%d packet %zu: %s by the block, %s by the model\n", r, j, block,
+                  !receives ? "missed" : placed ? "received" : "misplaced");
+      if (placed) ++score.lost;
+      continue;
+    }
+    const int last_delay = j < a.received.burst_taps.size() ? int(a.received.burst_taps[j].size()) - 1 : 0;
+    scored.push_back(ft_check_packet(bench, r, size_t(owner[j]), j, std::max(0, int(a.starts[j]) - 200), config,
+                                     last_delay, strict));
+  }
+  ft_window_spread("rx" + std::to_string(r) + " N " + std::to_string(a.air.n), scored);
+  return score;
+}
+
+// Fail on the first window that the scoreboard found outside the range of the taps
+void chain_check_windows(Bench& bench) {
+  for (const RxAgent& a : bench.rx)
+    if (!a.scoreboard.window_errors.empty()) bench.fail(a.scoreboard.window_errors.front());
+}
+
+// Fail on packets lost by the block, and with every_packet also on packets that the model misses
+void chain_check_lost(Bench& bench, const std::string& name, const ChainScore& total, int planned, bool every_packet) {
+  std::printf("%s: %d planned packets, %d lost by the block where the model receives them, %d missed or misplaced "
+              "by the model, %d detections skipped by the model\n",
+              name.c_str(), planned, total.lost, total.missed, total.attempts);
+  if (total.lost)
+    bench.fail(std::to_string(total.lost) + " of " + std::to_string(planned) +
+               " packets that the model receives are lost or misplaced by the block");
+  if (every_packet && total.missed)
+    bench.fail(std::to_string(total.missed) + " of " + std::to_string(planned) +
+               " packets missed or misplaced by the model");
+}
+
+// Print the detections without a packet and fail on more than allowed or on a cause outside the listed ones
+void chain_check_extra(Bench& bench, int r, int allowed, const std::vector<int>& causes) {
+  const Scoreboard& sb = bench.rx[r].scoreboard;
+  std::printf("rx%d: %d detections without a packet", r, sb.extra_records);
+  for (int cause : sb.extra_causes) std::printf(", cause %d", cause);
+  std::printf("\n");
+  if (sb.extra_records > allowed)
+    bench.fail("rx" + std::to_string(r) + " closed " + std::to_string(sb.extra_records) +
+               " detections without a packet, at most " + std::to_string(allowed) + " expected");
+  for (int cause : sb.extra_causes)
+    if (std::find(causes.begin(), causes.end(), cause) == causes.end())
+      bench.fail("rx" + std::to_string(r) + " detection without a packet closed with cause " + std::to_string(cause));
+}
+
+// STATUS.STATE read while a run goes on
+struct ChainPoll {
+  size_t sample;  // samples accepted when the read completed
+  uint32_t state;
+};
+
+// Run until every stream has ended and the output has been quiet, reading STATUS of every active receiver every
+// few samples
+bool chain_run_polled(Bench& bench, std::vector<ChainPoll> (&polls)[NumRx], int every) {
+  uint64_t next = bench.cycle;
+  return bench.run_until(
+      [&] {
+        if (bench.apb_idle() && bench.cycle >= next) {
+          for (int r = 0; r < NumRx; ++r) {
+            if (!bench.rx[r].active) continue;
+            bench.read(r, MGO_STATUS, [&bench, &polls, r](uint32_t value) {
+              polls[r].push_back({bench.rx[r].accept_cycle.size(), uint32_t(MGO_FIELD_GET(value, MGO_STATUS_STATE))});
+            });
+          }
+          next = bench.cycle + uint64_t(every) * SamplePeriod;
+        }
+        for (const RxAgent& a : bench.rx)
+          if (a.active && (!a.input_done() || bench.cycle < std::max(a.input_end_cycle, a.last_beat_cycle) + 20000))
+            return false;
+        return true;
+      },
+      "the end of every stream");
+}
+
+// Require LISTEN from one symbol after the end of each received packet, and for a packet without an end record
+// from the NO_LTS bound after the first path's preamble end, until 100 samples before the next packet
+// The bound is SEARCH_TIMEOUT plus the LTS range L + N - 8 of the NO_LTS rule, the LTS taps, the channel taps,
+// the short-preamble span and 8 samples (64 cycles) for the return to LISTEN.
+void chain_check_listen(Bench& bench, int r, const std::vector<ChainPoll>& polls, int sp_span) {
+  RxAgent& a = bench.rx[r];
+  const std::vector<int> owner = ft_match(bench, r);
+  const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
+  const int n = a.air.n;
+  for (size_t j = 0; j < a.starts.size(); ++j) {
+    const int taps = j < a.received.burst_taps.size() ? int(a.received.burst_taps[j].size()) : 1;
+    const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
+    const double packet_end = a.starts[j] + double(a.packets[j].wave.size() + taps) / ratio;
+    const int bound = SearchTimeout + a.air.lag + n - 8 + model_tap_count(a.air.lts_tap_count) + taps +
+                      (1 << sp_span) + 8;
+    const double from = owner[j] >= 0 ? packet_end + n : preamble_end + bound;
+    const double until = j + 1 < a.starts.size() ? a.starts[j + 1] - 100.0 : double(a.received.samples.size());
+    int checked = 0, busy = 0;
+    double last_busy = -1.0;
+    uint32_t busy_state = 0;
+    for (const ChainPoll& poll : polls) {
+      if (double(poll.sample) < from || double(poll.sample) >= until) continue;
+      ++checked;
+      if (poll.state == MGO_STATE_LISTEN) continue;
+      ++busy;
+      last_busy = double(poll.sample);
+      busy_state = poll.state;
+    }
+    std::printf("rx%d packet %zu: %s, STATUS.STATE read %d times from %+.0f to %+.0f samples after the preamble end "
+                "(bound %d), %d of them not LISTEN",
+                r, j, owner[j] >= 0 ? "end record" : "no end record", checked, from - preamble_end,
+                until - preamble_end, bound, busy);
+    if (busy) std::printf(", the last at %+.0f in state %u", last_busy - preamble_end, busy_state);
+    std::printf("\n");
+    if (checked == 0) bench.fail("rx" + std::to_string(r) + " packet " + std::to_string(j) + ": STATUS never read");
+    if (busy)
+      bench.fail("rx" + std::to_string(r) + " packet " + std::to_string(j) + ": STATUS.STATE " +
+                 std::to_string(busy_state) + " " + std::to_string(int(last_busy - preamble_end)) +
+                 " samples after the preamble end, LISTEN expected from " +
+                 std::to_string(int(from - preamble_end)));
+  }
+}
+
+// Spans and TRACK on an exponential channel, each packet followed by noise only: every packet is received where
+// the model receives it, and the receiver listens again within the NO_LTS bound
+int test_chain_noise_tail(uint64_t seed) {
+  const std::string name = "span_noise_tail_512";
+  constexpr int Packets = 3, Lag = 32, Gap = 6000;
+  Bench bench(seed);
+  const double carriers[NumRx] = {36600.0, -21000.0, 9000.0, -33000.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  size_t samples = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(0x124, 0x07800C00, 32, 4);
+    regs[r].det_window = 32;
+    const AirInterface air = chain_air(512, 64, 64, Lag, 14, "", 0, seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 512, .cp = 64, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 22.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 13.1 * r, .gap = Gap, .loop_gain = 64},
+                  air, chain_paths(4.0, 12, Packets, seed * 19 + r), seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+    samples = std::max(samples, bench.rx[r].received.samples.size());
+  }
+  bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (ft_model_only(bench, config_of)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+
+  // Report a run cut short by a record check with the time each receiver stayed out of LISTEN, which is usually
+  // why the record came late
+  std::vector<ChainPoll> polls[NumRx];
+  if (!chain_run_polled(bench, polls, 64)) {
+    ft_trace_all(bench, config_of);
+    const std::string stopped = bench.error;
+    bench.error.clear();
+    for (int r = 0; r < NumRx; ++r) chain_check_listen(bench, r, polls[r], regs[r].fine.sp_span);
+    bench.error = bench.error.empty() ? stopped : bench.error + ", and the run stopped on " + stopped;
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+
+  // Return to LISTEN, then the packets against the model
+  for (int r = 0; r < NumRx; ++r) chain_check_listen(bench, r, polls[r], regs[r].fine.sp_span);
+  chain_check_windows(bench);
+  ChainScore total;
+  for (int r = 0; r < NumRx; ++r) {
+    const ChainScore score = chain_score(bench, r, config_of(bench.rx[r]), false);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+    chain_check_extra(bench, r, score.attempts, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS});
+  }
+  chain_check_lost(bench, name, total, NumRx * Packets, true);
+  check_counters(bench);
+  return finish(bench, name);
+}
+
+// Spans and TRACK on AWGN with a BPSK short-preamble period: every packet ends with its window in the CP
+int test_chain_bpsk_period(uint64_t seed) {
+  const std::string name = "span_bpsk_period_256";
+  constexpr int Packets = 4;
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const double carriers[NumRx] = {24000.0, -36600.0, 5000.0, 36600.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(0x124, 0x07800C00, 32, 4);
+    regs[r].det_window = 32;
+    const AirInterface air = chain_air(256, 64, 64, 32, 14, "10101111011101001100000011110010", 0, seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 256, .cp = 64, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 24.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 11.3 * r, .gap = 700},
+                  air, {}, seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+  }
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (ft_model_only(bench, config_of)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, config_of);
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+  ChainScore total;
+  for (int r = 0; r < NumRx; ++r) {
+    const ChainScore score = chain_score(bench, r, config_of(bench.rx[r]), true);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+  }
+  chain_check_lost(bench, name, total, NumRx * Packets, true);
+  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
+  check_counters(bench);
+  return finish(bench, name);
+}
+
+// LTS span with TRACK and no short-preamble span on an exponential channel: the kept LTS peak is never replaced
+// by a span after the first path, so every window lies where the taps allow
+int test_chain_kept_lts(uint64_t seed) {
+  const std::string name = "lts_span_kept_peak_512";
+  constexpr int Packets = 3;
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const double carriers[NumRx] = {-36600.0, 15000.0, 30000.0, -4000.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(0x104, 0x07804000, 32, 4);
+    regs[r].det_window = 32;
+    const AirInterface air = chain_air(512, 64, 64, 32, 14, "", 0, seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 512, .cp = 64, .smooth = 2, .carrier_hz = carriers[r], .snr_db = 22.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 7.7 * r, .gap = 500, .loop_gain = 64},
+                  air, chain_paths(2.0, 6, Packets, seed * 23 + r), seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+  }
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (ft_model_only(bench, config_of)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, config_of);
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+  // Windows first, then the packets against the model, which may skip detections on this channel
+  chain_check_windows(bench);
+  ChainScore total;
+  for (int r = 0; r < NumRx; ++r) {
+    const ChainScore score = chain_score(bench, r, config_of(bench.rx[r]), false);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+    chain_check_extra(bench, r, score.attempts, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS});
+  }
+  chain_check_lost(bench, name, total, NumRx * Packets, false);
+  check_counters(bench);
+  return finish(bench, name);
+}
+
+// Angle of the lag-L products of the samples fed from first + 1 to last, in turns per sample
+double chain_products_coarse(const RxAgent& a, int first, int last) {
+  cplx sum = 0.0;
+  for (int k = std::max(first + 1, a.air.lag); k <= last && k < int(a.fed.size()); ++k)
+    sum += a.fed[k] * std::conj(a.fed[k - a.air.lag]);
+  return turns(sum) / double(a.air.lag);
+}
+
+// Short-preamble taps over more than one period: the coarse word must come from the preamble's own products,
+// from the first peak to the last peak whose window lies in the preamble
+int test_chain_taps_above_period(uint64_t seed) {
+  const std::string name = "coarse_sp_taps_above_lag";
+  constexpr int Packets = 3, Lag = 16;
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const double carriers[NumRx] = {0.002 * SampleRate, -0.002 * SampleRate, 0.0129 * SampleRate, -0.002 * SampleRate};
+  const int taps[NumRx] = {32, 32, 32, 48};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(0, 0, HistoryDepth, TimingAdvance);
+    regs[r].fine.sp_threshold = int(std::lround(65536.0 * 8.0 / taps[r]));
+    regs[r].fine.lts_threshold = LtsThreshold;
+    regs[r].confirm_periods = 5;
+    const AirInterface air = chain_air(256, 32, 64, Lag, 25, "0100111101010100", taps[r], seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 256, .cp = 32, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 26.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 9.0 * r, .gap = 500, .drift = false},
+                  air, {}, seed, 0.0);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+  }
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (ft_model_only(bench, config_of)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, config_of);
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+  ChainScore total;
+  int wrong = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    const ModelConfig config = config_of(a);
+    const ChainScore score = chain_score(bench, r, config, true);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+
+    // Coarse word against the preamble's own products, for a first peak within the on-period tolerance and a last
+    // peak up to two samples early, never past the preamble. The limit adds the coarse refresh's stated precision of
+    // 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that no sample mixes preamble and
+    // guard.
+    const std::vector<int> owner = ft_match(bench, r);
+    const double truth = a.channel.carrier_hz / SampleRate;
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      if (owner[j] < 0) continue;
+      bool receives = false;
+      const ModelPacket model = ft_model_packet(a, j, a.fed, config, &receives);
+      if (model.sp_peaks.empty()) continue;
+      const int first = model.sp_peaks[0];
+      const int preamble_last = int(std::lround(a.starts[j])) + a.air.sp_length() - 1;
+      const int last = first + Lag * ((preamble_last - first) / Lag);
+      const double reference = chain_products_coarse(a, first, last);
+      double spread = 0.0;
+      for (int early = -2; early <= 2; ++early)
+        for (int late = -2; late <= 0; ++late)
+          spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
+      const double limit = spread + (16384.0 / Lag + 1100.0) / TurnScale;
+      const double coarse = double(a.scoreboard.results[owner[j]].record.coarse) / TurnScale;
+      std::printf("rx%d packet %zu: coarse %+.3e turns per sample from the truth, the preamble's own products "
+                  "%+.3e (first peak %+.0f, last %+.0f from the preamble end), the model %+.3e; block minus "
+                  "preamble %+.3e, limit %.3e\n",
+                  r, j, coarse - truth, reference - truth, first - (a.starts[j] + a.air.sp_length()),
+                  last - (a.starts[j] + a.air.sp_length()), model.coarse - truth, coarse - reference, limit);
+      if (std::abs(coarse - reference) > limit) {
+        ++wrong;
+        bench.fail("rx" + std::to_string(r) + " packet " + std::to_string(j) + ": coarse word " +
+                   std::to_string((coarse - reference) * SampleRate) +
+                   " Hz from the estimate over the preamble's own periods");
+      }
+    }
+  }
+  std::printf("%s: %d coarse words off the estimate over the preamble's own periods\n", name.c_str(), wrong);
+  chain_check_lost(bench, name, total, NumRx * Packets, true);
+  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
+  check_counters(bench);
+  return finish(bench, name);
+}
+
+// A packet cut 40 samples before its preamble ends, followed 6 samples later, near its period, by a full packet
+// at another carrier: the full packet must end with its own frequency
+int test_chain_second_preamble(uint64_t seed) {
+  const std::string name = "coarse_second_preamble";
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const int sizes[NumRx] = {512, 512, 1024, 1024};
+  const double carriers[NumRx] = {0.008 * SampleRate, -0.008 * SampleRate, 0.004 * SampleRate, -0.011 * SampleRate};
+  std::vector<ChainRegisters> regs(NumRx);
+  std::vector<double> cut_starts(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    regs[r].fine = chain_fine(0, MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, SpThreshold) |
+                                     MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, LtsThreshold),
+                              HistoryDepth, TimingAdvance);
+    const int n = sizes[r];
+    const RxPlan plan{.n = n, .cp = n / 8, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 24.0,
+                      .ready_probability = 0.8, .stall_max = 6, .lengths = {4}, .drift = false};
+    a.active = true;
+    a.air = chain_air(n, n / 8, n / 4, 32, 14, "", 0, seed * 7 + r);
+    apply_plan(a, plan);
+    a.lengths = plan.lengths;
+
+    // Cut packet at a quarter of the offset with the opposite sign, then the full packet
+    TxPacket cut = make_packet(a.air, 1, seed * 1000 + r * 100 + 50);
+    cut.wave.resize(a.air.sp_length() - 40);
+    cut_starts[r] = 700.0 + 5.3 * r;
+    a.packets = {make_packet(a.air, plan.lengths[0], seed * 1000 + r * 100)};
+    a.starts = {cut_starts[r] + double(cut.wave.size()) + 6.0};
+    const int length = int(a.starts[0]) + int(a.packets[0].wave.size()) + 3000;
+    render_and_arm(bench, r, {}, length, seed);
+    a.received.burst_taps.clear();
+    const std::vector<cplx> path{1.0};
+    add_packet(a.received.samples, cut.wave, cut_starts[r], a.channel, path, -carriers[r] / 4.0, 0.0,
+               seed * 53 + r * 7);
+    add_packet(a.received.samples, a.packets[0].wave, a.starts[0], a.channel, path, carriers[r], 0.0,
+               seed * 53 + r * 7 + 1);
+    a.scoreboard.max_extra_records = 1000;
+    std::printf("rx%d: N %d, CP %d, L %d, preamble of %d samples cut at %zu from %.2f at %+.0f Hz, full packet of "
+                "%d symbols from %.2f at %+.0f Hz (%+.4f turns per sample), %.1f dB, QUANT_SHIFT %d\n",
+                r, n, n / 8, a.air.lag, a.air.sp_length(), cut.wave.size(), cut_starts[r], -carriers[r] / 4.0,
+                plan.lengths[0], a.starts[0], carriers[r], carriers[r] / SampleRate, plan.snr_db, a.quant_shift);
+  }
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (has_plusarg("model_only")) {
+    for (int r = 0; r < NumRx; ++r) {
+      RxAgent& a = bench.rx[r];
+      a.fed = front_end_samples(a.received.samples);
+      const ModelPacket model =
+          model_receive(a.fed, std::max(0, int(cut_starts[r]) - 200), a.lengths[0], a.air, config_of(a));
+      ft_trace_model(a, 0, model, config_of(a).edge_fraction);
+      std::printf("rx%d model: coarse %+.1f Hz, fine %+.1f Hz, total error %+.1f Hz, SNR %.2f dB\n", r,
+                  model.coarse * SampleRate, model.fine * SampleRate,
+                  (model.coarse + model.fine) * SampleRate - carriers[r],
+                  model.found ? snr_db(model.tones, a.packets[0].data) : -99.0);
+    }
+    bench.fail("model only, the block was not run");
+    return finish(bench, name);
+  }
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) return finish(bench, name);
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+
+  // The full packet against the model searching from before the cut packet, and against its own offset
+  int lost = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    const std::vector<int> owner = ft_match(bench, r);
+    const ModelPacket model =
+        model_receive(a.fed, std::max(0, int(cut_starts[r]) - 200), a.lengths[0], a.air, config_of(a));
+    ft_trace_model(a, 0, model, config_of(a).edge_fraction);
+    chain_check_extra(bench, r, 1, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS, MGO_CAUSE_PREEMPTED});
+    if (owner[0] < 0) {
+      std::printf("rx%d: no end record for the full packet\n", r);
+      ++lost;
+      continue;
+    }
+    const Record& record = a.scoreboard.results[owner[0]].record;
+    std::printf("rx%d: coarse %+.1f Hz, fine %+.1f Hz, total error %+.1f Hz; model coarse %+.1f Hz, fine %+.1f Hz\n",
+                r, record.coarse * HzPerWord, record.fine * HzPerWord,
+                (double(record.coarse) + double(record.fine)) * HzPerWord - carriers[r], model.coarse * SampleRate,
+                model.fine * SampleRate);
+    ft_check_packet(bench, r, size_t(owner[0]), 0, std::max(0, int(cut_starts[r]) - 200), config_of(a), 0, true);
+  }
+  if (lost) bench.fail(std::to_string(lost) + " of " + std::to_string(NumRx) + " full packets without an end record");
+  check_counters(bench);
+  return finish(bench, name);
+}
+
+// AGC steps of -14 to -27 dB inside the short preamble, one size per receiver: every packet ends with its window
+// in the CP and no detection without a packet
+int test_chain_agc_step(uint64_t seed) {
+  const std::string name = "agc_step_in_preamble";
+  constexpr int Packets = 4, Lag = 32, Periods = 12;
+  constexpr double Level = 6300.0;  // 16 dB above a target of 60 dB
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const double carriers[NumRx] = {36600.0, -25000.0, 12000.0, -36600.0};
+
+  // Targets in 0.5 dB units below the packet level of about 152, for steps of -14, -18, -22 and -27 dB
+  const int targets[NumRx] = {124, 116, 108, 98};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(0, MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, 0x4000) |
+                                     MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, LtsThreshold),
+                              16 - TimingAdvance - 1, TimingAdvance);
+    regs[r].agc_target = targets[r];
+    const AirInterface air = chain_air(128, 16, 32, Lag, Periods, "01101111101010111010000011011111", 0, seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 128, .cp = 16, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 30.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 700.0 + 9.1 * r, .gap = 600, .amplitude = Level, .agc = true},
+                  air, {}, seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+    std::printf("rx%d: AGC_CFG.TARGET_LEVEL %d\n", r, targets[r]);
+  }
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (ft_model_only(bench, config_of)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, config_of);
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+  ChainScore total;
+  int unstepped = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+
+    // The stimulus must hold a step of -14 dB or more inside every short preamble
+    const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
+      int step = 0;
+      double at = 0.0;
+      for (const RxAgent::GainStep& g : a.gain_steps)
+        if (double(g.sample) >= a.starts[j] && double(g.sample) < preamble_end && g.step < step) {
+          step = g.step;
+          at = double(g.sample) - a.starts[j];
+        }
+      std::printf("rx%d packet %zu: largest falling step inside the short preamble %+d dB, %.0f samples into the "
+                  "packet\n",
+                  r, j, step, at);
+      if (step > -14) ++unstepped;
+    }
+    const ChainScore score = chain_score(bench, r, config_of(a), true);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+    if (a.front_end.gain_db != 0)
+      bench.fail("rx" + std::to_string(r) + " gain not restored after the last packet (" +
+                 std::to_string(a.front_end.gain_db) + " dB)");
+  }
+  std::printf("%s: %d packets without a step of -14 dB or more in the preamble\n", name.c_str(), unstepped);
+  if (unstepped)
+    bench.fail(std::to_string(unstepped) + " packets without a step of -14 dB or more inside the short preamble");
+  chain_check_lost(bench, name, total, NumRx * Packets, true);
+  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
+  check_counters(bench);
+  return finish(bench, name);
+}
