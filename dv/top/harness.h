@@ -105,9 +105,13 @@ struct RxAgent {
   Beat held_beat{};
   struct GainStep {
     int step;
-    size_t sample;  // samples accepted before the step
+    size_t sample;     // samples accepted before the step
+    size_t request;    // samples accepted before the cycle in which gain_valid rose
+    size_t handshake;  // samples accepted before the cycle of the handshake
   };
   std::vector<GainStep> gain_steps;
+  bool gain_requested = false;
+  size_t gain_request = 0;
   struct HeaderReply {
     uint64_t cycle;
     int pkt;
@@ -132,6 +136,7 @@ struct RxAgent {
     front_end = FrontEnd();
     replies.clear();
     gain_steps.clear();
+    gain_requested = false;
     held = false;
     const int limit = scoreboard.max_extra_records;
     scoreboard = Scoreboard();
@@ -402,12 +407,18 @@ class Bench {
         if (a.input_done()) a.input_end_cycle = cycle;
       }
 
-      // Gain step transfer
+      // Gain step request and transfer
+      const size_t before = a.accept_cycle.size() - (!a.accept_cycle.empty() && a.accept_cycle.back() == cycle);
+      if (gain_valid && !a.gain_requested) {
+        a.gain_requested = true;
+        a.gain_request = before;
+      }
       if (gain_valid && get_bits(top->gain_ready, r, 1)) {
         const int step = int(int8_t(uint8_t(get_bits(top->gain_step, 6 * r, 6) << 2)) >> 2);
         a.front_end.step(step);
         fcov::coverage().gain_step(step);
-        a.gain_steps.push_back({step, a.accept_cycle.size()});
+        a.gain_steps.push_back({step, a.accept_cycle.size(), a.gain_request, before});
+        a.gain_requested = false;
         std::printf("[%10llu] rx%d gain step %+d dB after %zu samples, front-end gain %+d dB\n",
                     (unsigned long long)cycle, r, step, a.accept_cycle.size(), a.front_end.gain_db);
       }

@@ -80,7 +80,10 @@ ModelConfig model_config(const RxAgent& agent) {
   config.hold = DetHold;
   config.dc_shift = DetDcShift;
   config.dc_loud_shift = agent.quant_shift;
-  for (const RxAgent::GainStep& step : agent.gain_steps) config.gain_steps.push_back({int(step.sample), step.step});
+  for (const RxAgent::GainStep& step : agent.gain_steps) {
+    config.gain_steps.push_back({int(step.sample), step.step});
+    config.unsettled.push_back({int(step.request), int(step.handshake) + AgcSettle - 1});
+  }
   config.edge_fraction = EdgeFraction / 256.0;
   config.sp_threshold = std::sqrt(SpThreshold / 65536.0);
   config.lts_threshold = std::sqrt(LtsThreshold / 65536.0);

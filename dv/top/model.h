@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <deque>
 #include <vector>
 
 #include "air.h"
@@ -17,6 +18,7 @@ struct ModelConfig {
   bool packet_dc = true;  // remove the packet DC estimate, or leave the input as it is
   bool dc_gain = true;    // AGC_CFG.DC_GAIN, scale the estimate with the accepted gain steps
   std::vector<std::pair<int, int>> gain_steps;  // accepted gain steps: first sample at the new gain, dB
+  std::vector<std::pair<int, int>> unsettled;   // first and last input sample from a step's request to its settle
   double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
   double edge_fraction = 0.5;
@@ -64,6 +66,7 @@ struct ModelPacket {
   int last_sp_peak = -1;
   int lts_peak = -1;  // position (first sample) of the kept long-training result
   std::vector<std::pair<int, int>> lts_replaced;  // kept positions replaced later, and their replacements
+  std::vector<int> coarse_restarts;  // peaks at which the coarse sum restarted
   double lts_rho2 = 0.0;  // its squared normalized correlation
   double sp_best_rho2 = 0.0;  // largest short-preamble rho^2 of the last detection
   int edge = -1;      // position of the leading edge
@@ -152,13 +155,32 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.sp_levels.clear();
   packet.sp_refused.clear();
   packet.lts_replaced.clear();
+  packet.coarse_restarts.clear();
   packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
   packet.scale_point = line_first;
 
   double freq = detector_coarse, next_freq = detector_coarse, phase = 0.0;
   int refresh_at = -1;
-  cplx segment = 0.0, accumulated = 0.0;
+
+  // Coarse sum: the open segment, closed segments waiting in a line of Q, and the packet sum with product counts
+  // After a restart the next peak's segment is discarded as the first peak's is.
+  struct Segment {
+    cplx sum = 0.0;
+    int products = 0;
+  };
+  const int line_length = (sp_count - 1) / lag;
+  Segment segment, accumulated;
+  std::deque<Segment> line;
+  bool discard_next = false;
+
+  // Tests that a gain step leaves out: results whose window or span holds an unsettled sample
+  std::vector<char> unsettled(length, 0);
+  for (const std::pair<int, int>& range : config.unsettled)
+    for (int i = std::max(0, range.first); i <= std::min(length - 1, range.second); ++i) unsettled[i] = 1;
+  const int sp_reach = sp_count + sp_span - 1;
+  const int lts_reach = lts_count + span - 1;
+  int last_unsettled = -(1 << 30), last_untested = -(1 << 30), tested_results = 0;
   std::vector<double> lts_history(length, 0.0);
   std::vector<double> sp_results(length, 0.0), lts_results(length, 0.0);
   bool confirmed = false, decided = false;
@@ -179,14 +201,21 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     d[k] = r[k] * rotation(-phase);
     phase += freq;
     if (decided) continue;
+    if (unsettled[k]) last_unsettled = k;
 
     // Lag-L products of the raw stream into the current segment
-    if (k - first >= lag) segment += r[k] * std::conj(r[k - lag]);
+    if (k - first >= lag) {
+      segment.sum += r[k] * std::conj(r[k - lag]);
+      ++segment.products;
+    }
     if (k < line_first) continue;
 
-    // Results of sample k, counted from the first line sample
+    // Results of sample k, counted from the first line sample, and the tests that no unsettled sample holds back
     const int fill = k - line_first + 1;
-    const int results = fill;
+    const bool sp_tested = k - last_unsettled >= sp_reach;
+    const bool lts_tested = k - last_unsettled >= lts_reach;
+    if (!sp_tested) last_untested = k;
+    tested_results += sp_tested;
     ModelCorrelation sp, lts;
     if (fill >= sp_count) sp = model_correlate(d, k, air.sp_taps, sp_count);
     if (fill >= lts_count) {
@@ -203,9 +232,9 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     for (int j = 0; j < sp_span && k - j >= 0; ++j) sp_sum += sp_results[k - j];
     for (int j = 0; j < span && k - j >= 0; ++j) lts_sum += lts_results[k - j];
     const double sp_limit = sp_span * sp_rho2 * sp.tap_energy * sp.sample_energy;
-    const bool sp_above = fill >= sp_count && sp_sum > 0.0 && sp_sum >= sp_limit;
-    const bool lts_above =
-        fill >= lts_count && lts_sum > 0.0 && lts_sum >= span * lts_rho2 * lts.tap_energy * lts.sample_energy;
+    const bool sp_above = sp_tested && fill >= sp_count && sp_sum > 0.0 && sp_sum >= sp_limit;
+    const bool lts_above = lts_tested && fill >= lts_count && lts_sum > 0.0 &&
+                           lts_sum >= span * lts_rho2 * lts.tap_energy * lts.sample_energy;
     const double level = model_code(sp_sum) - model_code(sp_limit);
 
     // Confirmation by the first short-preamble result above its threshold
@@ -217,11 +246,11 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
         strong_before = k;
         last_level = level;
         max_level = level;
-        segment = 0.0;
+        segment = Segment();
         packet.sp_peaks.push_back(k);
         packet.sp_levels.push_back(level);
         packet.last_sp_peak = k;
-      } else if (results >= config.confirm_periods * lag) {
+      } else if (tested_results >= config.confirm_periods * lag) {
         packet.ended = k;
         return ModelNotConfirmed;
       }
@@ -245,13 +274,43 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       strong_last = k;
     }
     if (peak) {
-      accumulated += segment;
-      segment = 0.0;
+      // Close the segment, pass the one Q peaks older into the sum, or restart the sum when its angle departs
+      // from the sum's by more than max(7 sigma, 2 pi / 256)
+      const Segment closed = segment;
+      segment = Segment();
+      bool refresh = false;
+      if (discard_next) {
+        discard_next = false;
+      } else {
+        line.push_back(closed);
+        if (int(line.size()) > line_length) {
+          const Segment leaving = line.front();
+          line.pop_front();
+          bool restart = false;
+          if (accumulated.products > 0) {
+            const double departure = std::remainder(std::arg(leaving.sum) - std::arg(accumulated.sum), 2.0 * M_PI);
+            const double kappa = std::min(1.0, sp_rho2 * std::exp2(level / 1024.0));
+            const double sigma = std::sqrt(0.5 * (1.0 / (kappa * kappa) - 1.0) *
+                                           (1.0 / std::max(1, leaving.products) + 1.0 / accumulated.products));
+            restart = std::abs(departure) > std::max(7.0 * sigma, 2.0 * M_PI / 256.0);
+          }
+          if (restart) {
+            accumulated = Segment();
+            line.clear();
+            discard_next = true;
+            packet.coarse_restarts.push_back(k);
+          } else {
+            accumulated.sum += leaving.sum;
+            accumulated.products += leaving.products;
+            refresh = true;
+          }
+        }
+      }
       packet.sp_peaks.push_back(k);
       packet.sp_levels.push_back(level);
       packet.last_sp_peak = k;
-      if (packet.sp_peaks.size() >= 2) {
-        next_freq = turns(accumulated) / double(lag);
+      if (refresh) {
+        next_freq = turns(accumulated.sum) / double(lag);
         refresh_at = k + ModelRefreshDelay;
         packet.coarse = next_freq;
       }
@@ -314,7 +373,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       packet.ended = k;
       continue;
     }
-    if (!pending.valid && (since >= config.search_timeout || position - n_last >= lag + n - 8)) {
+    if (!pending.valid && (since >= config.search_timeout || position - n_last >= lag + n - 8) &&
+        k - last_untested >= lag) {
       packet.ended = k;
       return ModelNoLts;
     }

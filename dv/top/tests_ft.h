@@ -197,6 +197,11 @@ bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
     if (model.sp_refused.size() > 24) std::printf(" and %zu more", model.sp_refused.size() - 24);
   }
   std::printf("; ");
+  if (!model.coarse_restarts.empty()) {
+    std::printf("coarse sum restarted at");
+    for (int peak : model.coarse_restarts) std::printf(" %+.1f", peak - preamble_end);
+    std::printf("; ");
+  }
   for (const std::pair<int, int>& replaced : model.lts_replaced)
     std::printf("kept LTS result %+.1f replaced by %+.1f; ", replaced.first - lts1, replaced.second - lts1);
   if (model.window_start < 0) {
