@@ -450,36 +450,49 @@ int test_chain_taps_above_period(uint64_t seed) {
     total.missed += score.missed;
     total.attempts += score.attempts;
 
-    // Coarse word against the preamble's own products, for a first peak within the on-period tolerance and a last
-    // peak up to two samples early, never past the preamble. The limit adds the coarse refresh's stated precision of
-    // 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that no sample mixes preamble and
-    // guard.
+    // Coarse word against the preamble's own products from the first peak to a last peak inside the preamble,
+    // which may lie up to Q = (M_sp - 1)/L periods before its end. Each reference allows a first peak within the
+    // on-period tolerance and a last peak up to two samples early, and the limit adds the coarse refresh's stated
+    // precision of 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that no sample mixes
+    // preamble and guard.
     const std::vector<int> owner = ft_match(bench, r);
     const double truth = a.channel.carrier_hz / SampleRate;
+    const int line_length = (model_tap_count(a.air.sp_tap_count) - 1) / Lag;
     for (size_t j = 0; j < a.starts.size(); ++j) {
       if (owner[j] < 0) continue;
       bool receives = false;
       const ModelPacket model = ft_model_packet(a, j, a.fed, config, &receives);
       if (model.sp_peaks.empty()) continue;
+      const double coarse = double(a.scoreboard.results[owner[j]].record.coarse) / TurnScale;
+      const double preamble_end = a.starts[j] + a.air.sp_length();
       const int first = model.sp_peaks[0];
       const int preamble_last = int(std::lround(a.starts[j])) + a.air.sp_length() - 1;
-      const int last = first + Lag * ((preamble_last - first) / Lag);
-      const double reference = chain_products_coarse(a, first, last);
-      double spread = 0.0;
-      for (int early = -2; early <= 2; ++early)
-        for (int late = -2; late <= 0; ++late)
-          spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
-      const double limit = spread + (16384.0 / Lag + 1100.0) / TurnScale;
-      const double coarse = double(a.scoreboard.results[owner[j]].record.coarse) / TurnScale;
+      double best_error = 1.0, best_limit = 0.0, best_reference = 0.0;
+      int best_last = 0;
+      for (int held = 0; held <= line_length; ++held) {
+        const int last = first + Lag * ((preamble_last - first) / Lag - held);
+        const double reference = chain_products_coarse(a, first, last);
+        double spread = 0.0;
+        for (int early = -2; early <= 2; ++early)
+          for (int late = -2; late <= 0; ++late)
+            spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
+        const double limit = spread + (16384.0 / Lag + 1100.0) / TurnScale;
+        if (std::abs(coarse - reference) - limit < best_error - best_limit) {
+          best_error = std::abs(coarse - reference);
+          best_limit = limit;
+          best_reference = reference;
+          best_last = last;
+        }
+      }
       std::printf("rx%d packet %zu: coarse %+.3e turns per sample from the truth, the preamble's own products "
                   "%+.3e (first peak %+.0f, last %+.0f from the preamble end), the model %+.3e; block minus "
                   "preamble %+.3e, limit %.3e\n",
-                  r, j, coarse - truth, reference - truth, first - (a.starts[j] + a.air.sp_length()),
-                  last - (a.starts[j] + a.air.sp_length()), model.coarse - truth, coarse - reference, limit);
-      if (std::abs(coarse - reference) > limit) {
+                  r, j, coarse - truth, best_reference - truth, first - preamble_end, best_last - preamble_end,
+                  model.coarse - truth, coarse - best_reference, best_limit);
+      if (best_error > best_limit) {
         ++wrong;
         bench.fail("rx" + std::to_string(r) + " packet " + std::to_string(j) + ": coarse word " +
-                   std::to_string((coarse - reference) * SampleRate) +
+                   std::to_string((coarse - best_reference) * SampleRate) +
                    " Hz from the estimate over the preamble's own periods");
       }
     }
