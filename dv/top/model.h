@@ -184,14 +184,20 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   std::vector<double> lts_history(length, 0.0);
   std::vector<double> sp_results(length, 0.0), lts_results(length, 0.0);
   bool confirmed = false, decided = false;
-  int e_last = -1, strong_last = -1, strong_before = -1;
+  int e_first = -1, e_last = -1, strong_last = -1, strong_before = -1;
   double last_level = 0.0, max_level = 0.0;
+
+  // Level of the noise floor of a short-preamble test against SP_THRESHOLD, for TRACK
+  const double noise_floor = std::round(65536.0 * (1.0 + 3.5 / std::sqrt(double(sp_span))) / sp_count);
+  const double noise_level = model_code(noise_floor) - model_code(std::round(65536.0 * sp_rho2));
   struct Pending {
     bool valid = false;
     bool kept = false;
     int position = -1;
     double power = 0.0;
     double rho2 = 0.0;
+    double strongest = 0.0;  // largest single |c|^2 of a kept span
+    double after = 0.0;      // largest single |c|^2 at a later position
     int age = 0;
     int start = 0;
   } pending;
@@ -241,6 +247,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     if (!confirmed) {
       if (sp_above) {
         confirmed = true;
+        e_first = k;
         e_last = k;
         strong_last = k;
         strong_before = k;
@@ -257,19 +264,26 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       continue;
     }
 
-    // Later short-preamble peaks on the period, at least half the previous normalized magnitude, or with TRACK
-    // within 1.5 octaves of the largest accepted level and with quiet counted from results above near the period
-    // A burst of such results closer than L/2 counts quiet from the one before the burst.
+    // Later short-preamble peaks on the period, at least half the previous normalized magnitude
+    // With TRACK a peak reaches the floor F of 1.5 octaves below the largest accepted level and the noise floor,
+    // at most one period is missed (and then the noise floor is passed by 512), the chain ends SEARCH_TIMEOUT
+    // results after the confirmation, and quiet counts from results above F near the period. A burst of such
+    // results closer than L/2 counts quiet from the one before the burst.
     const int since = k - e_last;
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
-    const bool level_held = config.track ? level >= max_level - 1536.0 : level >= last_level - 2048.0;
+    const double track_floor = std::max(max_level - 1536.0, noise_level);
+    const bool level_held = config.track ? level >= track_floor : level >= last_level - 2048.0;
+    const bool in_reach = !config.track || (since < 9 * lag / 4 && (since < quiet || level >= noise_level + 512.0) &&
+                                            k - e_first < config.search_timeout);
     const int quiet_count = k - strong_last >= blanking ? k - strong_last : k - strong_before;
     const bool quiet_now = config.track ? quiet_count >= quiet : since >= quiet;
-    const bool peak = sp_above && since >= blanking && on_period && level_held && !(pending.kept && quiet_now);
+    const bool peak =
+        sp_above && since >= blanking && on_period && level_held && in_reach && !(pending.kept && quiet_now);
     if (sp_above && !peak && since >= blanking)
-      packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : 'q'});
-    if (sp_above && (phase_in_period >= lag - 2 || phase_in_period <= lag / 8 + 2)) {
+      packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : !in_reach ? 'r' : 'q'});
+    if (sp_above && (!config.track || level >= track_floor) &&
+        (phase_in_period >= lag - 2 || phase_in_period <= lag / 8 + 2)) {
       if (k - strong_last >= blanking) strong_before = strong_last;
       strong_last = k;
     }
@@ -322,16 +336,19 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     }
 
     // Largest eligible LTS result or span, kept once H results pass without a larger one
-    // A span stands for the W positions that end at its own, and a larger span replaces a kept one.
+    // A span stands for the W positions that end at its own. A larger span replaces a kept one only once a single
+    // result after the kept position has passed 2.25 times the kept span's strongest single result.
     const int n_last = e_last - sp_count + 1;
     const int position = k - lts_count + 1;
     const bool eligible =
         fill >= lts_count && position - span + 1 - n_last >= lag && position - n_last < lag + n - 8;
     const double metric = span > 1 ? lts_sum : lts.power;
+    if (pending.valid && position > pending.position) pending.after = std::max(pending.after, lts.power);
     bool fresh = false;
     if (eligible && lts_above) {
       const double ratio = pending.kept && span == 1 ? ModelReplaceRatio : 1.0;
-      if (!pending.valid || metric > ratio * pending.power) {
+      const bool stronger_path = !pending.kept || span == 1 || pending.after > ModelReplaceRatio * pending.strongest;
+      if (!pending.valid || (metric > ratio * pending.power && stronger_path)) {
         if (pending.kept) packet.lts_replaced.push_back({pending.position, position});
         pending = Pending();
         pending.valid = true;
@@ -359,6 +376,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
           offset = j;
           break;
         }
+      pending.strongest = strongest;
       packet.lts_peak = pending.position;
       packet.lts_rho2 = pending.rho2;
       packet.edge = pending.position - offset;
