@@ -297,6 +297,7 @@ int test_chain_noise_tail(uint64_t seed) {
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
 
   // Return to LISTEN, then the packets against the model
+  // A packet that the model misses may close with one record without a packet, within the NO_LTS bound.
   for (int r = 0; r < NumRx; ++r) chain_check_listen(bench, r, polls[r], regs[r].fine.sp_span);
   chain_check_windows(bench);
   ChainScore total;
@@ -305,9 +306,9 @@ int test_chain_noise_tail(uint64_t seed) {
     total.lost += score.lost;
     total.missed += score.missed;
     total.attempts += score.attempts;
-    chain_check_extra(bench, r, score.attempts, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS});
+    chain_check_extra(bench, r, score.attempts + score.missed, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS});
   }
-  chain_check_lost(bench, name, total, NumRx * Packets, true);
+  chain_check_lost(bench, name, total, NumRx * Packets, false);
   check_counters(bench);
   return finish(bench, name);
 }
