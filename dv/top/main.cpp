@@ -79,7 +79,9 @@ ModelConfig model_config(const RxAgent& agent) {
   config.threshold = DetThreshold / 65536.0;
   config.hold = DetHold;
   config.dc_shift = DetDcShift;
-  config.dc_loud_shift = agent.quant_shift;
+  config.quant_shift = agent.quant_shift;
+  config.rearm = DetRearm / 65536.0;
+  config.agc_settle = AgcSettle;
   for (const RxAgent::GainStep& step : agent.gain_steps) {
     config.gain_steps.push_back({int(step.sample), step.step});
     config.unsettled.push_back({int(step.request), int(step.handshake) + AgcSettle - 1});

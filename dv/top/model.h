@@ -14,11 +14,13 @@ struct ModelConfig {
   double threshold = 0.5;
   int hold = 8;
   int dc_shift = 8;
-  int dc_loud_shift = 9;  // DET_CFG.QUANT_SHIFT, whose 8-fold level makes a sample loud for the packet DC estimate
+  int quant_shift = 9;  // DET_CFG.QUANT_SHIFT, the quantizer's shift, whose 8-fold level makes a sample loud
+  double rearm = 0.0625;  // DET_THRESH.REARM_THRESHOLD, the metric below which a sample is aperiodic
   bool packet_dc = true;  // remove the packet DC estimate, or leave the input as it is
   bool dc_gain = true;    // AGC_CFG.DC_GAIN, scale the estimate with the accepted gain steps
   std::vector<std::pair<int, int>> gain_steps;  // accepted gain steps: first sample at the new gain, dB
   std::vector<std::pair<int, int>> unsettled;   // first and last input sample from a step's request to its settle
+  int agc_settle = 32;                          // AGC_TIME.SETTLE
   double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
   double edge_fraction = 0.5;
@@ -128,6 +130,54 @@ inline double model_code(double value) {
 
 // Outcome of one detection in fine timing
 enum ModelOutcome { ModelWindow, ModelNotConfirmed, ModelNoLts, ModelStreamEnd };
+
+// Detector period flags of one sample
+constexpr char ModelFlagFull = 1, ModelFlagPeriodic = 2, ModelFlagAperiodic = 4;
+
+// Detector sample after its quantizer: both parts shifted by the smallest shift from QUANT_SHIFT on at which they
+// round into -7 to 7
+inline cplx model_detector_sample(const cplx& y, int quant_shift) {
+  const double re = std::round(y.real()), im = std::round(y.imag());
+  auto fits = [](double v, int s) {
+    if (s == 0) return v >= -7.0 && v <= 7.0;
+    const double limit = 15.0 * std::ldexp(1.0, s - 1);
+    return v >= -limit && v < limit;
+  };
+  int shift = quant_shift;
+  while (!(fits(re, shift) && fits(im, shift))) ++shift;
+  auto round_part = [&](double v) { return shift ? std::floor(std::ldexp(v, -shift) + 0.5) : v; };
+  return cplx(round_part(re), round_part(im));
+}
+
+// Period flags of the detector's samples first to last, its sums cleared at sample origin
+// The sums of quantized samples are whole numbers, so the tests below are exact.
+inline void model_period_flags(const std::vector<cplx>& y, int origin, int first, int last, int lag,
+                               const ModelConfig& config, std::vector<char>& flags) {
+  const int period = std::clamp(lag, 16, 128);
+  const int window = std::clamp(config.window, 1, 128);
+  const int begin = std::max(origin, first - period - window);
+  std::vector<cplx> q(last + 1, 0.0);
+  for (int i = begin; i <= last; ++i) q[i] = model_detector_sample(y[i], config.quant_shift);
+  cplx sum = 0.0;
+  double energy = 0.0;
+  for (int i = begin; i <= last; ++i) {
+    const int count = i - origin;
+    if (count >= period) {
+      sum += q[i] * std::conj(q[i - period]);
+      energy += std::norm(q[i]) + std::norm(q[i - period]);
+    }
+    if (count >= period + window && i - window - period >= begin) {
+      const int old = i - window;
+      sum -= q[old] * std::conj(q[old - period]);
+      energy -= std::norm(q[old]) + std::norm(q[old - period]);
+    }
+    if (i < first || count < period + window - 1 || i - begin < period + window - 1) continue;
+    const double metric = 4.0 * std::norm(sum);
+    flags[i] = ModelFlagFull;
+    if (energy != 0.0 && metric >= config.threshold * energy * energy) flags[i] |= ModelFlagPeriodic;
+    if (energy == 0.0 || metric < config.rearm * energy * energy) flags[i] |= ModelFlagAperiodic;
+  }
+}
 
 // Fine timing and coarse frequency of one detection whose first packet sample is first
 // The derotated stream d is phase continuous, and each coarse refresh replaces its frequency R samples after the
@@ -432,14 +482,14 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
   enum Snapshot { Empty, Young, Trusted, Rejected, Loud };
   const int trust_age =
       std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) + std::max(config.hold, 1) + 1;
-  const int64_t loud = int64_t(8) << config.dc_loud_shift;
+  const int64_t loud = int64_t(8) << config.quant_shift;
   Snapshot newest = Empty;
   bool older_valid = false, guard = false;
   cplx newest_value = 0.0, older_value = 0.0;
   int64_t sum_re = 0, sum_im = 0, blocker_re = 0, blocker_im = 0;
   int count = 0, louds = 0, age = 0;
   size_t span = 0;
-  const int64_t loud_step = (int64_t(8) << (config.dc_loud_shift + 16)) >> config.dc_shift;
+  const int64_t loud_step = (int64_t(8) << (config.quant_shift + 16)) >> config.dc_shift;
   int settle = 1;
   bool settled = false, reload = false;
   cplx reload_value = 0.0;
@@ -559,7 +609,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   // Remove DC as the detector does, around the busy spans known so far
   std::vector<cplx> r(length, 0.0);
   auto remove_dc = [&](const std::vector<ModelSpan>& spans) {
-    const double loud = std::ldexp(8.0, config.dc_loud_shift);
+    const double loud = std::ldexp(8.0, config.quant_shift);
     const double loud_step = std::ldexp(loud, -config.dc_shift);
     cplx dc = 0.0, reload_value = 0.0;
     bool reload = false;
