@@ -182,9 +182,10 @@ inline void model_period_flags(const std::vector<cplx>& y, int origin, int first
 // Fine timing and coarse frequency of one detection whose first packet sample is first
 // The derotated stream d is phase continuous, and each coarse refresh replaces its frequency R samples after the
 // peak that made it.
+// With TRACK, flags holds the detector's period flags of every sample, and results without them count as unknown.
 inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double detector_coarse,
                                   const AirInterface& air, const ModelConfig& config, ModelPacket& packet,
-                                  std::vector<cplx>& d) {
+                                  std::vector<cplx>& d, const std::vector<char>* flags = nullptr) {
   const int length = int(r.size());
   const int n = air.n;
   const int lag = air.lag;
@@ -225,21 +226,28 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   bool discard_next = false;
 
   // Tests that a gain step leaves out: results whose window or span holds an unsettled sample
-  std::vector<char> unsettled(length, 0);
+  // An untested result is hidden while the busy stretch of its newest unsettled sample is younger than U samples.
+  std::vector<int> stretch(length, -1);  // first sample of the busy stretch of each unsettled sample
   for (const std::pair<int, int>& range : config.unsettled)
-    for (int i = std::max(0, range.first); i <= std::min(length - 1, range.second); ++i) unsettled[i] = 1;
+    for (int i = std::max(0, range.first); i <= std::min(length - 1, range.second); ++i)
+      stretch[i] = stretch[i] < 0 ? range.first : std::min(stretch[i], range.first);
   const int sp_reach = sp_count + sp_span - 1;
   const int lts_reach = lts_count + span - 1;
-  int last_unsettled = -(1 << 30), last_untested = -(1 << 30), tested_results = 0;
+  const int hide_limit = config.agc_settle + sp_reach;
+  const int hold = 2 * lag + 2;
+  int last_unsettled = -(1 << 30), last_hidden = -(1 << 30), counted_results = 0;
   std::vector<double> lts_history(length, 0.0);
   std::vector<double> sp_results(length, 0.0), lts_results(length, 0.0);
   bool confirmed = false, decided = false;
   int e_first = -1, e_last = -1, strong_last = -1, strong_before = -1;
   double last_level = 0.0, max_level = 0.0;
 
-  // Level of the noise floor of a short-preamble test against SP_THRESHOLD, for TRACK
-  const double noise_floor = std::round(65536.0 * (1.0 + 3.5 / std::sqrt(double(sp_span))) / sp_count);
-  const double noise_level = model_code(noise_floor) - model_code(std::round(65536.0 * sp_rho2));
+  // Chain of peaks with TRACK: open from the confirmation until ceil(W/2) results with known flags in a row are
+  // aperiodic or SEARCH_TIMEOUT results have passed since the confirmation
+  const int flag_reach = std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) - 1;
+  const int aperiodic_limit = (std::clamp(config.window, 1, 128) + 1) / 2;
+  bool chain_open = false;
+  int aperiodic_run = 0, chain_closed = -1;
   struct Pending {
     bool valid = false;
     bool kept = false;
@@ -257,7 +265,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     d[k] = r[k] * rotation(-phase);
     phase += freq;
     if (decided) continue;
-    if (unsettled[k]) last_unsettled = k;
+    if (stretch[k] >= 0) last_unsettled = k;
 
     // Lag-L products of the raw stream into the current segment
     if (k - first >= lag) {
@@ -270,8 +278,15 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     const int fill = k - line_first + 1;
     const bool sp_tested = k - last_unsettled >= sp_reach;
     const bool lts_tested = k - last_unsettled >= lts_reach;
-    if (!sp_tested) last_untested = k;
-    tested_results += sp_tested;
+    const bool hidden = !sp_tested && last_unsettled - stretch[last_unsettled] + 1 < hide_limit;
+    if (hidden) last_hidden = k;
+    counted_results += !hidden;
+
+    // Detector flags of the result, known when the detector's sums hold no unsettled sample
+    const char flag = flags && k < int(flags->size()) ? (*flags)[k] : 0;
+    const bool known = (flag & ModelFlagFull) && k - last_unsettled >= flag_reach;
+    const bool periodic = known && (flag & ModelFlagPeriodic);
+    if (known) aperiodic_run = flag & ModelFlagAperiodic ? aperiodic_run + 1 : 0;
     ModelCorrelation sp, lts;
     if (fill >= sp_count) sp = model_correlate(d, k, air.sp_taps, sp_count);
     if (fill >= lts_count) {
@@ -303,37 +318,40 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
         strong_before = k;
         last_level = level;
         max_level = level;
+        chain_open = config.track;
         segment = Segment();
         packet.sp_peaks.push_back(k);
         packet.sp_levels.push_back(level);
         packet.last_sp_peak = k;
-      } else if (tested_results >= config.confirm_periods * lag) {
+      } else if (counted_results >= config.confirm_periods * lag) {
         packet.ended = k;
         return ModelNotConfirmed;
       }
       continue;
     }
 
+    // Close the chain on the detector's aperiodic run or at SEARCH_TIMEOUT
+    if (chain_open && (aperiodic_run >= aperiodic_limit || k - e_first >= config.search_timeout)) {
+      chain_open = false;
+      chain_closed = k;
+    }
+
     // Later short-preamble peaks on the period, at least half the previous normalized magnitude
-    // With TRACK a peak reaches the floor F of 1.5 octaves below the largest accepted level and the noise floor,
-    // at most one period is missed (and then the noise floor is passed by 512), the chain ends SEARCH_TIMEOUT
-    // results after the confirmation, and quiet counts from results above F near the period. A burst of such
-    // results closer than L/2 counts quiet from the one before the burst.
+    // With TRACK a peak needs the open chain, flags that are periodic or unknown, and a level within 1.5 octaves of
+    // the largest accepted one, and quiet counts from results above near the period. A burst of such results
+    // closer than L/2 counts quiet from the one before the burst.
     const int since = k - e_last;
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
-    const double track_floor = std::max(max_level - 1536.0, noise_level);
-    const bool level_held = config.track ? level >= track_floor : level >= last_level - 2048.0;
-    const bool in_reach = !config.track || (since < 9 * lag / 4 && (since < quiet || level >= noise_level + 512.0) &&
-                                            k - e_first < config.search_timeout);
+    const bool level_held = config.track ? level >= max_level - 1536.0 : level >= last_level - 2048.0;
+    const bool in_chain = !config.track || (chain_open && (periodic || !known));
     const int quiet_count = k - strong_last >= blanking ? k - strong_last : k - strong_before;
     const bool quiet_now = config.track ? quiet_count >= quiet : since >= quiet;
     const bool peak =
-        sp_above && since >= blanking && on_period && level_held && in_reach && !(pending.kept && quiet_now);
+        sp_above && since >= blanking && on_period && level_held && in_chain && !(pending.kept && quiet_now);
     if (sp_above && !peak && since >= blanking)
-      packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : !in_reach ? 'r' : 'q'});
-    if (sp_above && (!config.track || level >= track_floor) &&
-        (phase_in_period >= lag - 2 || phase_in_period <= lag / 8 + 2)) {
+      packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : !in_chain ? 'c' : 'q'});
+    if (sp_above && (phase_in_period >= lag - 2 || phase_in_period <= lag / 8 + 2)) {
       if (k - strong_last >= blanking) strong_before = strong_last;
       strong_last = k;
     }
@@ -390,8 +408,9 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     // result after the kept position has passed 2.25 times the kept span's strongest single result.
     const int n_last = e_last - sp_count + 1;
     const int position = k - lts_count + 1;
-    const bool eligible =
-        fill >= lts_count && position - span + 1 - n_last >= lag && position - n_last < lag + n - 8;
+    const bool eligible = fill >= lts_count && position - span + 1 - n_last >= lag &&
+                          position - n_last < lag + n - 8 && k - last_hidden >= hold &&
+                          !(config.track && periodic);
     const double metric = span > 1 ? lts_sum : lts.power;
     if (pending.valid && position > pending.position) pending.after = std::max(pending.after, lts.power);
     bool fresh = false;
@@ -441,8 +460,9 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       packet.ended = k;
       continue;
     }
+    // NO_LTS, held after a hidden result and with TRACK until the chain has closed
     if (!pending.valid && (since >= config.search_timeout || position - n_last >= lag + n - 8) &&
-        k - last_untested >= lag) {
+        k - last_hidden >= hold && (!config.track || (chain_closed >= 0 && k > chain_closed))) {
       packet.ended = k;
       return ModelNoLts;
     }
@@ -668,6 +688,33 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     return -1;
   };
 
+  // Period flags of a detection whose sums were cleared at origin, for TRACK
+  // From the take on the samples are busy, so the blocker moves only by the loud step on loud parts. Flags past the
+  // longest search are left unknown.
+  std::vector<char> flags;
+  std::vector<cplx> held;
+  auto period_flags = [&](int origin, int trigger) {
+    flags.assign(length, 0);
+    if (!config.track) return;
+    const int take = std::min(trigger + ModelTakeDelay + 1, length - 1);
+    const int last = std::min(length - 1, trigger + 4 * config.search_timeout + 4 * (lag + n) + 4096);
+    held.assign(r.begin(), r.begin() + last + 1);
+    const double loud = std::ldexp(8.0, config.quant_shift);
+    const double loud_step = std::ldexp(loud, -config.dc_shift);
+    cplx dc = input[take] - r[take];
+    for (int i = take; i <= last; ++i) {
+      held[i] = input[i] - dc;
+      const bool settled = i + 1 >= (1 << config.dc_shift);
+      const double weight = std::ldexp(1.0, -(settled ? config.dc_shift : model_settle_shift(i + 1)));
+      auto update = [&](double y) {
+        if (settled && (y >= loud || y < -loud)) return y >= 0.0 ? loud_step : -loud_step;
+        return y * weight;
+      };
+      dc += cplx(update(held[i].real()), update(held[i].imag()));
+    }
+    model_period_flags(held, origin, trigger, last, lag, config, flags);
+  };
+
   // Follow the detections before from for their front-end spans, each packet taken with the same length
   std::vector<cplx> d, p;
   std::vector<ModelSpan> busy;
@@ -686,7 +733,9 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     earlier.trigger = detect(search, &detector_coarse);
     if (earlier.trigger < 0 || earlier.trigger >= from) break;
     p = model_packet_input(input, earlier.trigger, busy, lag, config);
-    const ModelOutcome outcome = model_acquire(p, earlier.trigger + 1, detector_coarse, air, config, earlier, d);
+    period_flags(search, earlier.trigger);
+    const ModelOutcome outcome =
+        model_acquire(p, earlier.trigger + 1, detector_coarse, air, config, earlier, d, &flags);
     if (outcome == ModelStreamEnd) break;
     const int last = outcome == ModelWindow ? earlier.window_start + 2 * n + symbols * air.symbol_length() - 1
                                             : earlier.ended;
@@ -702,7 +751,8 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     packet.trigger = detect(search, &detector_coarse);
     if (packet.trigger < 0) return packet;
     p = model_packet_input(input, packet.trigger, busy, lag, config);
-    const ModelOutcome outcome = model_acquire(p, packet.trigger + 1, detector_coarse, air, config, packet, d);
+    period_flags(search, packet.trigger);
+    const ModelOutcome outcome = model_acquire(p, packet.trigger + 1, detector_coarse, air, config, packet, d, &flags);
     if (outcome == ModelWindow) break;
     if (outcome == ModelStreamEnd) return packet;
     if (outcome == ModelNotConfirmed) ++packet.unconfirmed;
