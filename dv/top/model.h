@@ -220,7 +220,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     cplx sum = 0.0;
     int products = 0;
   };
-  const int line_length = (sp_count - 1) / lag;
+  const int line_length = (sp_count + sp_span - 2) / lag + 1;
   Segment segment, accumulated;
   std::deque<Segment> line;
   bool discard_next = false;
@@ -254,8 +254,6 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     int position = -1;
     double power = 0.0;
     double rho2 = 0.0;
-    double strongest = 0.0;  // largest single |c|^2 of a kept span
-    double after = 0.0;      // largest single |c|^2 at a later position
     int age = 0;
     int start = 0;
   } pending;
@@ -404,20 +402,18 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     }
 
     // Largest eligible LTS result or span, kept once H results pass without a larger one
-    // A span stands for the W positions that end at its own. A larger span replaces a kept one only once a single
-    // result after the kept position has passed 2.25 times the kept span's strongest single result.
+    // A span stands for the W positions that end at its own, and a larger span replaces a kept one until the window
+    // is released. A single result replaces a kept one at 2.25 times its |c|^2.
     const int n_last = e_last - sp_count + 1;
     const int position = k - lts_count + 1;
     const bool eligible = fill >= lts_count && position - span + 1 - n_last >= lag &&
                           position - n_last < lag + n - 8 && k - last_hidden >= hold &&
                           !(config.track && periodic);
     const double metric = span > 1 ? lts_sum : lts.power;
-    if (pending.valid && position > pending.position) pending.after = std::max(pending.after, lts.power);
     bool fresh = false;
     if (eligible && lts_above) {
       const double ratio = pending.kept && span == 1 ? ModelReplaceRatio : 1.0;
-      const bool stronger_path = !pending.kept || span == 1 || pending.after > ModelReplaceRatio * pending.strongest;
-      if (!pending.valid || (metric > ratio * pending.power && stronger_path)) {
+      if (!pending.valid || metric > ratio * pending.power) {
         if (pending.kept) packet.lts_replaced.push_back({pending.position, position});
         pending = Pending();
         pending.valid = true;
@@ -445,7 +441,6 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
           offset = j;
           break;
         }
-      pending.strongest = strongest;
       packet.lts_peak = pending.position;
       packet.lts_rho2 = pending.rho2;
       packet.edge = pending.position - offset;

@@ -355,8 +355,8 @@ int test_chain_bpsk_period(uint64_t seed) {
   return finish(bench, name);
 }
 
-// LTS span with TRACK and no short-preamble span on an exponential channel: the kept LTS peak is never replaced
-// by a span after the first path, so every window lies where the taps allow
+// LTS span with TRACK and no short-preamble span on an exponential channel whose taps lie within the span: every
+// window lies where the taps allow
 int test_chain_kept_lts(uint64_t seed) {
   const std::string name = "lts_span_kept_peak_512";
   constexpr int Packets = 3;
@@ -452,13 +452,13 @@ int test_chain_taps_above_period(uint64_t seed) {
     total.attempts += score.attempts;
 
     // Coarse word against the preamble's own products from the first peak to a last peak inside the preamble,
-    // which may lie up to Q = (M_sp - 1)/L periods before its end. Each reference allows a first peak within the
+    // which may lie up to Q = (M_sp + W_sp - 2)/L + 1 periods before its end. Each reference allows a first peak within the
     // on-period tolerance and a last peak up to two samples early, and the limit adds the coarse refresh's stated
     // precision of 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that no sample mixes
     // preamble and guard.
     const std::vector<int> owner = ft_match(bench, r);
     const double truth = a.channel.carrier_hz / SampleRate;
-    const int line_length = (model_tap_count(a.air.sp_tap_count) - 1) / Lag;
+    const int line_length = (model_tap_count(a.air.sp_tap_count) + (1 << regs[r].fine.sp_span) - 2) / Lag + 1;
     for (size_t j = 0; j < a.starts.size(); ++j) {
       if (owner[j] < 0) continue;
       bool receives = false;
