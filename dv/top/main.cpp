@@ -1311,6 +1311,8 @@ int main(int argc, char** argv) {
   if (test == "coarse_sp_taps_above_lag") return test_chain_taps_above_period(seed);
   if (test == "coarse_second_preamble") return test_chain_second_preamble(seed);
   if (test == "agc_step_in_preamble") return test_chain_agc_step(seed);
+  if (test == "track_lag_128") return test_chain_lag_128(seed);
+  if (test == "agc_dc_step_track") return test_chain_dc_step(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

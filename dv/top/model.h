@@ -69,6 +69,7 @@ struct ModelPacket {
   int lts_peak = -1;  // position (first sample) of the kept long-training result
   std::vector<std::pair<int, int>> lts_replaced;  // kept positions replaced later, and their replacements
   std::vector<int> coarse_restarts;  // peaks at which the coarse sum restarted
+  std::vector<int> lts_periodic;     // positions of LTS results above their threshold refused for periodic flags
   double lts_rho2 = 0.0;  // its squared normalized correlation
   double sp_best_rho2 = 0.0;  // largest short-preamble rho^2 of the last detection
   int edge = -1;      // position of the leading edge
@@ -207,6 +208,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.sp_refused.clear();
   packet.lts_replaced.clear();
   packet.coarse_restarts.clear();
+  packet.lts_periodic.clear();
   packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
   packet.scale_point = line_first;
@@ -410,6 +412,9 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
                           position - n_last < lag + n - 8 && k - last_hidden >= hold &&
                           !(config.track && periodic);
     const double metric = span > 1 ? lts_sum : lts.power;
+    if (config.track && periodic && lts_above && !eligible && position - span + 1 - n_last >= lag &&
+        position - n_last < lag + n - 8)
+      packet.lts_periodic.push_back(position);
     bool fresh = false;
     if (eligible && lts_above) {
       const double ratio = pending.kept && span == 1 ? ModelReplaceRatio : 1.0;

@@ -4,6 +4,7 @@
 struct ChainRegisters {
   FtDispersive fine;  // FT_THRESH, FT_TIMING and FT_SPAN fields
   int det_window = DetWindow;
+  int dc_shift = DetDcShift;
   int confirm_periods = ConfirmPeriods;
   int agc_target = AgcTarget;
 };
@@ -24,6 +25,7 @@ FtDispersive chain_fine(uint32_t span, uint32_t thresh, int depth, int advance) 
 ModelConfig chain_model_config(const RxAgent& a, const ChainRegisters& regs) {
   ModelConfig config = model_config(a);
   config.window = regs.det_window;
+  config.dc_shift = regs.dc_shift;
   config.confirm_periods = regs.confirm_periods;
   ft_dispersive_model(config, regs.fine);
   return config;
@@ -32,8 +34,9 @@ ModelConfig chain_model_config(const RxAgent& a, const ChainRegisters& regs) {
 // Configure the listed receivers with their own registers in place of the common ones
 bool chain_bring_up(Bench& bench, const std::vector<int>& receivers, const std::vector<ChainRegisters>& regs) {
   char note[240];
-  std::snprintf(note, sizeof note, " with DET_CFG.WINDOW %d, CONFIRM_PERIODS %d, %s", regs[receivers[0]].det_window,
-                regs[receivers[0]].confirm_periods, ft_dispersive_text(regs[receivers[0]].fine).c_str());
+  std::snprintf(note, sizeof note, " with DET_CFG.WINDOW %d, DC_SHIFT %d, CONFIRM_PERIODS %d, %s",
+                regs[receivers[0]].det_window, regs[receivers[0]].dc_shift, regs[receivers[0]].confirm_periods,
+                ft_dispersive_text(regs[receivers[0]].fine).c_str());
   return bring_up(
       bench, receivers,
       [&](int r) {
@@ -42,7 +45,9 @@ bool chain_bring_up(Bench& bench, const std::vector<int>& receivers, const std::
         for (ApbOp& op : bench.apb_queue) {
           if (!op.write) continue;
           if (op.addr == base + MGO_DET_CFG)
-            op.data = (op.data & ~MGO_DET_CFG_WINDOW_MASK) | MGO_FIELD_SET(MGO_DET_CFG_WINDOW, set.det_window);
+            op.data = (op.data & ~(MGO_DET_CFG_WINDOW_MASK | MGO_DET_CFG_DC_SHIFT_MASK)) |
+                      MGO_FIELD_SET(MGO_DET_CFG_WINDOW, set.det_window) |
+                      MGO_FIELD_SET(MGO_DET_CFG_DC_SHIFT, set.dc_shift);
           if (op.addr == base + MGO_FT_CFG)
             op.data = (op.data & ~MGO_FT_CFG_CONFIRM_PERIODS_MASK) |
                       MGO_FIELD_SET(MGO_FT_CFG_CONFIRM_PERIODS, set.confirm_periods);
@@ -253,6 +258,84 @@ void chain_check_listen(Bench& bench, int r, const std::vector<ChainPoll>& polls
                  " samples after the preamble end, LISTEN expected from " +
                  std::to_string(int(from - preamble_end)));
   }
+}
+
+// With +model_only, print the model's acquisition of every planned packet and fail the run without the block
+// Receivers with the AGC get the steps that its gain control would take, previewed from the model's trigger on:
+// windows of 2^WINDOW_LOG2 input samples with the channel's DC removed at the current gain, a step request after a
+// window whose level misses the target by more than the hysteresis, the new gain and the settle time from the next
+// sample, and the restore after the model's last packet sample. The preview places steps to within a few samples
+// of the ingress, so it serves the model's outlook only and never a check of the block.
+bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgent&)>& config_of,
+                      const std::vector<ChainRegisters>& regs) {
+  if (!has_plusarg("model_only")) return false;
+  int placed = 0, planned = 0;
+  for (RxAgent& a : bench.rx) {
+    if (!a.active) continue;
+    std::vector<std::pair<int, int>> steps, unsettled;
+    auto feed = [&] {
+      FrontEnd front_end;
+      size_t next = 0;
+      a.fed.clear();
+      for (size_t i = 0; i < a.received.samples.size(); ++i) {
+        while (next < steps.size() && steps[next].first == int(i)) front_end.step(steps[next++].second);
+        const uint32_t word = front_end.sample(a.received.samples[i]);
+        a.fed.push_back(cplx(int16_t(word & 0xFFFF), int16_t(word >> 16)));
+      }
+    };
+    auto config_now = [&] {
+      ModelConfig config = config_of(a);
+      config.gain_steps = steps;
+      config.unsettled = unsettled;
+      return config;
+    };
+    feed();
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      bool receives = false;
+      ModelPacket model = ft_model_packet(a, j, a.fed, config_now(), &receives);
+
+      // Preview the level steps after the trigger, then the restore after the packet
+      if (a.agc && model.trigger >= 0) {
+        const int window = 1 << PowerWindowLog2;
+        const int start = model.trigger + 1 + ModelTakeDelay;
+        int sum = 0, accepted = 0;
+        for (int first = start + 1; accepted < AgcStepLimit && first + window - start <= AgcSpan;) {
+          const int last = first + window - 1;
+          if (last >= int(a.fed.size())) break;
+          const cplx dc = a.channel.dc * std::pow(10.0, sum / 20.0);
+          double power = 0.0;
+          for (int i = first; i <= last; ++i) power += std::norm(a.fed[i] - dc);
+          const double error = 20.0 * std::log10(std::max(power / window, 1.0)) - regs[a.index].agc_target;
+          int step = -int(std::floor(error / 2.0 + 0.5));
+          step = std::clamp(std::clamp(step, -31, 31), -31 - sum, 31 - sum);
+          if (std::abs(error) <= AgcHysteresis || step == 0) {
+            first = last + 1;
+            continue;
+          }
+          steps.push_back({last + 1, step});
+          unsettled.push_back({last + 1, last + AgcSettle});
+          std::printf("rx%d packet %zu preview: gain step %+d dB from sample %d, %d samples after the trigger\n",
+                      a.index, j, step, last + 1, last + 1 - model.trigger);
+          sum += step;
+          ++accepted;
+          first = last + 1 + AgcSettle;
+          feed();
+        }
+        if (accepted) model = ft_model_packet(a, j, a.fed, config_now(), &receives);
+        const int close = model.found ? model.end : model.ended;
+        if (sum && close > 0) {
+          steps.push_back({close + 1, -sum});
+          unsettled.push_back({close + 1, close + AgcSettle});
+          feed();
+        }
+      }
+      placed += ft_trace_model(a, j, model, config_now().edge_fraction) && receives;
+      ++planned;
+    }
+  }
+  std::printf("model only: %d of %d planned packets placed in the range that their taps allow\n", placed, planned);
+  bench.fail("model only, the block was not run");
+  return true;
 }
 
 // Spans and TRACK on an exponential channel, each packet followed by noise only: every packet is received where
@@ -624,7 +707,7 @@ int test_chain_agc_step(uint64_t seed) {
     std::printf("rx%d: AGC_CFG.TARGET_LEVEL %d\n", r, targets[r]);
   }
   auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
-  if (ft_model_only(bench, config_of)) return finish(bench, name);
+  if (chain_model_only(bench, config_of, regs)) return finish(bench, name);
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
@@ -665,6 +748,135 @@ int test_chain_agc_step(uint64_t seed) {
   std::printf("%s: %d packets without a step of -14 dB or more in the preamble\n", name.c_str(), unstepped);
   if (unstepped)
     bench.fail(std::to_string(unstepped) + " packets without a step of -14 dB or more inside the short preamble");
+  chain_check_lost(bench, name, total, NumRx * Packets, true);
+  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
+  check_counters(bench);
+  return finish(bench, name);
+}
+
+// N = L = 128 with a detector window of 128 and TRACK at 30 dB, where LTS2 and the end of LTS1 are periodic at
+// lag L: every packet ends with its window in the CP and no detection without a packet
+int test_chain_lag_128(uint64_t seed) {
+  const std::string name = "track_lag_128";
+  constexpr int Packets = 4, Lag = 128, Periods = 8;
+  Bench bench(seed);
+  bench.watchdog = 2000000;
+  const double carriers[NumRx] = {36600.0, -36600.0, 17000.0, -5000.0};
+  const int cps[NumRx] = {32, 32, 16, 16};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    const AirInterface air = chain_air(128, cps[r], 32, Lag, Periods, "", 0, seed * 7 + r);
+    regs[r].fine = ft_dispersive(air);
+    regs[r].det_window = 128;
+    chain_prepare(bench, r,
+                  {.n = 128, .cp = cps[r], .smooth = 1, .carrier_hz = carriers[r], .snr_db = 30.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 700.0 + 11.3 * r, .gap = 600},
+                  air, {}, seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+    std::printf("rx%d: %s\n", r, ft_dispersive_text(regs[r].fine).c_str());
+  }
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (chain_model_only(bench, config_of, regs)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, config_of);
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+  ChainScore total;
+  for (int r = 0; r < NumRx; ++r) {
+    const ChainScore score = chain_score(bench, r, config_of(bench.rx[r]), true);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+  }
+  chain_check_lost(bench, name, total, NumRx * Packets, true);
+  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
+  check_counters(bench);
+  return finish(bench, name);
+}
+
+// A DC of 1,000 + 1,000j ahead of the gain, DC_GAIN set and the detector's DC_SHIFT at 10, with a -16 dB AGC step
+// inside the short preamble and TRACK: the detector's blocker keeps most of the DC from before the step, and
+// every packet must still end with its window in the CP and no detection without a packet
+int test_chain_dc_step(uint64_t seed) {
+  const std::string name = "agc_dc_step_track";
+  constexpr int Packets = 4, Lag = 32, Periods = 12;
+  constexpr double Level = 6300.0;  // 16 dB above the target of 120
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const double carriers[NumRx] = {36600.0, -25000.0, 12000.0, -36600.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(MGO_FIELD_SET(MGO_FT_SPAN_TRACK, 1),
+                              MGO_FIELD_SET(MGO_FT_THRESH_SP_THRESHOLD, 0x4000) |
+                                  MGO_FIELD_SET(MGO_FT_THRESH_LTS_THRESHOLD, LtsThreshold),
+                              16 - TimingAdvance - 1, TimingAdvance);
+    regs[r].agc_target = 120;
+    regs[r].dc_shift = 10;
+    const AirInterface air = chain_air(128, 16, 32, Lag, Periods, "01101111101010111010000011011111", 0, seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 128, .cp = 16, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 30.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 1500.0 + 9.1 * r, .gap = 1500, .dc = cplx(1000.0, 1000.0), .amplitude = Level,
+                   .agc = true},
+                  air, {}, seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+  }
+  auto config_of = [&](const RxAgent& a) {
+    ModelConfig config = chain_model_config(a, regs[a.index]);
+    config.dc_gain = true;
+    return config;
+  };
+  if (chain_model_only(bench, config_of, regs)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+
+  // AGC_CFG.DC_GAIN is part of the reset value that configure() keeps, and is read back to be sure
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  for (int r = 0; r < NumRx; ++r)
+    bench.read(r, MGO_AGC_CFG, [&bench, r](uint32_t value) {
+      if (!(value & MGO_AGC_CFG_DC_GAIN_MASK)) bench.fail("rx" + std::to_string(r) + " AGC_CFG.DC_GAIN clear");
+    });
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, config_of);
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+  ChainScore total;
+  int unstepped = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+
+    // The stimulus must hold a falling step of 16 dB inside every short preamble
+    const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
+      int step = 0;
+      double at = 0.0;
+      for (const RxAgent::GainStep& g : a.gain_steps)
+        if (double(g.sample) >= a.starts[j] && double(g.sample) < preamble_end && g.step < step) {
+          step = g.step;
+          at = double(g.sample) - a.starts[j];
+        }
+      std::printf("rx%d packet %zu: largest falling step inside the short preamble %+d dB, %.0f samples into the "
+                  "packet\n",
+                  r, j, step, at);
+      if (step > -16) ++unstepped;
+    }
+    const ChainScore score = chain_score(bench, r, config_of(a), true);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+    if (a.front_end.gain_db != 0)
+      bench.fail("rx" + std::to_string(r) + " gain not restored after the last packet (" +
+                 std::to_string(a.front_end.gain_db) + " dB)");
+  }
+  std::printf("%s: %d packets without a step of -16 dB inside the short preamble\n", name.c_str(), unstepped);
+  if (unstepped) bench.fail(std::to_string(unstepped) + " packets without a step of -16 dB inside the short preamble");
   chain_check_lost(bench, name, total, NumRx * Packets, true);
   for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
   check_counters(bench);

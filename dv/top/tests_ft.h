@@ -185,7 +185,9 @@ bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
     std::printf("no further trigger\n");
     return false;
   }
-  std::printf("trigger %+.1f, largest short-preamble rho^2 %.3f, peaks (level)", model.trigger - preamble_end,
+  std::printf("trigger %+.1f, coarse %+.0f Hz at the trigger and %+.0f Hz refreshed, largest short-preamble rho^2 "
+              "%.3f, peaks (level)",
+              model.trigger - preamble_end, model.detector_coarse * SampleRate, model.coarse * SampleRate,
               model.sp_best_rho2);
   for (size_t i = 0; i < model.sp_peaks.size(); ++i)
     std::printf(" %+.1f (%.0f)", model.sp_peaks[i] - preamble_end, model.sp_levels[i]);
@@ -202,6 +204,10 @@ bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
     for (int peak : model.coarse_restarts) std::printf(" %+.1f", peak - preamble_end);
     std::printf("; ");
   }
+  if (!model.lts_periodic.empty())
+    std::printf("%zu LTS results above the threshold refused on periodic flags, from %+d to %+d; ",
+                model.lts_periodic.size(), int(std::lround(model.lts_periodic.front() - lts1)),
+                int(std::lround(model.lts_periodic.back() - lts1)));
   for (const std::pair<int, int>& replaced : model.lts_replaced)
     std::printf("kept LTS result %+.1f replaced by %+.1f; ", replaced.first - lts1, replaced.second - lts1);
   if (model.window_start < 0) {
