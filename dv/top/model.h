@@ -163,7 +163,7 @@ inline void model_period_flags(const std::vector<cplx>& y, int origin, int first
   double energy = 0.0;
   for (int i = begin; i <= last; ++i) {
     const int count = i - origin;
-    if (count >= period) {
+    if (count >= period && i - period >= begin) {
       sum += q[i] * std::conj(q[i - period]);
       energy += std::norm(q[i]) + std::norm(q[i - period]);
     }
