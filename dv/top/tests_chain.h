@@ -754,27 +754,33 @@ int test_chain_agc_step(uint64_t seed) {
   return finish(bench, name);
 }
 
-// N = L = 128 with a detector window of 128 and TRACK at 30 dB, where LTS2 and the end of LTS1 are periodic at
-// lag L: every packet ends with its window in the CP and no detection without a packet
+// N = L = 128 with TRACK at 30 dB and the largest detector window that the LTS guard and taps allow, where LTS2
+// and the end of LTS1 are periodic at lag L: a window of 128 with a guard of 64 and 64 LTS taps on rx0 and rx1, and
+// of 64 with a guard of 32 and 32 taps on rx2 and rx3. Every packet ends with its window in the CP and no detection
+// without a packet.
 int test_chain_lag_128(uint64_t seed) {
   const std::string name = "track_lag_128";
   constexpr int Packets = 4, Lag = 128, Periods = 8;
   Bench bench(seed);
   bench.watchdog = 2000000;
   const double carriers[NumRx] = {36600.0, -36600.0, 17000.0, -5000.0};
-  const int cps[NumRx] = {32, 32, 16, 16};
+  const int cps[NumRx] = {32, 16, 32, 16};
+  const int guards[NumRx] = {64, 64, 32, 32};
   std::vector<ChainRegisters> regs(NumRx);
   for (int r = 0; r < NumRx; ++r) {
-    const AirInterface air = chain_air(128, cps[r], 32, Lag, Periods, "", 0, seed * 7 + r);
+    AirInterface air = chain_air(128, cps[r], guards[r], Lag, Periods, "", 0, seed * 7 + r);
+    air.lts_tap_count = guards[r];
+    air.lts_taps = quantize_taps(air.lts, air.lts_tap_count);
     regs[r].fine = ft_dispersive(air);
-    regs[r].det_window = 128;
+    regs[r].det_window = guards[r] + air.lts_tap_count;
     chain_prepare(bench, r,
                   {.n = 128, .cp = cps[r], .smooth = 1, .carrier_hz = carriers[r], .snr_db = 30.0,
                    .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
                    .lead_in = 700.0 + 11.3 * r, .gap = 600},
                   air, {}, seed);
     bench.rx[r].scoreboard.max_extra_records = 1000;
-    std::printf("rx%d: %s\n", r, ft_dispersive_text(regs[r].fine).c_str());
+    std::printf("rx%d: LTS_TAPS %d, DET_CFG.WINDOW %d, %s\n", r, air.lts_tap_count, regs[r].det_window,
+                ft_dispersive_text(regs[r].fine).c_str());
   }
   auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
   if (chain_model_only(bench, config_of, regs)) return finish(bench, name);
