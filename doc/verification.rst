@@ -134,8 +134,10 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
 
 #. DC removal with the detector's time constant, delayed autocorrelation over W samples at lag L with R the mean
    of the energies of the current and the delayed samples, and a trigger when \|P\|² ≥ T·R² has held for K
-   samples. The detector's coarse estimate is the angle of P at the trigger over L. The model does not quantize
-   the samples as the detector does.
+   samples. The detector's coarse estimate is the angle of P at the trigger over L. The trigger is taken on
+   samples that are not quantized. For FT_SPAN.TRACK the model also forms the detector's period flags as the
+   detector document defines them, with its quantizer and the exact tests against THRESHOLD and
+   REARM_THRESHOLD, on the blocker's output with every sample from the take on treated as busy.
 #. The packet DC estimate of the detector: means of 512-sample blocks of quiet input in integer arithmetic, the
    guard block after every busy span, the loud count against the blocker's output, the young, trusted and
    rejected snapshots and the choice at the take, taken two samples after the trigger. The busy spans run from
@@ -146,16 +148,20 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
 #. From the sample after the trigger, 16 scale samples, then short-preamble and long-training correlation of the
    derotated stream with the quantized taps (tap counts in whole groups of 8). A result is above its threshold
    when \|c\|² ≥ ρ²·E·P, with E the tap energy and P the energy of the samples correlated.
-#. Confirmation by the first short-preamble result above SP_THRESHOLD within CONFIRM_PERIODS·L results, and
-   later peaks under the unit's blanking, period, level and quiet rules. The largest eligible long-training
-   result is kept once 16 results have passed without a larger one, and only a result 2.25 times larger replaces
-   it. The leading edge is the earliest of the D positions before the peak whose magnitude code reaches the
+#. Confirmation by the first short-preamble result above SP_THRESHOLD within CONFIRM_PERIODS·L results that
+   are not hidden by a gain step, and later peaks under the unit's blanking, period, level and quiet rules,
+   with the spans of FT_SPAN and, with TRACK, the chain that the detector's flags end. Results whose window holds
+   a sample from a step's request to the end of its settle time are not tested, with the steps and their
+   request and handshake samples as the harness saw them. The largest eligible long-training result or span is
+   kept once 16 results have passed without a larger one. A larger span replaces a kept one until the window is
+   released, and a single result must be 2.25 times larger. The leading edge is the earliest of the D positions before the peak whose magnitude code reaches the
    EDGE_FRACTION limit, and the LTS1 window starts the timing advance before it. The window is released with the
    result of sample s + N − 6 once the preamble has gone quiet. NOT_CONFIRMED and NO_LTS end a detection at the
    results the unit document gives.
-#. Coarse frequency from the lag-L products of the DC-removed stream before the derotator, summed between the
-   packet's own short-preamble peaks. Every peak from the second on refreshes it, and the refresh applies from
-   11 samples after the peak, as in the block. Without a second peak the detector's estimate stays.
+#. Coarse frequency from the lag-L products of the DC-removed stream before the derotator, in segments between
+   the packet's own short-preamble peaks that wait Q peaks before they enter the sum, with the restart test on
+   each segment's angle. Every peak that adds a segment refreshes it, and the refresh applies from 11 samples
+   after the peak, as in the block. Without such a peak the detector's estimate stays.
 #. Fine frequency and noise variance (P1 + P2 − 2\|C\|)/(2N) from the training pair, least-squares estimate on
    the LTS2 transform, smoothing with the programmed weights and the fallback from five to three to one tap at
    the edges of the training tones.
@@ -402,6 +408,15 @@ complete the list.
    * - ``lag_32_128``
      - Short-preamble periods of 32 (N = 256 and 1,024) and 128 samples (N = 512 and 1,024) with SP_THRESHOLD
        0.25, three packets per receiver, with the checks of the ``false_alarm_`` runs
+   * - ``track_lag_128``
+     - N = L = 128 with TRACK at 30 dB in AWGN, four 3-symbol packets per receiver, with the largest detector
+       window that the LTS guard and taps allow: 128 with a guard of 64 and 64 LTS taps, and 64 with 32 and 32,
+       at CP = 32 and 16. Every packet must end with its window in the ISI-free part of the CP and its frequency
+       within 0.02·fs/N of the true offset, as the model receives it, with no detection without a packet
+   * - ``agc_dc_step_track``
+     - A DC offset of 1,000 + 1,000j LSB ahead of the gain, AGC_CFG.DC_GAIN set, DET_CFG.DC_SHIFT 10, TRACK and
+       packets 16 dB above the AGC target (N = 128, CP = 16, L = 32, 12 periods, 30 dB), so that a −16 dB step
+       falls inside every short preamble. The same checks as ``track_lag_128``, and the gain must return to 0 dB
    * - ``perf_loss_128_cp8_0db``
      - Sweep point (see Performance sweep): N = 128, CP = 8, AWGN, 0 dB, +36.6 kHz and +40 ppm
    * - ``perf_loss_512_cp32_cp4_30db``
