@@ -189,9 +189,33 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 
 - Top-level runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db`,
-  `leading_edge_span_128` and `leading_edge_span_1024` (fine timing on dispersive channels, below) and
+  `leading_edge_span_128` and `leading_edge_span_1024` (fine timing on dispersive channels, below),
   `multipath_cp4_0db` (its first data window fails the check against the channel taps, with the reset
-  registers).
+  registers), and the runs of the preamble chain, gain steps and coarse sum below.
+- With FT_SPAN.TRACK a later short-preamble peak needs the detector's periodic flag (or an unknown one). At 0 dB
+  in AWGN the detector's metric of a clean preamble, (S/(S+N))² ≈ 0.25, sits at the reset THRESHOLD 0x4000, so
+  most later peaks are refused and the LTS span is kept on preamble content. The model, which follows the
+  specification, places 12 of 72 packets at the three 0 dB points of N = 128, CP = 8 in the sweep subset (71 of
+  72 with the earlier rules of a noise floor and one missed period) and 38 of 216 at its nine 0 dB points. On the
+  RTL with the period flags and the held-back coarse segments, `perf_loss_128_cp8_0db` and `acq_overrun_128_0db`,
+  which passed before, fail in the same way (model alike). The detection target at 3 dB is met: the model places
+  4,605 of 4,608 packets over the 18 detection runs at N = 128 and 256 and N = 512 with CP 64 (`dv/perf.py`
+  detection points with `+model_only`); the larger sizes were not run with the model alone.
+- `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the
+  short preamble leave the pre-step DC in the detector's blocker, its flags stay periodic into LTS1 and the LTS1
+  head is refused. The model misses or misplaces 5 of 16 packets, and on the RTL one window lies 57 samples
+  after the model's (29.6 dB loss).
+- `track_lag_128`: at N = L = 128, CP = 32, a guard of 32 and DET_CFG.WINDOW 64, receiver 2 closes its first
+  packet with PREEMPTED while it waits for its header result, after 2 of 3 symbols (RTL with the period flags),
+  while the model, which has no header wait, places all 16 packets in the CP. Not traced. At N = L the packet's
+  own LTS2 and cyclic prefixes are periodic at the detector's lag, so a trigger during the wait is likely. The
+  run stops there, so its other receivers were not judged.
+- `coarse_second_preamble`: a second preamble at +0.004 turns per sample after one at −0.001 (N = 1,024, L = 32,
+  24 dB) is blended into the coarse sum, as the restart rule allows when κ comes from a peak level of about 1,860,
+  and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
+  SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the preamble's own products against a limit of 4.6·10⁻⁶,
+  where the model is within 2.4·10⁻⁸, not traced. `span_noise_tail_512`: one window 6.8 samples after the
+  first path, where the taps allow 2, block and model alike.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
@@ -266,7 +290,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - A level rise of more than 21 dB after fine timing's scale point clips its 12-bit samples. With the input clipped
   throughout (40,000 LSB rms, AGC off) the block is 0.88 to 0.93 dB below the model and its noise estimate 1.1 to
   1.4 dB low (probe, three seeds).
-- The reference model leaves out the 12-bit reduction, preemption candidates and the capture-start rule of the FFT.
+- The reference model leaves out the 12-bit reduction, preemption candidates, the header wait and the
+  capture-start rule of the FFT, and takes the detector's trigger on samples that are not quantized.
 - A packet that waits for its header result is closed with HEADER_TIMEOUT once a newer packet has captured its
   LTS2, even with HDR_TIMEOUT time left, so a header-only packet whose decoder is slower than the next preamble and
   LTS is lost. With HDR_TIMEOUT nonzero, a waiting packet whose newer packet fails before its LTS2 waits for its
