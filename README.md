@@ -207,9 +207,11 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   after the model's (29.6 dB loss).
 - `track_lag_128`: at N = L = 128, CP = 32, a guard of 32 and DET_CFG.WINDOW 64, receiver 2 closes its first
   packet with PREEMPTED while it waits for its header result, after 2 of 3 symbols (RTL with the period flags),
-  while the model, which has no header wait, places all 16 packets in the CP. Not traced. At N = L the packet's
-  own LTS2 and cyclic prefixes are periodic at the detector's lag, so a trigger during the wait is likely. The
-  run stops there, so its other receivers were not judged.
+  while the model, which has no header wait, places all 16 packets in the CP. At N = L the cyclic prefixes are
+  periodic at the detector's lag, and with 2·CP = W they give a metric of about (CP/W)² = 0.25, at THRESHOLD, so
+  the detector triggers on the packet's own data. A probe of the same run with every symbol a header symbol
+  (not committed) ended all 16 packets at the model's windows, also with the window of 128, and receiver 2 then
+  closed 4 detections without a packet (PREEMPTED, NO_LTS and NOT_CONFIRMED twice).
 - `coarse_second_preamble`: a second preamble at +0.004 turns per sample after one at −0.001 (N = 1,024, L = 32,
   24 dB) is blended into the coarse sum, as the restart rule allows when κ comes from a peak level of about 1,860,
   and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
