@@ -217,7 +217,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
   SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the preamble's own products against a limit of 4.6·10⁻⁶,
   where the model is within 2.4·10⁻⁸, not traced. `span_noise_tail_512`: one window 6.8 samples after the
-  first path, where the taps allow 2, block and model alike.
+  first path, where the taps allow 2, block and model alike, and one packet that the model receives is lost
+  because the block closes its detection with PREEMPTED for a second trigger that then ends in NO_LTS (not
+  traced, the model has no candidates).
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
