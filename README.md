@@ -198,9 +198,12 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   specification, places 12 of 72 packets at the three 0 dB points of N = 128, CP = 8 in the sweep subset (71 of
   72 with the earlier rules of a noise floor and one missed period) and 38 of 216 at its nine 0 dB points. On the
   RTL with the period flags and the held-back coarse segments, `perf_loss_128_cp8_0db` and `acq_overrun_128_0db`,
-  which passed before, fail in the same way (model alike). The detection target at 3 dB is met: the model places
-  4,605 of 4,608 packets over the 18 detection runs at N = 128 and 256 and N = 512 with CP 64 (`dv/perf.py`
-  detection points with `+model_only`); the larger sizes were not run with the model alone.
+  which passed before, fail in the same way (model alike). At 3 dB on AWGN the model itself places 8,174 of 8,192
+  packets over the 32 detection points of `dv/perf.py` (run with `+model_only`), at least 99.71% per size and
+  CP except N = 1,024, CP = 256, where it places 1,010 of 1,024 (98.63%, below the target). There, with the LTS
+  span of 64, a later span of noise or LTS content holds a larger sum than the LTS1 peak's span and replaces the
+  kept one, as the current rule allows until the window is released, and the window lands 200 to 700 samples
+  late.
 - `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the
   short preamble leave the pre-step DC in the detector's blocker, its flags stay periodic into LTS1 and the LTS1
   head is refused. The model misses or misplaces 5 of 16 packets, and on the RTL one window lies 57 samples
