@@ -286,6 +286,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     const char flag = flags && k < int(flags->size()) ? (*flags)[k] : 0;
     const bool known = (flag & ModelFlagFull) && k - last_unsettled >= flag_reach;
     const bool periodic = known && (flag & ModelFlagPeriodic);
+    const bool aperiodic = known && (flag & ModelFlagAperiodic);
     if (known) aperiodic_run = flag & ModelFlagAperiodic ? aperiodic_run + 1 : 0;
     ModelCorrelation sp, lts;
     if (fill >= sp_count) sp = model_correlate(d, k, air.sp_taps, sp_count);
@@ -337,14 +338,14 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     }
 
     // Later short-preamble peaks on the period, at least half the previous normalized magnitude
-    // With TRACK a peak needs the open chain, flags that are periodic or unknown, and a level within 1.5 octaves of
-    // the largest accepted one, and quiet counts from results above near the period. A burst of such results
+    // With TRACK a peak needs the open chain, flags that are not known to be aperiodic, and a level within 1.5
+    // octaves of the largest accepted one, and quiet counts from results above near the period. A burst of such results
     // closer than L/2 counts quiet from the one before the burst.
     const int since = k - e_last;
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
     const bool level_held = config.track ? level >= max_level - 1536.0 : level >= last_level - 2048.0;
-    const bool in_chain = !config.track || (chain_open && (periodic || !known));
+    const bool in_chain = !config.track || (chain_open && !aperiodic);
     const int quiet_count = k - strong_last >= blanking ? k - strong_last : k - strong_before;
     const bool quiet_now = config.track ? quiet_count >= quiet : since >= quiet;
     const bool peak =
