@@ -192,13 +192,12 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `leading_edge_span_128` and `leading_edge_span_1024` (fine timing on dispersive channels, below),
   `multipath_cp4_0db` (its first data window fails the check against the channel taps, with the reset
   registers), and the runs of the preamble chain, gain steps and coarse sum below.
-- With FT_SPAN.TRACK a later short-preamble peak needs the detector's periodic flag (or an unknown one). At 0 dB
-  in AWGN the detector's metric of a clean preamble, (S/(S+N))² ≈ 0.25, sits at the reset THRESHOLD 0x4000, so
-  most later peaks are refused and the LTS span is kept on preamble content. The model, which follows the
-  specification, places 12 of 72 packets at the three 0 dB points of N = 128, CP = 8 in the sweep subset (71 of
-  72 with the earlier rules of a noise floor and one missed period) and 38 of 216 at its nine 0 dB points. On the
-  RTL with the period flags and the held-back coarse segments, `perf_loss_128_cp8_0db` and `acq_overrun_128_0db`,
-  which passed before, fail in the same way (model alike). At 3 dB on AWGN the model itself places 8,174 of 8,192
+- With FT_SPAN.TRACK a later short-preamble peak is refused where the detector's flags are known and
+  aperiodic, so that the preamble's metric at 0 dB, (S/(S+N))² ≈ 0.25 against the reset THRESHOLD 0x4000,
+  keeps its peaks. The model, which follows the specification, places 71 of 72 packets at the three 0 dB
+  points of N = 128, CP = 8 in the sweep subset and 119 of 216 at its nine 0 dB points (99 with the earlier
+  rules of a noise floor and one missed period). The six 0 dB points on the CP/4 profile stay out of reach, 3 to
+  13 of 24 packets each, where a point needs 20. At 3 dB on AWGN the model itself places 8,174 of 8,192
   packets over the 32 detection points of `dv/perf.py` (run with `+model_only`), at least 99.71% per size and
   CP except N = 1,024, CP = 256, where it places 1,010 of 1,024 (98.63%, below the target). There, with the LTS
   span of 64, a later span of noise or LTS content holds a larger sum than the LTS1 peak's span and replaces the
