@@ -198,8 +198,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   points of N = 128, CP = 8 in the sweep subset and 119 of 216 at its nine 0 dB points (99 with the earlier
   rules of a noise floor and one missed period). The six 0 dB points on the CP/4 profile stay out of reach, 3 to
   13 of 24 packets each, where a point needs 20. At 3 dB on AWGN the model itself places 8,174 of 8,192
-  packets over the 32 detection points of `dv/perf.py` (run with `+model_only`), at least 99.71% per size and
-  CP except N = 1,024, CP = 256, where it places 1,010 of 1,024 (98.63%, below the target). There, with the LTS
+  packets over the 32 detection points of `dv/perf.py` (run with `+model_only` and the refusal on any flag that
+  is not periodic; with the current rule N = 128, CP = 16 gives 1,022 of 1,024), at least 99.71% per size and
+  CP except N = 1,024, CP = 256, where it places 1,010 of 1,024 (98.63%, below the target, the same with the
+  current rule). There, with the LTS
   span of 64, a later span of noise or LTS content holds a larger sum than the LTS1 peak's span and replaces the
   kept one, as the current rule allows until the window is released, and the window lands 200 to 700 samples
   late. With the earlier rule, which needed a single result 2.25 times the kept span's strongest, the model
