@@ -197,16 +197,16 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   keeps its peaks. The model, which follows the specification, places 71 of 72 packets at the three 0 dB
   points of N = 128, CP = 8 in the sweep subset and 119 of 216 at its nine 0 dB points (99 with the earlier
   rules of a noise floor and one missed period). The six 0 dB points on the CP/4 profile stay out of reach, 3 to
-  13 of 24 packets each, where a point needs 20. At 3 dB on AWGN the model itself places 8,174 of 8,192
-  packets over the 32 detection points of `dv/perf.py` (run with `+model_only` and the refusal on any flag that
-  is not periodic; with the current rule N = 128, CP = 16 gives 1,022 of 1,024), at least 99.71% per size and
-  CP except N = 1,024, CP = 256, where it places 1,010 of 1,024 (98.63%, below the target, the same with the
-  current rule). There, with the LTS
-  span of 64, a later span of noise or LTS content holds a larger sum than the LTS1 peak's span and replaces the
-  kept one, as the current rule allows until the window is released, and the window lands 200 to 700 samples
-  late. With the earlier rule, which needed a single result 2.25 times the kept span's strongest, the model
-  placed 512 of 512 at two of those four points, against 502 now, and the RTL built to the current rules places
-  the same 249 and 253 of 256 there (`dv/perf.py` points `detect_1024_cp256_0` and `_2`).
+  13 of 24 packets each, where a point needs 20.
+- At 3 dB on AWGN the model places 8,174 of 8,192 packets over the 32 detection points of `dv/perf.py` (run
+  with `+model_only` before the refusal was limited to aperiodic flags), at least 99.71% per size and CP except
+  at N = 1,024, CP = 256: 1,010 of 1,024 (98.63%, below the target). Rerun with the current rule, N = 128,
+  CP = 16 gives 1,022 of 1,024 and N = 1,024, CP = 256 again 1,010. There the LTS span of 64 lets a later span
+  of noise or LTS content with a larger sum replace the kept LTS1 span, as the current rule allows until the
+  window is released, and the window lands 200 to 700 samples late. With the earlier rule, which needed a single
+  result 2.25 times the kept span's strongest, the model placed 512 of 512 at two of those four points, against
+  502 now, and the RTL built to the current rules places the same 249 and 253 of 256 there (`dv/perf.py` points
+  `detect_1024_cp256_0` and `_2`).
 - `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the
   short preamble leave the pre-step DC in the detector's blocker, its flags stay periodic into LTS1 and the LTS1
   head is refused. The model misses or misplaces 5 of 16 packets, and on the RTL one window lies 57 samples
