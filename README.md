@@ -205,8 +205,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   of noise or LTS content with a larger sum replace the kept LTS1 span, as the current rule allows until the
   window is released, and the window lands 200 to 700 samples late. With the earlier rule, which needed a single
   result 2.25 times the kept span's strongest, the model placed 512 of 512 at two of those four points, against
-  502 now, and the RTL built to the current rules places the same 249 and 253 of 256 there (`dv/perf.py` points
-  `detect_1024_cp256_0` and `_2`).
+  502 now, and the RTL with the current span rule, before the refusal was limited to aperiodic flags, places the
+  same 249 and 253 of 256 there (`dv/perf.py` points `detect_1024_cp256_0` and `_2`).
 - `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the
   short preamble leave the pre-step DC in the detector's blocker, its flags stay periodic into LTS1 and the LTS1
   head is refused. The model misses or misplaces 5 of 16 packets, and on the RTL one window lies 57 samples
