@@ -80,8 +80,13 @@ ModelConfig model_config(const RxAgent& agent) {
   config.threshold = DetThreshold / 65536.0;
   config.hold = DetHold;
   config.dc_shift = DetDcShift;
-  config.dc_loud_shift = agent.quant_shift;
-  for (const RxAgent::GainStep& step : agent.gain_steps) config.gain_steps.push_back({int(step.sample), step.step});
+  config.quant_shift = agent.quant_shift;
+  config.rearm = DetRearm / 65536.0;
+  config.agc_settle = AgcSettle;
+  for (const RxAgent::GainStep& step : agent.gain_steps) {
+    config.gain_steps.push_back({int(step.sample), step.step});
+    config.unsettled.push_back({int(step.request), int(step.handshake) + AgcSettle - 1});
+  }
   config.edge_fraction = EdgeFraction / 256.0;
   config.sp_threshold = std::sqrt(SpThreshold / 65536.0);
   config.lts_threshold = std::sqrt(LtsThreshold / 65536.0);
@@ -1238,6 +1243,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_scan.h"
 #include "tests_output.h"
 #include "tests_abort.h"
+#include "tests_chain.h"
 
 }  // namespace
 
@@ -1313,6 +1319,14 @@ int main(int argc, char** argv) {
   if (test == "acq_overrun_128_0db") return test_acq_overrun(seed);
   if (test == "acq_false_crossing_128") return test_acq_false_crossing(seed);
   if (test == "abort_sweep") return test_abort_sweep(seed);
+  if (test == "span_noise_tail_512") return test_chain_noise_tail(seed);
+  if (test == "span_bpsk_period_256") return test_chain_bpsk_period(seed);
+  if (test == "lts_span_kept_peak_512") return test_chain_kept_lts(seed);
+  if (test == "coarse_sp_taps_above_lag") return test_chain_taps_above_period(seed);
+  if (test == "coarse_second_preamble") return test_chain_second_preamble(seed);
+  if (test == "agc_step_in_preamble") return test_chain_agc_step(seed);
+  if (test == "track_lag_128") return test_chain_lag_128(seed);
+  if (test == "agc_dc_step_track") return test_chain_dc_step(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

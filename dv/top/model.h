@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <deque>
 #include <vector>
 
 #include "air.h"
@@ -13,10 +14,13 @@ struct ModelConfig {
   double threshold = 0.5;
   int hold = 8;
   int dc_shift = 8;
-  int dc_loud_shift = 9;  // DET_CFG.QUANT_SHIFT, whose 8-fold level makes a sample loud for the packet DC estimate
+  int quant_shift = 9;  // DET_CFG.QUANT_SHIFT, the quantizer's shift, whose 8-fold level makes a sample loud
+  double rearm = 0.0625;  // DET_THRESH.REARM_THRESHOLD, the metric below which a sample is aperiodic
   bool packet_dc = true;  // remove the packet DC estimate, or leave the input as it is
   bool dc_gain = true;    // AGC_CFG.DC_GAIN, scale the estimate with the accepted gain steps
   std::vector<std::pair<int, int>> gain_steps;  // accepted gain steps: first sample at the new gain, dB
+  std::vector<std::pair<int, int>> unsettled;   // first and last input sample from a step's request to its settle
+  int agc_settle = 32;                          // AGC_TIME.SETTLE
   double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
   double edge_fraction = 0.5;
@@ -64,6 +68,9 @@ struct ModelPacket {
   std::vector<std::pair<int, char>> sp_refused;  // later crossings past the blanking not taken
   int last_sp_peak = -1;
   int lts_peak = -1;  // position (first sample) of the kept long-training result
+  std::vector<std::pair<int, int>> lts_replaced;  // kept positions replaced later, and their replacements
+  std::vector<int> coarse_restarts;  // peaks at which the coarse sum restarted
+  std::vector<int> lts_periodic;     // positions of LTS results above their threshold refused for periodic flags
   double lts_rho2 = 0.0;  // its squared normalized correlation
   double sp_best_rho2 = 0.0;  // largest short-preamble rho^2 of the last detection
   int edge = -1;      // position of the leading edge
@@ -126,12 +133,61 @@ inline double model_code(double value) {
 // Outcome of one detection in fine timing
 enum ModelOutcome { ModelWindow, ModelNotConfirmed, ModelNoLts, ModelStreamEnd };
 
+// Detector period flags of one sample
+constexpr char ModelFlagFull = 1, ModelFlagPeriodic = 2, ModelFlagAperiodic = 4;
+
+// Detector sample after its quantizer: both parts shifted by the smallest shift from QUANT_SHIFT on at which they
+// round into -7 to 7
+inline cplx model_detector_sample(const cplx& y, int quant_shift) {
+  const double re = std::round(y.real()), im = std::round(y.imag());
+  auto fits = [](double v, int s) {
+    if (s == 0) return v >= -7.0 && v <= 7.0;
+    const double limit = 15.0 * std::ldexp(1.0, s - 1);
+    return v >= -limit && v < limit;
+  };
+  int shift = quant_shift;
+  while (!(fits(re, shift) && fits(im, shift))) ++shift;
+  auto round_part = [&](double v) { return shift ? std::floor(std::ldexp(v, -shift) + 0.5) : v; };
+  return cplx(round_part(re), round_part(im));
+}
+
+// Period flags of the detector's samples first to last, its sums cleared at sample origin
+// The sums of quantized samples are whole numbers, so the tests below are exact.
+inline void model_period_flags(const std::vector<cplx>& y, int origin, int first, int last, int lag,
+                               const ModelConfig& config, std::vector<char>& flags) {
+  const int period = std::clamp(lag, 16, 128);
+  const int window = std::clamp(config.window, 1, 128);
+  const int begin = std::max(origin, first - period - window);
+  std::vector<cplx> q(last + 1, 0.0);
+  for (int i = begin; i <= last; ++i) q[i] = model_detector_sample(y[i], config.quant_shift);
+  cplx sum = 0.0;
+  double energy = 0.0;
+  for (int i = begin; i <= last; ++i) {
+    const int count = i - origin;
+    if (count >= period && i - period >= begin) {
+      sum += q[i] * std::conj(q[i - period]);
+      energy += std::norm(q[i]) + std::norm(q[i - period]);
+    }
+    if (count >= period + window && i - window - period >= begin) {
+      const int old = i - window;
+      sum -= q[old] * std::conj(q[old - period]);
+      energy -= std::norm(q[old]) + std::norm(q[old - period]);
+    }
+    if (i < first || count < period + window - 1 || i - begin < period + window - 1) continue;
+    const double metric = 4.0 * std::norm(sum);
+    flags[i] = ModelFlagFull;
+    if (energy != 0.0 && metric >= config.threshold * energy * energy) flags[i] |= ModelFlagPeriodic;
+    if (energy == 0.0 || metric < config.rearm * energy * energy) flags[i] |= ModelFlagAperiodic;
+  }
+}
+
 // Fine timing and coarse frequency of one detection whose first packet sample is first
 // The derotated stream d is phase continuous, and each coarse refresh replaces its frequency R samples after the
 // peak that made it.
+// With TRACK, flags holds the detector's period flags of every sample, and results without them count as unknown.
 inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double detector_coarse,
                                   const AirInterface& air, const ModelConfig& config, ModelPacket& packet,
-                                  std::vector<cplx>& d) {
+                                  std::vector<cplx>& d, const std::vector<char>* flags = nullptr) {
   const int length = int(r.size());
   const int n = air.n;
   const int lag = air.lag;
@@ -151,18 +207,50 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.sp_peaks.clear();
   packet.sp_levels.clear();
   packet.sp_refused.clear();
+  packet.lts_replaced.clear();
+  packet.coarse_restarts.clear();
+  packet.lts_periodic.clear();
   packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
   packet.scale_point = line_first;
 
   double freq = detector_coarse, next_freq = detector_coarse, phase = 0.0;
   int refresh_at = -1;
-  cplx segment = 0.0, accumulated = 0.0;
+
+  // Coarse sum: the open segment, closed segments waiting in a line of Q, and the packet sum with product counts
+  // After a restart the next peak's segment is discarded as the first peak's is.
+  struct Segment {
+    cplx sum = 0.0;
+    int products = 0;
+  };
+  const int line_length = (sp_count + sp_span - 2) / lag + 1;
+  Segment segment, accumulated;
+  std::deque<Segment> line;
+  bool discard_next = false;
+
+  // Tests that a gain step leaves out: results whose window or span holds an unsettled sample
+  // An untested result is hidden while the busy stretch of its newest unsettled sample is younger than U samples.
+  std::vector<int> stretch(length, -1);  // first sample of the busy stretch of each unsettled sample
+  for (const std::pair<int, int>& range : config.unsettled)
+    for (int i = std::max(0, range.first); i <= std::min(length - 1, range.second); ++i)
+      stretch[i] = stretch[i] < 0 ? range.first : std::min(stretch[i], range.first);
+  const int sp_reach = sp_count + sp_span - 1;
+  const int lts_reach = lts_count + span - 1;
+  const int hide_limit = config.agc_settle + sp_reach;
+  const int hold = 2 * lag + 2;
+  int last_unsettled = -(1 << 30), last_hidden = -(1 << 30), counted_results = 0;
   std::vector<double> lts_history(length, 0.0);
   std::vector<double> sp_results(length, 0.0), lts_results(length, 0.0);
   bool confirmed = false, decided = false;
-  int e_last = -1, strong_last = -1, strong_before = -1;
+  int e_first = -1, e_last = -1, strong_last = -1, strong_before = -1;
   double last_level = 0.0, max_level = 0.0;
+
+  // Chain of peaks with TRACK: open from the confirmation until ceil(W/2) results with known flags in a row are
+  // aperiodic or SEARCH_TIMEOUT results have passed since the confirmation
+  const int flag_reach = std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) - 1;
+  const int aperiodic_limit = (std::clamp(config.window, 1, 128) + 1) / 2;
+  bool chain_open = false;
+  int aperiodic_run = 0, chain_closed = -1;
   struct Pending {
     bool valid = false;
     bool kept = false;
@@ -178,14 +266,29 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     d[k] = r[k] * rotation(-phase);
     phase += freq;
     if (decided) continue;
+    if (stretch[k] >= 0) last_unsettled = k;
 
     // Lag-L products of the raw stream into the current segment
-    if (k - first >= lag) segment += r[k] * std::conj(r[k - lag]);
+    if (k - first >= lag) {
+      segment.sum += r[k] * std::conj(r[k - lag]);
+      ++segment.products;
+    }
     if (k < line_first) continue;
 
-    // Results of sample k, counted from the first line sample
+    // Results of sample k, counted from the first line sample, and the tests that no unsettled sample holds back
     const int fill = k - line_first + 1;
-    const int results = fill;
+    const bool sp_tested = k - last_unsettled >= sp_reach;
+    const bool lts_tested = k - last_unsettled >= lts_reach;
+    const bool hidden = !sp_tested && last_unsettled - stretch[last_unsettled] + 1 < hide_limit;
+    if (hidden) last_hidden = k;
+    counted_results += !hidden;
+
+    // Detector flags of the result, known when the detector's sums hold no unsettled sample
+    const char flag = flags && k < int(flags->size()) ? (*flags)[k] : 0;
+    const bool known = (flag & ModelFlagFull) && k - last_unsettled >= flag_reach;
+    const bool periodic = known && (flag & ModelFlagPeriodic);
+    const bool aperiodic = known && (flag & ModelFlagAperiodic);
+    if (known) aperiodic_run = flag & ModelFlagAperiodic ? aperiodic_run + 1 : 0;
     ModelCorrelation sp, lts;
     if (fill >= sp_count) sp = model_correlate(d, k, air.sp_taps, sp_count);
     if (fill >= lts_count) {
@@ -202,55 +305,96 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     for (int j = 0; j < sp_span && k - j >= 0; ++j) sp_sum += sp_results[k - j];
     for (int j = 0; j < span && k - j >= 0; ++j) lts_sum += lts_results[k - j];
     const double sp_limit = sp_span * sp_rho2 * sp.tap_energy * sp.sample_energy;
-    const bool sp_above = fill >= sp_count && sp_sum > 0.0 && sp_sum >= sp_limit;
-    const bool lts_above =
-        fill >= lts_count && lts_sum > 0.0 && lts_sum >= span * lts_rho2 * lts.tap_energy * lts.sample_energy;
+    const bool sp_above = sp_tested && fill >= sp_count && sp_sum > 0.0 && sp_sum >= sp_limit;
+    const bool lts_above = lts_tested && fill >= lts_count && lts_sum > 0.0 &&
+                           lts_sum >= span * lts_rho2 * lts.tap_energy * lts.sample_energy;
     const double level = model_code(sp_sum) - model_code(sp_limit);
 
     // Confirmation by the first short-preamble result above its threshold
     if (!confirmed) {
       if (sp_above) {
         confirmed = true;
+        e_first = k;
         e_last = k;
         strong_last = k;
         strong_before = k;
         last_level = level;
         max_level = level;
-        segment = 0.0;
+        chain_open = config.track;
+        segment = Segment();
         packet.sp_peaks.push_back(k);
         packet.sp_levels.push_back(level);
         packet.last_sp_peak = k;
-      } else if (results >= config.confirm_periods * lag) {
+      } else if (counted_results >= config.confirm_periods * lag) {
         packet.ended = k;
         return ModelNotConfirmed;
       }
       continue;
     }
 
-    // Later short-preamble peaks on the period, at least half the previous normalized magnitude, or with TRACK
-    // within 1.5 octaves of the largest accepted level and with quiet counted from results above near the period
-    // A burst of such results closer than L/2 counts quiet from the one before the burst.
+    // Close the chain on the detector's aperiodic run or at SEARCH_TIMEOUT
+    if (chain_open && (aperiodic_run >= aperiodic_limit || k - e_first >= config.search_timeout)) {
+      chain_open = false;
+      chain_closed = k;
+    }
+
+    // Later short-preamble peaks on the period, at least half the previous normalized magnitude
+    // With TRACK a peak needs the open chain, flags that are not known to be aperiodic, and a level within 1.5
+    // octaves of the largest accepted one, and quiet counts from results above near the period. A burst of such results
+    // closer than L/2 counts quiet from the one before the burst.
     const int since = k - e_last;
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
     const bool level_held = config.track ? level >= max_level - 1536.0 : level >= last_level - 2048.0;
+    const bool in_chain = !config.track || (chain_open && !aperiodic);
     const int quiet_count = k - strong_last >= blanking ? k - strong_last : k - strong_before;
     const bool quiet_now = config.track ? quiet_count >= quiet : since >= quiet;
-    const bool peak = sp_above && since >= blanking && on_period && level_held && !(pending.kept && quiet_now);
+    const bool peak =
+        sp_above && since >= blanking && on_period && level_held && in_chain && !(pending.kept && quiet_now);
     if (sp_above && !peak && since >= blanking)
-      packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : 'q'});
+      packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : !in_chain ? 'c' : 'q'});
     if (sp_above && (phase_in_period >= lag - 2 || phase_in_period <= lag / 8 + 2)) {
       if (k - strong_last >= blanking) strong_before = strong_last;
       strong_last = k;
     }
     if (peak) {
-      accumulated += segment;
-      segment = 0.0;
+      // Close the segment, pass the one Q peaks older into the sum, or restart the sum when its angle departs
+      // from the sum's by more than max(7 sigma, 2 pi / 256)
+      const Segment closed = segment;
+      segment = Segment();
+      bool refresh = false;
+      if (discard_next) {
+        discard_next = false;
+      } else {
+        line.push_back(closed);
+        if (int(line.size()) > line_length) {
+          const Segment leaving = line.front();
+          line.pop_front();
+          bool restart = false;
+          if (accumulated.products > 0) {
+            const double departure = std::remainder(std::arg(leaving.sum) - std::arg(accumulated.sum), 2.0 * M_PI);
+            const double kappa = std::min(1.0, sp_rho2 * std::exp2(level / 1024.0));
+            const double sigma = std::sqrt(0.5 * (1.0 / (kappa * kappa) - 1.0) *
+                                           (1.0 / std::max(1, leaving.products) + 1.0 / accumulated.products));
+            restart = std::abs(departure) > std::max(7.0 * sigma, 2.0 * M_PI / 256.0);
+          }
+          if (restart) {
+            accumulated = Segment();
+            line.clear();
+            discard_next = true;
+            packet.coarse_restarts.push_back(k);
+          } else {
+            accumulated.sum += leaving.sum;
+            accumulated.products += leaving.products;
+            refresh = true;
+          }
+        }
+      }
       packet.sp_peaks.push_back(k);
       packet.sp_levels.push_back(level);
       packet.last_sp_peak = k;
-      if (packet.sp_peaks.size() >= 2) {
-        next_freq = turns(accumulated) / double(lag);
+      if (refresh) {
+        next_freq = turns(accumulated.sum) / double(lag);
         refresh_at = k + ModelRefreshDelay;
         packet.coarse = next_freq;
       }
@@ -262,16 +406,22 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     }
 
     // Largest eligible LTS result or span, kept once H results pass without a larger one
-    // A span stands for the W positions that end at its own, and a larger span replaces a kept one.
+    // A span stands for the W positions that end at its own, and a larger span replaces a kept one until the window
+    // is released. A single result replaces a kept one at 2.25 times its |c|^2.
     const int n_last = e_last - sp_count + 1;
     const int position = k - lts_count + 1;
-    const bool eligible =
-        fill >= lts_count && position - span + 1 - n_last >= lag && position - n_last < lag + n - 8;
+    const bool eligible = fill >= lts_count && position - span + 1 - n_last >= lag &&
+                          position - n_last < lag + n - 8 && k - last_hidden >= hold &&
+                          !(config.track && periodic);
     const double metric = span > 1 ? lts_sum : lts.power;
+    if (config.track && periodic && lts_above && !eligible && position - span + 1 - n_last >= lag &&
+        position - n_last < lag + n - 8)
+      packet.lts_periodic.push_back(position);
     bool fresh = false;
     if (eligible && lts_above) {
       const double ratio = pending.kept && span == 1 ? ModelReplaceRatio : 1.0;
       if (!pending.valid || metric > ratio * pending.power) {
+        if (pending.kept) packet.lts_replaced.push_back({pending.position, position});
         pending = Pending();
         pending.valid = true;
         pending.position = position;
@@ -312,7 +462,9 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       packet.ended = k;
       continue;
     }
-    if (!pending.valid && (since >= config.search_timeout || position - n_last >= lag + n - 8)) {
+    // NO_LTS, held after a hidden result and with TRACK until the chain has closed
+    if (!pending.valid && (since >= config.search_timeout || position - n_last >= lag + n - 8) &&
+        k - last_hidden >= hold && (!config.track || (chain_closed >= 0 && k > chain_closed))) {
       packet.ended = k;
       return ModelNoLts;
     }
@@ -433,14 +585,14 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
   enum Snapshot { Empty, Young, Trusted, Rejected, Loud };
   const int trust_age =
       std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) + std::max(config.hold, 1) + 1;
-  const int64_t loud = int64_t(8) << config.dc_loud_shift;
+  const int64_t loud = int64_t(8) << config.quant_shift;
   Snapshot newest = Empty;
   bool older_valid = false, guard = false;
   cplx newest_value = 0.0, older_value = 0.0;
   int64_t sum_re = 0, sum_im = 0, blocker_re = 0, blocker_im = 0;
   int count = 0, louds = 0, age = 0;
   size_t span = 0;
-  const int64_t loud_step = (int64_t(8) << (config.dc_loud_shift + 16)) >> config.dc_shift;
+  const int64_t loud_step = (int64_t(8) << (config.quant_shift + 16)) >> config.dc_shift;
   int settle = 1;
   bool settled = false, reload = false;
   cplx reload_value = 0.0;
@@ -568,7 +720,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   // Remove DC as the detector does, around the busy spans known so far
   std::vector<cplx> r(length, 0.0);
   auto remove_dc = [&](const std::vector<ModelSpan>& spans) {
-    const double loud = std::ldexp(8.0, config.dc_loud_shift);
+    const double loud = std::ldexp(8.0, config.quant_shift);
     const double loud_step = std::ldexp(loud, -config.dc_shift);
     cplx dc = 0.0, reload_value = 0.0;
     bool reload = false;
@@ -636,6 +788,33 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     return -1;
   };
 
+  // Period flags of a detection whose sums were cleared at origin, for TRACK
+  // From the take on the samples are busy, so the blocker moves only by the loud step on loud parts. Flags past the
+  // longest search are left unknown.
+  std::vector<char> flags;
+  std::vector<cplx> held;
+  auto period_flags = [&](int origin, int trigger) {
+    flags.assign(length, 0);
+    if (!config.track) return;
+    const int take = std::min(trigger + ModelTakeDelay + 1, length - 1);
+    const int last = std::min(length - 1, trigger + 4 * config.search_timeout + 4 * (lag + n) + 4096);
+    held.assign(r.begin(), r.begin() + last + 1);
+    const double loud = std::ldexp(8.0, config.quant_shift);
+    const double loud_step = std::ldexp(loud, -config.dc_shift);
+    cplx dc = input[take] - r[take];
+    for (int i = take; i <= last; ++i) {
+      held[i] = input[i] - dc;
+      const bool settled = i + 1 >= (1 << config.dc_shift);
+      const double weight = std::ldexp(1.0, -(settled ? config.dc_shift : model_settle_shift(i + 1)));
+      auto update = [&](double y) {
+        if (settled && (y >= loud || y < -loud)) return y >= 0.0 ? loud_step : -loud_step;
+        return y * weight;
+      };
+      dc += cplx(update(held[i].real()), update(held[i].imag()));
+    }
+    model_period_flags(held, origin, trigger, last, lag, config, flags);
+  };
+
   // Follow the detections before from for their front-end spans, each packet taken with the same length
   std::vector<cplx> d, p;
   std::vector<ModelSpan> busy;
@@ -661,7 +840,9 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     earlier.trigger = detect(search, &detector_coarse);
     if (earlier.trigger < 0 || earlier.trigger >= from) break;
     p = model_packet_input(input, earlier.trigger, busy, lag, config);
-    const ModelOutcome outcome = model_acquire(p, earlier.trigger + 1, detector_coarse, air, config, earlier, d);
+    period_flags(search, earlier.trigger);
+    const ModelOutcome outcome =
+        model_acquire(p, earlier.trigger + 1, detector_coarse, air, config, earlier, d, &flags);
     if (outcome == ModelStreamEnd) break;
     const int last = outcome == ModelWindow ? earlier.window_start + 2 * n + symbols * air.symbol_length() - 1
                                             : earlier.ended;
@@ -677,7 +858,8 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     packet.trigger = detect(search, &detector_coarse);
     if (packet.trigger < 0) return packet;
     p = model_packet_input(input, packet.trigger, busy, lag, config);
-    const ModelOutcome outcome = model_acquire(p, packet.trigger + 1, detector_coarse, air, config, packet, d);
+    period_flags(search, packet.trigger);
+    const ModelOutcome outcome = model_acquire(p, packet.trigger + 1, detector_coarse, air, config, packet, d, &flags);
     if (outcome == ModelWindow) break;
     if (outcome == ModelStreamEnd) return packet;
     if (outcome == ModelNotConfirmed) ++packet.unconfirmed;

@@ -194,21 +194,52 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 
 - Top-level runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db`,
-  `leading_edge_span_128` and `leading_edge_span_1024` (fine timing on dispersive channels, below) and
+  `leading_edge_span_128` and `leading_edge_span_1024` (fine timing on dispersive channels, below),
   `multipath_cp4_0db` (its first data window fails the check against the channel taps, with the reset
-  registers).
+  registers), and the runs of the preamble chain, gain steps and coarse sum below.
 - The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
   through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
   on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
   2.4·10⁻³ turns per sample at L = 32 and 24 dB in AWGN, and on the unit testbench's two-path channel a carrier
   step of 0.01 turns per sample (`finetime_coarse_second_two_path`, known failure, coarse term 2.2 bins off at
   N = 512). Segments of guard crossings at M_sp = L are now held back, but no unit run provokes such a crossing.
-- More than Q short-preamble crossings on the guard after the last full peak put a guard segment into the coarse
-  sum, and the restart test passes it because κ comes from the later, weaker crossing. The top-level run
-  `coarse_second_preamble` (rx0, N = 512, L = M_sp = 32, 24 dB) took two such crossings, 64 and 95 samples after
-  the preamble: coarse term 8.4·10⁻⁵ turns per sample off, tones 2.1 dB below the model. Its run
-  `coarse_sp_taps_above_lag` fails narrowly (rx3 packet 0, 4.7·10⁻⁶ against a limit of 4.6·10⁻⁶) because its
-  model still holds back ⌊(M_sp − 1)/L⌋ segments where the specification holds back ⌊(M_sp + W_sp − 2)/L⌋ + 1.
+- More than Q short-preamble crossings on the guard after the last full peak would put a guard segment into the
+  coarse sum, and the restart test would pass it when κ comes from the later, weaker crossing (found on
+  `coarse_second_preamble` before the chain ended on the detector's flags; no run provokes it now).
+- With FT_SPAN.TRACK a later short-preamble peak is refused where the detector's flags are known and
+  aperiodic, so that the preamble's metric at 0 dB, (S/(S+N))² ≈ 0.25 against the reset THRESHOLD 0x4000,
+  keeps its peaks. The model, which follows the specification, places 71 of 72 packets at the three 0 dB
+  points of N = 128, CP = 8 in the sweep subset and 119 of 216 at its nine 0 dB points (99 with the earlier
+  rules of a noise floor and one missed period). The six 0 dB points on the CP/4 profile stay out of reach, 3 to
+  13 of 24 packets each, where a point needs 20.
+- At 3 dB on AWGN the model places 8,174 of 8,192 packets over the 32 detection points of `dv/perf.py` (run
+  with `+model_only` before the refusal was limited to aperiodic flags), at least 99.71% per size and CP except
+  at N = 1,024, CP = 256: 1,010 of 1,024 (98.63%, below the target). Rerun with the current rule, N = 128,
+  CP = 16 gives 1,022 of 1,024 and N = 1,024, CP = 256 again 1,010. There the LTS span of 64 lets a later span
+  of noise or LTS content with a larger sum replace the kept LTS1 span, as the current rule allows until the
+  window is released, and the window lands 200 to 700 samples late. With the earlier rule, which needed a single
+  result 2.25 times the kept span's strongest, the model placed 512 of 512 at two of those four points, against
+  502 now, and the RTL with the current span rule, before the refusal was limited to aperiodic flags, places the
+  same 249 and 253 of 256 there (`dv/perf.py` points `detect_1024_cp256_0` and `_2`).
+- `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the
+  short preamble leave the pre-step DC in the detector's blocker, its flags stay periodic into LTS1 and the LTS1
+  head is refused. The model misses or misplaces 5 of 16 packets, and on the RTL one window lies 57 samples
+  after the model's (29.6 dB loss).
+- `track_lag_128`: at N = L = 128, CP = 32, a guard of 32 and DET_CFG.WINDOW 64, receiver 2 closes its first
+  packet with PREEMPTED while it waits for its header result, after 2 of 3 symbols (RTL with the period flags),
+  while the model, which has no header wait, places all 16 packets in the CP. At N = L the cyclic prefixes are
+  periodic at the detector's lag, and with 2·CP = W they give a metric of about (CP/W)² = 0.25, at THRESHOLD, so
+  the detector triggers on the packet's own data. A probe of the same run with every symbol a header symbol
+  (not committed) ended all 16 packets at the model's windows, also with the window of 128, and receiver 2 then
+  closed 4 detections without a packet (PREEMPTED, NO_LTS and NOT_CONFIRMED twice).
+- `coarse_second_preamble`: a second preamble at +0.004 turns per sample after one at −0.001 (N = 1,024, L = 32,
+  24 dB) is blended into the coarse sum, as the restart rule allows when κ comes from a peak level of about 1,860,
+  and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
+  SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the preamble's own products against a limit of 4.6·10⁻⁶,
+  where the model is within 2.4·10⁻⁸, not traced. `span_noise_tail_512`: one window 6.8 samples after the
+  first path, where the taps allow 2, block and model alike, and one packet that the model receives is lost
+  because the block closes its detection with PREEMPTED for a second trigger that then ends in NO_LTS (not
+  traced, the model has no candidates).
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
@@ -310,7 +341,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   with the square of the input level, and their rounding sets the common phase. By a model of the pilot values,
   the least-squares estimate and the common phase (not measured on the RTL), N = 128 at 0 dB loses about 1.9 dB
   against the model with 4 LSB rms of noise per part and 0.05 dB with 8 LSB.
-- The reference model leaves out the 12-bit reduction, preemption candidates and the capture-start rule of the FFT.
+- The reference model leaves out the 12-bit reduction, preemption candidates, the header wait and the
+  capture-start rule of the FFT, and takes the detector's trigger on samples that are not quantized.
 - A packet that waits for its header result is closed with HEADER_TIMEOUT once a newer packet has captured its
   LTS2, even with HDR_TIMEOUT time left, so a header-only packet whose decoder is slower than the next preamble and
   LTS is lost. With HDR_TIMEOUT nonzero, a waiting packet whose newer packet fails before its LTS2 waits for its
