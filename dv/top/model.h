@@ -518,7 +518,7 @@ struct ModelFreshReload {
     mean_length = 1 << model_settle_shift(period);
     const int trust_age = period + std::clamp(config.window, 1, 128) + std::max(config.hold, 1) + 1;
     window = std::min(2 * trust_age, ModelDcBlock);
-    halves_limit = std::ldexp(double(mean_length), config.dc_loud_shift);
+    halves_limit = std::ldexp(double(mean_length), config.quant_shift);
   }
 
   // Decide at the first busy sample of a span, which holds the take

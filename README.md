@@ -126,9 +126,9 @@ customer's.
 | Same, two exponential multipath profiles (CP = 32) | within 0.5 dB | 0.00 dB worst | `make test-top`, `multipath_quad` |
 | Same, 200 symbols at ±40 ppm with a slip or insert in mid-packet, N = 1,024, per symbol | within 0.5 dB | 0.00 dB worst symbol | `make test-top`, `drift_slip_1024` |
 | Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point; a point's loss is the SNR of the data tones of all its scored packets taken together against the model's, not its worst packet | within 0.5 dB | RTL of `db723e9`, before the packet DC estimate: 960 of 1,266 loss points pass; worst 4.12 dB (AWGN, DC), 14.3 and 15.8 dB (CP/4 spread). Not rerun in full on the current RTL. A 55-point subset (CP/4 at N = 128, CP = 32 and N = 256, CP = 64, every SNR and carrier; N = 1,024, CP = 256 at 20 and 30 dB; N = 128, CP = 8 at 0 dB; detection at N = 128, CP = 16) with the dispersive configuration on the RTL with fine-timing spans: 22 of 55 pass, against 6 of 55 on the single-result search | `make perf` (subset: `dv/perf.py --only loss_128_cp32_p2,loss_256_cp64_p2,loss_1024_cp256_p2_20db,loss_1024_cp256_p2_30db,loss_128_cp8_p0_0db,detect_128_cp16`) |
-| Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
+| Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun. With the 17-bit DC removal and the detector's fresh reload (RTL before the chain end on the detector's flags), 130 of 132 pass: `dc_256_30db_-9150` (15.6 dB: one packet missed, one window 522 samples late) and `dc_512_30db_-18300` (2.95 dB, one window 876 samples late) fail, where the model is within 0.02 dB of ideal DC removal | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
-| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
+| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without. With the chain end on the detector's flags, the model alone (`+model_only`) places 1,022 of 1,024 at N = 128, CP = 16 and 1,010 of 1,024 (98.63%, below the target) at N = 1,024, CP = 256, where the RTL places the model's 249 and 253 of 256 at the points `detect_1024_cp256_0` and `_2` | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
 | Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.816% of 95,766 bits (flop table from `make synth` of `8e5292a`), no SRAM enabled, the egress macros included | `make test-listen_power` |
@@ -140,7 +140,7 @@ customer's.
 | Slope phase error at the band edge, N = 1,024, 128 pilots, 10 dB | | 0.042 rad (neighbour differences: 0.43 rad) | `make test-pilot`, `pilot_accuracy` |
 | Abort cause to listen | 64 cycles | 9 cycles worst, proved | `make formal` |
 | Mutants killed by their named test, four draws, at least four rows per unit of the receiver | all, at most two waived | 70 of 71 killed, 1 waived (M33); M65 left the table with the flop FIFO's array | `make mutants` |
-| Setup slack at 12.5 ns, slow corner, before layout, quad, RTL of `091d8b8` | no negative slack, 1.9 ns per unit | −1.34 ns in fine timing (104 failing endpoints per receiver, see known issues); every other unit 3.01 ns or more; 1.10 ns at the ports | `make synth` |
+| Setup slack at 12.5 ns, slow corner, before layout, one receiver, RTL of `480fc9d` | no negative slack, 1.9 ns per unit | 1.59 ns in fine timing, every other unit 2.81 ns or more, 1.32 ns at the ports; the quad not rerun (−1.34 ns on the RTL of `091d8b8`) | `make synth SYNTH_TOP=mgo_rx_core` |
 | Line and branch coverage per unit of `rtl/`, checkers left out, RTL before the packet DC estimate | at least 90% each | lines 96.3 to 100%; branches 96.2 to 100%, detector 89.3%. Detector on the RTL with the packet DC estimate: 98.5% lines, 98.1% branches. Not remeasured in full since | `make coverage`; detector: `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 | Functional bins at the top level | every bin hit or listed | 52 of 54 hit (RTL before the fine-timing spans); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 
@@ -150,26 +150,27 @@ reordered, tones behind older records, one record per packet) is proved for ever
 32-entry tone FIFO, with the induction step split into five tasks, and `make formal-faults` shows that the proof
 fails on three deliberate test bugs. Every formal property also runs as a concurrent assertion in `make test`.
 
-Cells, flops and worst setup slack per unit from `make synth` on the quad (RTL of `091d8b8`, slow corner,
-12.5 ns, before layout, no wire load beyond the Liberty default), and cells from the layout flow's own synthesis
-(`make pnr PNR_STAGE=synth`, RTL of `8bd7680`, buffers in brackets; the flow removes most of them in placement):
+Cells, flops and worst setup slack per unit from `make synth SYNTH_TOP=mgo_rx_core` (one receiver, RTL of
+`480fc9d`, slow corner, 12.5 ns, before layout, no wire load beyond the Liberty default), and cells from the
+layout flow's own synthesis (`make pnr PNR_STAGE=synth`, RTL of `8bd7680`, buffers in brackets; the flow removes
+most of them in placement). The quad was last synthesized on the RTL of `091d8b8` (1,266,075 cells, 95,090
+flops, 36 macros, ports 1.10 ns) and not since:
 
 | Unit | Cells | Flops | Macros | Worst setup slack (ns) | Flow synthesis cells |
 |---|---|---|---|---|---|
-| `u_cfg` | 13,480 | 3,357 | 1 | 4.74 | 12,341 (1,445) |
-| `u_seq` | 6,489 | 988 | 0 | 3.62 | 6,680 (840) |
-| `u_ingress` | 10,282 | 423 | 0 | 3.01 | 9,467 (1,336) |
-| `u_detect` | 21,787 | 2,842 | 0 | 3.94 | 28,341 (8,518) |
-| `u_derot` | 15,362 | 1,105 | 0 | 5.99 | 19,127 (2,696) |
-| `u_finetime` | 158,867 | 8,472 | 1 | −1.34 (104 endpoints per receiver) | 147,715 (78,225) before the spans |
-| `u_fft` | 17,772 | 1,225 | 4 | 3.03 | 27,405 (7,727) |
-| `u_chanest` | 11,915 | 1,204 | 0 | 4.62 | 15,888 (2,186) |
-| `u_store` | 3 | 0 | 1 | 10.20 | |
-| `u_pilot` | 15,768 | 1,036 | 0 | 4.29 | 20,774 (3,013) |
-| `u_eq` | 39,158 | 1,965 | 0 | 3.44 | 72,173 (37,906) |
-| `u_egress` | 5,558 | 1,153 | 2 | 4.18 | 10,115 (1,435) before the two-port macros |
-| One receiver | 316,506 | 23,772 | 9 | −1.34 | |
-| Quad | 1,266,075 | 95,090 | 36 | −1.34 (ports 1.10) | |
+| `u_cfg` | 13,619 | 3,358 | 1 | 4.98 | 12,341 (1,445) |
+| `u_seq` | 6,511 | 988 | 0 | 3.44 | 6,680 (840) |
+| `u_ingress` | 10,717 | 435 | 0 | 3.07 | 9,467 (1,336) |
+| `u_detect` | 29,667 | 2,925 | 0 | 3.26 | 28,341 (8,518) |
+| `u_derot` | 16,118 | 1,129 | 0 | 5.91 | 19,127 (2,696) |
+| `u_finetime` | 182,062 | 9,982 | 1 | 1.59 | 147,715 (78,225) before the spans |
+| `u_fft` | 17,722 | 1,225 | 4 | 2.81 | 27,405 (7,727) |
+| `u_chanest` | 11,870 | 1,208 | 0 | 4.73 | 15,888 (2,186) |
+| `u_store` | 3 | 0 | 1 | 10.12 | |
+| `u_pilot` | 15,913 | 1,036 | 0 | 4.31 | 20,774 (3,013) |
+| `u_eq` | 38,400 | 1,966 | 0 | 3.47 | 72,173 (37,906) |
+| `u_egress` | 5,833 | 1,238 | 2 | 4.41 | 10,115 (1,435) before the two-port macros |
+| One receiver | 348,502 | 25,492 | 9 | 1.59 (ports 1.32) | |
 
 Layout with `make pnr` (stock OpenROAD flow, IHP SG13G2, 12.5 ns, setup at the slow corner, hold at the fast
 corner with a 0.2 ns margin after a repair to 0.3 ns, unit by unit from one config and SDC). The sequencer,
@@ -267,22 +268,14 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   1 LSB after the shift can cost one more false detection after a close pair of packets.
 - The quantizer shift that follows a held gain keeps the noise at 1 to 4 LSB after the shift only while
   QUANT_SHIFT + ⌊S/6.02⌋ ≥ 0. Detection at 3 dB under a held gain is not measured (`perf_detect` holds no step).
-- `make synth` fails: fine timing has −1.34 ns of setup slack at 12.5 ns (RTL of `091d8b8`, 104 failing
-  endpoints per receiver). The worst paths run from the preamble-tracking counter through the short-preamble
-  peak decision into the enable of the kept LTS result, where one gate drives 98 loads (5.4 ns). Before the spans
-  the unit had 1.86 ns. The decision must be registered or its enables replicated before the RTL meets 80 MHz.
-  On the current RTL, `make synth SYNTH_TOP=mgo_rx_core` gives −1.23 ns on the same path (34 endpoints, one
-  gate driving 93 loads in 5.5 ns), while the same target passed with 1.52 ns on the RTL before the 17-bit DC
-  removal, where synthesis mapped that net to a gate of 3.7 ns. Every other unit has 2.90 ns or more.
-  With the coarse segment line and restart test (`make synth SYNTH_TOP=mgo_rx_core`, RTL of `b02aea5`) fine
-  timing has −0.62 ns on 11 endpoints, all on paths from the result strobe to the abort cause, the search state
-  and the kept LTS result. The worst path through the coarse line and test has 3.1 ns of slack.
-- Fine timing is 158,867 cells in `make synth` against its budget of 40,000 (130,066 before the spans), and about
-  148,000 in the layout flow's synthesis before the spans. With the coarse segment line and restart test it is
-  174,924 cells (`make synth SYNTH_TOP=mgo_rx_core`, RTL of `b02aea5`).
-- One receiver is 316,506 cells against an aim of 150,000 (egress 5,558 with its tone FIFO in two-port macros,
-  12,445 before). The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173
-  cells).
+- The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` (RTL of `480fc9d`) meets
+  12.5 ns with 1.59 ns of setup slack in fine timing, whose LTS decisions are now registered, and 2.81 ns or more
+  in every other unit, short of the 1.9 ns per unit that the timing budget asks for in fine timing. The last quad
+  run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
+- Fine timing is 182,062 cells in `make synth SYNTH_TOP=mgo_rx_core` against its budget of 40,000 (130,066 before
+  the spans), and about 148,000 in the layout flow's synthesis before the spans.
+- One receiver is 348,502 cells against an aim of 150,000 (egress 5,833 with its tone FIFO in two-port macros).
+  The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173 cells).
 - Layout (`make pnr`, unit by unit): the sequencer (RTL of `2a58467`), the ingress and the egress (RTL of
   `36a6549`) have run the whole flow, and they pass with no DRC or antenna violation. The egress needs 1,277 hold
   buffers for the 0.3 ns repair target, more than the resizer's default limit, and skips the repair on global
