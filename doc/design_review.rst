@@ -530,8 +530,8 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - The edge is searched back from the kept span's newest position over W − 1 + HISTORY_DEPTH positions, with
        the limit from the span's largest single result. A first path more than D' − W + 1 samples before a stronger
        one can still be missed, which is listed.
-     - ``finetime_span128``, ``finetime_span1024``, ``leading_edge_span_128`` and ``leading_edge_span_1024`` (both
-       failing, listed)
+     - ``finetime_span128``, ``finetime_span1024``, ``leading_edge_span_128`` (failing, listed) and
+       ``leading_edge_span_1024``
    * - 71
      - With TRACK, a −20 dB gain step 2 to 23 samples into a peak's window drops that peak by more than an octave,
        TRACK refuses it, quiet passes 5L/4 and a span inside the short preamble is kept.

@@ -371,6 +371,11 @@ complete the list.
        STATUS.SOFT_RESET must clear, STATUS.STATE must then read SOFT_RESET, and neither the block reset nor any
        core reset may assert. A 4-cycle pulse of ``rst_n`` must then assert and release all eight receiver resets
        in the cycle it changes, and CTRL and STATUS must read their reset values
+   * - ``output_rate``, ``output_stall``
+     - One packet of 24 data symbols per receiver at N = 128, 256, 512 and 1,024, CP = 8, with the sink ready at
+       the lowest rate of the interface specification (section Output rate), evenly spread, or stalled for its
+       longest stall once every three symbols, drifting across them. Every packet must end normally and pass the
+       numeric checks
    * - ``late_header_lost``
      - Receiver 0 at N = 128, CP = 32, H = 2 and HDR_TIMEOUT = 0, with the other three receiving. Packet A
        (2 symbols) gets only a result with another packet number, packet B (4 symbols) follows 100 samples after
@@ -592,6 +597,9 @@ Results
      - No receiver reset asserted by a soft reset in scan mode, every receiver reset following ``rst_n`` at once
      - Pass. The functional soft reset asserted the core reset of receiver 0 once, and the four soft resets in
        scan mode asserted none of the eight receiver resets
+   * - ``output_rate``, ``output_stall``
+     - Every packet ends normally at the sink of the interface specification
+     - Pass
    * - ``abort_records``, ``abort_records_stalled``
      - Causes and records as listed
      - Pass, largest loss 0.05 dB

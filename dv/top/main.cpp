@@ -504,8 +504,11 @@ int finish(Bench& bench, const std::string& name) {
 }
 
 // Run four receivers to their last record and check them all
-int run_quad(Bench& bench, const RxPlan (&plans)[NumRx], uint64_t seed, const char* name) {
+// Run four prepared receivers to their closing records, with an optional change to the agents before reset
+int run_quad(Bench& bench, const RxPlan (&plans)[NumRx], uint64_t seed, const char* name,
+             const std::function<void(Bench&)>& setup = nullptr) {
   for (int r = 0; r < NumRx; ++r) prepare(bench, r, plans[r], seed);
+  if (setup) setup(bench);
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (bring_up(bench, {0, 1, 2, 3}) && run_traffic(bench)) {

@@ -12,31 +12,25 @@ int run_output_limits(uint64_t seed, bool stalls, const char* name) {
   for (int r = 0; r < NumRx; ++r)
     plans[r] = RxPlan{.n = Sizes[r], .cp = 8, .carrier_hz = 7000.0 * r - 9000.0, .snr_db = 25.0,
                       .decoder_delay = 40, .lengths = {24}, .lead_in = 600.37 + 3.1 * r};
-  for (int r = 0; r < NumRx; ++r) prepare(bench, r, plans[r], seed);
 
   // Set the sink pattern: an even rate, or one stall per period that drifts across the symbols
-  for (int r = 0; r < NumRx; ++r) {
-    RxAgent& a = bench.rx[r];
-    if (stalls) {
-      a.stall_length = StallCycles[r];
-      a.stall_period = 3 * (Sizes[r] + 8) * 8 + 13 * (r + 1);
-      std::printf("rx%d: N %d, CP 8, sink stalled %d of every %d cycles\n", r, Sizes[r], a.stall_length,
-                  a.stall_period);
-    } else {
-      a.ready_num = RatePercent[r];
-      a.ready_den = 100;
-      std::printf("rx%d: N %d, CP 8, sink ready %d%% of the cycles, evenly spread\n", r, Sizes[r], RatePercent[r]);
+  auto sink = [&](Bench& b) {
+    for (int r = 0; r < NumRx; ++r) {
+      RxAgent& a = b.rx[r];
+      if (stalls) {
+        a.stall_length = StallCycles[r];
+        a.stall_period = 3 * (Sizes[r] + 8) * 8 + 13 * (r + 1);
+        std::printf("rx%d: N %d, CP 8, sink stalled %d of every %d cycles\n", r, Sizes[r], a.stall_length,
+                    a.stall_period);
+      } else {
+        a.ready_num = RatePercent[r];
+        a.ready_den = 100;
+        std::printf("rx%d: N %d, CP 8, sink ready %d%% of the cycles, evenly spread\n", r, Sizes[r],
+                    RatePercent[r]);
+      }
     }
-  }
-  bench.reset(10);
-  for (int i = 0; i < 16; ++i) bench.tick();
-  if (bring_up(bench, {0, 1, 2, 3}) && run_traffic(bench)) {
-    std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
-    for (int r = 0; r < NumRx; ++r) check_numerics(bench, r, 0.5);
-    check_extra(bench);
-    check_counters(bench);
-  }
-  return finish(bench, name);
+  };
+  return run_quad(bench, plans, seed, name, sink);
 }
 
 int test_output_rate(uint64_t seed) { return run_output_limits(seed, false, "output_rate"); }

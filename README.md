@@ -193,11 +193,12 @@ The synthesis document, section Layout, lists the units not laid out and why:
 
 Each line is a failing test, an unmet or unmeasured target, or a weakness found by a probe or by reasoning.
 
-- Top-level runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
-  `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db`,
-  `leading_edge_span_128` and `leading_edge_span_1024` (fine timing on dispersive channels, below),
-  `multipath_cp4_0db` (its first data window fails the check against the channel taps, with the reset
-  registers), and the runs of the preamble chain, gain steps and coarse sum below.
+- Runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
+  `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
+  `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
+  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`,
+  `agc_dc_step_track`, `track_lag_128`, `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble
+  chain, gain steps and coarse sum, below) and the fine-timing unit run `finetime_coarse_second_two_path`.
 - The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
   through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
   on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
@@ -257,10 +258,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   crossings, and 1 of 300 on AWGN at 3 dB with L = 16. No top-level run covers these channels yet.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
   FFT then closes the packet with OVERRUN on valid input (9 of the 55 subset points). The edge search of a span
-  reaches only D' − W + 1 samples before the strongest path (8 at N = 128, CP = 32). A short-preamble crossing
-  inside LTS1 that passes the tracking rules by less than 1% can move the window to LTS2
-  (`leading_edge_span_1024`, model and block differ on it). On `acq_cp4_256_30db` one packet's window lies 588
-  samples after the model's, not traced.
+  reaches only D' − W + 1 samples before the strongest path (8 at N = 128, CP = 32). `acq_cp4_256_30db` leaves 5 of
+  24 packets unscored, not traced packet by packet.
 - After a DC change the detector's fresh reload normally costs two false detections, but a change whose reload step
   triggers later than the reload window (min(2D, 512) quiet samples) reloads the stale block mean once more, so
   the count is bounded by the metric's geometry, not by proof. The halves check can store a fresh mean up to
