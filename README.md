@@ -125,7 +125,7 @@ customer's.
 | Post-equalization SNR against the double-precision model, AWGN 20 dB, N = 128 to 1,024, four receivers at once | within 0.5 dB | 0.00 dB worst | `make test-top`, `e2e_quad` |
 | Same, two exponential multipath profiles (CP = 32) | within 0.5 dB | 0.00 dB worst | `make test-top`, `multipath_quad` |
 | Same, 200 symbols at ±40 ppm with a slip or insert in mid-packet, N = 1,024, per symbol | within 0.5 dB | 0.00 dB worst symbol | `make test-top`, `drift_slip_1024` |
-| Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point; a point's loss is the SNR of the data tones of all its scored packets taken together against the model's, not its worst packet | within 0.5 dB | RTL of `db723e9`, before the packet DC estimate: 960 of 1,266 loss points pass; worst 4.12 dB (AWGN, DC), 14.3 and 15.8 dB (CP/4 spread). Not rerun in full on the current RTL. A 55-point subset (CP/4 at N = 128, CP = 32 and N = 256, CP = 64, every SNR and carrier; N = 1,024, CP = 256 at 20 and 30 dB; N = 128, CP = 8 at 0 dB; detection at N = 128, CP = 16) with the dispersive configuration on the RTL with fine-timing spans: 22 of 55 pass, against 6 of 55 on the single-result search | `make perf` (subset: `dv/perf.py --only loss_128_cp32_p2,loss_256_cp64_p2,loss_1024_cp256_p2_20db,loss_1024_cp256_p2_30db,loss_128_cp8_p0_0db,detect_128_cp16`) |
+| Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point; a point's loss is the SNR of the data tones of all its scored packets taken together against the model's, not its worst packet | within 0.5 dB | RTL of `db723e9`, before the packet DC estimate: 960 of 1,266 loss points pass; worst 4.12 dB (AWGN, DC), 14.3 and 15.8 dB (CP/4 spread). Not rerun in full on the current RTL. A 55-point subset (CP/4 at N = 128, CP = 32 and N = 256, CP = 64, every SNR and carrier; N = 1,024, CP = 256 at 20 and 30 dB; N = 128, CP = 8 at 0 dB; detection at N = 128, CP = 16) with the dispersive configuration on the RTL with fine-timing spans: 22 of 55 pass, against 6 of 55 on the single-result search. On the RTL of `9bf2849` (chain end on the detector's flags): 29 of 55 pass, the 4 detection points (1,022 of 1,024) and 25 of 51 loss points; the others fail on windows up to 17.75 samples after the first path, on fewer than 20 scored packets, or (five points) on an OVERRUN record, and no scored point is more than 0.01 dB below the model | `make perf` (subset: `dv/perf.py --only loss_128_cp32_p2,loss_256_cp64_p2,loss_1024_cp256_p2_20db,loss_1024_cp256_p2_30db,loss_128_cp8_p0_0db,detect_128_cp16`) |
 | Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun. With the 17-bit DC removal and the detector's fresh reload (RTL before the chain end on the detector's flags), 130 of 132 pass: `dc_256_30db_-9150` (15.6 dB: one packet missed, one window 522 samples late) and `dc_512_30db_-18300` (2.95 dB, one window 876 samples late) fail, where the model is within 0.02 dB of ideal DC removal | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, packets scaled 6, 10, 14 and 24 times before rounding to 16 bits (up to 1,815 railed samples), model on the same samples | within 0.5 dB | 0.00 dB worst | `make test-top`, `full_scale_input` |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
