@@ -246,8 +246,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
-  sweep subset of `dv/perf.py` passes 22 of 55 points against 6 on the single-result search (CP/4 at N = 128 and
-  256: 15 of 42), and `acq_overrun_128_0db` and `acq_false_crossing_128` pass. Still out of reach: channels whose
+  sweep subset of `dv/perf.py` passes 29 of 55 points on the current RTL (22 with the earlier chain rules, 6 on
+  the single-result search), and `acq_overrun_128_0db` and `acq_false_crossing_128` pass. Still out of reach: channels whose
   delay spread is several short-preamble periods long (N = 1,024, CP = 256, RMS spread 64: the short-preamble
   span stays near ρ² = 0.11, so packets are not confirmed, model alike), and at 0 dB on the CP/8 profile an LTS
   span inside the short preamble can be kept.
@@ -258,7 +258,7 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   windows outside the CP) and 6 and 8 of 200 at RMS spread 8 (N = 256 and 512), part of them through such
   crossings, and 1 of 300 on AWGN at 3 dB with L = 16. No top-level run covers these channels yet.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
-  FFT then closes the packet with OVERRUN on valid input (9 of the 55 subset points). The edge search of a span
+  FFT then closes the packet with OVERRUN on valid input (five of the 55 subset points on the current RTL, nine with the earlier chain rules). The edge search of a span
   reaches only D' − W + 1 samples before the strongest path (8 at N = 128, CP = 32). `acq_cp4_256_30db` leaves 5 of
   24 packets unscored, not traced packet by packet.
 - After a DC change the detector's fresh reload normally costs two false detections, but a change whose reload step
