@@ -258,7 +258,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   windows outside the CP) and 6 and 8 of 200 at RMS spread 8 (N = 256 and 512), part of them through such
   crossings, and 1 of 300 on AWGN at 3 dB with L = 16. No top-level run covers these channels yet.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
-  FFT then closes the packet with OVERRUN on valid input (five of the 55 subset points on the current RTL, nine with the earlier chain rules). The edge search of a span
+  FFT then closes the packet with OVERRUN on valid input (nine of the 55 subset points with the earlier chain rules; on the current RTL five points stop on an
+  OVERRUN record, not traced to this cause). The edge search of a span
   reaches only D' − W + 1 samples before the strongest path (8 at N = 128, CP = 32). `acq_cp4_256_30db` leaves 5 of
   24 packets unscored, not traced packet by packet.
 - After a DC change the detector's fresh reload normally costs two false detections, but a change whose reload step
