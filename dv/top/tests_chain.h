@@ -266,6 +266,48 @@ void chain_check_listen(Bench& bench, int r, const std::vector<ChainPoll>& polls
 // window whose level misses the target by more than the hysteresis, the new gain and the settle time from the next
 // sample, and the restore after the model's last packet sample. The preview places steps to within a few samples
 // of the ingress, so it serves the model's outlook only and never a check of the block.
+// Score AGC runs whose stimulus must hold a falling gain step of at least limit_db inside every short preamble:
+// no packet lost, no extra record, the gain restored after the last packet and the counters as sent
+void chain_check_stepped(Bench& bench, const std::string& name, int planned, int limit_db,
+                         const std::function<ModelConfig(const RxAgent&)>& config_of) {
+  ChainScore total;
+  int unstepped = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+
+    // Find the largest falling step inside each short preamble
+    const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
+      int step = 0;
+      double at = 0.0;
+      for (const RxAgent::GainStep& g : a.gain_steps)
+        if (double(g.sample) >= a.starts[j] && double(g.sample) < preamble_end && g.step < step) {
+          step = g.step;
+          at = double(g.sample) - a.starts[j];
+        }
+      std::printf("rx%d packet %zu: largest falling step inside the short preamble %+d dB, %.0f samples into the "
+                  "packet\n",
+                  r, j, step, at);
+      if (step > limit_db) ++unstepped;
+    }
+    const ChainScore score = chain_score(bench, r, config_of(a), true);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+    if (a.front_end.gain_db != 0)
+      bench.fail("rx" + std::to_string(r) + " gain not restored after the last packet (" +
+                 std::to_string(a.front_end.gain_db) + " dB)");
+  }
+  const std::string missing = " packets without a step of " + std::to_string(limit_db) +
+                              " dB or more inside the short preamble";
+  std::printf("%s: %d%s\n", name.c_str(), unstepped, missing.c_str());
+  if (unstepped) bench.fail(std::to_string(unstepped) + missing);
+  chain_check_lost(bench, name, total, planned, true);
+  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
+  check_counters(bench);
+}
+
 bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgent&)>& config_of,
                       const std::vector<ChainRegisters>& regs) {
   if (!has_plusarg("model_only")) return false;
@@ -716,41 +758,7 @@ int test_chain_agc_step(uint64_t seed) {
     return finish(bench, name);
   }
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
-  ChainScore total;
-  int unstepped = 0;
-  for (int r = 0; r < NumRx; ++r) {
-    RxAgent& a = bench.rx[r];
-
-    // The stimulus must hold a step of -14 dB or more inside every short preamble
-    const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
-    for (size_t j = 0; j < a.starts.size(); ++j) {
-      const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
-      int step = 0;
-      double at = 0.0;
-      for (const RxAgent::GainStep& g : a.gain_steps)
-        if (double(g.sample) >= a.starts[j] && double(g.sample) < preamble_end && g.step < step) {
-          step = g.step;
-          at = double(g.sample) - a.starts[j];
-        }
-      std::printf("rx%d packet %zu: largest falling step inside the short preamble %+d dB, %.0f samples into the "
-                  "packet\n",
-                  r, j, step, at);
-      if (step > -14) ++unstepped;
-    }
-    const ChainScore score = chain_score(bench, r, config_of(a), true);
-    total.lost += score.lost;
-    total.missed += score.missed;
-    total.attempts += score.attempts;
-    if (a.front_end.gain_db != 0)
-      bench.fail("rx" + std::to_string(r) + " gain not restored after the last packet (" +
-                 std::to_string(a.front_end.gain_db) + " dB)");
-  }
-  std::printf("%s: %d packets without a step of -14 dB or more in the preamble\n", name.c_str(), unstepped);
-  if (unstepped)
-    bench.fail(std::to_string(unstepped) + " packets without a step of -14 dB or more inside the short preamble");
-  chain_check_lost(bench, name, total, NumRx * Packets, true);
-  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
-  check_counters(bench);
+  chain_check_stepped(bench, name, NumRx * Packets, -14, config_of);
   return finish(bench, name);
 }
 
@@ -852,39 +860,6 @@ int test_chain_dc_step(uint64_t seed) {
     return finish(bench, name);
   }
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
-  ChainScore total;
-  int unstepped = 0;
-  for (int r = 0; r < NumRx; ++r) {
-    RxAgent& a = bench.rx[r];
-
-    // The stimulus must hold a falling step of 16 dB inside every short preamble
-    const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
-    for (size_t j = 0; j < a.starts.size(); ++j) {
-      const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
-      int step = 0;
-      double at = 0.0;
-      for (const RxAgent::GainStep& g : a.gain_steps)
-        if (double(g.sample) >= a.starts[j] && double(g.sample) < preamble_end && g.step < step) {
-          step = g.step;
-          at = double(g.sample) - a.starts[j];
-        }
-      std::printf("rx%d packet %zu: largest falling step inside the short preamble %+d dB, %.0f samples into the "
-                  "packet\n",
-                  r, j, step, at);
-      if (step > -16) ++unstepped;
-    }
-    const ChainScore score = chain_score(bench, r, config_of(a), true);
-    total.lost += score.lost;
-    total.missed += score.missed;
-    total.attempts += score.attempts;
-    if (a.front_end.gain_db != 0)
-      bench.fail("rx" + std::to_string(r) + " gain not restored after the last packet (" +
-                 std::to_string(a.front_end.gain_db) + " dB)");
-  }
-  std::printf("%s: %d packets without a step of -16 dB inside the short preamble\n", name.c_str(), unstepped);
-  if (unstepped) bench.fail(std::to_string(unstepped) + " packets without a step of -16 dB inside the short preamble");
-  chain_check_lost(bench, name, total, NumRx * Packets, true);
-  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
-  check_counters(bench);
+  chain_check_stepped(bench, name, NumRx * Packets, -16, config_of);
   return finish(bench, name);
 }
