@@ -380,28 +380,9 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
   return true;
 }
 
-// Spans and TRACK on an exponential channel, each packet followed by noise only: every packet is received where
-// the model receives it, and the receiver listens again within the NO_LTS bound
-int test_chain_noise_tail(uint64_t seed) {
-  const std::string name = "span_noise_tail_512";
-  constexpr int Packets = 3, Lag = 32, Gap = 6000;
-  Bench bench(seed);
-  const double carriers[NumRx] = {36600.0, -21000.0, 9000.0, -33000.0};
-  std::vector<ChainRegisters> regs(NumRx);
-  size_t samples = 0;
-  for (int r = 0; r < NumRx; ++r) {
-    regs[r].fine = chain_fine(0x124, 0x07800C00, 32, 4);
-    regs[r].det_window = 32;
-    const AirInterface air = chain_air(512, 64, 64, Lag, 14, "", 0, seed * 7 + r);
-    chain_prepare(bench, r,
-                  {.n = 512, .cp = 64, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 22.0,
-                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
-                   .lead_in = 600.0 + 13.1 * r, .gap = Gap, .loop_gain = 64},
-                  air, chain_paths(4.0, 12, Packets, seed * 19 + r), seed);
-    bench.rx[r].scoreboard.max_extra_records = 1000;
-    samples = std::max(samples, bench.rx[r].received.samples.size());
-  }
-  bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
+// Run a stream of packets with noise after each, then score it: every packet is received where the model receives
+// it, and the receiver listens again within the NO_LTS bound
+int chain_run_tail(Bench& bench, const std::string& name, const std::vector<ChainRegisters>& regs, int planned) {
   auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
   if (ft_model_only(bench, config_of)) return finish(bench, name);
   bench.reset(10);
@@ -433,9 +414,33 @@ int test_chain_noise_tail(uint64_t seed) {
     total.attempts += score.attempts;
     chain_check_extra(bench, r, score.attempts + score.missed, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS});
   }
-  chain_check_lost(bench, name, total, NumRx * Packets, false);
+  chain_check_lost(bench, name, total, planned, false);
   check_counters(bench);
   return finish(bench, name);
+}
+
+// Spans and TRACK on an exponential channel, each packet followed by noise only
+int test_chain_noise_tail(uint64_t seed) {
+  const std::string name = "span_noise_tail_512";
+  constexpr int Packets = 3, Lag = 32, Gap = 6000;
+  Bench bench(seed);
+  const double carriers[NumRx] = {36600.0, -21000.0, 9000.0, -33000.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  size_t samples = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(0x124, 0x07800C00, 32, 4);
+    regs[r].det_window = 32;
+    const AirInterface air = chain_air(512, 64, 64, Lag, 14, "", 0, seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 512, .cp = 64, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 22.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 13.1 * r, .gap = Gap, .loop_gain = 64},
+                  air, chain_paths(4.0, 12, Packets, seed * 19 + r), seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+    samples = std::max(samples, bench.rx[r].received.samples.size());
+  }
+  bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
+  return chain_run_tail(bench, name, regs, NumRx * Packets);
 }
 
 // Spans and TRACK on AWGN with a BPSK short-preamble period: every packet ends with its window in the CP
