@@ -1247,6 +1247,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_output.h"
 #include "tests_abort.h"
 #include "tests_chain.h"
+#include "tests_dispersive.h"
 
 }  // namespace
 
@@ -1330,6 +1331,9 @@ int main(int argc, char** argv) {
   if (test == "agc_step_in_preamble") return test_chain_agc_step(seed);
   if (test == "track_lag_128") return test_chain_lag_128(seed);
   if (test == "agc_dc_step_track") return test_chain_dc_step(seed);
+  if (test == "span_rms8_256") return test_span_rms8_256(seed);
+  if (test == "span_rms16_512") return test_span_rms16_512(seed);
+  if (test == "span_no_lts_bound") return test_span_no_lts_bound(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

@@ -1,0 +1,269 @@
+// Settings for dispersive channels
+
+// DET_CFG.WINDOW at its reset value, or from +det_window
+int chain_det_window() { return plusarg("det_window").empty() ? DetWindow : std::stoi(plusarg("det_window")); }
+
+// Exponential channels of one RMS spread with the settings that the interface specification gives for dispersive
+// channels, 16 packets per receiver each followed by noise only
+int run_span_rms(uint64_t seed, const std::string& name, int n, double rms, int last_delay) {
+  constexpr int Packets = 16, Lag = 32, Periods = 14, Cp = 64, Guard = 64, Gap = 2500;
+  Bench bench(seed);
+  const double carriers[NumRx] = {36600.0, -36600.0, 21000.0, -9000.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  size_t samples = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    const AirInterface air = chain_air(n, Cp, Guard, Lag, Periods, "", 0, seed * 7 + r);
+    regs[r].fine = ft_dispersive(air);
+    regs[r].det_window = chain_det_window();
+    chain_prepare(bench, r,
+                  {.n = n, .cp = Cp, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 22.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 13.1 * r, .gap = Gap, .loop_gain = 64},
+                  air, chain_paths(rms, last_delay, Packets, seed * 29 + r), seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+    samples = std::max(samples, bench.rx[r].received.samples.size());
+  }
+  std::printf("RMS delay spread %.0f samples, taps 0 to %d, DET_CFG.WINDOW %d, %s\n", rms, last_delay,
+              regs[0].det_window, ft_dispersive_text(regs[0].fine).c_str());
+  bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
+  return chain_run_tail(bench, name, regs, NumRx * Packets);
+}
+
+int test_span_rms8_256(uint64_t seed) { return run_span_rms(seed, "span_rms8_256", 256, 8.0, 32); }
+int test_span_rms16_512(uint64_t seed) { return run_span_rms(seed, "span_rms16_512", 512, 16.0, 64); }
+
+// Print every failed check of a run that goes on after it, and keep the first as the run's error
+void span_fail(Bench& bench, const std::string& text) {
+  std::printf("check failed: %s\n", text.c_str());
+  bench.fail(text);
+}
+
+// Closing record as the output carried it: cause and the cycle of its cause beat
+struct SpanRecord {
+  int cause;
+  bool end;
+  uint64_t cycle;
+};
+
+std::vector<SpanRecord> span_records(const RxAgent& a) {
+  std::vector<SpanRecord> records;
+  for (const Beat& beat : a.output_log) {
+    const Tuser user = Tuser::decode(beat.user);
+    if ((user.end_record || user.abort_record) && user.bin == 1)
+      records.push_back({int(beat.data >> 32 & 0xF), user.end_record != 0, beat.cycle});
+  }
+  return records;
+}
+
+// Short preambles without long training at N = 128 to 1,024, with the settings for dispersive channels and a gain
+// step inside every preamble of rx1. A detection that the model closes with NO_LTS must close so, not before the
+// preamble ends, and the receiver must read LISTEN from 64 cycles after the bound of the NO_LTS rule until the next
+// preamble. A detection that the model takes with a long-training result on noise must end after its header.
+int test_span_no_lts_bound(uint64_t seed) {
+  const std::string name = "span_no_lts_bound";
+  constexpr int Bursts = 8, Lag = 32, Periods = 14, Gap = 7000, Poll = 4;
+  constexpr int ListenDelay = 8;        // 64 cycles from the abort cause to LISTEN
+  constexpr int OutputLatency = 8000;   // cycles from the last sample of a symbol to its last tone
+  constexpr double Level = 6300.0;      // 16 dB above the AGC target of rx1
+  Bench bench(seed);
+  const int sizes[NumRx] = {128, 256, 512, 1024};
+  const double carriers[NumRx] = {-36600.0, 25000.0, 36600.0, -12000.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  size_t samples = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    const int n = sizes[r];
+    const bool agc = r == 1;
+    a.active = true;
+    a.air = chain_air(n, n / 4, n / 4, Lag, Periods, "", 0, seed * 7 + r);
+    regs[r].fine = ft_dispersive(a.air);
+    regs[r].det_window = chain_det_window();
+    if (agc) regs[r].agc_target = 124;
+    apply_plan(a, {.n = n, .cp = n / 4, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 22.0,
+                   .ready_probability = 0.8, .stall_max = 6, .amplitude = agc ? Level : 2000.0, .agc = agc});
+
+    // Cut each packet after its short preamble
+    // A detection taken on noise is answered with L = H.
+    a.lengths.assign(Bursts, a.header_symbols);
+    a.packets.clear();
+    a.starts.clear();
+    double at = 600.0 + 9.7 * r;
+    for (int j = 0; j < Bursts; ++j) {
+      TxPacket packet = make_packet(a.air, 1, seed * 1000 + r * 100 + j);
+      packet.wave.resize(a.air.sp_length());
+      a.packets.push_back(packet);
+      a.starts.push_back(at + 0.173 * j);
+      at += double(a.air.sp_length()) + Gap;
+    }
+    std::vector<Burst> bursts;
+    for (int j = 0; j < Bursts; ++j) bursts.push_back({&a.packets[j].wave, a.starts[j]});
+    render_and_arm(bench, r, bursts, int(at), seed);
+    a.scoreboard.max_extra_records = 1000;
+    samples = std::max(samples, a.received.samples.size());
+    std::printf("rx%d: N %d, CP %d, guard %d, L %d, %d periods without long training, LTS_TAPS %d, carrier %+.0f Hz, "
+                "%.1f dB, %s, %s, %d preambles %d samples apart, QUANT_SHIFT %d\n",
+                r, n, a.air.cp, a.air.guard, Lag, Periods, model_tap_count(a.air.lts_tap_count), carriers[r], 22.0,
+                agc ? "AGC 16 dB above its target" : "no AGC", ft_dispersive_text(regs[r].fine).c_str(), Bursts,
+                a.air.sp_length() + Gap, a.quant_shift);
+  }
+  bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+
+  // Score the preambles fed so far also when a record check stopped the run, and report both
+  std::vector<ChainPoll> polls[NumRx];
+  const bool ended = chain_run_polled(bench, polls, Poll);
+  const std::string stopped = bench.error;
+  bench.error.clear();
+  if (ended) std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+  int noise_peaks = 0, closed_no_lts = 0;
+  double least_margin = 1e9, earliest = 1e9, latest = -1e9;  // record against bound, block against model
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    const std::string rx = "rx" + std::to_string(r);
+    const ModelConfig config = chain_model_config(a, regs[r]);
+    const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
+    const int n = a.air.n;
+    const int search_timeout = config.search_timeout;
+    const int range = a.air.lag + n - 8 + model_tap_count(a.air.lts_tap_count) - a.air.sp_tap_count;
+    const int sp_reach = a.air.sp_tap_count + (1 << regs[r].fine.sp_span) - 1;
+    const std::vector<SpanRecord> records = span_records(a);
+    for (int j = 0; j < Bursts; ++j) {
+      const std::string where = rx + " preamble " + std::to_string(j) + ": ";
+      const double preamble_end = a.starts[j] + a.air.sp_length() / ratio;
+      const double next = std::min(j + 1 < Bursts ? a.starts[j + 1] : 1e18, double(a.fed.size()));
+      if (next <= preamble_end) break;
+
+      // Expected closing from the model on the samples up to the next preamble
+      const int limit = std::min(int(a.fed.size()), int(next) - 100);
+      const std::vector<cplx> head(a.fed.begin(), a.fed.begin() + limit);
+      const ModelPacket model = model_receive(head, std::max(0, int(a.starts[j]) - 200), 0, a.air, config);
+      const bool no_lts = !model.found && model.attempts.size() == 1 && model.attempts[0].confirmed;
+      const bool taken = model.found && model.attempts.empty() && model.window_start >= 0;
+      if (!no_lts && !taken) {
+        std::printf("%smodel: %s, %zu detections closed\n", where.c_str(), model.found ? "window" : "no window",
+                    model.attempts.size());
+        span_fail(bench, where + "the model neither closes one detection with NO_LTS nor takes one window");
+        continue;
+      }
+      const int confirmed = model.sp_peaks.front();
+
+      // Bound of the NO_LTS rule from the model's confirming peak, or 2L + 2 after the last correlation that a gain
+      // step can hide
+      int bound = confirmed + search_timeout - 1 + std::min(search_timeout, range);
+      int hidden = -1, stepped = 0;
+      for (const RxAgent::GainStep& step : a.gain_steps)
+        if (double(step.request) >= a.starts[j] && double(step.request) < preamble_end) {
+          hidden = std::max(hidden, int(step.handshake) + AgcSettle - 1 + sp_reach - 1);
+          ++stepped;
+        }
+      if (r == 1 && !stepped) span_fail(bench, where + "no gain step inside the short preamble");
+      if (hidden >= 0) bound = std::max(bound, hidden + 2 * a.air.lag + 2);
+
+      // A long-training peak on noise makes a packet of the header symbols alone, which the decoder ends with
+      // L = H. The receiver then listens once the last header tone is out, the decoder has answered and the end
+      // has taken its 64 cycles. The output latency of N = 1,024 bounds the smaller sizes too.
+      int listen_from = bound + ListenDelay;
+      if (taken) {
+        ++noise_peaks;
+        const int header_end = model.data_start + (a.header_symbols - 1) * a.air.symbol_length() + n;
+        listen_from = header_end + (OutputLatency + a.decoder_delay) / SamplePeriod + ListenDelay;
+        std::printf("%smodel takes a long-training result on noise: trigger %+d, %zu short-preamble peaks to %+d, "
+                    "LTS result kept at %+d with rho^2 %.6f against LTS_THRESHOLD %.6f, first data window %+d from "
+                    "the preamble end\n",
+                    where.c_str(), int(model.trigger - preamble_end), model.sp_peaks.size(),
+                    int(model.last_sp_peak - preamble_end), int(model.lts_peak - preamble_end), model.lts_rho2,
+                    regs[r].fine.lts_threshold / 65536.0, int(model.data_start - preamble_end));
+      } else {
+        ++closed_no_lts;
+        std::printf("%smodel: trigger %+d, confirming peak %+d, NO_LTS %+d, NO_LTS bound %+d, last hidden "
+                    "correlation %s\n",
+                    where.c_str(), int(model.attempts[0].trigger - preamble_end), int(confirmed - preamble_end),
+                    int(model.attempts[0].ended - preamble_end), int(bound - preamble_end),
+                    hidden >= 0 ? std::to_string(int(hidden - preamble_end)).c_str() : "none");
+        if (model.attempts[0].ended > bound) span_fail(bench, where + "the model closes after the NO_LTS bound");
+      }
+
+      // The block's records of this preamble
+      int found = 0, cause = -1;
+      bool end = false;
+      double closed = -1.0;
+      for (const SpanRecord& record : records) {
+        const double sample = double(samples_before(a, record.cycle));
+        if (sample < a.starts[j] || sample >= next) continue;
+        if (++found == 1) {
+          cause = record.cause;
+          end = record.end;
+          closed = sample;
+        }
+      }
+      std::printf("%sblock: %d records, the first %s cause %d at %+.0f samples from the preamble end\n",
+                  where.c_str(), found, end ? "end" : "abort", cause, closed - preamble_end);
+      if (found != 1) {
+        span_fail(bench, where + std::to_string(found) + " closing records, one expected");
+        continue;
+      }
+      const bool agrees = taken ? end && cause == MGO_CAUSE_END : cause == MGO_CAUSE_NO_LTS;
+      if (!agrees) {
+        // Find how far LTS_THRESHOLD must move for the model to close as the block did
+        bool flipped = false;
+        for (double factor : {1.001, 1.01, 1.02, 1.05, 1.1, 1.2}) {
+          ModelConfig moved = config;
+          moved.lts_threshold *= std::sqrt(taken ? factor : 1.0 / factor);
+          const ModelPacket other = model_receive(head, std::max(0, int(a.starts[j]) - 200), 0, a.air, moved);
+          if (other.found == taken) continue;
+          std::printf("%sthe model closes as the block does with LTS_THRESHOLD %s by a factor of %.3f\n", where.c_str(),
+                      taken ? "raised" : "lowered", factor);
+          flipped = true;
+          break;
+        }
+        if (!flipped)
+          std::printf("%sthe model does not close as the block does within a factor of 1.2\n", where.c_str());
+      }
+      if (taken && !agrees)
+        span_fail(bench, where + "closed with cause " + std::to_string(cause) +
+                             " where the model takes a long-training result on noise");
+      if (no_lts && !agrees)
+        span_fail(bench, where + "closed with cause " + std::to_string(cause) + ", NO_LTS expected");
+      if (closed < preamble_end) span_fail(bench, where + "closed before the short preamble ended");
+      if (no_lts && cause == MGO_CAUSE_NO_LTS) {
+        least_margin = std::min(least_margin, bound - closed);
+        earliest = std::min(earliest, closed - model.attempts[0].ended);
+        latest = std::max(latest, closed - model.attempts[0].ended);
+      }
+
+      // LISTEN from the bound on
+      int checked = 0, busy = 0;
+      double first_busy = -1.0;
+      for (const ChainPoll& poll : polls[r]) {
+        const double sample = double(poll.sample);
+        if (sample < listen_from || sample >= next) continue;
+        ++checked;
+        if (poll.state == MGO_STATE_LISTEN) continue;
+        if (++busy == 1) first_busy = sample;
+      }
+      std::printf("%sSTATUS.STATE read %d times from %+d to %+.0f, %d of them not LISTEN\n", where.c_str(), checked,
+                  int(listen_from - preamble_end), next - preamble_end, busy);
+      if (checked == 0) span_fail(bench, where + "STATUS never read after the bound");
+      if (busy)
+        span_fail(bench, where + "not in LISTEN " + std::to_string(int(first_busy - listen_from)) +
+                             " samples after " + (taken ? "the header" : "the NO_LTS bound"));
+    }
+    if (a.front_end.gain_db != 0)
+      span_fail(bench,
+                rx + " gain not restored after the last preamble (" + std::to_string(a.front_end.gain_db) + " dB)");
+  }
+  std::printf("%s: %d preambles closed with NO_LTS by the model, %d taken with a long-training result on noise\n",
+              name.c_str(), closed_no_lts, noise_peaks);
+  if (least_margin < 1e9)
+    std::printf("%s: NO_LTS records at least %.0f samples before their bound, %+.0f to %+.0f samples from the model's "
+                "NO_LTS\n",
+                name.c_str(), least_margin, earliest, latest);
+  if (!stopped.empty()) {
+    bench.error = bench.error.empty() ? stopped : bench.error + ", and the run stopped on " + stopped;
+    return finish(bench, name);
+  }
+  check_counters(bench);
+  return finish(bench, name);
+}
