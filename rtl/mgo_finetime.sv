@@ -795,6 +795,7 @@ module mgo_finetime
       .raw_push         (raw_push),
       .raw_pop          (raw_pop_q),
       .raw_flush        (raw_flush),
+      .raw_count        (raw_count),
       .gain_busy        (ing_ft_gain_busy),
       .flags_valid      (det_ft_flags_valid),
       .flags            (det_ft_flags),

@@ -19,6 +19,7 @@ module mgo_finetime_chain
     input  logic              raw_push,
     input  logic              raw_pop,
     input  logic              raw_flush,
+    input  logic       [ 3:0] raw_count,
     input  logic              gain_busy,
     input  logic              flags_valid,
     input  det_flags_t        flags,
@@ -68,11 +69,11 @@ module mgo_finetime_chain
   logic        [             7:0] window_clamped;
 
   // Gain and flag queues beside the raw queue
-  gain_entry_t [    RawDepth-1:0] gain_q;
-  flag_entry_t [    RawDepth-1:0] flag_q;
-  logic        [             3:0] gain_count_q;
-  logic        [             3:0] gain_tail;
-  logic        [             3:0] flag_tail;
+  gain_entry_t                    gain_entry;
+  flag_entry_t                    flag_entry;
+  gain_entry_t                    gain_queue_head;
+  flag_entry_t                    flag_queue_head;
+  logic        [             3:0] gain_count;
   logic        [   FlagDelay-1:0] push_delay_q;
   logic        [    AgeWidth-1:0] busy_age_q;
   gain_entry_t                    gain_head;
@@ -116,8 +117,6 @@ module mgo_finetime_chain
   end
 
   // Gain state of each raw sample, with the age of its busy stretch
-  assign gain_tail = gain_count_q - 4'(raw_pop);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_age_q <= '0;
@@ -126,29 +125,24 @@ module mgo_finetime_chain
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gain_count_q <= '0;
-    end else if (raw_flush) begin
-      gain_count_q <= '0;
-    end else if (raw_push != raw_pop) begin
-      gain_count_q <= raw_push ? gain_count_q + 1'b1 : gain_count_q - 1'b1;
-    end
-  end
+  // The gain queue pops one cycle after the raw queue, so it holds the raw count plus that pop
+  assign gain_entry = '{busy: gain_busy, overdue: gain_busy && busy_age_q >= overdue_len_q};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gain_q <= '0;
-    end else if (raw_push || raw_pop) begin
-      for (int entry = 0; entry < RawDepth; entry++) begin
-        if (raw_push && gain_tail == 4'(entry)) begin
-          gain_q[entry] <= '{busy: gain_busy, overdue: gain_busy && busy_age_q >= overdue_len_q};
-        end else if (raw_pop && entry < RawDepth - 1) begin
-          gain_q[entry] <= gain_q[entry+1];
-        end
-      end
-    end
-  end
+  mgo_finetime_queue #(
+      .Width ($bits(gain_entry_t)),
+      .Depth (RawDepth),
+      .Follow(1'b1)
+  ) u_gain_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (raw_push),
+      .pop         (raw_pop),
+      .flush       (raw_flush),
+      .push_data   (gain_entry),
+      .follow_count(raw_count + 4'(raw_pop)),
+      .count       (gain_count),
+      .head        (gain_queue_head)
+  );
 
   // The detector decides sample n 15 cycles after fine timing strobes it, so the flags of that cycle
   // belong to the sample pushed 15 cycles earlier. A push without its flags (after a detector clear)
@@ -164,35 +158,26 @@ module mgo_finetime_chain
   end
 
   assign flag_write = push_delay_q[FlagDelay-1] && !raw_flush;
-  assign flag_tail  = flag_count_q - 4'(raw_pop);
+  assign flag_entry = '{seen: flags_valid, flags: flags};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flag_count_q <= '0;
-    end else if (raw_flush) begin
-      flag_count_q <= '0;
-    end else if (flag_write != raw_pop) begin
-      flag_count_q <= flag_write ? flag_count_q + 1'b1 : flag_count_q - 1'b1;
-    end
-  end
+  mgo_finetime_queue #(
+      .Width($bits(flag_entry_t)),
+      .Depth(RawDepth)
+  ) u_flag_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (flag_write),
+      .pop         (raw_pop),
+      .flush       (raw_flush),
+      .push_data   (flag_entry),
+      .follow_count('0),
+      .count       (flag_count_q),
+      .head        (flag_queue_head)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flag_q <= '0;
-    end else if (flag_write || raw_pop) begin
-      for (int entry = 0; entry < RawDepth; entry++) begin
-        if (flag_write && flag_tail == 4'(entry)) begin
-          flag_q[entry] <= '{seen: flags_valid, flags: flags};
-        end else if (raw_pop && entry < RawDepth - 1) begin
-          flag_q[entry] <= flag_q[entry+1];
-        end
-      end
-    end
-  end
-
-  assign head_valid = gain_count_q != '0;
-  assign gain_head  = head_valid ? gain_q[0] : '0;
-  assign flag_head  = (flag_count_q != '0) ? flag_q[0] : '0;
+  assign head_valid = gain_count != '0;
+  assign gain_head  = head_valid ? gain_queue_head : '0;
+  assign flag_head  = (flag_count_q != '0) ? flag_queue_head : '0;
 
   // Settled samples before the head and the overdue state of the newest unsettled one. Samples
   // before the start count as settled.

@@ -141,8 +141,6 @@ module mgo_finetime_freq
   logic                                 raw_flush;
   logic                                 raw_have;
   cplx17_t                              raw_head;
-  cplx17_t       [        RawDepth-1:0] raw_q;
-  logic          [                 3:0] raw_tail;
   logic          [                 3:0] clear_q;
 
   // Raw delay line
@@ -275,40 +273,27 @@ module mgo_finetime_freq
     end
   end
 
-  // Queue raw samples until the result of the same sample
+  // Queue raw samples until the result of the same sample. The queue never fills, because a result
+  // follows its raw sample by 45 cycles.
   assign raw_flush = start || stop || window_valid;
   assign raw_push  = raw_valid && coarse_run && !raw_flush;
   assign raw_pop   = res_valid && coarse_run && raw_have && !raw_flush;
-
-  // The queue shifts towards its head on every pop, so the head needs no read multiplexer. It never
-  // fills, because a result follows its raw sample by 45 cycles.
   assign raw_have  = raw_count != '0;
-  assign raw_head  = raw_q[0];
-  assign raw_tail  = raw_count - 4'(raw_pop);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      raw_count <= '0;
-    end else if (raw_flush) begin
-      raw_count <= '0;
-    end else if (raw_push != raw_pop) begin
-      raw_count <= raw_push ? raw_count + 1'b1 : raw_count - 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      raw_q <= '0;
-    end else begin
-      for (int entry = 0; entry < RawDepth; entry++) begin
-        if (raw_push && raw_tail == 4'(entry)) begin
-          raw_q[entry] <= raw_sample;
-        end else if (raw_pop && entry < RawDepth - 1) begin
-          raw_q[entry] <= raw_q[entry+1];
-        end
-      end
-    end
-  end
+  mgo_finetime_queue #(
+      .Width($bits(cplx17_t)),
+      .Depth(RawDepth)
+  ) u_raw_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (raw_push),
+      .pop         (raw_pop),
+      .flush       (raw_flush),
+      .push_data   (raw_sample),
+      .follow_count('0),
+      .count       (raw_count),
+      .head        (raw_head)
+  );
 
   // Copies of the start pulse for the wide sums, which are first used many cycles later. Each copy
   // reads its own state, so synthesis keeps the copies apart.

@@ -39,6 +39,7 @@ rtl/mgo_finetime_edge.sv
 rtl/mgo_finetime_span.sv
 rtl/mgo_finetime_chain.sv
 rtl/mgo_finetime_freq.sv
+rtl/mgo_finetime_queue.sv
 rtl/mgo_finetime_taprot.sv
 rtl/mgo_ingress.sv
 rtl/mgo_ingress_agc.sv

@@ -37,6 +37,8 @@ holds a sample taken while a gain step settles is not tested at all.
      - Gain and detector-flag entries beside the raw queue, test masks, hidden results and the preamble chain
    * - ``mgo_finetime_freq``
      - Raw delay line, coarse products and sums, LTS1 delay reads, fine sums, shared multiplier
+   * - ``mgo_finetime_queue``
+     - Shift queue with a count, used for the raw samples and for their gain and flag entries
    * - ``mgo_finetime_coarse``
      - Line of waiting coarse segments, restart test with its own CORDIC
    * - ``mgo_finetime_angle``
@@ -541,7 +543,11 @@ Coarse frequency
 
 The coarse frequency is measured on the raw ingress stream (DC removed, before the derotator, 17 bits per part
 and in input units), so derotator changes never enter it. Every raw sample r[k] waits in an 8-entry FIFO until
-the correlator result of sample k. The raw delay line holds the last L samples, two per word, with bits 15:0 of
+the correlator result of sample k. The FIFO is a shift queue (``mgo_finetime_queue``) that moves every entry
+towards the head at a pop, so the head needs no read multiplexer. The gain and flag entries of each sample wait
+in two more such queues, which pop one cycle after the raw queue. The gain queue pushes with the raw queue and
+takes its count from it (the raw count plus that late pop), and the flag queue, written 15 cycles after the push,
+keeps its own. The raw delay line holds the last L samples, two per word, with bits 15:0 of
 every part in a 64 × 64 SRAM and bit 16 of every part in a 64 × 4 flop array at the same address. At the result
 of sample k the unit reads r[k − L] from slot k mod L, writes r[k] there and forms
 
@@ -913,4 +919,6 @@ candidate. With TRACK it asserts that no later peak comes with the chain closed 
 then. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
 within the search bound. Hidden results advance no count, the kept LTS result and the window start do not change
 after the window, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
-its result.
+its result. Each of the three queues carries its own checker (``mgo_finetime_queue_chk``), which asserts that no
+entry is pushed into a full queue or popped from an empty one, that the count stays within the depth, and that
+the head is the oldest entry pushed since the last flush.

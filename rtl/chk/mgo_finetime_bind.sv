@@ -72,5 +72,5 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .window_start            (ft_x_window_start),
     .raw_pop                 (raw_pop_q),
     .flag_count              (flag_count_q),
-    .gain_count              (u_chain.gain_count_q)
+    .gain_count              (u_chain.gain_count)
 );
