@@ -751,10 +751,11 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        the pre-step DC, which is periodic at lag L. The chain closed 364 to 525 samples after the preamble
        instead of about 40, and the LTS1 head was refused in 2 of 3 packets.
      - medium
-     - Not fixed. Scaling the blocker by the accepted step or holding the flags unknown until the blocker has
-       settled changes the detector's DC handling, so it is listed in the fine timing document's Limitations and
-       as a known issue.
-     - None, listed as a known issue
+     - The blocker holds the DC that the ingress removes from a step's request to the first busy sample after
+       its settle time (Detector document, section Algorithm). Scaling the blocker by the step did as well in the
+       model but needs a multiplier, and flags held unknown after a step left the chain open for up to
+       SEARCH_TIMEOUT. The RTL does not hold the blocker yet.
+     - ``agc_dc_step_track`` (the model places 16 of 16, the RTL fails, listed as a known issue)
    * - 99
      - With TRACK at 0 dB the preamble's detector metric lies at THRESHOLD, so later peaks whose flags were known
        and not periodic were refused. In ``perf_loss_128_cp8_0db`` (N = 128, CP 8, L = 64) the chain of one

@@ -347,7 +347,9 @@ QUANT_SHIFT + ⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_S
 for example during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. During a header
 wait the detector's DC filter also holds the DC that the ingress removes, scaled by the held steps when
 AGC_CFG.DC_GAIN is set, because the front end stays open when a trigger is taken in TRACK and the filter is not
-reloaded after the waiting packet. A soft reset restores the gain before the datapath enters reset, and ``rst_n``
+reloaded after the waiting packet. The filter holds the same DC from a step's request to the first sample after
+its settle time, so that a DC offset ahead of the gain does not leave its value from before the step, which the
+detector would find periodic. A soft reset restores the gain before the datapath enters reset, and ``rst_n``
 does not (see Reset).
 
 Fine timing does not test a correlation that holds a sample from a step's request to the end of its settle

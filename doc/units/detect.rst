@@ -73,6 +73,20 @@ guard flag and the loud test of the packet DC estimate below.
   2\ :sup:`QUANT_SHIFT` away from the DC, and the plain filter would decay that offset in view of the metric,
   which triggers on it about L + W + K samples after the packet. The hold ends with the wait, so a packet taken
   meanwhile starts its loud steps from e.
+* *Gain step.* From the request of a gain step or restore to the first sample after its settle time, every busy
+  sample also sets d = 2\ :sup:`16`·e in place of its step, with e as in a header wait. The step is busy while
+  ``ing_det_gain_busy`` is high, and the hold includes the first sample after it because the ingress updates e two
+  cycles after the step is accepted, which is after the busy time when AGC_TIME.SETTLE is 0. A quiet sample is
+  never held, so the reload after a packet is unchanged. With AGC_CFG.DC_GAIN set, e follows the step, so a DC
+  offset that enters ahead of the gain is removed at the new gain from the end of the settle time on. Without the
+  hold, d would keep the DC from before the step and follow the new one only by the loud step of
+  8·2\ :sup:`QUANT_SHIFT`/2\ :sup:`s` LSB per sample. That residue is constant, so it correlates with itself at
+  lag L and keeps the metric above REARM_THRESHOLD after the preamble, at times above THRESHOLD. For example, a
+  −16 dB step on a DC of (1,000, 1,000) leaves a residue of about 1,000 LSB in magnitude that falls by about
+  0.7 LSB per sample at DC_SHIFT 10, and fine timing can then find the head of the first long training symbol
+  periodic. With DC_GAIN
+  clear, e is the packet estimate, and the hold replaces what d took from the preamble before the step with the
+  estimate from noise.
 
 A loud step never carries the rounded d past x, so d stays within its 32 bits. The settle count and d are kept
 by a clear and while the receiver is disabled. A DC offset that moves while the receiver is disabled is therefore
@@ -314,10 +328,13 @@ Ports
      - Sum of the gain steps accepted since the gain of listen, sets the quantizer shift
    * - ``ing_det_removed_dc``
      - in
-     - DC estimate that the ingress removes, held in d during a header wait
+     - DC estimate that the ingress removes, held in d during a header wait and a gain step
    * - ``seq_det_hdr_wait``
      - in
      - The front packet waits for its header result
+   * - ``ing_det_gain_busy``
+     - in
+     - A gain step or restore is busy, from its request to the end of its settle time, holds d at the removed DC
    * - ``det_seq_trigger``
      - out
      - Trigger level

@@ -760,14 +760,6 @@ Limitations
   band for a while after the preamble. With the settings for dispersive channels, L = 32, N = 256 or 512 and
   22 dB, up to about 7% of packets are lost at RMS delay spread 16 and up to about 4% at RMS delay spread 8,
   part of them this way.
-* With TRACK and AGC_CFG.DC_GAIN set, a DC offset that enters ahead of the gain and a gain step inside the
-  preamble leave the pre-step DC in the detector's blocker, which follows it only with its time constant of
-  2\ :sup:`DC_SHIFT` samples. That residual DC is periodic at lag L, so the detector keeps finding the input
-  periodic after the preamble. The chain then closes late and the LTS1 head can be flagged periodic and refused,
-  which ends in NO_LTS or no window. With a packet of 6,300 LSB rms, DC (1,000, 1,000), DC_SHIFT 10 and a −16 dB
-  step 96 samples into the packet, the chain closed 364 to 525 samples after the preamble instead of about 40,
-  and the LTS1 head was refused in 2 of 3 packets. With a DC of 300 or DC_SHIFT 6 the chain closed 38 to 44
-  samples after the preamble.
 * With TRACK, peaks whose first crossing wanders more than two samples off the period, which happens on channels
   longer than L, are missed, and a confirmation on a crossing off the period leaves the chain with one peak.
 * On a channel whose energy spreads well beyond the LTS span, a span of LTS1 content can hold more than the

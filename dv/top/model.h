@@ -151,6 +151,14 @@ inline cplx model_detector_sample(const cplx& y, int quant_shift) {
   return cplx(round_part(re), round_part(im));
 }
 
+// Quantizer shift at sample i, QUANT_SHIFT + floor(S / 6.0206) for the sum S of the gain steps accepted by then
+inline int model_quant_shift(const ModelConfig& config, int i) {
+  int sum = 0;
+  for (const std::pair<int, int>& step : config.gain_steps)
+    if (step.first <= i) sum += step.second;
+  return std::clamp(config.quant_shift + int(std::floor(sum / (20.0 * std::log10(2.0)))), 0, 15);
+}
+
 // Period flags of the detector's samples first to last, its sums cleared at sample origin
 // The sums of quantized samples are whole numbers, so the tests below are exact.
 inline void model_period_flags(const std::vector<cplx>& y, int origin, int first, int last, int lag,
@@ -159,7 +167,7 @@ inline void model_period_flags(const std::vector<cplx>& y, int origin, int first
   const int window = std::clamp(config.window, 1, 128);
   const int begin = std::max(origin, first - period - window);
   std::vector<cplx> q(last + 1, 0.0);
-  for (int i = begin; i <= last; ++i) q[i] = model_detector_sample(y[i], config.quant_shift);
+  for (int i = begin; i <= last; ++i) q[i] = model_detector_sample(y[i], model_quant_shift(config, i));
   cplx sum = 0.0;
   double energy = 0.0;
   for (int i = begin; i <= last; ++i) {
@@ -577,6 +585,14 @@ inline bool model_in_header_wait(const ModelConfig& config, int i) {
   return false;
 }
 
+// Whether sample i lies from a gain step's request to the first sample after its settle time, where the blocker
+// holds the removed DC
+inline bool model_in_gain_step(const ModelConfig& config, int i) {
+  for (const std::pair<int, int>& range : config.unsettled)
+    if (i >= range.first && i <= range.second + 1) return true;
+  return false;
+}
+
 // Packet DC estimate handed over at the take after a trigger on sample trigger
 // Block means of quiet input become trusted once L + W + K + 1 quiet samples have followed them. Samples in a
 // busy span restart the block and discard the next one, and a block with 8 loud samples is never used.
@@ -622,7 +638,7 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
       else
         d += ((x << 16) - d) >> shift;
     };
-    if (is_busy && model_in_header_wait(config, i)) {
+    if (is_busy && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
       const cplx held = model_removed_dc(config, reload_value, i);
       blocker_re = std::llround(held.real()) << 16;
       blocker_im = std::llround(held.imag()) << 16;
@@ -741,9 +757,9 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
         fresh.busy();
       }
 
-      // Hold in a header wait, reload after a span, loud step in a span and its guard, running mean from the
-      // first sample
-      if (is_busy && model_in_header_wait(config, i)) {
+      // Hold in a header wait or a gain step, reload after a span, loud step in a span and its guard, running mean
+      // from the first sample
+      if (is_busy && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
         dc = model_removed_dc(config, reload_value, i);
         continue;
       }
@@ -789,10 +805,11 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   };
 
   // Period flags of a detection whose sums were cleared at origin, for TRACK
-  // From the take on the samples are busy, so the blocker moves only by the loud step on loud parts. Flags past the
-  // longest search are left unknown.
+  // From the take on the samples are busy, so the blocker moves only by the loud step on loud parts, and holds the
+  // DC that the ingress removes while a gain step is busy. Flags past the longest search are left unknown.
   std::vector<char> flags;
   std::vector<cplx> held;
+  std::vector<ModelSpan> busy;
   auto period_flags = [&](int origin, int trigger) {
     flags.assign(length, 0);
     if (!config.track) return;
@@ -801,9 +818,14 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     held.assign(r.begin(), r.begin() + last + 1);
     const double loud = std::ldexp(8.0, config.quant_shift);
     const double loud_step = std::ldexp(loud, -config.dc_shift);
+    const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config) : 0.0;
     cplx dc = input[take] - r[take];
     for (int i = take; i <= last; ++i) {
       held[i] = input[i] - dc;
+      if (model_in_gain_step(config, i)) {
+        dc = model_removed_dc(config, taken, i);
+        continue;
+      }
       const bool settled = i + 1 >= (1 << config.dc_shift);
       const double weight = std::ldexp(1.0, -(settled ? config.dc_shift : model_settle_shift(i + 1)));
       auto update = [&](double y) {
@@ -817,7 +839,6 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
 
   // Follow the detections before from for their front-end spans, each packet taken with the same length
   std::vector<cplx> d, p;
-  std::vector<ModelSpan> busy;
 
   // Record the take before the newest busy span, and remove DC again with it
   // Keep the front end open through a header wait that starts in the newest span, up to the next take

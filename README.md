@@ -224,10 +224,15 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   result 2.25 times the kept span's strongest, the model placed 512 of 512 at two of those four points, against
   502 now, and the RTL with the current span rule, before the refusal was limited to aperiodic flags, places the
   same 249 and 253 of 256 there (`dv/perf.py` points `detect_1024_cp256_0` and `_2`).
-- `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the
-  short preamble leave the pre-step DC in the detector's blocker, its flags stay periodic into LTS1 and the LTS1
-  head is refused. The model misses or misplaces 5 of 16 packets, and on the RTL one window lies 57 samples
-  after the model's (29.6 dB loss).
+- `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the short
+  preamble. The Detector document (section Algorithm) specifies that the blocker holds the DC that the ingress
+  removes through a gain step, and the model does so and places 16 of 16 packets. The RTL does not hold it yet, so
+  the blocker keeps the DC from before the step, its flags stay periodic into LTS1 and the LTS1 head is refused:
+  four windows lie 38 to 57 samples after the model's (loss up to 30.1 dB) and one packet has no end record.
+- With the blocker held through a gain step, a packet whose DC estimate is stale (the offset changed while the
+  receiver listened, too recently for a new trusted block) leaves the same residue in the detector after the step
+  as in the ingress, scaled by the step, where the blocker used to follow the new offset with its own time
+  constant. Found by reasoning, not measured.
 - `track_lag_128`: at N = L = 128, CP = 32, a guard of 32 and DET_CFG.WINDOW 64, receiver 2 closes its first
   packet with PREEMPTED while it waits for its header result, after 2 of 3 symbols (RTL with the period flags),
   while the model, which has no header wait, places all 16 packets in the CP. At N = L the cyclic prefixes are
