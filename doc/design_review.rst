@@ -751,10 +751,10 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        the pre-step DC, which is periodic at lag L. The chain closed 364 to 525 samples after the preamble
        instead of about 40, and the LTS1 head was refused in 2 of 3 packets.
      - medium
-     - The blocker holds the DC that the ingress removes from a step's request to the first busy sample after
-       its settle time (Detector document, section Algorithm). Scaling the blocker by the step did as well in the
-       model but needs a multiplier, and flags held unknown after a step left the chain open for up to
-       SEARCH_TIMEOUT. The RTL does not hold the blocker yet.
+     - The blocker holds the DC that the ingress removes on every sample strobed while a step or restore is busy
+       and on the first busy sample strobed after it (Detector document, section Algorithm). Scaling the
+       blocker by the step did as well in the model but needs a multiplier, and flags held unknown after a step
+       left the chain open for up to SEARCH_TIMEOUT. The RTL does not hold the blocker yet.
      - ``agc_dc_step_track`` (the model places 16 of 16, the RTL fails, listed as a known issue)
    * - 99
      - With TRACK at 0 dB the preamble's detector metric lies at THRESHOLD, so later peaks whose flags were known

@@ -340,17 +340,22 @@ trigger taken in TRACK, once the restore step has settled, or at once when no re
 time counts accepted input samples, so it ends at once while the input is closed (receiver disabled or in soft
 reset).
 
-A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous
-packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
-end of the newer packet returns the gain of both. While the sum S is not zero, the detector shifts its input by
-QUANT_SHIFT + ⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_SHIFT, so the noise under a held step,
-for example during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. During a header
-wait the detector's DC filter also holds the DC that the ingress removes, scaled by the held steps when
-AGC_CFG.DC_GAIN is set, because the front end stays open when a trigger is taken in TRACK and the filter is not
-reloaded after the waiting packet. The filter holds the same DC from a step's request to the first sample after
-its settle time, so that a DC offset ahead of the gain does not leave its value from before the step, which the
-detector would find periodic. A soft reset restores the gain before the datapath enters reset, and ``rst_n``
-does not (see Reset).
+A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous packet
+waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the end of the
+newer packet returns the gain of both. While the sum S is not zero, the detector shifts its input by QUANT_SHIFT +
+⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_SHIFT, so the noise under a held step, for example
+during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. The shift of a step applies from
+the sample accepted in its handshake cycle on. During a header wait the detector's DC filter also holds the DC that
+the ingress removes, scaled by the held steps when AGC_CFG.DC_GAIN is set, because the front end stays open when a
+trigger is taken in TRACK and the filter is not reloaded after the waiting packet. The filter holds the same DC
+through every step, so that a DC offset ahead of the gain does not leave its value from before the step, which the
+detector would find periodic. The first sample held is the one accepted in the cycle before ``gain_valid`` rises,
+or the first accepted after it, and the last is the first sample accepted after the settle time: the (SETTLE +
+1)-th sample accepted from the handshake cycle on, or with AGC_TIME.SETTLE = 0 the first accepted after the
+handshake cycle. Samples accepted up to the handshake cycle are held at the DC that the ingress removed before the
+step and later ones at the DC it removes after it. A restore starts one cycle earlier and, with SETTLE = 0, ends
+one cycle later (see the Detector document, section Algorithm). A soft reset restores the gain before the datapath
+enters reset, and ``rst_n`` does not (see Reset).
 
 Fine timing does not test a correlation that holds a sample from a step's request to the end of its settle
 time. Short-preamble results that end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the settle time, and

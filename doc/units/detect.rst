@@ -73,18 +73,31 @@ guard flag and the loud test of the packet DC estimate below.
   2\ :sup:`QUANT_SHIFT` away from the DC, and the plain filter would decay that offset in view of the metric,
   which triggers on it about L + W + K samples after the packet. The hold ends with the wait, so a packet taken
   meanwhile starts its loud steps from e.
-* *Gain step.* From the request of a gain step or restore to the first sample after its settle time, every busy
-  sample also sets d = 2\ :sup:`16`·e in place of its step, with e as in a header wait. The step is busy while
-  ``ing_det_gain_busy`` is high, and the hold includes the first sample after it because the ingress updates e two
-  cycles after the step is accepted, which is after the busy time when AGC_TIME.SETTLE is 0. A quiet sample is
-  never held, so the reload after a packet is unchanged. With AGC_CFG.DC_GAIN set, e follows the step, so a DC
-  offset that enters ahead of the gain is removed at the new gain from the end of the settle time on. Without the
-  hold, d would keep the DC from before the step and follow the new one only by the loud step of
-  8·2\ :sup:`QUANT_SHIFT`/2\ :sup:`s` LSB per sample. That residue is constant, so it correlates with itself at
-  lag L and keeps the metric above REARM_THRESHOLD after the preamble, at times above THRESHOLD. For example, a
-  −16 dB step on a DC of (1,000, 1,000) leaves a residue of about 1,000 LSB in magnitude that falls by about
-  0.7 LSB per sample at DC_SHIFT 10, and fine timing can then find the head of the first long training symbol
-  periodic. With DC_GAIN
+* *Gain step.* A gain step or restore holds d = 2\ :sup:`16`·e in place of its step, with e as in a header
+  wait, on every sample strobed while ``ing_det_gain_busy`` is high and on the first sample strobed after it
+  falls, the latter only if that sample is busy. A quiet sample is never held, so the reload after a packet keeps
+  its place. The held samples are, with H the cycle of the gain handshake and N = AGC_TIME.SETTLE:
+
+  - The first is the first sample strobed in or after the request cycle (``gain_valid`` rising), and for a
+    restore the first strobed in or after the cycle after ``seq_ing_restore``, one cycle before its request.
+  - Every held sample strobed up to H + 1 loads e from before the step. The ingress updates e in H + 2, so the
+    held samples strobed from H + 2 on load the new e.
+  - The last is the first sample strobed after the settle time. With N ≥ 1 it is the (N + 1)-th sample
+    strobed from H + 1 on, because the settle time counts the N samples strobed from H + 1 on. With N = 0 it
+    is the first sample strobed from H + 2 on for a step and from H + 3 on for a restore. A sample strobed in
+    H + 1, and for a restore in H + 2, is then held as well.
+  - A restore with S = 0 needs no step and is busy only in the cycle after ``seq_ing_restore``. It holds a
+    sample strobed in that cycle and the first sample strobed after it, at the unchanged e.
+
+  At N = 0 the busy time of a step ends in H + 2, when e changes, so every sample strobed in it loads the e from
+  before the step and only the sample after it loads the new one. At a sample rate of 8 MS/s or less with a front
+  end that is ready at once, no sample is strobed in the busy time at all. With AGC_CFG.DC_GAIN set, e follows the step, so a DC offset that enters
+  ahead of the gain is removed at the new gain from the end of the settle time on. Without the hold, d would keep
+  the DC from before the step and follow the new one only by the loud step of 8·2\ :sup:`QUANT_SHIFT`/2\ :sup:`s`
+  LSB per sample. That residue is constant, so it correlates with itself at lag L and keeps the metric above
+  REARM_THRESHOLD after the preamble, at times above THRESHOLD. For example, a −16 dB step on a DC of
+  (1,000, 1,000) leaves a residue of about 1,000 LSB in magnitude that falls by about 0.7 LSB per sample at
+  DC_SHIFT 10, and fine timing can then find the head of the first long training symbol periodic. With DC_GAIN
   clear, e is the packet estimate, and the hold replaces what d took from the preamble before the step with the
   estimate from noise.
 
@@ -110,7 +123,9 @@ so the noise after the shift stays 1 to 4 LSB when a step is held, for example w
 header result and a trigger is taken. In listen S = 0 and q = QUANT_SHIFT. k(S) is a constant table over
 S = −31 to 31. It is −1 for S = −1 to −6, −2 for −7 to −12 and so on down to −6 for −31, and 0 for S = 0 to 6,
 1 for 7 to 12 and so on up to 5 for 31. q is registered, so a change of S or DET_CFG reaches the quantizer in the
-next cycle. The loud test and the loud step keep QUANT_SHIFT, because they refer to the gain of listen.
+next cycle. S changes in the cycle after the gain handshake and a sample is quantized in the cycle after its
+strobe, so the shift of a step applies from the sample strobed in the cycle after the handshake. The loud test and
+the loud step keep QUANT_SHIFT, because they refer to the gain of listen.
 
 The shift s used is the smallest s ≥ q at which both rounded parts lie within ±7. For s ≥ 1 that holds
 exactly when −15·2\ :sup:`s−1` ≤ y < 15·2\ :sup:`s−1` for both parts, and for s = 0 when −7 ≤ y ≤ 7. The
@@ -334,7 +349,7 @@ Ports
      - The front packet waits for its header result
    * - ``ing_det_gain_busy``
      - in
-     - A gain step or restore is busy, from its request to the end of its settle time, holds d at the removed DC
+     - A gain step or restore is requested or settling, holds d at the removed DC
    * - ``det_seq_trigger``
      - out
      - Trigger level
