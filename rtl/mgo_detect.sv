@@ -15,6 +15,7 @@ module mgo_detect
     input  logic                           seq_det_hdr_wait,
     input  logic signed [StepSumWidth-1:0] ing_det_gain_sum,
     input  cplx16_t                        ing_det_removed_dc,
+    input  logic                           ing_det_gain_busy,
     output logic                           det_seq_trigger,
     output cplx16_t                        det_ing_dc,
     output logic                           det_x_coarse_valid,
@@ -183,6 +184,7 @@ module mgo_detect
   logic block_guard;
   logic block_reload;
   logic block_reload_fresh;
+  logic block_step_hold;
   cplx16_t block_fresh;
   cplx16_t reload_dc;
 
@@ -260,7 +262,8 @@ module mgo_detect
 
     // Hold the DC that the ingress removes while a packet waits for its header result. The front end
     // stays open for a take in TRACK, so the loud steps of the packet's data are never reloaded away.
-    if (seq_det_hdr_wait) begin
+    // The same hold through a gain step keeps the DC from before the step out of the metric.
+    if (seq_det_hdr_wait || block_step_hold) begin
       dc_step_re = (dc_t'(ing_det_removed_dc.re) <<< DcFracWidth) - dc_re_q;
       dc_step_im = (dc_t'(ing_det_removed_dc.im) <<< DcFracWidth) - dc_im_q;
     end
@@ -313,12 +316,14 @@ module mgo_detect
       .clear         (seq_det_clear),
       .busy          (block_busy),
       .take          (seq_det_take),
+      .gain_busy     (ing_det_gain_busy),
       .age_limit     (block_age_limit),
       .fresh_shift   (fresh_shift),
       .quant_shift   (cfg_det.quant_shift),
       .guard         (block_guard),
       .reload        (block_reload),
       .reload_fresh  (block_reload_fresh),
+      .step_hold     (block_step_hold),
       .fresh         (block_fresh),
       .estimate_valid(block_dc_valid),
       .estimate      (block_dc)

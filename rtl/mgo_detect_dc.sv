@@ -14,12 +14,14 @@ module mgo_detect_dc
     input  logic                  clear,
     input  logic                  busy,
     input  logic                  take,
+    input  logic                  gain_busy,
     input  logic    [BlockLog2:0] age_limit,
     input  logic    [        1:0] fresh_shift,
     input  logic    [        3:0] quant_shift,
     output logic                  guard,
     output logic                  reload,
     output logic                  reload_fresh,
+    output logic                  step_hold,
     output cplx16_t               fresh,
     output logic                  estimate_valid,
     output cplx16_t               estimate
@@ -169,9 +171,36 @@ module mgo_detect_dc
 
   assign reload_fresh = reload_fresh_q;
 
+  // Remember a gain step that was busy since the last strobe
+  // Set in every busy cycle rather than at a busy strobe: at AGC_TIME.SETTLE 0 the busy time can fall
+  // between two strobes, and the next sample is the only one that sees the new removed DC.
+  logic step_hold_q;
+  logic step_en;
+  logic step_clk;
+
+  assign step_en = gain_busy || (sample_valid && step_hold_q);
+
+  mgo_clock_gate u_step_gate (
+      .clk    (clk),
+      .en     (step_en),
+      .test_en(test_en),
+      .gclk   (step_clk)
+  );
+
+  always_ff @(posedge step_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_hold_q <= 1'b0;
+    end else if (step_en) begin
+      step_hold_q <= gain_busy;
+    end
+  end
+
+  // Hold a busy sample in the step and the first one after it
+  assign step_hold   = busy && (gain_busy || step_hold_q);
+
   // Sum the block, starting afresh with its first sample
-  assign acc_next.re  = (count_q == '0 ? '0 : acc_q.re) + acc_t'(sample.re);
-  assign acc_next.im  = (count_q == '0 ? '0 : acc_q.im) + acc_t'(sample.im);
+  assign acc_next.re = (count_q == '0 ? '0 : acc_q.re) + acc_t'(sample.re);
+  assign acc_next.im = (count_q == '0 ? '0 : acc_q.im) + acc_t'(sample.im);
 
   always_ff @(posedge block_clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -427,6 +427,7 @@ module mgo_rx_core
     .seq_det_hdr_wait    (seq_det_hdr_wait),
     .ing_det_gain_sum    (ing_det_gain_sum),
     .ing_det_removed_dc  (ing_det_removed_dc),
+    .ing_det_gain_busy   (ing_seq_gain_busy),
     .det_seq_trigger     (det_seq_trigger),
     .det_ing_dc          (det_ing_dc),
     .det_x_coarse_valid  (det_x_coarse_valid),

@@ -22,6 +22,8 @@ module mgo_detect_chk
     input logic        [             3:0] quant_shift_q,
     input logic                           seq_det_hdr_wait,
     input cplx16_t                        ing_det_removed_dc,
+    input logic                           ing_det_gain_busy,
+    input logic                           seq_x_front_en,
     input logic signed [            31:0] dc_re_q,
     input logic signed [            31:0] dc_im_q
 );
@@ -193,6 +195,37 @@ module mgo_detect_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       hold_q2 |-> dc_re_q == {hold_dc_q2.re, 16'h0000} && dc_im_q == {hold_dc_q2.im, 16'h0000})
   else $error("mgo_detect_chk: DC filter not held at the ingress estimate in a header wait");
+
+  // A busy sample strobed while a gain step is busy, or the first one after it, leaves the DC filter at
+  // the ingress's estimate two cycles later
+  logic step_seen_q;
+  logic step_hold_q1;
+  logic step_hold_q2;
+  logic step_strobe;
+
+  assign step_strobe = ing_det_sample_valid && !seq_det_clear &&
+      (seq_x_front_en || det_seq_trigger || seq_det_take) && (ing_det_gain_busy || step_seen_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_seen_q  <= 1'b0;
+      step_hold_q1 <= 1'b0;
+      step_hold_q2 <= 1'b0;
+    end else begin
+      if (ing_det_gain_busy) begin
+        step_seen_q <= 1'b1;
+      end else if (ing_det_sample_valid) begin
+        step_seen_q <= 1'b0;
+      end
+      step_hold_q1 <= step_strobe;
+      step_hold_q2 <= step_hold_q1;
+    end
+  end
+
+  a_hold_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step_hold_q2 |-> dc_re_q == {hold_dc_q2.re, 16'h0000} && dc_im_q == {hold_dc_q2.im, 16'h0000})
+  else $error("mgo_detect_chk: DC filter not held at the ingress estimate through a gain step");
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -7,6 +7,12 @@ module mgo_detect_dc_chk
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    sample_valid,
+    input logic                    busy,
+    input logic                    gain_busy,
+    input logic                    step_hold_q,
+    input logic                    step_en,
+    input logic                    step_hold,
     input logic                    quiet,
     input logic                    reload,
     input logic                    reload_fresh,
@@ -50,6 +56,47 @@ module mgo_detect_dc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       quiet && window_open_q |-> (BlockLog2 + 2)'(count_q) < window_length)
   else $error("mgo_detect_dc_chk: reload window open past %0d quiet samples", window_length);
+
+  // The step flag records a busy cycle since the last strobe, whether or not a strobe saw it
+  logic step_seen_q;
+  logic busy_strobe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_seen_q   <= 1'b0;
+      busy_strobe_q <= 1'b0;
+    end else begin
+      if (gain_busy) begin
+        step_seen_q <= 1'b1;
+      end else if (sample_valid) begin
+        step_seen_q <= 1'b0;
+      end
+      if (sample_valid) begin
+        busy_strobe_q <= gain_busy;
+      end
+    end
+  end
+
+  a_step_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) step_hold_q == step_seen_q)
+  else $error("mgo_detect_dc_chk: gain step flag %0b, expected %0b", step_hold_q, step_seen_q);
+
+  a_step_gate_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !gain_busy && !step_hold_q |-> !step_en)
+  else $error("mgo_detect_dc_chk: gain step gate open with no step");
+
+  a_step_hold_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) step_hold |-> busy)
+  else $error("mgo_detect_dc_chk: quiet sample held through a gain step");
+
+  // Holds after the busy time, the second with no strobe inside it (AGC_TIME.SETTLE 0 at a slow rate)
+  c_step_hold_after :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sample_valid && busy && !gain_busy && step_hold_q);
+
+  c_step_hold_unstrobed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sample_valid && busy && !gain_busy && step_hold_q && !busy_strobe_q);
 
   a_window_flags_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
