@@ -26,6 +26,7 @@ def load(path):
     packets, samples, trig, takes, clears, coarse, dcs = [], [], {}, [], [], [], []
     front, true_dc, bound, refused = [], [], [None], set()
     shifts, waits, gains, removed, allow = [], [], [], [], [None]
+    steps, busy_edges, filter_dc, flags, settle = [], [], {}, {}, [0]
     for line in path.read_text().splitlines():
         f = line.split()
         if not f:
@@ -58,13 +59,24 @@ def load(path):
             gains.append((int(f[1]), int(f[2])))
         elif f[0] == "E":
             removed.append((int(f[1]), (int(f[2]), int(f[3]))))
+        elif f[0] == "SETTLE":
+            settle[0] = int(f[1])
+        elif f[0] == "H":
+            steps.append((int(f[1]), int(f[2]), int(f[3]) == 1, int(f[4])))
+        elif f[0] == "U":
+            busy_edges.append((int(f[1]), int(f[2])))
+        elif f[0] == "DD":
+            filter_dc[int(f[1])] = (int(f[2]), int(f[3]))
+        elif f[0] == "L":
+            flags[int(f[1])] = (int(f[2]), int(f[3]), int(f[4]))
         elif f[0] == "ALLOW":
             allow[0] = int(f[1])
         elif f[0] == "DCBOUND":
             bound[0] = float(f[1])
         elif f[0] == "Q":
             true_dc.append((int(f[1]), complex(float(f[2]), float(f[3]))))
-    extra = {"waits": waits, "gains": gains, "removed": removed, "allow": allow[0]}
+    extra = {"waits": waits, "gains": gains, "removed": removed, "allow": allow[0], "steps": steps,
+             "busy_edges": busy_edges, "filter_dc": filter_dc, "flags": flags, "settle": settle[0]}
     return cfg, packets, samples, trig, takes, clears, coarse, dcs, front, true_dc, bound[0], refused, shifts, extra
 
 
@@ -160,6 +172,40 @@ def main():
         run_start[n] = start
         run_window[n] = cur_window
 
+    # Samples held through gain steps, from the Detector document: every sample strobed while the step is
+    # busy and the first one strobed after it. The step is busy from its request (a restore one cycle
+    # earlier) to the second cycle after the handshake at SETTLE 0, or to the second cycle after the
+    # SETTLE-th sample strobed from the cycle after the handshake on (one cycle more for a restore).
+    settle = extra["settle"]
+    step_held, busy_spec = set(), []
+    for request, handshake, restore, _ in extra["steps"]:
+        rise = request - restore
+        if settle == 0:
+            fall = handshake + 2 + restore
+        else:
+            counted = [t for t in strobe if t >= handshake + 1]
+            if len(counted) < settle:
+                fail(f"step with handshake in cycle {handshake} does not settle before the end")
+            fall = counted[settle - 1] + 2 + restore
+        busy_spec.append((rise, fall))
+        inside = [n for n, t in enumerate(strobe) if rise <= t < fall]
+        after = bisect.bisect_left(strobe, fall)
+        step_held.update(inside)
+        if after < n_samples:
+            step_held.add(after)
+    edges = extra["busy_edges"]
+    busy_bench = [(edges[k][0], edges[k + 1][0]) for k in range(0, len(edges) - 1, 2)]
+    if busy_bench != busy_spec or any(v != 1 for _, v in edges[0::2]) or any(v != 0 for _, v in edges[1::2]):
+        fail(f"bench busy times {busy_bench[:4]} differ from the specified {busy_spec[:4]}")
+    for request, handshake, restore, total in extra["steps"]:
+        if (handshake + 1, total) not in extra["gains"]:
+            fail(f"gain sum of the step with handshake in cycle {handshake} not changed in the cycle after it")
+        if not any(c == handshake + 2 for c, _ in extra["removed"]):
+            fail(f"removed DC of the step with handshake in cycle {handshake} not changed two cycles after it")
+    if extra["steps"]:
+        print(f"model: {len(extra['steps'])} gain steps and restores at SETTLE {settle}, "
+              f"{len(step_held)} samples held through them")
+
     def cleared_in(lo, hi):
         return any(lo <= c <= hi for c in clear_cycles)
 
@@ -221,6 +267,7 @@ def main():
     armed, run, trig_state = True, 0, 0
     model_trig = {}
     launches = []
+    dc_after, model_flags, held_busy, held_after = {}, {}, 0, 0
     for cycle, _, kind, payload in events:
         if kind == "choose_dc":
             if newest_state == "trusted":
@@ -261,6 +308,11 @@ def main():
             wait_samples += wait_dc is not None
             if wait_dc is not None:
                 waiting.add(n)
+            step_dc = removed_level.at(cycle) if n in step_held and busy else None
+            if step_dc is not None:
+                in_busy = any(rise <= cycle < fall for rise, fall in busy_spec)
+                held_busy += in_busy
+                held_after += not in_busy
             reload_now = quiet and reload_pending
             if reload_now:
                 reload_value = fresh if reload_fresh else packet_dc
@@ -268,7 +320,9 @@ def main():
                 windows_opened += 1
                 window_open, fresh_valid = True, False
             if not clear:
-                blocker.update(x, y, busy or guard, reload_value if reload_now else None, wait_dc)
+                blocker.update(x, y, busy or guard, reload_value if reload_now else None,
+                               wait_dc if wait_dc is not None else step_dc)
+            dc_after[n] = tuple(blocker.d)
             if quiet:
                 reload_pending = False
             if clear or busy:
@@ -347,6 +401,7 @@ def main():
             else:
                 run += 1
             model_trig[n] = trig_state
+            model_flags[n] = (int(ready), int(above), int(below))
         elif kind == "take":
             armed, run, trig_state = False, 0, 0
         elif kind == "clear":
@@ -375,6 +430,27 @@ def main():
     if mismatches:
         first = mismatches[:5]
         fail(f"trigger differs from the model at samples {first}")
+
+    # DC filter after every sample and the period flags of every sample
+    filter_dc = extra["filter_dc"]
+    if len(filter_dc) != n_samples:
+        fail(f"DC filter dumped after {len(filter_dc)} of {n_samples} samples")
+    wrong = [n for n in range(n_samples) if filter_dc[n] != dc_after[n]]
+    print(f"model: DC filter compared after {n_samples} samples, {len(wrong)} mismatches")
+    if wrong:
+        n = wrong[0]
+        fail(f"DC filter {filter_dc[n]} after sample {n} (cycle {strobe[n]}), model {dc_after[n]}")
+    if extra["steps"]:
+        print(f"model: {held_busy} samples held while a step was busy, {held_after} after it")
+    got_flags = extra["flags"]
+    if set(got_flags) != set(model_flags):
+        only = sorted(set(got_flags) ^ set(model_flags))[:5]
+        fail(f"period flags for {len(got_flags)} samples, model {len(model_flags)}, differing at {only}")
+    wrong = [n for n in sorted(model_flags) if got_flags[n] != model_flags[n]]
+    print(f"model: period flags compared on {len(model_flags)} samples, {len(wrong)} mismatches")
+    if wrong:
+        n = wrong[0]
+        fail(f"period flags {got_flags[n]} (full, periodic, aperiodic) of sample {n}, model {model_flags[n]}")
 
     # Reload sources and header waits
     print(f"model: {windows_opened} reloads opened a window, {fresh_reloads} loaded a fresh mean, "

@@ -26,6 +26,7 @@ module tb_detect;
   logic hdr_wait = 1'b0;
   logic signed [StepSumWidth-1:0] gain_sum = '0;
   cplx16_t removed_dc = '0;
+  logic gain_busy = 1'b0;
   logic trigger;
   cplx16_t dc;
   logic coarse_valid;
@@ -48,6 +49,7 @@ module tb_detect;
       .seq_det_hdr_wait    (hdr_wait),
       .ing_det_gain_sum    (gain_sum),
       .ing_det_removed_dc  (removed_dc),
+      .ing_det_gain_busy   (gain_busy),
       .det_seq_trigger     (trigger),
       .det_ing_dc          (dc),
       .det_x_coarse_valid  (coarse_valid),
@@ -364,8 +366,69 @@ module tb_detect;
   bit clear_always;
   int held_gain;
   int wait_samples;
-  int gain_at = -1;
   real gain = 1.0;
+  cplx16_t dc_packet = '0;
+
+  // Gain steps as the ingress makes them: busy from the request (a restore one cycle earlier), the
+  // handshake ready_delay cycles later, the sum in the cycle after it and the removed DC one cycle later.
+  // The settle time counts the samples strobed from the cycle after the handshake on.
+  int strobe_period;
+  int settle;
+  int ready_delay;
+  int step_lead;
+  int step_after;
+  int apply_delay;
+  bit step_active = 1'b0;
+  bit step_restore;
+  bit step_done = 1'b0;
+  int step_request;
+  int step_handshake;
+  int step_fall;
+  int step_settled;
+  int step_sum;
+  real step_gain;
+  bit gain_pending = 1'b0;
+  int gain_wait;
+  int front_close = -1;
+  bit closing = 1'b0;
+  int step_strobe_sample = -1;
+
+  // DC that the ingress removes at a gain sum, the packet estimate scaled by the rounded gain
+  function automatic cplx16_t scaled_dc(cplx16_t packet_dc, int sum);
+    longint  factor;
+    longint  value;
+    cplx16_t scaled;
+    factor = longint'($rtoi(65536.0 * 10.0 ** (real'(sum) / 20.0) + 0.5));
+    value = (longint'(packet_dc.re) * factor + 32768) >>> 16;
+    scaled.re = value > 32767 ? 16'sh7fff : value < -32768 ? -16'sh8000 : 16'(value);
+    value = (longint'(packet_dc.im) * factor + 32768) >>> 16;
+    scaled.im = value > 32767 ? 16'sh7fff : value < -32768 ? -16'sh8000 : 16'(value);
+    return scaled;
+  endfunction
+
+  cplx16_t step_dc;
+
+  function automatic void print_dc(string tag, cplx16_t value);
+    logic signed [15:0] value_re;
+    logic signed [15:0] value_im;
+    value_re = value.re;
+    value_im = value.im;
+    $fdisplay(fd, "%s %0d %0d %0d", tag, cycle, value_re, value_im);
+  endfunction
+
+  // Request a step or restore whose handshake comes in cycle handshake
+  task automatic request_step(int request, int handshake, int sum, bit restore);
+    step_active = 1'b1;
+    step_restore = restore;
+    step_request = request;
+    step_handshake = handshake;
+    step_fall = -1;
+    step_settled = 0;
+    step_sum = sum;
+    $fdisplay(fd, "H %0d %0d %0d %0d", request, handshake, restore, sum);
+    $display("detect: %s to %0d dB, request in cycle %0d, handshake in cycle %0d",
+             restore ? "restore" : "gain step", sum, request, handshake);
+  endtask
 
   initial begin
     string mode;
@@ -400,6 +463,12 @@ module tb_detect;
     clear_always = $test$plusargs("clear_always");
     if (!$value$plusargs("held_gain=%d", held_gain)) held_gain = 0;
     if (!$value$plusargs("wait=%d", wait_samples)) wait_samples = 0;
+    if (!$value$plusargs("strobe_period=%d", strobe_period)) strobe_period = 8;
+    if (!$value$plusargs("settle=%d", settle)) settle = 32;
+    if (!$value$plusargs("ready_delay=%d", ready_delay)) ready_delay = 0;
+    if (!$value$plusargs("step_lead=%d", step_lead)) step_lead = 3;
+    if (!$value$plusargs("step_after=%d", step_after)) step_after = -1;
+    if (!$value$plusargs("apply_delay=%d", apply_delay)) apply_delay = 0;
     if (burst_re != 0.0)
       $display(
           "detect: real bursts of %.0f, %0d samples every %0d", burst_re, burst_length, burst_period
@@ -419,7 +488,7 @@ module tb_detect;
       end
     end
     commit_sample = noise_only ? num_samples / 2 : packet_start[num_packets/2] - 1500;
-    watchdog = 14 * num_samples + 1000;
+    watchdog = (strobe_period + 6) * num_samples + 1000;
 
     // Program a lag outside 16 to 128 over a preamble of the lag it stands for
     if (!$value$plusargs("cfg_lag=%d", value)) value = lag;
@@ -459,6 +528,7 @@ module tb_detect;
     if (dc_step_at >= 0)
       $fdisplay(fd, "Q %0d %.3f %.3f", dc_step_at, step_re * level, step_im * level);
     if ($value$plusargs("allow=%d", value)) $fdisplay(fd, "ALLOW %0d", value);
+    $fdisplay(fd, "SETTLE %0d", settle);
     $display("detect: mode %s, %0d samples, %0d packets", mode, num_samples, num_packets);
     packet_index = 0;
     new_preamble();
@@ -487,6 +557,17 @@ module tb_detect;
         end
         make_sample(sample_count, sig_re, sig_im);
 
+        // Apply a step to the input no earlier than the removed DC changes
+        if (gain_pending && cycle >= step_handshake + 2) begin
+          if (gain_wait == 0) begin
+            gain = step_gain;
+            gain_pending = 1'b0;
+            $fdisplay(fd, "A %0d %0d", sample_count, cycle);
+          end else begin
+            gain_wait--;
+          end
+        end
+
         // Add a burst to the real part between packets
         // Keep the burst shorter than the lag, so it cannot correlate with itself and trigger.
         if (burst_re != 0.0 && sample_count % burst_period < burst_length &&
@@ -506,8 +587,25 @@ module tb_detect;
         $fdisplay(fd, "X %0d %0d %0d %0d", sample_count, cycle, x_re, x_im);
         sample_valid <= 1'b1;
         strobe_cycle.push_back(cycle);
+        if (step_active && step_fall < 0 && cycle >= step_handshake + 1 && settle > 0) begin
+          step_settled++;
+          if (step_settled == settle) begin
+            step_fall = cycle + 2 + int'(step_restore);
+          end
+        end
+        if (sample_count == step_strobe_sample) begin
+          step_strobe_sample = -1;
+          if (step_after >= 0) begin
+            request_step(cycle + step_after - ready_delay, cycle + step_after, held_gain, 1'b0);
+          end
+        end
         sample_count++;
-        next_strobe = cycle + 8 + int'($urandom_range(gap_extra));
+        next_strobe = cycle + strobe_period + int'($urandom_range(gap_extra));
+        if (step_strobe_sample < 0 && step_after < 0 && held_gain != 0 && !listening &&
+            !step_done && !step_active && sample_count == take_sample + 17) begin
+          request_step(next_strobe - step_lead - ready_delay, next_strobe - step_lead, held_gain,
+                       1'b0);
+        end
         if (sample_count % 10000 == 0) begin
           $display("detect: %0d samples, %0d takes", sample_count, takes);
         end
@@ -524,6 +622,18 @@ module tb_detect;
           cfg_det.dc_shift <= 4'(new_dc_shift);
           $fdisplay(fd, "K %0d %0d", cycle, new_dc_shift);
           $display("detect: DC_SHIFT changed to %0d", new_dc_shift);
+        end
+      end
+
+      // Record the DC filter after every sample and its period flags
+      foreach (strobe_cycle[index]) begin
+        int number;
+        number = sample_count - strobe_cycle.size() + index;
+        if (cycle == strobe_cycle[index] + 2) begin
+          $fdisplay(fd, "DD %0d %0d %0d", number, u_dut.dc_re_q, u_dut.dc_im_q);
+        end
+        if (cycle == strobe_cycle[index] + TriggerDelay - 1 && flags_valid) begin
+          $fdisplay(fd, "L %0d %0d %0d %0d", number, flags.full, flags.periodic, flags.aperiodic);
         end
       end
 
@@ -558,46 +668,68 @@ module tb_detect;
         void'(strobe_cycle.pop_front());
       end
 
-      // Step the gain early in the packet, as the AGC does, and hold it to the end
-      if (!listening && held_gain != 0 && gain_sum == '0 && sample_count == take_sample + 16 &&
-          cycle == next_strobe - 3) begin
-        gain = 10.0 ** (real'(held_gain) / 20.0);
-        gain_sum <= StepSumWidth'(held_gain);
-        removed_dc.re <= to_sample(gain * level * dc_re);
-        removed_dc.im <= to_sample(gain * level * dc_im);
-        $fdisplay(fd, "G %0d %0d", cycle, held_gain);
-        $fdisplay(fd, "E %0d %0d %0d", cycle, to_sample(gain * level * dc_re), to_sample(
-                  gain * level * dc_im));
+      // Run the step: busy, handshake, sum, removed DC and the end of the settle time
+      if (step_active) begin
+        if (cycle == step_request - int'(step_restore)) begin
+          gain_busy <= 1'b1;
+          $fdisplay(fd, "U %0d 1", cycle);
+        end
+        if (cycle == step_handshake + 1) begin
+          gain_sum <= StepSumWidth'(step_sum);
+          $fdisplay(fd, "G %0d %0d", cycle, step_sum);
+          if (settle == 0) step_fall = step_handshake + 2 + int'(step_restore);
+        end
+        if (cycle == step_handshake + 2) begin
+          step_dc = scaled_dc(dc_packet, step_sum);
+          removed_dc <= step_dc;
+          print_dc("E", step_dc);
+          step_gain = 10.0 ** (real'(step_sum) / 20.0);
+          gain_pending = 1'b1;
+          gain_wait = apply_delay;
+        end
+        if (cycle == step_fall) begin
+          gain_busy <= 1'b0;
+          step_active = 1'b0;
+          step_done   = !step_restore;
+          $fdisplay(fd, "U %0d 0", cycle);
+          if (step_restore) front_close = cycle + 1;
+        end
       end
 
       // Wait for the header result at the end of the packet
-      if (!listening && wait_samples > 0 && !hdr_wait && cycle == next_strobe - 3 &&
+      if (!listening && !closing && wait_samples > 0 && !hdr_wait && cycle == next_strobe - 3 &&
           sample_count >= take_sample + busy_samples - wait_samples) begin
         hdr_wait <= 1'b1;
         $fdisplay(fd, "W %0d 1", cycle);
       end
 
-      // Back to listen once the packet has passed, closing the front-end gate
-      if (!listening && cycle == next_strobe - 3) begin
-        if (sample_count >= take_sample + busy_samples) begin
-          listening = 1'b1;
-          front_en <= 1'b0;
-          $fdisplay(fd, "B %0d 0", cycle);
-          if (hdr_wait) begin
-            hdr_wait <= 1'b0;
-            $fdisplay(fd, "W %0d 0", cycle);
-          end
-          if (gain_sum != '0) begin
-            gain = 1.0;
-            gain_sum   <= '0;
-            removed_dc <= '0;
-            $fdisplay(fd, "G %0d 0", cycle);
-            $fdisplay(fd, "E %0d 0 0", cycle);
-          end
-          clear_after_packet = !clear_after_packet || clear_always;
-          if (clear_after_packet) begin
-            clear_at = cycle + int'($urandom_range(12));
-          end
+      // Back to listen once the packet has passed. A held step is restored first, with the
+      // front-end gate open until the cycle after the restore has settled, as the sequencer keeps it.
+      if (!listening && !closing && !step_active && cycle == next_strobe - 3 &&
+          sample_count >= take_sample + busy_samples) begin
+        closing = 1'b1;
+        if (hdr_wait) begin
+          hdr_wait <= 1'b0;
+          $fdisplay(fd, "W %0d 0", cycle);
+        end
+        if (gain_sum != '0) begin
+          $fdisplay(fd, "O %0d", cycle);
+          request_step(cycle + 2, cycle + 2 + ready_delay, 0, 1'b1);
+        end else begin
+          front_close = cycle;
+        end
+      end
+
+      if (cycle == front_close) begin
+        front_close = -1;
+        closing = 1'b0;
+        listening = 1'b1;
+        step_done = 1'b0;
+        front_en <= 1'b0;
+        $fdisplay(fd, "B %0d 0", cycle);
+        clear_after_packet = !clear_after_packet || clear_always;
+        if (clear_after_packet) begin
+          clear_at = cycle + int'($urandom_range(12));
         end
       end
 
@@ -607,10 +739,15 @@ module tb_detect;
         $fdisplay(fd, "C %0d %0d", cycle, cfg_det.window);
       end
 
-      // The front-end gate opens the cycle after the take, as the start pulses do
+      // The front-end gate opens the cycle after the take, as the start pulses do, and the ingress
+      // starts removing the packet estimate
       if (take) begin
         front_en <= 1'b1;
         $fdisplay(fd, "B %0d 1", cycle);
+        dc_packet = dc;
+        removed_dc <= dc;
+        print_dc("E", dc);
+        if (step_after >= 0 && held_gain != 0) step_strobe_sample = take_sample + 16;
       end
 
       if (take) begin
