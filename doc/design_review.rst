@@ -14,7 +14,8 @@ step in listen and of a gain held through a header wait, before its RTL, finding
 the datapath for packets near the input's full scale, reviewed before its RTL, findings 81 to 84, and the
 coarse sum's waiting segments and restart test, before their RTL, findings 85 and 86. The end of the
 fine-timing preamble chain and the gain-step masks were reviewed in three rounds before their RTL and added
-findings 87 to 98, and the top-level runs of that RTL added finding 99. Each row gives
+findings 87 to 98, and the top-level runs of that RTL added finding 99. The hold of the detector's DC blocker
+through a gain step was reviewed before its RTL and added findings 100 to 102. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -754,8 +755,9 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - The blocker holds the DC that the ingress removes on every sample strobed while a step or restore is busy
        and on the first busy sample strobed after it (Detector document, section Algorithm). Scaling the
        blocker by the step did as well in the model but needs a multiplier, and flags held unknown after a step
-       left the chain open for up to SEARCH_TIMEOUT. The RTL does not hold the blocker yet.
-     - ``agc_dc_step_track`` (the model places 16 of 16, the RTL fails, listed as a known issue)
+       left the chain open for up to SEARCH_TIMEOUT.
+     - ``agc_dc_step_track`` (16 of 16 packets placed, every RTL window equal to the model's) and
+       ``detect_gain_step_dc``
    * - 99
      - With TRACK at 0 dB the preamble's detector metric lies at THRESHOLD, so later peaks whose flags were known
        and not periodic were refused. In ``perf_loss_128_cp8_0db`` (N = 128, CP 8, L = 64) the chain of one
@@ -768,3 +770,36 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        where crossings on the channel's tail can extend the chain (see the Limitations of the Fine timing
        document).
      - ``perf_loss_128_cp8_0db`` and ``acq_overrun_128_0db``
+   * - 100
+     - The hold was first planned with a flag set by a strobe that finds the step busy. At AGC_TIME.SETTLE = 0
+       the step is busy for two cycles and ends when the removed DC changes. At 8 MS/s or less with a front end
+       that is ready at once, no strobe falls in that time, so no sample loaded the new DC and the blocker kept
+       the DC from before the step.
+     - medium
+     - The flag is set in every cycle in which the step is busy and cleared by a strobe while it is not, so the
+       first busy sample after the busy time is held whether or not a strobe fell inside it. The checker keeps
+       its own flag by the same rule and asserts the design's against it.
+     - ``detect_gain_step_slow`` (one sample every 16 cycles, handshake 6 cycles after a strobe, fails with the
+       first flag) and ``detect_gain_step_settle0``
+   * - 101
+     - The hold was specified from the request to the first sample after the settle time. That left open
+       whether the sample strobed in the request cycle is held, which sample ends the hold at
+       AGC_TIME.SETTLE = 0, and from which sample the quantizer shift of a step applies. The reference model and
+       the planned RTL differed at both ends of the hold and at the shift.
+     - low
+     - The Detector document (section Algorithm) now states per strobe which samples are held and which of them
+       load the DC from before the step, and that the shift applies from the sample strobed in the cycle after
+       the handshake. The Interface specification (Gain steps) states the same in accepted samples.
+     - ``detect_gain_step_dc``, ``detect_gain_step_settle0`` and ``detect_gain_step_slow`` compare d after every
+       sample and the flags of every sample with a model that takes both boundaries from the Detector document.
+       The top-level reference model does not follow them yet (listed as a known issue)
+   * - 102
+     - The planned unit testbench stepped the input from the handshake, before the removed DC changes, which no
+       front end within the interface does. It also dropped ``seq_x_front_en`` in the cycle of the restore, so
+       the restore samples would have been quiet instead of held.
+     - low
+     - The testbench acts as the ingress. The input steps from a sample strobed two or more cycles after the
+       handshake, with a set delay in samples, and ``seq_x_front_en`` stays high until the cycle after the
+       restore has settled.
+     - ``detect_gain_step_dc`` (input stepped four samples after the removed DC, restore samples held while
+       busy), ``detect_hdr_wait`` and ``detect_hdr_wait_12db``

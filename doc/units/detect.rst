@@ -366,7 +366,7 @@ Ports
 Flops and listen power
 ----------------------
 
-The detector holds 2,927 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
+The detector holds 2,928 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
 
 .. list-table::
    :header-rows: 1
@@ -428,12 +428,12 @@ The detector holds 2,927 flop bits. A flop bit counts as enabled in every cycle 
      - 79
      - 0 in listen
      - 0
-   * - Quantizer shift under a held gain
-     - 4
+   * - Quantizer shift under a held gain, gain step flag
+     - 5
      - 0 in listen
      - 0
    * - Total
-     - 2,927
+     - 2,928
      -
      - 155
 
@@ -443,12 +443,21 @@ widths. On noise at one sample every 8 cycles it measures 152 enabled bits per c
 Verification
 ------------
 
-``make test-detect`` runs the twenty-two cases of ``dv/unit/detect``. The testbench drives samples with random gaps of
-8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
+``make test-detect`` runs the twenty-five cases of ``dv/unit/detect``. The testbench drives samples with random gaps
+of 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
 five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
-other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. ``check.py``
-replays the input through a model written from the equations above. It compares the trigger after every sample
-exactly, and the DC estimate at every take exactly against the model's block means, snapshot states and choice.
+other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. Where a case
+holds a gain step, the testbench also acts as the ingress. It removes the packet estimate from the cycle after the
+take, raises ``ing_det_gain_busy`` at the request, makes the handshake a set number of cycles later, changes
+``ing_det_gain_sum`` in the cycle after the handshake and ``ing_det_removed_dc`` (the packet estimate scaled by the
+rounded gain) one cycle later, counts the settle time in samples strobed from the cycle after the handshake on, and
+applies the step to the input, DC included, from a sample strobed two or more cycles after the handshake. At the end
+of the packet it restores the gain in the same way, starting one cycle after the restore pulse, and keeps
+``seq_x_front_en`` high until the cycle after the restore has settled. ``check.py`` replays the input through a
+model written from the equations above, with the held samples taken from the rule in the Gain step paragraph. It
+checks the testbench's busy times against that rule, and compares exactly the trigger after every sample, d after
+every sample, the period flags of every sample, and the DC estimate at every take against the model's block means,
+snapshot states and choice.
 It reports which source each take used and the largest error of a block estimate against the true offset, and
 compares every coarse word from a
 window sum of magnitude 16 or more within four angle LSBs of the exact angle of the model's P. Each packet has a
@@ -543,22 +552,42 @@ estimate at the take only has to bring fine timing within its range.
    * - ``detect_dc_listen_step_qs7``
      - The same with QUANT_SHIFT = 7 and the noise and step scaled by 4. Two trigger events
    * - ``detect_hdr_wait``
-     - 60,000 samples at 30 dB, L = W = 32, QUANT_SHIFT = 5, DC_SHIFT = 6, a gain step of −10 dB applied to the
-       input and to ``ing_det_gain_sum`` 16 samples after each take, and a header wait over the last 600 of
-       2,400 busy samples, which begins before the data ends. All 19 packets are detected, no trigger falls
-       in the 11,400 wait samples, and the triggers match the model. A blocker that is not held triggers in
-       the waits
+     - 60,000 samples at 30 dB, L = W = 32, QUANT_SHIFT = 5, DC_SHIFT = 6, a gain step of −10 dB about 17 samples
+       after each take with AGC_TIME.SETTLE = 32, and a header wait over the last 600 of 2,400 busy samples,
+       which begins before the data ends. All 19 packets are detected, no trigger falls in the 11,400 wait
+       samples, and the triggers, d and the flags match the model. A blocker that is not held triggers in the
+       waits
    * - ``detect_hdr_wait_12db``
      - 200,000 samples as in ``detect_hdr_wait`` with listen noise of 1 LSB after the shift (32 LSB rms) and a
        held step of −12 dB, which leaves 0.25 LSB at QUANT_SHIFT. The shift follows the held sum to 3, and no
        trigger falls in the 39,600 wait samples. With the shift kept at QUANT_SHIFT (a copy, not committed) 14
        trigger events fall in them, and none at −9 dB
+   * - ``detect_gain_step_dc``
+     - 60,000 samples at 20 dB (noise 141 LSB rms, QUANT_SHIFT = 7, DC_SHIFT = 10), L = W = 32, a DC offset of
+       (1,000, 1,000) ahead of the gain, a −16 dB step about 17 samples after each take with the handshake two
+       cycles after the request, AGC_TIME.SETTLE = 32, and the input stepped four samples after the removed DC.
+       All 10 packets are detected, and 650 samples are held while a step or restore is busy and 10 after it.
+       The restores' samples after the busy time are quiet and reload the blocker instead. With the detector of
+       the design before the hold (a copy with the new port left open), the trigger differs from the model
+       after the first packet
+   * - ``detect_gain_step_settle0``
+     - The same with AGC_TIME.SETTLE = 0 and the handshake one cycle before a strobe, so that the sample strobed
+       after the handshake is held at the DC from before the step and only the sample after the busy time loads
+       the new one. 20 samples are held while busy and 10 after it
+   * - ``detect_gain_step_slow``
+     - The same with AGC_TIME.SETTLE = 0 at one sample every 16 cycles and the handshake 6 cycles after a strobe,
+       so that no sample of a step is strobed while it is busy. 10 samples are held after the steps, and 10
+       restore samples while busy. A flag that is set only by a strobe that sees the step busy (a copy, not
+       committed) holds no sample of a step, and its trigger differs from the model after the first packet
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed
 flag and L + W samples, the effect of take and clear, that no take comes within 21 cycles of the previous one,
 the coarse latency, that ``det_ing_dc`` changes only after a take, that the quantizer shift equals
 QUANT_SHIFT + ⌊S/6.0206⌋ limited to 0 to 15 one cycle after S or DET_CFG changes, and that a sample in a header
-wait leaves d at the ingress's estimate. ``mgo_detect_dc_chk`` asserts that a fresh mean is latched only at the
-M-th quiet sample of an open window and changes only there, that a reload from it finds it stored in an open
-window, and that no window stays open past min(2D, 512) quiet samples.
+wait, and a busy sample held through a gain step, leaves d at the ingress's estimate. ``mgo_detect_dc_chk`` asserts
+that a fresh mean is latched only at the M-th quiet sample of an open window and changes only there, that a reload
+from it finds it stored in an open window, and that no window stays open past min(2D, 512) quiet samples. It also
+keeps its own record of a gain step busy since the last strobe and asserts the design's flag against it, that the
+flag's gate is closed without a step, and that only a busy sample is held, and it covers a hold after the busy time
+with and without a strobe inside it.

@@ -197,9 +197,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - Runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
-  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`,
-  `agc_dc_step_track`, `track_lag_128`, `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble
-  chain, gain steps and coarse sum, below) and the fine-timing unit run `finetime_coarse_second_two_path`.
+  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `track_lag_128`,
+  `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble chain and coarse sum, below) and the
+  fine-timing unit run `finetime_coarse_second_two_path`.
 - The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
   through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
   on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
@@ -224,11 +224,14 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   result 2.25 times the kept span's strongest, the model placed 512 of 512 at two of those four points, against
   502 now, and the RTL with the current span rule, before the refusal was limited to aperiodic flags, places the
   same 249 and 253 of 256 there (`dv/perf.py` points `detect_1024_cp256_0` and `_2`).
-- `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the short
-  preamble. The Detector document (section Algorithm) specifies that the blocker holds the DC that the ingress
-  removes through a gain step, and the model does so and places 16 of 16 packets. The RTL does not hold it yet, so
-  the blocker keeps the DC from before the step, its flags stay periodic into LTS1 and the LTS1 head is refused:
-  four windows lie 38 to 57 samples after the model's (loss up to 30.1 dB) and one packet has no end record.
+- The top-level reference model holds the detector's blocker through a gain step over the harness's sample
+  range, not over the samples that the Detector document (section Algorithm, Gain step) names. It leaves out the
+  sample accepted in the cycle before the request, which the RTL holds at the DC from before the step, and it
+  quantizes a sample accepted in the handshake cycle with the shift from before the step, where the document
+  applies the new one. At AGC_TIME.SETTLE = 0 its range would end at the sample accepted in the handshake cycle,
+  which the document holds at the old DC, so it would never load the new one. The harness's AGC_TIME.SETTLE of 32
+  keeps these samples inside the settle time, where fine timing tests no result, and `agc_dc_step_track` places
+  every window where the model does. Found by reading the harness, not measured per sample.
 - With the blocker held through a gain step, a packet whose DC estimate is stale (the offset changed while the
   receiver listened, too recently for a new trusted block) leaves the same residue in the detector after the step
   as in the ingress, scaled by the step, where the blocker used to follow the new offset with its own time
