@@ -142,9 +142,13 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    guard block after every busy span, the loud count against the blocker's output, the young, trusted and
    rejected snapshots and the choice at the take, taken two samples after the trigger. The busy spans run from
    the third sample after each earlier trigger to the detection's end, or to the last sample of its data windows
-   with the length of the packet asked for. The estimate is removed from every sample from the trigger on,
-   scaled with DC_GAIN by the sum of the accepted gain steps from the first sample the harness feeds after each
-   step.
+   with the length of the packet asked for, and on through the busy samples of a gain step whose hold starts
+   within 16 samples of that end, which is where the restore falls. The estimate is removed from every sample
+   from the trigger on, scaled with DC_GAIN by the sum of the accepted gain steps from the first sample the
+   harness feeds after each step.
+#. The blocker's hold through a gain step and the quantizer shift per sample as the Detector document gives them,
+   from the cycles in which the harness saw each sample accepted, ``gain_valid`` rise and the handshake. A step
+   that returns the sum of the steps to zero is taken as a restore.
 #. From the sample after the trigger, 16 scale samples, then short-preamble and long-training correlation of the
    derotated stream with the quantized taps (tap counts in whole groups of 8). A result is above its threshold
    when \|c\|² ≥ ρ²·E·P, with E the tap energy and P the energy of the samples correlated.
@@ -174,7 +178,9 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
 The model leaves out two parts of the unit. It correlates the derotated samples at full precision instead of
 reducing them to 12 bits per part with the packet's shift, and it has no preemption candidates, so a trigger
 during a detection is never considered. A detection that ends with NOT_CONFIRMED or NO_LTS is skipped, and the
-detector search starts again after the sample that ended it.
+detector search starts again after the sample that ended it. Of the detector's hold through a gain step it leaves
+out the restore with a sum of zero, which has no handshake to time it. That hold of one or two samples at the
+unchanged DC falls at the end of the busy span, which the model places from its own last sample.
 
 Checks
 ------

@@ -110,10 +110,13 @@ struct RxAgent {
     size_t sample;     // samples accepted before the step
     size_t request;    // samples accepted before the cycle in which gain_valid rose
     size_t handshake;  // samples accepted before the cycle of the handshake
+    uint64_t request_cycle;    // cycle in which gain_valid rose
+    uint64_t handshake_cycle;
   };
   std::vector<GainStep> gain_steps;
   bool gain_requested = false;
   size_t gain_request = 0;
+  uint64_t gain_request_cycle = 0;
   struct HeaderReply {
     uint64_t cycle;
     int pkt;
@@ -418,12 +421,13 @@ class Bench {
       if (gain_valid && !a.gain_requested) {
         a.gain_requested = true;
         a.gain_request = before;
+        a.gain_request_cycle = cycle;
       }
       if (gain_valid && get_bits(top->gain_ready, r, 1)) {
         const int step = int(int8_t(uint8_t(get_bits(top->gain_step, 6 * r, 6) << 2)) >> 2);
         a.front_end.step(step);
         fcov::coverage().gain_step(step);
-        a.gain_steps.push_back({step, a.accept_cycle.size(), a.gain_request, before});
+        a.gain_steps.push_back({step, a.accept_cycle.size(), a.gain_request, before, a.gain_request_cycle, cycle});
         a.gain_requested = false;
         std::printf("[%10llu] rx%d gain step %+d dB after %zu samples, front-end gain %+d dB\n",
                     (unsigned long long)cycle, r, step, a.accept_cycle.size(), a.front_end.gain_db);

@@ -83,9 +83,15 @@ ModelConfig model_config(const RxAgent& agent) {
   config.quant_shift = agent.quant_shift;
   config.rearm = DetRearm / 65536.0;
   config.agc_settle = AgcSettle;
+
+  // Take a step that returns the sum to zero as the restore, which the AGC asks for when the front end closes
+  int sum = 0;
   for (const RxAgent::GainStep& step : agent.gain_steps) {
     config.gain_steps.push_back({int(step.sample), step.step});
     config.unsettled.push_back({int(step.request), int(step.handshake) + AgcSettle - 1});
+    sum += step.step;
+    config.detector_steps.push_back(model_detector_step(agent.accept_cycle, step.request_cycle, step.handshake_cycle,
+                                                        AgcSettle, sum == 0, step.step));
   }
   config.edge_fraction = EdgeFraction / 256.0;
   config.sp_threshold = std::sqrt(SpThreshold / 65536.0);

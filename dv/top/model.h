@@ -9,6 +9,15 @@
 #include "air.h"
 #include "fft.h"
 
+// Input samples of one accepted gain step for the detector: the first and last sample that hold the blocker at
+// the removed DC, the first sample quantized with the new shift, and the step in dB
+struct ModelDetectorStep {
+  int first;
+  int last;
+  int shift_from;
+  int step;
+};
+
 struct ModelConfig {
   int window = 32;
   double threshold = 0.5;
@@ -20,6 +29,7 @@ struct ModelConfig {
   bool dc_gain = true;    // AGC_CFG.DC_GAIN, scale the estimate with the accepted gain steps
   std::vector<std::pair<int, int>> gain_steps;  // accepted gain steps: first sample at the new gain, dB
   std::vector<std::pair<int, int>> unsettled;   // first and last input sample from a step's request to its settle
+  std::vector<ModelDetectorStep> detector_steps;  // the same steps as the detector's blocker sees them
   int agc_settle = 32;                          // AGC_TIME.SETTLE
   double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
@@ -151,11 +161,31 @@ inline cplx model_detector_sample(const cplx& y, int quant_shift) {
   return cplx(round_part(re), round_part(im));
 }
 
-// Quantizer shift at sample i, QUANT_SHIFT + floor(S / 6.0206) for the sum S of the gain steps accepted by then
+// Detector samples of a gain step, from the cycle in which each input sample was accepted, the cycle in which
+// gain_valid rose, the handshake cycle H and AGC_TIME.SETTLE
+// A sample is strobed one cycle after it is accepted. The hold starts with the first sample strobed from the request
+// cycle on, one cycle earlier for a restore. It ends with the (SETTLE + 1)-th sample strobed from H + 1 on, or at
+// SETTLE 0 with the first strobed from H + 2 on (H + 3 for a restore). The new shift starts with the sample strobed
+// in H + 1. Samples past the end of the stream are counted as if they followed it.
+inline ModelDetectorStep model_detector_step(const std::vector<uint64_t>& accepted, uint64_t request,
+                                             uint64_t handshake, int settle, bool restore, int step) {
+  auto strobed_from = [&](uint64_t cycle) {
+    return int(std::lower_bound(accepted.begin(), accepted.end(), cycle == 0 ? 0 : cycle - 1) - accepted.begin());
+  };
+  ModelDetectorStep out;
+  out.first = strobed_from(restore && request > 0 ? request - 1 : request);
+  out.shift_from = strobed_from(handshake + 1);
+  out.last = settle > 0 ? out.shift_from + settle : strobed_from(handshake + (restore ? 3 : 2));
+  out.step = step;
+  return out;
+}
+
+// Quantizer shift at sample i, QUANT_SHIFT + floor(S / 6.0206) for the sum S of the gain steps whose shift applies by
+// then
 inline int model_quant_shift(const ModelConfig& config, int i) {
   int sum = 0;
-  for (const std::pair<int, int>& step : config.gain_steps)
-    if (step.first <= i) sum += step.second;
+  for (const ModelDetectorStep& step : config.detector_steps)
+    if (step.shift_from <= i) sum += step.step;
   return std::clamp(config.quant_shift + int(std::floor(sum / (20.0 * std::log10(2.0)))), 0, 15);
 }
 
@@ -491,6 +521,10 @@ inline cplx model_output_tone(const cplx& z) {
 constexpr int ModelTakeDelay = 2;
 constexpr int ModelDcBlock = 512;
 
+// The model ends a packet's busy span at its own last sample, and the RTL requests the restore once the last window
+// has been captured or the packet aborted. A step whose hold starts up to this many samples later is the restore.
+constexpr int ModelRestoreReach = 16;
+
 // Input samples of one detection during which the front end is open, first to last
 // The take before the span hands dc to the ingress, and the detector's blocker reloads it after the span when it
 // came from a block.
@@ -585,11 +619,10 @@ inline bool model_in_header_wait(const ModelConfig& config, int i) {
   return false;
 }
 
-// Whether sample i lies from a gain step's request to the first sample after its settle time, where the blocker
-// holds the removed DC
+// Whether sample i is held through a gain step, where a busy sample holds the blocker at the removed DC
 inline bool model_in_gain_step(const ModelConfig& config, int i) {
-  for (const std::pair<int, int>& range : config.unsettled)
-    if (i >= range.first && i <= range.second + 1) return true;
+  for (const ModelDetectorStep& step : config.detector_steps)
+    if (i >= step.first && i <= step.last) return true;
   return false;
 }
 
@@ -842,10 +875,18 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
 
   // Record the take before the newest busy span, and remove DC again with it
   // Keep the front end open through a header wait that starts in the newest span, up to the next take
+  // Keep it open also through the busy samples of a gain step that starts in it or up to ModelRestoreReach samples
+  // after it, which is where the restore falls
   auto open_span = [&](int first, int last) {
     if (!busy.empty() && busy.back().last >= first) busy.back().last = first - 1;
-    for (const std::pair<int, int>& wait : config.header_waits)
-      if (wait.first <= last + 1 && wait.second > last) last = wait.second;
+    for (int before = -1; before != last;) {
+      before = last;
+      for (const std::pair<int, int>& wait : config.header_waits)
+        if (wait.first <= last + 1 && wait.second > last) last = wait.second;
+      for (const ModelDetectorStep& step : config.detector_steps)
+        if (step.first >= first && step.first <= last + ModelRestoreReach && step.last - 1 > last)
+          last = step.last - 1;
+    }
     busy.push_back({first, last});
   };
   auto follow = [&](int trigger) {

@@ -315,6 +315,16 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
   for (RxAgent& a : bench.rx) {
     if (!a.active) continue;
     std::vector<std::pair<int, int>> steps, unsettled;
+    std::vector<ModelDetectorStep> detector_steps;
+
+    // Accept a sample every 8 cycles, and request and accept each step in the cycle in which its first sample is
+    // strobed
+    std::vector<uint64_t> accept_cycles(a.received.samples.size());
+    for (size_t i = 0; i < accept_cycles.size(); ++i) accept_cycles[i] = uint64_t(i + 1) * SamplePeriod;
+    auto detector_step = [&](int first, int step, bool restore) {
+      const uint64_t request = accept_cycles[std::clamp(first, 0, int(accept_cycles.size()) - 1)] + 1;
+      detector_steps.push_back(model_detector_step(accept_cycles, request, request, AgcSettle, restore, step));
+    };
     auto feed = [&] {
       FrontEnd front_end;
       size_t next = 0;
@@ -329,6 +339,7 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
       ModelConfig config = config_of(a);
       config.gain_steps = steps;
       config.unsettled = unsettled;
+      config.detector_steps = detector_steps;
       return config;
     };
     feed();
@@ -356,6 +367,7 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
           }
           steps.push_back({last + 1, step});
           unsettled.push_back({last + 1, last + AgcSettle});
+          detector_step(last + 1, step, false);
           std::printf("rx%d packet %zu preview: gain step %+d dB from sample %d, %d samples after the trigger\n",
                       a.index, j, step, last + 1, last + 1 - model.trigger);
           sum += step;
@@ -368,6 +380,7 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
         if (sum && close > 0) {
           steps.push_back({close + 1, -sum});
           unsettled.push_back({close + 1, close + AgcSettle});
+          detector_step(close + 1, -sum, true);
           feed();
         }
       }
