@@ -236,7 +236,11 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - No top-level run holds the blocker through a gain step with no sample strobed while the step is busy, which needs
   AGC_TIME.SETTLE = 0 and fewer than 10 MS/s or a gap in the input. The harness feeds one sample every 8 cycles and
   programs SETTLE 32. The top-level model takes a step that returns the sum of the steps to zero as a restore, and
-  leaves out the hold of a restore with a sum of zero, which has no handshake to time it.
+  leaves out the hold of a restore with a sum of zero, which has no handshake to time it. It keeps a busy span open
+  through a restore whose hold starts within 16 samples of the span's end. A restore further away stays quiet in the
+  model, as where an earlier packet is followed with the length of the packet asked for (292 samples after the span
+  in `agc_held_wait`, two symbols short) or where the RTL places a window late (42 to 61 samples in
+  `agc_dc_step_track`).
 - `track_lag_128`: at N = L = 128, CP = 32, a guard of 32 and DET_CFG.WINDOW 64, receiver 2 closes its first
   packet with PREEMPTED while it waits for its header result, after 2 of 3 symbols (RTL with the period flags),
   while the model, which has no header wait, places all 16 packets in the CP. At N = L the cyclic prefixes are
