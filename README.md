@@ -224,14 +224,6 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   result 2.25 times the kept span's strongest, the model placed 512 of 512 at two of those four points, against
   502 now, and the RTL with the current span rule, before the refusal was limited to aperiodic flags, places the
   same 249 and 253 of 256 there (`dv/perf.py` points `detect_1024_cp256_0` and `_2`).
-- The top-level reference model holds the detector's blocker through a gain step over the harness's sample
-  range, not over the samples that the Detector document (section Algorithm, Gain step) names. It leaves out the
-  sample accepted in the cycle before the request, which the RTL holds at the DC from before the step, and it
-  quantizes a sample accepted in the handshake cycle with the shift from before the step, where the document
-  applies the new one. At AGC_TIME.SETTLE = 0 its range would end at the sample accepted in the handshake cycle,
-  which the document holds at the old DC, so it would never load the new one. The harness's AGC_TIME.SETTLE of 32
-  keeps these samples inside the settle time, where fine timing tests no result, and `agc_dc_step_track` places
-  every window where the model does. Found by reading the harness, not measured per sample.
 - With the blocker held through a gain step, a packet whose DC estimate is stale (the offset changed while the
   receiver listened, too recently for a new trusted block) leaves the same residue in the detector after the step
   as in the ingress, scaled by the step, where the blocker used to follow the new offset with its own time
