@@ -301,8 +301,9 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
        confirming peak, or 2L + 2 samples after the last hidden correlation if that is later
    * - 3
      - PREEMPTED
-     - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
-       the front to wait for its header result (see Header result) got a valid length above H
+     - A new trigger in acquire or train was confirmed by two of its own short-preamble peaks one period apart,
+       or a packet that had left the front to wait for its header result (see Header result) got a valid length
+       above H
    * - 4
      - HEADER_ERROR
      - Header result for this packet with ``hdr_ok`` low
@@ -509,7 +510,8 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        multiple of L, and against the guard and the first L samples of LTS1
    * - Confirmation periods
      - CONFIRM_PERIODS · L ≥ M\ :sub:`sp` − 1 + L, so that a whole period of results with a full correlation
-       window falls inside the confirmation window
+       window falls inside the confirmation window, and CONFIRM_PERIODS ≥ 3, so that a preemption candidate, which
+       needs two peaks one period apart, has two whole periods after its taps have been rotated
    * - Fine-timing deadline
      - M\ :sub:`lts` + 16 + D' + TIMING_ADVANCE < N − 16, and with FT_SPAN.TRACK clear ⌊5L/4⌋ + D' +
        TIMING_ADVANCE + 5 ≤ N + G + L − M\ :sub:`sp`, at the configured N. D' is HISTORY_DEPTH when
@@ -535,7 +537,13 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        spread must therefore not exceed CP − 1 for the data windows to stay free of intersymbol interference. At
        the shortest CP of 8 a single-path channel allows D + TIMING_ADVANCE = 7, for example HISTORY_DEPTH 3 and
        TIMING_ADVANCE 4. The reset values (16 and 4) need a CP of at least 21 plus the spread. With an LTS
-       span of W the search reaches D' = W − 1 + D positions, so D' + TIMING_ADVANCE must not exceed CP − 1
+       span of W the search reaches D' = W − 1 + D positions, so D' + TIMING_ADVANCE must not exceed CP − 1.
+       The first path is the earliest one whose LTS correlation magnitude reaches EDGE_FRACTION of the strongest
+       single correlation result. A path that arrives between two samples gives results of about 0.64 of its
+       magnitude, and two paths one sample apart can add in one result to about 1.27 times the larger one. On a
+       dense channel a first path at half the magnitude of the largest path can therefore reach only about a
+       quarter of the strongest result, stay below the limit, and the window then starts after it (see the Fine
+       timing document, section Limitations)
    * - Fine-timing configuration for dispersive channels
      - Program FT_SPAN and the fine-timing registers from the CP. Below a CP of 32 keep the fine-timing reset
        values with D and TIMING_ADVANCE as the window-placement rule gives (TIMING_ADVANCE = min(4, CP/2),

@@ -682,14 +682,28 @@ candidate. Once the window is decided, array A forms the candidate at every samp
 not form enter the edge history as zero. The assignment of a sample is made at its strobe from the peaks
 decided by then.
 
-The first candidate result above T\ :sub:`cand` pulses ``ft_seq_candidate_confirm``, unless the short-preamble
-result of the same sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current
-packet, whose search takes it, so a trigger that repeats the current packet's own preamble is not confirmed.
-After the confirmation a candidate result exists only where the current search cannot take a peak. If
-CONFIRM_PERIODS × L results pass after the candidate pulse without a confirmation, ``ft_seq_candidate_fail``
-pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse
-restarts it. Results whose short-preamble test is not made (see Gain steps) do not count towards CONFIRM_PERIODS
-× L.
+A candidate result is a *hit* when it is above T\ :sub:`cand`, unless the short-preamble result of the same
+sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current packet, whose search
+takes it, so a trigger that repeats the current packet's own preamble is not confirmed. After the confirmation a
+candidate result exists only where the current search cannot take a peak. A result that does not exist, or whose
+candidate test is not made, is no hit.
+
+The candidate is confirmed by two hits exactly L results apart. The unit keeps one bit per result for the last L
+results since the candidate pulse, and the first hit whose result L results earlier was also a hit pulses
+``ft_seq_candidate_confirm``. A short preamble repeats every L samples through any channel, so its candidate
+results cross at the same position in consecutive periods. A crossing on training content, data or noise has no
+such partner, except by chance. If CONFIRM_PERIODS × L results pass after the candidate pulse without a
+confirmation, ``ft_seq_candidate_fail`` pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without
+an answer, and a new candidate pulse clears the bits and restarts it. Results whose short-preamble test is not
+made (see Gain steps) do not count towards CONFIRM_PERIODS × L, and they enter the bits as no hit.
+
+A single hit is not enough, because a trigger during the front packet's training field or data is taken as a
+candidate, and T\ :sub:`cand` lies only a few noise means of ρ² above the floor (six at L = M\ :sub:`sp` = 32
+with the settings for dispersive channels). A hit on that content would close a packet that is being received
+with PREEMPTED. The second hit costs the candidate one period, so it confirms after at least two periods of its
+own preamble have passed the correlator. The confirmation window of CONFIRM_PERIODS × L results must therefore
+hold at least 2L results after the taps are rotated (see the interface specification, section Configuration
+rules).
 
 Timing rules
 ------------
@@ -718,6 +732,17 @@ Limitations
 * A candidate whose own short-preamble peaks fall from two samples before to L/8 + 2 samples after the current
   packet's period is not seen while the current packet searches its LTS, because array A forms the current
   packet's short-preamble result there.
+* A preemption candidate needs two hits one period apart, and each is a single result. On channels whose energy
+  is spread over many paths a real preamble's single results are weak, and a candidate then fails where one hit
+  would have confirmed it. In a side calculation with the specified rotation and test on the test air interface
+  (N = 512, L = M\ :sub:`sp` = 32, settings for dispersive channels, 22 dB, 200 packets per channel, not a ``make``
+  target), candidates on a real preamble were confirmed in 200, 163 and 112 packets at RMS delay spreads of 4, 8
+  and 16 (200, 169 and 119 with one hit), and in every packet on AWGN at 3 dB with L = 16, 32 and 64. The same
+  calculation confirmed at most 0.32% of candidates started on the training field or data of a packet at L = 32
+  (38% to 52% with one hit) and none at L = 64. T\ :sub:`cand` scales with SP_THRESHOLD, so at L = M\ :sub:`sp` =
+  16 with the settings for dispersive channels, where it is three noise means of ρ², 8.5% of candidates on noise
+  and 18% to 20% on training content or data still confirm, and with SP_THRESHOLD 0x2000 at M\ :sub:`sp` = 32,
+  2.2% and 7% to 8%.
 * Before the confirmation, a new preamble whose residual offset is small enough for the unrotated taps to cross
   their threshold confirms the current detection instead of the candidate. The current search then receives
   that packet. The segment before its first peak is discarded, so the coarse sum holds only that packet's
@@ -759,7 +784,10 @@ Limitations
   DET_THRESH.THRESHOLD is accepted as a peak while the chain is open. On long channels the metric stays in that
   band for a while after the preamble. With the settings for dispersive channels, L = 32, N = 256 or 512 and
   22 dB, up to about 7% of packets are lost at RMS delay spread 16 and up to about 4% at RMS delay spread 8,
-  part of them this way.
+  part of them this way. Such a peak on LTS1 content moves the eligible range past the LTS1 head and onto the
+  LTS2 head, so the window lands one symbol late. In the side calculation of the edge item below, at N = 512,
+  11, 15 and 24 of 500 windows landed in LTS2 at RMS delay spreads of 4, 8 and 16, each after a crossing 90 to
+  222 samples after the end of the preamble (at RMS 4) had been taken as the last peak.
 * With TRACK and AGC_CFG.DC_GAIN set, a DC offset that enters ahead of the gain and a gain step inside the
   preamble leave the pre-step DC in the detector's blocker, which follows it only with its time constant of
   2\ :sup:`DC_SHIFT` samples. That residual DC is periodic at lag L, so the detector keeps finding the input
@@ -785,6 +813,20 @@ Limitations
 * On a channel whose delay spread is several periods L long, a short-preamble result carries a small part of
   the energy even with a span, so the chain of peaks can stop inside the preamble and the LTS range end before
   LTS1.
+* On a dense channel the first path can stay below the edge limit, because the strongest single result can hold
+  two paths (see the interface specification, section Configuration rules, Fine-timing window placement). In the
+  top-level run ``span_noise_tail_512`` (receiver 0, packet 2, taps 0 to 12 with path 2 at 0.28 and paths 11 and
+  12 at 0.45 and 0.55 of the channel's magnitude) the strongest result held paths 11 and 12, path 2 reached
+  0.088 of its \|c\|\ :sup:`2` against a limit of 0.25, two results 18 and 22 positions before the first tap
+  reached 0.079 and 0.070, and the first data window started 6.8 samples after the first tap and 4.8 after path
+  2, block and model alike. No EDGE_FRACTION
+  separates such a path from the results before it. In a side calculation with the reference model (settings
+  for dispersive channels, N = 512, 22 dB, 500 packets per channel, not a ``make`` target) EDGE_FRACTION 0.5
+  placed 8, 4 and 12 windows after the first path that reaches half the magnitude of the largest path, at RMS
+  delay spreads of 4, 8 and 16, most of them by 0.1 to 2 samples, with the median window 4 samples before the
+  first tap at RMS 4 and 8. At 0.3 and 0.25, 1, 1 and 4 windows stayed late, but the median window moved to 32
+  to 35 samples before the first tap, and on the channel of RMS 8 with taps to 32, 292 and 367 windows started before the part of
+  the CP that is free of intersymbol interference, against 47 at 0.5.
 * The edge search of a span reaches D' positions back from n\ :sub:`p`, which can lie W − 1 positions after the
   strongest result, so a first path more than D' − W + 1 samples before a stronger one can be missed. At N = 128
   with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, which is 8 samples.
