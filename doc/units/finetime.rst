@@ -786,8 +786,8 @@ Limitations
   22 dB, up to about 7% of packets are lost at RMS delay spread 16 and up to about 4% at RMS delay spread 8,
   part of them this way. Such a peak on LTS1 content moves the eligible range past the LTS1 head and onto the
   LTS2 head, so the window lands one symbol late. In the side calculation of the edge item below, at N = 512,
-  11, 15 and 24 of 500 windows landed in LTS2 at RMS delay spreads of 4, 8 and 16, each after a crossing 90 to
-  222 samples after the end of the preamble (at RMS 4) had been taken as the last peak.
+  11, 15 and 24 of 500 windows landed in LTS2 at RMS delay spreads of 4, 8 and 16, all but 1 and 3 of them
+  after a crossing 85 to 222 samples after the end of the preamble had been taken as the last peak.
 * With TRACK and AGC_CFG.DC_GAIN set, a DC offset that enters ahead of the gain and a gain step inside the
   preamble leave the pre-step DC in the detector's blocker, which follows it only with its time constant of
   2\ :sup:`DC_SHIFT` samples. That residual DC is periodic at lag L, so the detector keeps finding the input

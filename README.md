@@ -240,9 +240,11 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
   SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the preamble's own products against a limit of 4.6·10⁻⁶,
   where the model is within 2.4·10⁻⁸, not traced. `span_noise_tail_512`: one window 6.8 samples after the
-  first path, where the taps allow 2, block and model alike, and one packet that the model receives is lost
-  because the block closes its detection with PREEMPTED for a second trigger that then ends in NO_LTS (not
-  traced, the model has no candidates).
+  first path, where the taps allow 2, block and model alike, because the strongest LTS result holds two paths
+  and the first path stays below the edge limit (a limit of the edge search, see the Fine timing document,
+  section Limitations). One packet that the model receives is lost because a trigger on its LTS2 is taken as a
+  preemption candidate and confirmed by a single rotated short-preamble result of LTS2 content. The
+  specification now confirms a candidate on two hits one period apart, which the RTL does not do yet.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
@@ -256,7 +258,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   a 4-bit model of the detector (settings for dispersive channels, L = 32, 22 dB, 200 packets per row, not a
   `make` target) loses 9 and 15 of 200 packets at RMS spread 16 (N = 512 and 256, one of them NO_LTS, the rest
   windows outside the CP) and 6 and 8 of 200 at RMS spread 8 (N = 256 and 512), part of them through such
-  crossings, and 1 of 300 on AWGN at 3 dB with L = 16. No top-level run covers these channels yet.
+  crossings, and 1 of 300 on AWGN at 3 dB with L = 16. A second side calculation with the model's whole
+  acquisition (N = 512, 500 packets per channel) found 11, 15 and 24 windows in LTS2 at RMS spreads 4, 8 and 16,
+  all but 1 and 3 of them after a crossing on LTS1 content taken as the last peak. No top-level run covers these channels yet.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
   FFT then closes the packet with OVERRUN on valid input (nine of the 55 subset points with the earlier chain rules; on the current RTL five points stop on an
   OVERRUN record, not traced to this cause). The edge search of a span
