@@ -695,7 +695,8 @@ results cross at the same position in consecutive periods. A crossing on trainin
 such partner, except by chance. If CONFIRM_PERIODS × L results pass after the candidate pulse without a
 confirmation, ``ft_seq_candidate_fail`` pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without
 an answer, and a new candidate pulse clears the bits and restarts it. Results whose short-preamble test is not
-made (see Gain steps) do not count towards CONFIRM_PERIODS × L, and they enter the bits as no hit.
+made (see Gain steps) do not count towards CONFIRM_PERIODS × L, and they enter the bits as no hit. Every result
+moves the bits on by one, so the two hits are L samples apart.
 
 A single hit is not enough, because a trigger during the front packet's training field or data is taken as a
 candidate, and T\ :sub:`cand` lies only a few noise means of ρ² above the floor (six at L = M\ :sub:`sp` = 32
