@@ -359,7 +359,9 @@ bridges the untested results, so a step neither confirms a detection nor moves i
 short-preamble correlation is *hidden*, and left out of the counts of NOT_CONFIRMED and of a preemption
 candidate, only while the step has been busy for fewer than AGC_TIME.SETTLE + M\ :sub:`sp` + W\ :sub:`sp` − 1
 samples. A front end that withholds ``gain_ready`` therefore delays an abort by at most AGC_CFG.STEP_LIMIT ×
-(AGC_TIME.SETTLE + 2(M\ :sub:`sp` + W\ :sub:`sp` − 1) − 1) samples.
+(AGC_TIME.SETTLE + 2(M\ :sub:`sp` + W\ :sub:`sp` − 1) − 1) samples. A preemption candidate is not given up
+before 2L + 1 correlations have passed after the last untested one, so that every phase of the period can still
+give two tested peaks one period apart after a step.
 
 DC offset
 ---------
@@ -496,7 +498,9 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        preamble from there, less Q + 1 periods (2 to 6). With fewer than Q + 2 peaks the detector's estimate at
        the trigger stays in use. When a segment's angle departs from the sum by more than the bound of the Fine
        timing document (section Coarse frequency), for example where a second preamble continues the chain of
-       peaks, the sum restarts and the count starts again from the next peak
+       peaks, the sum restarts and the count starts again from the next peak. A packet started by a preemption
+       counts from the confirmation of its two peaks one period apart (see cause PREEMPTED) instead of from its
+       trigger, and that confirmation comes up to 2L + 10 samples after the trigger's coarse estimate
    * - Fine-timing taps
      - FT_CFG.SP_TAPS and LTS_TAPS are whole groups of 8, M = 8 to 64
    * - Fine-timing thresholds

@@ -696,13 +696,19 @@ candidate test is not made, is no hit.
 
 The candidate is confirmed by two hits exactly L results apart. The unit keeps one bit per result for the last L
 results since the candidate pulse, and the first hit whose result L results earlier was also a hit pulses
-``ft_seq_candidate_confirm``. A short preamble repeats every L samples through any channel, so its candidate
+``ft_seq_candidate_confirm``. Every result moves the bits on by one, and a result whose candidate test is not
+made enters them as no hit. A short preamble repeats every L samples through any channel, so its candidate
 results cross at the same position in consecutive periods. A crossing on training content, data or noise has no
-such partner, except by chance. If CONFIRM_PERIODS × L results pass after the candidate pulse without a
-confirmation, ``ft_seq_candidate_fail`` pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without
-an answer, and a new candidate pulse clears the bits and restarts it. Results whose short-preamble test is not
-made (see Gain steps) do not count towards CONFIRM_PERIODS × L, and they enter the bits as no hit. Every result
-moves the bits on by one, so the two hits are L samples apart.
+such partner, except by chance or at N = L, where the LTS and the cyclic prefixes of the data repeat at lag L.
+
+``ft_seq_candidate_fail`` pulses at the first result without a confirmation at which both of these hold:
+
+* CONFIRM_PERIODS × L results that are not hidden (see Gain steps) have passed since the candidate pulse.
+* At least 2L + 1 results have passed since the last result after the pulse whose candidate test was not made.
+
+A gain step splits the window into two parts whose results cannot pair across the untested stretch, and the
+second condition leaves every phase of the period a pair of tested results after it. ``seq_ft_start`` and
+``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse clears the bits and restarts it.
 
 A single hit is not enough, because a trigger during the front packet's training field or data is taken as a
 candidate, and T\ :sub:`cand` lies only a few noise means of ρ² above the floor (six at L = M\ :sub:`sp` = 32
@@ -741,15 +747,30 @@ Limitations
   packet's short-preamble result there.
 * A preemption candidate needs two hits one period apart, and each is a single result. On channels whose energy
   is spread over many paths a real preamble's single results are weak, and a candidate then fails where one hit
-  would have confirmed it. In a side calculation with the specified rotation and test on the test air interface
-  (N = 512, L = M\ :sub:`sp` = 32, settings for dispersive channels, 22 dB, 200 packets per channel, not a ``make``
-  target), candidates on a real preamble were confirmed in 200, 163 and 112 packets at RMS delay spreads of 4, 8
-  and 16 (200, 169 and 119 with one hit), and in every packet on AWGN at 3 dB with L = 16, 32 and 64. The same
-  calculation confirmed at most 0.32% of candidates started on the training field or data of a packet at L = 32
-  (38% to 52% with one hit) and none at L = 64. T\ :sub:`cand` scales with SP_THRESHOLD, so at L = M\ :sub:`sp` =
-  16 with the settings for dispersive channels, where it is three noise means of ρ², 8.5% of candidates on noise
-  and 18% to 20% on training content or data still confirm, and with SP_THRESHOLD 0x2000 at M\ :sub:`sp` = 32,
-  2.2% and 7% to 8%.
+  would have confirmed it. A side calculation with the specified rotation and test on the test air interface
+  (N = 512, L = M\ :sub:`sp` = 32, settings for dispersive channels, 22 dB, 200 packets per channel, not a
+  ``make`` target) searched 4L results from 12 samples after the trigger, which is CONFIRM_PERIODS 4 after the
+  rotation. It confirmed candidates on a real preamble in 200, 163 and 112 packets at RMS delay spreads of 4, 8
+  and 16 (200, 169 and 119 with one hit), and in every packet on AWGN at 3 dB with L = 16, 32 and 64. With
+  CONFIRM_PERIODS 3, whose window is 3L − 10 results after the rotation, it confirmed 199, 160 and 102 (200, 166
+  and 117 with one hit).
+* Candidates on the training field or data of a packet confirm at most 0.32% of the time at L = 32 in the same
+  calculation (38% to 52% with one hit) and never at L = 64. T\ :sub:`cand` scales with SP_THRESHOLD, so the
+  exposure grows at L = M\ :sub:`sp` = 16. On AWGN at 3 dB (N = 256) with the settings for dispersive channels,
+  where T\ :sub:`cand` is three noise means of ρ², 8.5% of candidates on noise and 18% to 20% on training
+  content or data still confirm. With SP_THRESHOLD 0x2000 and SP_SPAN 0 at L = M\ :sub:`sp` = 16 it is 54.6% on
+  noise and 74.7% on training content or data, the worst case measured, and at L = M\ :sub:`sp` = 32 it is
+  2.5% and 7.4% to 7.8%. The exposure is therefore a host that sets SP_TAPS = L = 16. Kept at 64 with L = 16
+  and SP_THRESHOLD 0x2000, as the configuration for dispersive channels below a CP of 32 does, the taps give
+  0.06% on noise and 0.7% on training content (CONFIRM_PERIODS 5, 100 packets).
+* A candidate that is still pending when the front packet enters TRACK is dropped (see the Sequencer document,
+  section Preemption). The front packet then continues, as with a collision, and the new packet is lost. The
+  second hit comes one period later than a single one, so more candidates are still pending there. For a real
+  packet whose trigger falls uniformly over the front packet's TRAIN and whose candidate has a hit in every
+  period, the share confirmed in time falls from about 66% to 18% at N = 128, L = 64 and from 94.5% to 88% at
+  N = 512, L = 32 (arithmetic on the state timing, not a ``make`` target).
+* At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a candidate hit on that content has a
+  partner one period later, and the second hit does not keep such a candidate from closing the front packet.
 * Before the confirmation, a new preamble whose residual offset is small enough for the unrotated taps to cross
   their threshold confirms the current detection instead of the candidate. The current search then receives
   that packet. The segment before its first peak is discarded, so the coarse sum holds only that packet's
@@ -826,9 +847,10 @@ Limitations
   12 at 0.45 and 0.55 of the channel's magnitude) the strongest result held paths 11 and 12, path 2 reached
   0.088 of its \|c\|\ :sup:`2` against a limit of 0.25, two results 18 and 22 positions before the first tap
   reached 0.079 and 0.070, and the first data window started 6.8 samples after the first tap and 4.8 after path
-  2, block and model alike. No EDGE_FRACTION
-  separates such a path from the results before it. In a side calculation with the reference model (settings
-  for dispersive channels, N = 512, 22 dB, 500 packets per channel, not a ``make`` target) EDGE_FRACTION 0.5
+  2, block and model alike. EDGE_FRACTION 74 or 75 would separate path 2 from the guard results of this packet,
+  but no single EDGE_FRACTION separates such paths from the results before them across channels. In a side
+  calculation with the reference model (settings for dispersive channels, N = 512, 22 dB, 500 packets per
+  channel, not a ``make`` target) EDGE_FRACTION 0.5
   placed 8, 4 and 12 windows after the first path that reaches half the magnitude of the largest path, at RMS
   delay spreads of 4, 8 and 16, most of them by 0.1 to 2 samples, with the median window 4 samples before the
   first tap at RMS 4 and 8. At 0.3 and 0.25, 1, 1 and 4 windows stayed late, but the median window moved to 32

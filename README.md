@@ -350,7 +350,19 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   LTS is lost. With HDR_TIMEOUT nonzero, a waiting packet whose newer packet fails before its LTS2 waits for its
   timer (up to 3.3 ms at the reset value), and later records and COMMIT_PENDING wait behind it. Only one packet can
   wait at a time. The FFT transforms a waiting packet's windows beyond the header before the equalizer drops them.
-- A preemption candidate still pending when the front packet reaches track is dropped, and that packet is lost.
+- A preemption candidate still pending when the front packet reaches track is dropped, and that packet is lost
+  while the front packet continues. The candidate's second peak one period after the first leaves more
+  candidates pending there: for a real packet whose trigger falls uniformly over the front packet's TRAIN, the
+  share confirmed in time falls from about 66% with one peak to 18% at N = 128, L = 64, and from 94.5% to 88% at
+  N = 512, L = 32 (arithmetic on the state timing, not a `make` target).
+- A preemption candidate is confirmed on two single short-preamble results one period apart. In a side
+  calculation (not a `make` target, see the Fine timing document, section Limitations) candidates on a real
+  preamble at N = 512, L = 32 and 22 dB confirmed in 163 and 112 of 200 packets at RMS spreads 8 and 16 (160 and
+  102 with CONFIRM_PERIODS 3), and with SP_TAPS = L = 16 and the reset SP_THRESHOLD 54.6% of candidates on noise
+  and 74.7% on training content or data still confirmed at 3 dB, each closing the packet being received.
+- At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a preemption candidate on that
+  content finds its second peak one period later, and the rule of two peaks does not keep it from closing the
+  packet being received with PREEMPTED (found by reasoning, no run).
 - The FFT proof covers buffer ownership, not transform data.
 - Mutant M33 (reset value of a correlator array's product flag) is waived as invisible at the correlator outputs.
   This was argued by reading the RTL; the eqy run reported it equivalent but also passed a check it should not
