@@ -69,13 +69,6 @@ module mgo_finetime
     FtDone
   } ft_state_e;
 
-  typedef enum logic [1:0] {
-    CandIdle,
-    CandRotate,
-    CandLoad,
-    CandSearch
-  } cand_state_e;
-
   typedef logic signed [DistWidth-1:0] dist_t;
   typedef logic signed [FtLevelWidth-1:0] level_t;
   typedef logic [FtSpanWidth-1:0] span_t;
@@ -219,12 +212,11 @@ module mgo_finetime
   logic                              b_cand;
 
   // Candidate
-  cand_state_e                       cand_state_q;
-  logic          [   CountWidth-1:0] cand_count_q;
+  logic                              cand_search;
+  logic          [   CountWidth-1:0] cand_count;
   logic                              rotate_done;
   tap_t          [      NumTaps-1:0] cand_taps;
   logic          [FtEnergyWidth-1:0] cand_energy;
-  logic                              cand_peak_d;
 
   // Frequency
   logic                              coarse_run;
@@ -656,8 +648,8 @@ module mgo_finetime
   assign strobe_phase_d = (strobe_phase_q == lag_q - 1'b1) ? '0 : strobe_phase_q + 1'b1;
   assign sp_needed = strobe_phase_d <= cand_guard_q ||
       strobe_phase_d >= lag_q - LagWidth'(PeriodSlack);
-  assign b_cand = cand_state_q == CandSearch && state_q == FtConfirm;
-  assign a_cand = cand_state_q == CandSearch && state_q != FtConfirm &&
+  assign b_cand = cand_search && state_q == FtConfirm;
+  assign a_cand = cand_search && state_q != FtConfirm &&
       !(state_q == FtSearch && sp_needed && (chain_open_q || !track_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -676,57 +668,37 @@ module mgo_finetime
     end
   end
 
-  // Candidate: rotate the taps, then search
+  // Candidate: rotate the taps, then search for two hits one period apart
   assign coarse_run = state_q == FtConfirm || state_q == FtSearch;
-  assign cand_peak_d = res_valid && cand_state_q == CandSearch && cand_valid && cand_above &&
-      !(state_q == FtConfirm && sp_single);
 
-  mgo_finetime_taprot u_taprot (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (seq_ft_candidate),
-      .trigger_freq(det_ft_coarse_freq),
-      .derot_freq  (derot_ft_freq),
-      .groups      (sp_groups),
-      .taps        (cfg_ft_sp_taps),
-      .done        (rotate_done),
-      .cand_taps   (cand_taps),
-      .cand_energy (cand_energy)
+  mgo_finetime_cand u_cand (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (seq_ft_start),
+      .stop         (seq_ft_stop),
+      .candidate    (seq_ft_candidate),
+      .trigger_freq (det_ft_coarse_freq),
+      .derot_freq   (derot_ft_freq),
+      .groups       (sp_groups),
+      .taps         (cfg_ft_sp_taps),
+      .lag          (lag_q),
+      .confirm_limit(confirm_limit_q),
+      .front_confirm(state_q == FtConfirm),
+      .res_valid    (res_valid),
+      .sp_tested    (sp_tested_q),
+      .hidden       (hidden_q),
+      .cand_valid   (cand_valid),
+      .cand_above   (cand_above),
+      .sp_single    (sp_single),
+      .cand_ready   (cand_ready),
+      .rotate_done  (rotate_done),
+      .cand_taps    (cand_taps),
+      .cand_energy  (cand_energy),
+      .search       (cand_search),
+      .count_q      (cand_count),
+      .confirm      (ft_seq_candidate_confirm),
+      .fail         (ft_seq_candidate_fail)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_state_q             <= CandIdle;
-      cand_count_q             <= '0;
-      ft_seq_candidate_confirm <= 1'b0;
-      ft_seq_candidate_fail    <= 1'b0;
-    end else begin
-      ft_seq_candidate_confirm <= 1'b0;
-      ft_seq_candidate_fail    <= 1'b0;
-      if (seq_ft_candidate) begin
-        cand_state_q <= CandRotate;
-        cand_count_q <= '0;
-      end else if (seq_ft_start || seq_ft_stop) begin
-        cand_state_q <= CandIdle;
-      end else if (cand_state_q != CandIdle) begin
-        if (cand_state_q == CandRotate && rotate_done) begin
-          cand_state_q <= CandLoad;
-        end else if (cand_state_q == CandLoad && cand_ready) begin
-          cand_state_q <= CandSearch;
-        end
-        if (res_valid && cand_peak_d) begin
-          cand_state_q             <= CandIdle;
-          ft_seq_candidate_confirm <= 1'b1;
-        end else if (res_valid && !hidden_q) begin
-          cand_count_q <= cand_count_q + 1'b1;
-          if (cand_count_q + 1'b1 >= confirm_limit_q) begin
-            cand_state_q          <= CandIdle;
-            ft_seq_candidate_fail <= 1'b1;
-          end
-        end
-      end
-    end
-  end
 
   // Coarse refresh, LTS1 delay reads, fine frequency and noise
   mgo_finetime_freq u_freq (

@@ -41,6 +41,7 @@ rtl/mgo_finetime_chain.sv
 rtl/mgo_finetime_freq.sv
 rtl/mgo_finetime_queue.sv
 rtl/mgo_finetime_taprot.sv
+rtl/mgo_finetime_cand.sv
 rtl/mgo_ingress.sv
 rtl/mgo_ingress_agc.sv
 rtl/mgo_ofdmrx.sv

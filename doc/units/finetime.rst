@@ -22,7 +22,7 @@ holds a sample taken while a gain step settles is not tested at all.
    * - Module
      - Function
    * - ``mgo_finetime``
-     - Peak search, abort causes, window decision, candidate control, array assignment
+     - Peak search, abort causes, window decision, array assignment
    * - ``mgo_finetime_corr``
      - Scale, reduction, delay line, tap energies, window energies and threshold tests
    * - ``mgo_finetime_array``
@@ -45,6 +45,8 @@ holds a sample taken while a gain step settles is not tested at all.
      - Normalization, iterative vectoring CORDIC, coarse and fine frequency words, noise
    * - ``mgo_finetime_taprot``
      - Rotation of the short-preamble taps for a candidate
+   * - ``mgo_finetime_cand``
+     - Candidate control: hit bits of the last period, confirmation, fail counts and the tap rotation
 
 Correlator
 ----------
@@ -963,9 +965,16 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
      - An LTS span (W = 8, N = 256, 128-sample guard) first kept on a half-amplitude copy of the LTS head early
        in the guard, then replaced by the LTS1 span before the release
    * - ``finetime_candidate``
-     - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm within
-       70 samples of the preamble. A candidate on noise, one whose Δ is forced to zero at +0.012, and one on the
-       current packet's own preamble fail, and a candidate on a second preamble after the window confirms
+     - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm after the
+       new preamble's second period, within 3L samples of its start. A candidate on noise, one whose Δ is forced
+       to zero at +0.012, and one on the current packet's own preamble fail. After the window, second preambles
+       of 16 and 2 periods confirm after their second period, and a single period fails after CONFIRM_PERIODS ×
+       L results
+   * - ``finetime_candidate_step``
+     - CONFIRM_PERIODS 3, N = 1,024 and L = 64 with the front packet searching its LTS, and a gain step held
+       busy for 201 samples from 24 results after the candidate pulse, so that the count ends inside the
+       untested stretch. A second preamble half a period off the front packet's peaks must confirm between L
+       and 2L + 6 samples after the last untested result, and on noise the fail must come 2L + 1 results after it
 
 In every timing run except the known failure the window lay at its expected position, the refreshes were within
 677 words of the model at L = 16, 372 at L = 32, 173 at L = 64 and 78 at L = 128, and pulsed at most 62 cycles
@@ -980,7 +989,9 @@ result, refreshes only after two peaks and before the window, a segment line tha
 places, a sum that holds segments only behind a full line, refreshes only from a non-empty sum after their
 restart test has passed, no segment move while a test is open, a restart that empties the sum and the line,
 abort causes that match the phase of the search, one-cycle pulses, and candidate answers only for an open
-candidate. With TRACK it asserts that no later peak comes with the chain closed or SEARCH_TIMEOUT results after the confirmation, and that the chain is closed by
+candidate. From its own history of candidate hits, one bit per slot of the period, it gives the exact cycle of
+every confirmation (a hit whose result L results earlier was a hit, at least L + 1 results after the pulse) and
+of every fail (CONFIRM_PERIODS × L results that are not hidden and 2L + 1 results after the last untested one). With TRACK it asserts that no later peak comes with the chain closed or SEARCH_TIMEOUT results after the confirmation, and that the chain is closed by
 then. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
 within the search bound. Hidden results advance no count, the kept LTS result and the window start do not change
 after the window, and the gain and flag queues follow the raw queue, with the flags of a sample in place before

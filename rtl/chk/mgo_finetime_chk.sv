@@ -72,6 +72,13 @@ module mgo_finetime_chk
     input logic                                              hidden,
     input logic          [            15:0]                  line_count,
     input logic          [            15:0]                  cand_count,
+    input logic                                              cand_search,
+    input logic                                              cand_valid,
+    input logic                                              cand_above,
+    input logic                                              sp_single,
+    input logic                                              sp_tested,
+    input logic                                              front_confirm,
+    input logic          [            15:0]                  confirm_limit,
     input logic                                              lts_new_best,
     input sample_index_t                                     best_index,
     input sample_index_t                                     window_start,
@@ -83,6 +90,7 @@ module mgo_finetime_chk
   localparam int SampleSlot = 8;
   localparam int RawDepth = 8;
   localparam int MaxInFlight = 3;
+  localparam int LagMax = 128;
 
   // Every property reads only this cycle and the flops below, which the reset clears. A property
   // that spans cycles would keep an attempt from before a reset alive on the gated clock.
@@ -497,6 +505,80 @@ module mgo_finetime_chk
   a_angle_free :
   assert property (@(posedge clk) disable iff (!rst_n) angle_start |-> !angle_busy)
   else $error("mgo_finetime_chk: angle started while busy");
+
+  // Candidate history kept here on its own: hits by slot, results since the pulse, results that are
+  // not hidden, and results since the last untested one
+  logic [LagMax-1:0] cand_hits_q;
+  logic [       6:0] cand_slot_q;
+  logic [      16:0] cand_results_q;
+  logic [      16:0] cand_counted_q;
+  logic [      16:0] cand_settled_q;
+  logic              cand_confirm_q;
+  logic              cand_fail_q;
+  logic              cand_result;
+  logic              cand_hit;
+  logic              cand_pair;
+  logic              cand_due;
+
+  assign cand_result = cand_active_q && res_valid && !seq_ft_candidate && !seq_ft_start && !seq_ft_stop;
+  assign cand_hit = cand_search && cand_valid && cand_above && !(front_confirm && sp_single);
+  assign cand_pair = cand_hit && cand_hits_q[cand_slot_q];
+  assign cand_due = !cand_pair && cand_counted_q + 17'(!hidden) >= 17'(confirm_limit) && sp_tested &&
+      cand_settled_q >= 17'({lag, 1'b0});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_hits_q    <= '0;
+      cand_slot_q    <= '0;
+      cand_results_q <= '0;
+      cand_counted_q <= '0;
+      cand_settled_q <= '1;
+      cand_confirm_q <= 1'b0;
+      cand_fail_q    <= 1'b0;
+    end else begin
+      cand_confirm_q <= cand_result && cand_pair;
+      cand_fail_q    <= cand_result && cand_due;
+      if (seq_ft_candidate) begin
+        cand_hits_q    <= '0;
+        cand_slot_q    <= '0;
+        cand_results_q <= '0;
+        cand_counted_q <= '0;
+        cand_settled_q <= '1;
+      end else if (res_valid && cand_active_q) begin
+        cand_hits_q[cand_slot_q] <= cand_hit;
+        cand_slot_q <= (8'(cand_slot_q) == lag - 8'd1) ? '0 : cand_slot_q + 7'd1;
+        cand_results_q <= cand_results_q + 17'd1;
+        cand_counted_q <= cand_counted_q + 17'(!hidden);
+        cand_settled_q <= !sp_tested ? '0 : (cand_settled_q == '1) ? cand_settled_q : cand_settled_q + 17'd1;
+      end
+    end
+  end
+
+  // A confirmation follows a hit whose result L results earlier was a hit, never before L + 1 results
+  a_candidate_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ft_seq_candidate_confirm || cand_confirm_q |->
+      ft_seq_candidate_confirm && cand_confirm_q && cand_results_q >= 17'(lag) + 17'd1)
+  else
+    $error(
+        "mgo_finetime_chk: candidate confirmation %b, expected %b after %0d results",
+        ft_seq_candidate_confirm,
+        cand_confirm_q,
+        cand_results_q
+    );
+
+  // A fail follows CONFIRM_PERIODS x L results that are not hidden and 2L + 1 after an untested one
+  a_candidate_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ft_seq_candidate_fail || cand_fail_q |-> ft_seq_candidate_fail && cand_fail_q)
+  else
+    $error(
+        "mgo_finetime_chk: candidate fail %b, expected %b after %0d counted results, %0d since an untested one",
+        ft_seq_candidate_fail,
+        cand_fail_q,
+        cand_counted_q,
+        cand_settled_q
+    );
 
   // Candidate answers
   a_candidate_answer :

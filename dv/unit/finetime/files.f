@@ -13,6 +13,7 @@ rtl/mgo_finetime_coarse.sv
 rtl/mgo_finetime_freq.sv
 rtl/mgo_finetime_queue.sv
 rtl/mgo_finetime_taprot.sv
+rtl/mgo_finetime_cand.sv
 rtl/mgo_finetime.sv
 rtl/chk/mgo_finetime_chk.sv
 rtl/chk/mgo_finetime_bind.sv
