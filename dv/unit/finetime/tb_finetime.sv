@@ -613,7 +613,8 @@ module tb_finetime;
     JobNoLts,
     JobMissedLts1,
     JobCandidate,
-    JobTrainCandidate
+    JobTrainCandidate,
+    JobStepCandidate
   } job_kind_e;
 
   typedef struct {
@@ -657,6 +658,7 @@ module tb_finetime;
     int        search_timeout;
     int        copy_at;
     real       copy_gain;
+    int        second_periods;
     bit        expect_no_lts;
     string     label;
   } job_t;
@@ -713,6 +715,7 @@ module tb_finetime;
     job.search_timeout = 0;
     job.copy_at       = -1;
     job.copy_gain     = 0.5;
+    job.second_periods = -1;
     job.expect_no_lts = 1'b0;
     job.label         = label;
     return job;
@@ -879,7 +882,9 @@ module tb_finetime;
       end
     end
     if (second_sp >= 0) begin
-      for (int index = 0; index < job.periods * lag && second_sp + index < total; index++) begin
+      int second_len;
+      second_len = ((job.second_periods < 0) ? job.periods : job.second_periods) * lag;
+      for (int index = 0; index < second_len && second_sp + index < total; index++) begin
         tx_re[second_sp+index] = sp_re[index%lag];
         tx_im[second_sp+index] = sp_im[index%lag];
       end
@@ -1166,6 +1171,14 @@ module tb_finetime;
         build_stream(job, pre, 1'b1, 1'b1, 1'b0, job_second_sp + 4 * lag, job_second_sp);
         return job_second_sp - 20;
       end
+      JobStepCandidate: begin
+        // A front packet without a training field searches its LTS throughout, and a second preamble
+        // on its carrier starts half a period off its peaks
+        job_preamble_end = pre + job.periods * lag;
+        job_second_sp = job.with_packet ? job_preamble_end + 96 : -1;
+        build_stream(job, pre, 1'b1, 1'b0, 1'b0, job_preamble_end + 96 + 8 * lag, job_second_sp);
+        return job_preamble_end + 40;
+      end
       JobNotConfirmed: begin
         build_stream(job, 0, 1'b0, 1'b0, 1'b0, 600);
         return -1;
@@ -1343,10 +1356,45 @@ module tb_finetime;
                  window_start, cand_sample);
         check(window_count == 1 && int'(window_start) == job_lts1 - job.advance, $sformatf(
               "%s: window start %0d, expected %0d", job.label, window_start, job_lts1 - job.advance));
-        check(cand_confirm_count == 1 && cand_fail_count == 0, $sformatf(
-              "%s: candidate not confirmed", job.label));
-        check(cand_sample > job_second_sp && cand_sample < job_second_sp + 3 * lag, $sformatf(
-              "%s: candidate answered after %0d samples", job.label, cand_sample));
+        if (job.second_periods == 1) begin
+          // One period gives one hit per path and no pair, so the candidate fails on its count
+          check(cand_confirm_count == 0 && cand_fail_count == 1, $sformatf(
+                "%s: candidate confirmed on one period", job.label));
+          check(cand_sample >= job_second_sp - 20 + job.confirm * lag - 4 &&
+                cand_sample <= job_second_sp - 20 + job.confirm * lag + 4, $sformatf(
+                "%s: candidate failed after %0d samples", job.label, cand_sample));
+        end else begin
+          // The second hit ends the second period
+          check(cand_confirm_count == 1 && cand_fail_count == 0, $sformatf(
+                "%s: candidate not confirmed", job.label));
+          check(cand_sample > job_second_sp + lag + job.sp_taps - 1 &&
+                cand_sample < job_second_sp + 3 * lag, $sformatf(
+                "%s: candidate answered after %0d samples, second period ends at %0d", job.label,
+                cand_sample, job_second_sp + lag + job.sp_taps - 1));
+        end
+      end
+      JobStepCandidate: begin
+        int untested;
+        // Last result whose window holds a busy sample
+        untested = job.busy_to + job.sp_taps - 1;
+        $display("finetime: %s answered after %0d samples, last untested result %0d", job.label,
+                 cand_sample, untested);
+        check(confirm_count == 1 && abort_count == 0, $sformatf(
+              "%s: front packet %0d confirms, %0d aborts", job.label, confirm_count, abort_count));
+        if (job.with_packet) begin
+          check(cand_confirm_count == 1 && cand_fail_count == 0, $sformatf(
+                "%s: candidate not confirmed after the step", job.label));
+          check(cand_sample > untested + lag && cand_sample <= untested + 2 * lag + 6, $sformatf(
+                "%s: candidate answered after %0d samples, expected %0d to %0d", job.label,
+                cand_sample, untested + lag + 1, untested + 2 * lag + 6));
+        end else begin
+          // The fail waits 2L + 1 results after the last untested one
+          check(cand_confirm_count == 0 && cand_fail_count == 1, $sformatf(
+                "%s: candidate confirmed on noise", job.label));
+          check(cand_sample >= untested + 2 * lag + 2 && cand_sample <= untested + 2 * lag + 6,
+                $sformatf("%s: candidate failed after %0d samples, expected at result %0d",
+                          job.label, cand_sample, untested + 2 * lag + 1));
+        end
       end
       JobNotConfirmed: begin
         check(confirm_count == 0 && window_count == 0, "not confirmed: confirm or window on noise");
@@ -1397,8 +1445,9 @@ module tb_finetime;
                                                 job.label));
           check(confirm_count == 1, $sformatf("%s: current packet not confirmed", job.label));
         end else if (job.with_packet && job.rotate) begin
+          // The second hit ends the new preamble's second period
           check(cand_confirm_count == 1, $sformatf("%s: candidate failed", job.label));
-          check(cand_sample > 200 && cand_sample < 200 + 3 * lag, $sformatf(
+          check(cand_sample > 200 + lag + job.sp_taps - 1 && cand_sample < 200 + 3 * lag, $sformatf(
                 "%s: candidate answered after %0d samples", job.label, cand_sample));
         end else begin
           check(cand_fail_count == 1, $sformatf(
@@ -1788,9 +1837,30 @@ module tb_finetime;
         job = new_job(JobTrainCandidate, Fft128, "candidate after the window");
         job.lts_taps = 32;
         jobs.push_back(job);
+        job = new_job(JobTrainCandidate, Fft128, "candidate on one period after the window");
+        job.lts_taps = 32;
+        job.second_periods = 1;
+        jobs.push_back(job);
+        job = new_job(JobTrainCandidate, Fft128, "candidate on two periods after the window");
+        job.lts_taps = 32;
+        job.second_periods = 2;
+        jobs.push_back(job);
         job = new_job(JobCandidate, Fft128, "candidate +0.012 unrotated");
         job.offset = 0.012;
         job.rotate = 1'b0;
+        jobs.push_back(job);
+      end
+      "candidate_step": begin
+        // CONFIRM_PERIODS 3 and a step held busy for 201 samples from 24 results after the pulse, so
+        // that the count ends inside the untested stretch
+        job = new_job(JobStepCandidate, Fft1024, "candidate across a step");
+        job.periods = 6;
+        job.confirm = 3;
+        job.busy_from = 400;
+        job.busy_to = 600;
+        jobs.push_back(job);
+        job.label = "candidate on noise across a step";
+        job.with_packet = 1'b0;
         jobs.push_back(job);
       end
       default: begin
