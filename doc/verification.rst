@@ -1385,9 +1385,10 @@ each also makes the numeric checks of the other top-level runs (loss within 0.5 
    * - ``preempted_acquire``
      - Receiver 0 alone at N = 1,024, CP = 128. Packet A is cut after its short preamble, so its search for the
        long training runs on for up to SEARCH_TIMEOUT samples, and packet B follows 350 samples later, which lets
-       the detector re-arm. B's trigger is taken as a candidate and confirmed by its own short-preamble peak, and
-       A's record follows 483 samples after the end of A's short preamble. A must close with PREEMPTED in
-       ACQUIRE with its coarse frequency within fs/(2N), and B must end within 0.5 dB of the model
+       the detector re-arm. B's trigger is taken as a candidate and confirmed by two of its own short-preamble
+       peaks one period apart, and A's record follows 547 samples after the end of A's short preamble. A must
+       close with PREEMPTED in ACQUIRE with its coarse frequency within fs/(2N), and B must end within 0.5 dB of
+       the model
 
 The four runs above are selected by plusargs of ``abort_places`` (``+waiting=error``, ``length`` or ``host``,
 and ``+preempt_acquire``). Each fails when the probes do not report the close at its place.

@@ -242,13 +242,13 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   where the model is within 2.4·10⁻⁸, not traced. `span_noise_tail_512`: one window 6.8 samples after the
   first path, where the taps allow 2, block and model alike, because the strongest LTS result holds two paths
   and the first path stays below the edge limit (a limit of the edge search, see the Fine timing document,
-  section Limitations). One packet that the model receives is lost because a trigger on its LTS2 is taken as a
-  preemption candidate and confirmed by a single rotated short-preamble result of LTS2 content. The
-  specification now confirms a candidate on two hits one period apart, which the RTL does not do yet. The same
-  run on seeds 1 to 40 (only seed 81 is listed) passed 21 times. Eight runs stopped when a packet that waited
-  for its header result was closed with PREEMPTED by a trigger taken during the wait, as the interface's
-  header-wait exposure allows (not traced further). One packet was lost to a candidate in TRAIN as above, 11
-  windows landed in LTS2, and 4 lay 0.4 to 49 samples after the edge path.
+  section Limitations). A trigger on the LTS2 of receiver 0's first packet gives a preemption candidate with
+  one rotated result above its threshold and no second hit one period later, so the candidate fails and the
+  packet is received. The same run on seeds 1 to 40 (only seed 81 is listed) passes 21 times. Eight runs stop
+  when a packet that waited for its header result is closed with PREEMPTED by a trigger taken during the wait,
+  as the interface's header-wait exposure allows (not traced further). No packet is lost to a candidate, 10
+  windows land in LTS2, and 4 lie 0.4 to 49 samples after the edge path. Runs that stop early check fewer
+  packets, so these counts are lower bounds.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
