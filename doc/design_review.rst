@@ -14,7 +14,8 @@ step in listen and of a gain held through a header wait, before its RTL, finding
 the datapath for packets near the input's full scale, reviewed before its RTL, findings 81 to 84, and the
 coarse sum's waiting segments and restart test, before their RTL, findings 85 and 86. The end of the
 fine-timing preamble chain and the gain-step masks were reviewed in three rounds before their RTL and added
-findings 87 to 98, and the top-level runs of that RTL added finding 99. Each row gives
+findings 87 to 98, and the top-level runs of that RTL added finding 99. The confirmation of a preemption
+candidate on two hits one period apart was reviewed before its RTL and added findings 100 to 106. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -767,3 +768,58 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        where crossings on the channel's tail can extend the chain (see the Limitations of the Fine timing
        document).
      - ``perf_loss_128_cp8_0db`` and ``acq_overrun_128_0db``
+   * - 100
+     - A candidate still pending when the front packet enters TRACK is dropped, and the second hit comes one
+       period later. For a real packet whose trigger falls uniformly over the front packet's TRAIN with a hit in
+       every period, the share confirmed in time falls from about 66% to 18% at N = 128, L = 64 and from 94.5%
+       to 88% at N = 512, L = 32. The front packet then continues, as with a collision.
+     - medium
+     - Not fixed. Keeping the candidate alive into TRACK needs new sequencer, equalizer and egress rules for a
+       front packet closed in TRACK, so the cost is stated in the fine timing document's Limitations and as a
+       known issue.
+     - None, listed as a known issue
+   * - 101
+     - A gain step inside the candidate's window cuts it into parts that cannot pair across the untested
+       stretch. At CONFIRM_PERIODS 3 with L = M\ :sub:`sp` = 32 and a step 33 to 73 counted results after the
+       pulse, some phases of the period had no pair before the fail.
+     - low
+     - ``ft_seq_candidate_fail`` also waits until 2L + 1 results have passed since the last result whose
+       candidate test was not made.
+     - ``finetime_candidate_step``, checker property ``a_candidate_fail``
+   * - 102
+     - The Preemption candidate section said that untested results do not count towards CONFIRM_PERIODS × L,
+       while the Gain steps rules and the RTL leave out only hidden results, so a checker written from it
+       expects the fail later.
+     - low
+     - The section says that hidden results do not count, that every result moves the hit bits on by one, and
+       that an untested result enters them as no hit.
+     - Checker property ``a_candidate_fail`` in every unit and top-level run, ``finetime_candidate_step``
+   * - 103
+     - The Limitations figures for the candidate did not say that they were taken with a window of 4L results,
+       and left out the worst cases measured: 199, 160 and 102 of 200 real candidates at CONFIRM_PERIODS 3
+       (RMS spreads 4, 8 and 16), and 54.6% and 74.7% of candidates on noise and on training content confirmed
+       at L = M\ :sub:`sp` = 16 with SP_THRESHOLD 0x2000.
+     - low
+     - The figures give their window, the values at CONFIRM_PERIODS 3, the L = 16 figures at 0x2000, and those
+       with SP_TAPS kept at 64.
+     - None, side calculation (not a ``make`` target)
+   * - 104
+     - The interface's rule on coarse products counted from the trigger. A packet started by a preemption
+       starts at the candidate's confirmation, up to 2L + 10 samples after its estimate, so at L = 128 and
+       N = 1,024 it can get no coarse refresh.
+     - low
+     - The Coarse products rule counts such a packet from the confirmation.
+     - ``preempted_acquire`` (B, started by a preemption, ends within 0.5 dB of the model)
+   * - 105
+     - At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a candidate hit on that content
+       has a partner, while the text said that such crossings have none except by chance.
+     - low
+     - Not fixed. The Preemption candidate section, the Limitations and the known issues state it.
+     - None, listed as a known issue
+   * - 106
+     - The Limitations said that no EDGE_FRACTION separates the first path from the results before it in
+       ``span_noise_tail_512``, where 74 or 75 would.
+     - low
+     - The text says that no single EDGE_FRACTION does so across channels and cites the side calculation's
+       figures.
+     - ``span_noise_tail_512`` (known failure, receiver 0 packet 2)
