@@ -280,7 +280,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` (RTL of `480fc9d`) meets
   12.5 ns with 1.59 ns of setup slack in fine timing, whose LTS decisions are now registered, and 2.81 ns or more
   in every other unit, short of the 1.9 ns per unit that the timing budget asks for in fine timing. The last quad
-  run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
+  run (RTL of `091d8b8`) failed with −1.34 ns in fine timing. On the RTL of `b14451b` (shift queue and two-hit
+  candidate) the same run gives 0.88 ns in fine timing, on a select of the coarse segment line that drives 200
+  loads before layout, 2.66 ns to the candidate's hit bits (from the short-preamble test of a single result),
+  and 183,467 cells in fine timing.
 - Fine timing is 182,062 cells in `make synth SYNTH_TOP=mgo_rx_core` against its budget of 40,000 (130,066 before
   the spans), and about 148,000 in the layout flow's synthesis before the spans.
 - One receiver is 348,502 cells against an aim of 150,000 (egress 5,833 with its tone FIFO in two-port macros).
