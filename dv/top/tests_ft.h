@@ -2,8 +2,8 @@
 
 // Fine-timing registers for dispersive channels at one CP, as the interface specification gives them
 // Below a CP of 32 the reset values with the window-placement D and TIMING_ADVANCE, and TRACK. From 32 on a span of
-// W results, the largest power of two up to CP/4, with D and TIMING_ADVANCE from the deadline, guard and placement
-// rules.
+// W results, the largest power of two up to CP/4 and 32, with D and TIMING_ADVANCE from the deadline, guard and
+// placement rules.
 struct FtDispersive {
   int sp_threshold = SpThreshold;
   int lts_threshold = LtsThreshold;
@@ -22,7 +22,7 @@ FtDispersive ft_dispersive(int cp, int guard, int lts_count) {
     return regs;
   }
   int span = 1;
-  while (span * 2 <= std::min(cp / 4, 64)) span *= 2;
+  while (span * 2 <= std::min(cp / 4, 32)) span *= 2;
   while ((1 << regs.lts_span) < span) ++regs.lts_span;
   regs.sp_span = 2;
   regs.sp_threshold = 0x0C00;

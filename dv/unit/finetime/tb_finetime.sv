@@ -1430,9 +1430,9 @@ module tb_finetime;
       job.depth = 8;
       job.advance = 4;
     end else begin
-      job.span_log2 = 6;
-      job.lts_threshold = 'h05C0;
-      job.depth = 0;
+      job.span_log2 = 5;
+      job.lts_threshold = 'h067A;
+      job.depth = 32;
       job.advance = 63;
     end
     return job;
