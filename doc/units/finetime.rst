@@ -856,8 +856,8 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
        paths, a path 6 samples before a stronger one, exponential profiles of RMS CP/8 at 10 dB and CP/4 at 20
        and 10 dB (+0.2 bin), and TRACK alone on the two-path channel with the exact window check
    * - ``finetime_span1024``
-     - The N = 1,024, CP = 256 setting (W = 32, D = 32, TIMING_ADVANCE 63): two and three paths, a path 48
-       samples before a stronger one, and RMS CP/8 at 20 dB
+     - The largest span at N = 1,024, CP = 256 (W = 64, D = 0, TIMING_ADVANCE 63): two and three paths, a
+       path 48 samples before a stronger one, and RMS CP/8 at 20 dB
    * - ``finetime_span1024_cp4``
      - The same setting with RMS CP/4 (64 samples) at 20 dB
    * - ``finetime_coarse_taps``

@@ -1411,8 +1411,8 @@ module tb_finetime;
     endcase
   endfunction
 
-  // A packet with the dispersive-channel settings of the interface specification at N = 128, CP 32
-  // or N = 1,024, CP 256
+  // A packet with the dispersive-channel settings of the interface specification at N = 128, CP 32,
+  // or with the largest span (W = 64, D = 0) at N = 1,024, CP 256
   function automatic job_t span_job(fft_size_e size, channel_e channel, real decay, real snr_db,
                                     string label);
     job_t job;
@@ -1430,9 +1430,9 @@ module tb_finetime;
       job.depth = 8;
       job.advance = 4;
     end else begin
-      job.span_log2 = 5;
-      job.lts_threshold = 'h067A;
-      job.depth = 32;
+      job.span_log2 = 6;
+      job.lts_threshold = 'h05C0;
+      job.depth = 0;
       job.advance = 63;
     end
     return job;
