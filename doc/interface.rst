@@ -541,21 +541,22 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        values with D and TIMING_ADVANCE as the window-placement rule gives (TIMING_ADVANCE = min(4, CP/2),
        HISTORY_DEPTH = min(16, CP − TIMING_ADVANCE − 1)) and set TRACK. From a CP of 32 on, W is the largest
        power of two up to CP/4 (at most 32), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00 and
-       LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`), which is 3.5 standard deviations of a
-       W-result noise mean above the noise floor 1/M\ :sub:`lts`. HISTORY_DEPTH D = max(0, min(CP − W − 4,
-       64 − W, G − W − 16)) and TIMING_ADVANCE = max(4, min(63, CP − D' − 1, G − D' − 13)) with D' = W − 1 + D
-       keep the deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8
-       the LTS threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780 and 0x067A at W = 8, 16
-       and 32. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at N = 1,024,
-       CP = 256 and G = 256 it gives W = 32, D = 32 and TIMING_ADVANCE 63. Do not use a span of 64, although the
-       field allows it. A kept LTS1 span can be replaced by a later, larger span until its window is released,
-       and at 3 dB on AWGN a span of 64 results of noise or LTS1 content then exceeds the kept one too often for
-       the detection target. Use these settings with L = 16 to 64 on every channel, AWGN included. The chain of
-       peaks then ends with the detector's periodicity, not with the level of the short-preamble span. The
-       detection target at 3 dB on AWGN is checked with them by the top-level runs ``perf_detect_128`` (N = 128,
-       CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128, W = 32) of ``make test-top``, and at every N with
-       CP = N/8 and N/4 by the detection points of ``make perf``.
-       With L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing document, section
+       LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`), which is 3.5 standard deviations of a W-result
+       noise mean above the noise floor 1/M\ :sub:`lts`. HISTORY_DEPTH D = max(0, min(CP − W − 4, 64 − W,
+       G − W − 16)) and TIMING_ADVANCE = max(4, min(63, CP − D' − 1, G − D' − 13)) with D' = W − 1 + D keep the
+       deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8 the LTS
+       threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780 and 0x067A at W = 8, 16 and 32. At
+       N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at N = 1,024, CP = 256 and
+       G = 256 it gives W = 32, D = 32 and TIMING_ADVANCE 63. Do not use a span of 64, although the field allows
+       it. A kept LTS1 span can be replaced by a later, larger span until its window is released, and at 3 dB on
+       AWGN a span of 64 results of noise or LTS1 content then exceeds the kept one too often for the detection
+       target. A span of 64 places more packets only where the RMS delay spread approaches CP/4, where at
+       CP = 256 many packets are not confirmed with either span. Use these settings with L = 16 to 64 on every
+       channel, AWGN included. The chain of peaks then ends with the detector's periodicity, not with the level
+       of the short-preamble span. The detection target at 3 dB on AWGN is checked with them by the top-level
+       runs ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128, W = 32) of
+       ``make test-top``, and at every N with CP = N/8 and N/4 by the detection points of ``make perf``. With
+       L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing document, section
        Limitations)
    * - Level after the trigger
      - Fine timing fixes its scale and the packet's derotator scale from the 16 samples that follow the
