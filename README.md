@@ -221,7 +221,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   14 (98.63%, below the target) with a span of 64. No replacement rule built on a quantity that
   the channel preserves, such as the noise floor of a W-result mean, was tried. Over the 42 loss points of
   `dv/perf.py` at that CP the span of 32 costs 12 of 504 packets on the CP/4 profile (RMS spread 64, model alone)
-  and gains 17 of 504 on the CP/8 profile; no CP/4 point there reaches 20 scored packets with either span.
+  and gains 17 of 504 on the CP/8 profile. The model places the 20 packets that a point needs at 10 of the 21
+  CP/8 points and 1 of the 21 CP/4 points with the span of 32, and at 8 and none with 64.
 - With the interface's CP = 256 setting (W = 32, D = 32, TIMING_ADVANCE 63) the three-path packet of the fine-timing
   unit case `span1024` takes a short-preamble crossing 191 samples after the preamble's end as a peak, because the
   unit bench gives no detector flags and the chain stays open until SEARCH_TIMEOUT. Its coarse refresh then lands
