@@ -1460,8 +1460,8 @@ module tb_finetime;
     endcase
   endfunction
 
-  // A packet with the dispersive-channel settings of the interface specification at N = 128, CP 32
-  // or N = 1,024, CP 256
+  // A packet with the dispersive-channel settings of the interface specification at N = 128, CP 32,
+  // or with the largest span (W = 64, D = 0) at N = 1,024, CP 256
   function automatic job_t span_job(fft_size_e size, channel_e channel, real decay, real snr_db,
                                     string label);
     job_t job;
