@@ -58,13 +58,15 @@ std::vector<SpanRecord> span_records(const RxAgent& a) {
 // Short preambles without long training at N = 128 to 1,024, with the settings for dispersive channels and a gain
 // step inside every preamble of rx1. A detection that the model closes with NO_LTS must close so, not before the
 // preamble ends, and the receiver must read LISTEN from 64 cycles after the bound of the NO_LTS rule until the next
-// preamble. A detection that the model takes with a long-training result on noise must end after its header.
+// preamble. A detection that the model takes with a long-training result on noise must end after its header, or
+// close with NO_LTS where the span codes can leave that result below LTS_THRESHOLD.
 int test_span_no_lts_bound(uint64_t seed) {
   const std::string name = "span_no_lts_bound";
   constexpr int Bursts = 8, Lag = 32, Periods = 14, Gap = 7000, Poll = 4;
   constexpr int ListenDelay = 8;        // 64 cycles from the abort cause to LISTEN
   constexpr int OutputLatency = 8000;   // cycles from the last sample of a symbol to its last tone
   constexpr double Level = 6300.0;      // 16 dB above the AGC target of rx1
+  constexpr double SpanTermError = 1.0 / 1024.0;  // a span term keeps the 11 leading bits of |c|^2
   Bench bench(seed);
   const int sizes[NumRx] = {128, 256, 512, 1024};
   const double carriers[NumRx] = {-36600.0, 25000.0, 36600.0, -12000.0};
@@ -117,7 +119,7 @@ int test_span_no_lts_bound(uint64_t seed) {
   const std::string stopped = bench.error;
   bench.error.clear();
   if (ended) std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
-  int noise_peaks = 0, closed_no_lts = 0;
+  int noise_peaks = 0, closed_no_lts = 0, undecided_count = 0;
   double least_margin = 1e9, earliest = 1e9, latest = -1e9;  // record against bound, block against model
   for (int r = 0; r < NumRx; ++r) {
     RxAgent& a = bench.rx[r];
@@ -138,15 +140,52 @@ int test_span_no_lts_bound(uint64_t seed) {
       // Expected closing from the model on the samples up to the next preamble
       const int limit = std::min(int(a.fed.size()), int(next) - 100);
       const std::vector<cplx> head(a.fed.begin(), a.fed.begin() + limit);
-      const ModelPacket model = model_receive(head, std::max(0, int(a.starts[j]) - 200), 0, a.air, config);
-      const bool no_lts = !model.found && model.attempts.size() == 1 && model.attempts[0].confirmed;
-      const bool taken = model.found && model.attempts.empty() && model.window_start >= 0;
-      if (!no_lts && !taken) {
+      const int from = std::max(0, int(a.starts[j]) - 200);
+      ModelPacket model = model_receive(head, from, 0, a.air, config);
+      auto closes_no_lts = [](const ModelPacket& m) {
+        return !m.found && m.attempts.size() == 1 && m.attempts[0].confirmed;
+      };
+      auto takes = [](const ModelPacket& m) { return m.found && m.attempts.empty() && m.window_start >= 0; };
+      if (!closes_no_lts(model) && !takes(model)) {
         std::printf("%smodel: %s, %zu detections closed\n", where.c_str(), model.found ? "window" : "no window",
                     model.attempts.size());
         span_fail(bench, where + "the model neither closes one detection with NO_LTS nor takes one window");
         continue;
       }
+
+      // The block's records of this preamble
+      int found = 0, cause = -1;
+      bool end = false;
+      double closed = -1.0;
+      for (const SpanRecord& record : records) {
+        const double sample = double(samples_before(a, record.cycle));
+        if (sample < a.starts[j] || sample >= next) continue;
+        if (++found == 1) {
+          cause = record.cause;
+          end = record.end;
+          closed = sample;
+        }
+      }
+
+      // Accept NO_LTS where the span codes can hold the model's LTS result below LTS_THRESHOLD
+      // The block's span sum can lie up to 2^-10 below the exact one, so where the model closes NO_LTS with rho^2
+      // raised by that much, either closing is right and the NO_LTS is checked against that model. Only the floor
+      // of T acts the other way, by less than 1/T, so a block that takes a result the model refuses still fails.
+      if (found == 1 && takes(model) && cause == MGO_CAUSE_NO_LTS) {
+        ModelConfig raised = config;
+        raised.lts_threshold *= std::sqrt(1.0 / (1.0 - SpanTermError));
+        const ModelPacket other = model_receive(head, from, 0, a.air, raised);
+        if (closes_no_lts(other)) {
+          std::printf("%smodel keeps a long-training result at rho^2 %.6f, within the span code error of "
+                      "LTS_THRESHOLD %.6f, and closes NO_LTS with rho^2 %.6f: NO_LTS is taken and checked\n",
+                      where.c_str(), model.lts_rho2, regs[r].fine.lts_threshold / 65536.0,
+                      raised.lts_threshold * raised.lts_threshold);
+          model = other;
+          ++undecided_count;
+        }
+      }
+      const bool no_lts = closes_no_lts(model);
+      const bool taken = takes(model);
       const int confirmed = model.sp_peaks.front();
 
       // Bound of the NO_LTS rule from the model's confirming peak, or 2L + 2 after the last correlation that a gain
@@ -185,19 +224,6 @@ int test_span_no_lts_bound(uint64_t seed) {
         if (model.attempts[0].ended > bound) span_fail(bench, where + "the model closes after the NO_LTS bound");
       }
 
-      // The block's records of this preamble
-      int found = 0, cause = -1;
-      bool end = false;
-      double closed = -1.0;
-      for (const SpanRecord& record : records) {
-        const double sample = double(samples_before(a, record.cycle));
-        if (sample < a.starts[j] || sample >= next) continue;
-        if (++found == 1) {
-          cause = record.cause;
-          end = record.end;
-          closed = sample;
-        }
-      }
       std::printf("%sblock: %d records, the first %s cause %d at %+.0f samples from the preamble end\n",
                   where.c_str(), found, end ? "end" : "abort", cause, closed - preamble_end);
       if (found != 1) {
@@ -211,7 +237,7 @@ int test_span_no_lts_bound(uint64_t seed) {
         for (double factor : {1.001, 1.01, 1.02, 1.05, 1.1, 1.2}) {
           ModelConfig moved = config;
           moved.lts_threshold *= std::sqrt(taken ? factor : 1.0 / factor);
-          const ModelPacket other = model_receive(head, std::max(0, int(a.starts[j]) - 200), 0, a.air, moved);
+          const ModelPacket other = model_receive(head, from, 0, a.air, moved);
           if (other.found == taken) continue;
           std::printf("%sthe model closes as the block does with LTS_THRESHOLD %s by a factor of %.3f\n", where.c_str(),
                       taken ? "raised" : "lowered", factor);
@@ -254,8 +280,9 @@ int test_span_no_lts_bound(uint64_t seed) {
       span_fail(bench,
                 rx + " gain not restored after the last preamble (" + std::to_string(a.front_end.gain_db) + " dB)");
   }
-  std::printf("%s: %d preambles closed with NO_LTS by the model, %d taken with a long-training result on noise\n",
-              name.c_str(), closed_no_lts, noise_peaks);
+  std::printf("%s: %d preambles closed with NO_LTS by the model, %d taken with a long-training result on noise, "
+              "%d of the NO_LTS closings within the span code error of LTS_THRESHOLD\n",
+              name.c_str(), closed_no_lts, noise_peaks, undecided_count);
   if (least_margin < 1e9)
     std::printf("%s: NO_LTS records at least %.0f samples before their bound, %+.0f to %+.0f samples from the model's "
                 "NO_LTS\n",
