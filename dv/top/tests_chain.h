@@ -579,7 +579,10 @@ int test_chain_taps_above_period(uint64_t seed) {
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
-  if (!ft_run_to_end(bench)) {
+
+  // Read STATUS every sample to bound the trigger of each packet
+  std::vector<ChainPoll> polls[NumRx];
+  if (!chain_run_polled(bench, polls, 1)) {
     ft_trace_all(bench, config_of);
     return finish(bench, name);
   }
@@ -595,10 +598,13 @@ int test_chain_taps_above_period(uint64_t seed) {
     total.attempts += score.attempts;
 
     // Coarse word against the preamble's own products from the first peak to a last peak inside the preamble,
-    // which may lie up to Q = (M_sp + W_sp - 2)/L + 1 periods before its end. Each reference allows a first peak within the
-    // on-period tolerance and a last peak up to two samples early, and the limit adds the coarse refresh's stated
-    // precision of 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that no sample mixes
-    // preamble and guard.
+    // which may lie up to Q = (M_sp + W_sp - 2)/L + 1 periods before its end. The first peak is the first crossing
+    // after the block's own trigger, 16 scale samples and M_sp - 1 line samples after the first sample after it.
+    // The trigger came before the first STATUS read in ACQUIRE, so the first peak may be any period of the model's
+    // chain from one period into the preamble up to the first period past that bound. Each reference allows a first
+    // peak within the on-period tolerance and a last peak up to two samples early, and the limit adds the coarse
+    // refresh's stated precision of 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that
+    // no sample mixes preamble and guard.
     const std::vector<int> owner = ft_match(bench, r);
     const double truth = a.channel.carrier_hz / SampleRate;
     const int line_length = (model_tap_count(a.air.sp_tap_count) + (1 << regs[r].fine.sp_span) - 2) / Lag + 1;
@@ -609,34 +615,60 @@ int test_chain_taps_above_period(uint64_t seed) {
       if (model.sp_peaks.empty()) continue;
       const double coarse = double(a.scoreboard.results[owner[j]].record.coarse) / TurnScale;
       const double preamble_end = a.starts[j] + a.air.sp_length();
-      const int first = model.sp_peaks[0];
-      const int preamble_last = int(std::lround(a.starts[j])) + a.air.sp_length() - 1;
+      const int preamble_first = int(std::lround(a.starts[j]));
+      const int preamble_last = preamble_first + a.air.sp_length() - 1;
+      const std::string where = "rx" + std::to_string(r) + " packet " + std::to_string(j);
+
+      // Latest first peak from the first read in ACQUIRE
+      int acquire = -1;
+      for (const ChainPoll& poll : polls[r])
+        if (double(poll.sample) >= a.starts[j] - 200.0 && poll.state == MGO_STATE_ACQUIRE) {
+          acquire = int(poll.sample);
+          break;
+        }
+      if (acquire < 0 || acquire > preamble_last) {
+        ++wrong;
+        bench.fail(where + ": STATUS never read ACQUIRE in the short preamble");
+        continue;
+      }
+      const int crossing_bound = acquire + ModelScaleSamples + model_tap_count(a.air.sp_tap_count) - 1;
+      int latest = model.sp_peaks[0];
+      while (latest < crossing_bound) latest += Lag;
+      int first = model.sp_peaks[0];
+      while (first - Lag >= preamble_first + Lag) first -= Lag;
       double best_error = 1.0, best_limit = 0.0, best_reference = 0.0;
-      int best_last = 0;
-      for (int held = 0; held <= line_length; ++held) {
-        const int last = first + Lag * ((preamble_last - first) / Lag - held);
-        const double reference = chain_products_coarse(a, first, last);
-        double spread = 0.0;
-        for (int early = -2; early <= 2; ++early)
-          for (int late = -2; late <= 0; ++late)
-            spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
-        const double limit = spread + (16384.0 / Lag + 1100.0) / TurnScale;
-        if (std::abs(coarse - reference) - limit < best_error - best_limit) {
-          best_error = std::abs(coarse - reference);
-          best_limit = limit;
-          best_reference = reference;
-          best_last = last;
+      int best_first = 0, best_last = 0;
+      for (; first <= latest && first + Lag <= preamble_last; first += Lag) {
+        for (int held = 0; held <= line_length; ++held) {
+          const int last = first + Lag * ((preamble_last - first) / Lag - held);
+          if (last <= first) continue;
+          const double reference = chain_products_coarse(a, first, last);
+          double spread = 0.0;
+          for (int early = -2; early <= 2; ++early)
+            for (int late = -2; late <= 0; ++late)
+              spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
+          const double limit = spread + (16384.0 / Lag + 1100.0) / TurnScale;
+          if (std::abs(coarse - reference) * best_limit < best_error * limit) {
+            best_error = std::abs(coarse - reference);
+            best_limit = limit;
+            best_reference = reference;
+            best_first = first;
+            best_last = last;
+          }
         }
       }
-      std::printf("rx%d packet %zu: coarse %+.3e turns per sample from the truth, the preamble's own products "
-                  "%+.3e (first peak %+.0f, last %+.0f from the preamble end), the model %+.3e; block minus "
-                  "preamble %+.3e, limit %.3e\n",
-                  r, j, coarse - truth, best_reference - truth, first - preamble_end, best_last - preamble_end,
-                  model.coarse - truth, coarse - best_reference, best_limit);
+      std::printf("%s: STATUS in ACQUIRE from %+.0f, model trigger %+.0f, first peak at most %+.0f from the "
+                  "preamble end\n",
+                  where.c_str(), acquire - preamble_end, model.trigger - preamble_end, latest - preamble_end);
+      std::printf("%s: coarse %+.3e turns per sample from the truth, the preamble's own products %+.3e (first peak "
+                  "%+.0f, %+d periods from the model's, last %+.0f from the preamble end), the model %+.3e; block "
+                  "minus preamble %+.3e, limit %.3e\n",
+                  where.c_str(), coarse - truth, best_reference - truth, best_first - preamble_end,
+                  (best_first - model.sp_peaks[0]) / Lag, best_last - preamble_end, model.coarse - truth,
+                  coarse - best_reference, best_limit);
       if (best_error > best_limit) {
         ++wrong;
-        bench.fail("rx" + std::to_string(r) + " packet " + std::to_string(j) + ": coarse word " +
-                   std::to_string((coarse - best_reference) * SampleRate) +
+        bench.fail(where + ": coarse word " + std::to_string((coarse - best_reference) * SampleRate) +
                    " Hz from the estimate over the preamble's own periods");
       }
     }

@@ -198,7 +198,7 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `track_lag_128`,
-  `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble chain and coarse sum, below) and the
+  `coarse_second_preamble` (the preamble chain and coarse sum, below) and the
   fine-timing unit run `finetime_coarse_second_two_path`.
 - The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
   through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
@@ -245,12 +245,14 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   closed 4 detections without a packet (PREEMPTED, NO_LTS and NOT_CONFIRMED twice).
 - `coarse_second_preamble`: a second preamble at +0.004 turns per sample after one at −0.001 (N = 1,024, L = 32,
   24 dB) is blended into the coarse sum, as the restart rule allows when κ comes from a peak level of about 1,860,
-  and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
-  SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the preamble's own products against a limit of 4.6·10⁻⁶,
-  where the model is within 2.4·10⁻⁸, not traced. `span_noise_tail_512`: one window 6.8 samples after the
+  and its window lands in LTS2, block and model alike. `span_noise_tail_512`: one window 6.8 samples after the
   first path, where the taps allow 2, block and model alike, and one packet that the model receives is lost
   because the block closes its detection with PREEMPTED for a second trigger that then ends in NO_LTS (not
   traced, the model has no candidates).
+- `coarse_sp_taps_above_lag` bounds the block's first short-preamble peak by the first STATUS read in ACQUIRE,
+  which limits only how late the trigger came, because the interface gives no latency from a trigger to
+  STATUS.STATE. Earlier first peaks are accepted from one period into the preamble on, so a coarse sum that began
+  a few periods before the block's own first peak would still pass. Found by reasoning.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
