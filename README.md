@@ -249,6 +249,11 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   first path, where the taps allow 2, block and model alike, and one packet that the model receives is lost
   because the block closes its detection with PREEMPTED for a second trigger that then ends in NO_LTS (not
   traced, the model has no candidates).
+- `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 5 of 7 seeds.
+  In 7 detections on noise after the short preamble (rx1 with its gain steps, rx2 and rx3) the block and the
+  model disagree about a long-training span, and LTS_THRESHOLD must move by 0.1% to 10% for the model to close as
+  the block did, in both directions. That is more than the 2^-10 of the span codes, so on noise the model's LTS
+  results differ from the block's by more than the code error. Not traced.
 - `coarse_sp_taps_above_lag` bounds the block's first short-preamble peak by the first STATUS read in ACQUIRE,
   which limits only how late the trigger came, because the interface gives no latency from a trigger to
   STATUS.STATE. Earlier first peaks are accepted from one period into the preamble on, so a coarse sum that began
