@@ -542,6 +542,14 @@ seed). To repeat one run by hand, start the built simulator with the same plusar
 tone, which helps to tell a channel-estimate error (the same error on a tone in every symbol) from a per-symbol
 one.
 
+To check the LTS correlator of every receiver bit for bit in a top-level run, build the harness with
+``MGO_VERILATOR_ARGS="-f dv/top/ft_trace.f"``, which binds ``tb_ft_probe`` into every ``mgo_finetime_corr`` and
+``tb_ft_event_probe`` into every ``mgo_finetime``, and start the run with ``+ft_trace=<prefix>``. Each probe writes
+the samples, results and search events of its instance to a file named after the prefix and the instance.
+``dv/top/ft_corr_check.py <prefix>`` then recomputes every LTS result from the samples that entered the
+correlator, with the scale, reduction, correlation, window energy, threshold, span sum and tests of the Fine timing
+document, and fails on any result that differs from the block's.
+
 Results
 -------
 
