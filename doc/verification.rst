@@ -142,10 +142,10 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    guard block after every busy span, the loud count against the blocker's output, the young, trusted and
    rejected snapshots and the choice at the take, taken two samples after the trigger. The busy spans run from
    the third sample after each earlier trigger to the detection's end, or to the last sample of its data windows
-   with the length of the packet asked for, and on through the busy samples of a gain step whose hold starts
-   within 16 samples of that end, which is where the restore falls. The estimate is removed from every sample
-   from the trigger on, scaled with DC_GAIN by the sum of the accepted gain steps from the first sample the
-   harness feeds after each step.
+   with the length of the packet asked for, and on through a wait for the header result that the run gives and
+   the busy samples of a gain step whose hold starts within 16 samples of that end, which is where the restore
+   falls. The estimate is removed from every sample from the trigger on, scaled with DC_GAIN by the sum of the
+   accepted gain steps from the first sample the harness feeds after each step.
 #. The blocker's hold through a gain step and the quantizer shift per sample as the Detector document gives them,
    from the cycles in which the harness saw each sample accepted, ``gain_valid`` rise and the handshake. A step
    that returns the sum of the steps to zero is taken as a restore.

@@ -71,6 +71,7 @@ int test_span_no_lts_bound(uint64_t seed) {
   const int sizes[NumRx] = {128, 256, 512, 1024};
   const double carriers[NumRx] = {-36600.0, 25000.0, 36600.0, -12000.0};
   std::vector<ChainRegisters> regs(NumRx);
+  std::vector<uint64_t> header_results[NumRx];  // cycle of every header result, for the model's header waits
   size_t samples = 0;
   for (int r = 0; r < NumRx; ++r) {
     RxAgent& a = bench.rx[r];
@@ -100,6 +101,11 @@ int test_span_no_lts_bound(uint64_t seed) {
     std::vector<Burst> bursts;
     for (int j = 0; j < Bursts; ++j) bursts.push_back({&a.packets[j].wave, a.starts[j]});
     render_and_arm(bench, r, bursts, int(at), seed);
+    const auto decoder = a.scoreboard.on_header_done;
+    a.scoreboard.on_header_done = [&bench, &a, decoder, &results = header_results[r]](int pkt) {
+      decoder(pkt);
+      results.push_back(bench.cycle + uint64_t(a.decoder_delay));
+    };
     a.scoreboard.max_extra_records = 1000;
     samples = std::max(samples, a.received.samples.size());
     std::printf("rx%d: N %d, CP %d, guard %d, L %d, %d periods without long training, LTS_TAPS %d, carrier %+.0f Hz, "
@@ -124,7 +130,7 @@ int test_span_no_lts_bound(uint64_t seed) {
   for (int r = 0; r < NumRx; ++r) {
     RxAgent& a = bench.rx[r];
     const std::string rx = "rx" + std::to_string(r);
-    const ModelConfig config = chain_model_config(a, regs[r]);
+    ModelConfig config = chain_model_config(a, regs[r]);
     const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
     const int n = a.air.n;
     const int search_timeout = config.search_timeout;
@@ -141,7 +147,7 @@ int test_span_no_lts_bound(uint64_t seed) {
       const int limit = std::min(int(a.fed.size()), int(next) - 100);
       const std::vector<cplx> head(a.fed.begin(), a.fed.begin() + limit);
       const int from = std::max(0, int(a.starts[j]) - 200);
-      ModelPacket model = model_receive(head, from, 0, a.air, config);
+      ModelPacket model = model_receive(head, from, a.header_symbols, a.air, config);
       auto closes_no_lts = [](const ModelPacket& m) {
         return !m.found && m.attempts.size() == 1 && m.attempts[0].confirmed;
       };
@@ -174,7 +180,7 @@ int test_span_no_lts_bound(uint64_t seed) {
       if (found == 1 && takes(model) && cause == MGO_CAUSE_NO_LTS) {
         ModelConfig raised = config;
         raised.lts_threshold *= std::sqrt(1.0 / (1.0 - SpanTermError));
-        const ModelPacket other = model_receive(head, from, 0, a.air, raised);
+        const ModelPacket other = model_receive(head, from, a.header_symbols, a.air, raised);
         if (closes_no_lts(other)) {
           std::printf("%smodel keeps a long-training result at rho^2 %.6f, within the span code error of "
                       "LTS_THRESHOLD %.6f, and closes NO_LTS with rho^2 %.6f: NO_LTS is taken and checked\n",
@@ -187,6 +193,16 @@ int test_span_no_lts_bound(uint64_t seed) {
       const bool no_lts = closes_no_lts(model);
       const bool taken = takes(model);
       const int confirmed = model.sp_peaks.front();
+
+      // Keep the front end open through the header symbols and the wait for their result, as the block does, so that
+      // the packet DC of the next preamble comes from the same quiet block
+      for (const uint64_t cycle : header_results[r]) {
+        const int result = int(samples_before(a, cycle));
+        if (!taken || result < a.starts[j] || result >= next) continue;
+        config.header_waits.push_back(
+            {model.window_start + 2 * n + a.header_symbols * a.air.symbol_length(), result - 1});
+        break;
+      }
 
       // Bound of the NO_LTS rule from the model's confirming peak, or 2L + 2 after the last correlation that a gain
       // step can hide
@@ -237,7 +253,7 @@ int test_span_no_lts_bound(uint64_t seed) {
         for (double factor : {1.001, 1.01, 1.02, 1.05, 1.1, 1.2}) {
           ModelConfig moved = config;
           moved.lts_threshold *= std::sqrt(taken ? factor : 1.0 / factor);
-          const ModelPacket other = model_receive(head, from, 0, a.air, moved);
+          const ModelPacket other = model_receive(head, from, a.header_symbols, a.air, moved);
           if (other.found == taken) continue;
           std::printf("%sthe model closes as the block does with LTS_THRESHOLD %s by a factor of %.3f\n", where.c_str(),
                       taken ? "raised" : "lowered", factor);
