@@ -259,11 +259,22 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   as the interface's header-wait exposure allows (not traced further). No packet is lost to a candidate, 10
   windows land in LTS2, and 4 lie 0.4 to 49 samples after the edge path. Runs that stop early check fewer
   packets, so these counts are lower bounds.
-- `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 5 of 7 seeds.
-  In 7 detections on noise after the short preamble (rx1 with its gain steps, rx2 and rx3) the block and the
-  model disagree about a long-training span, and LTS_THRESHOLD must move by 0.1% to 10% for the model to close as
-  the block did, in both directions. That is more than the 2^-10 of the span codes, so on noise the model's LTS
-  results differ from the block's by more than the code error. Not traced.
+- `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 6 of 7 seeds
+  (all but 93). In 6 detections on noise after the short preamble (rx1 after its gain step, rx2 and rx3) the block
+  and the model disagree whether an LTS span reaches LTS_THRESHOLD, and in a seventh (seed 92, rx3 preamble 5) both
+  take a span on noise but the block keeps a later one, so it is still busy where the run expects LISTEN after the
+  model's header. The block follows the Fine timing document: `dv/top/ft_corr_check.py` finds all 473,800 LTS
+  results of the eight seeds equal to the document's arithmetic on the samples that entered the correlator, and in
+  all 256 detections the largest span ratio S/(W T) of that arithmetic over the eligible range lies on the side of
+  1 that the block chose (0.09% to 1.4% from it in the 6 detections). The model correlates the derotated samples at
+  full precision, without the reduction to 12 bits with the packet's shift. On noise that reduction moves a span
+  ratio by about 1.5 sqrt(1/12)/(sigma sqrt(W)) rms, sigma being the noise RMS per part of the reduced samples:
+  0.3% to 1.6% at rx2 and rx3 (sigma 6.5 to 15) and 1.7% to 5.7% at rx1, where the gain step leaves sigma at 2 to
+  6, and single span ratios lie up to 15.7% off. A model that applies the reduction to its own samples decides
+  little better (it disagrees with the block in 4 of the 256 detections, 2 of them detections that the model
+  decides as the block does), because its derotation differs in phase from the block's by 0.002 to 0.12 turns and
+  so rounds differently. No double-precision model can decide spans within about four times that rms of
+  LTS_THRESHOLD, while the run accepts only the 2^-10 of the span codes.
 - `coarse_sp_taps_above_lag` bounds the block's first short-preamble peak by the first STATUS read in ACQUIRE,
   which limits only how late the trigger came, because the interface gives no latency from a trigger to
   STATUS.STATE. Earlier first peaks are accepted from one period into the preamble on, so a coarse sum that began
