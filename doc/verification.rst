@@ -177,10 +177,14 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
 
 The model leaves out two parts of the unit. It correlates the derotated samples at full precision instead of
 reducing them to 12 bits per part with the packet's shift, and it has no preemption candidates, so a trigger
-during a detection is never considered. A detection that ends with NOT_CONFIRMED or NO_LTS is skipped, and the
-detector search starts again after the sample that ended it. Of the detector's hold through a gain step it leaves
-out the restore with a sum of zero, which has no handshake to time it. That hold of one or two samples at the
-unchanged DC falls at the end of the busy span, which the model places from its own last sample.
+during a detection is never considered. The reduction adds rounding noise of 1/12 LSB² per part, which on noise
+moves the ratio of an LTS span to its threshold by several percent when the reduced noise is a few LSB rms, as
+after a gain step. Rounding its own samples would not bring the model closer, because its derotation phase differs
+from the block's, so the model cannot decide an LTS test that close to its threshold (see the README's known
+issues). A detection that ends with NOT_CONFIRMED or NO_LTS is skipped, and the detector search starts again after
+the sample that ended it. Of the detector's hold through a gain step it leaves out the restore with a sum of zero,
+which has no handshake to time it. That hold of one or two samples at the unchanged DC falls at the end of the
+busy span, which the model places from its own last sample.
 
 Checks
 ------
