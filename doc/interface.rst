@@ -301,8 +301,9 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
        confirming peak, or 2L + 2 samples after the last hidden correlation if that is later
    * - 3
      - PREEMPTED
-     - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
-       the front to wait for its header result (see Header result) got a valid length above H
+     - A new trigger in acquire or train, or during the packet's wait for its header result, was confirmed by its
+       own short-preamble peak, or a packet that had left the front to wait for its header result (see Header
+       result) got a valid length above H
    * - 4
      - HEADER_ERROR
      - Header result for this packet with ``hdr_ok`` low
@@ -336,17 +337,17 @@ AGC_TIME.SETTLE samples of its acceptance. Detector triggers are not taken while
 packet's last window has been captured, or when a packet ends with an abort, the receiver requests one step equal
 to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
 sums are cleared and the detector is re-armed at every end of a packet's front end other than a preemption or a
-trigger taken in TRACK, once the restore step has settled, or at once when no restore step is needed. The settle
+packet taken in TRACK, once the restore step has settled, or at once when no restore step is needed. The settle
 time counts accepted input samples, so it ends at once while the input is closed (receiver disabled or in soft
 reset).
 
-A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous
+A packet that starts without the end of the previous one, a preemption or a packet taken while the previous
 packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
 end of the newer packet returns the gain of both. While the sum S is not zero, the detector shifts its input by
 QUANT_SHIFT + ⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_SHIFT, so the noise under a held step,
 for example during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. During a header
 wait the detector's DC filter also holds the DC that the ingress removes, scaled by the held steps when
-AGC_CFG.DC_GAIN is set, because the front end stays open when a trigger is taken in TRACK and the filter is not
+AGC_CFG.DC_GAIN is set, because the front end stays open when a packet is taken in TRACK and the filter is not
 reloaded after the waiting packet. A soft reset restores the gain before the datapath enters reset, and ``rst_n``
 does not (see Reset).
 
@@ -399,15 +400,31 @@ HEADER_ERROR, and a length below H or above MAX_LENGTH aborts it with BAD_LENGTH
 follows the header symbols directly.
 
 The receiver captures a packet's windows in TRACK. Once the H header windows of the packet are captured and only
-its header result is missing, a trigger is taken at once, under the same rules as in LISTEN (a free record slot,
-no gain step settling). The packet then leaves the front to wait for its result, the new packet starts in
-ACQUIRE, and no further window of the older packet is captured. Windows of it from symbol H on that were
-captured before the take are dropped without output, so that their FFT buffers are free for the newer packet.
-Its result ends it as follows.
+its header result is missing (the header wait), a trigger that meets the rules of LISTEN (a free record slot, no
+gain step settling) is taken as a preemption candidate, as in acquire and train, and the packet's windows are
+still captured. The newer packet is taken when, with the result still missing, the candidate is confirmed by its
+own short-preamble peak, or the older packet's next window finds no free FFT buffer, because its symbol H and
+the next one wait for the result. The older packet then leaves the front to wait for its result, the new packet
+starts in ACQUIRE, and no further window of the older packet is captured. Windows of it from symbol H on that
+were captured before the take are dropped without output, so that their FFT buffers are free for the newer
+packet. Its result ends it as follows. A candidate that fails is dropped, and the packet goes on waiting.
 
-A trigger taken during the wait, also a false alarm on noise or on the packet's own data, ends a packet with
-L_pkt above H with PREEMPTED. The exposure is the detector's false-alarm rate over the wait, which lasts from the
-capture of window H − 1 to the result.
+If the result is accepted while the candidate still searches, the candidate is dropped when the packet ends
+(L_pkt = H, or its last window captured). While a packet with L_pkt above H goes on, the candidate goes on
+searching, and its confirmation ends the packet with PREEMPTED. An error result or a header timeout closes the
+packet with its cause and starts the candidate as a new packet. A packet taken in the wait starts at the
+confirmation, about one short-preamble period after its trigger, so its preamble must be that much longer than
+for a packet taken in LISTEN.
+
+A packet with L_pkt above H is therefore ended with PREEMPTED by a detector trigger during its header wait only
+when the candidate of that trigger confirms, or is still searching when the packet needs a buffer without its
+result, in which case the packet would have ended with HEADER_TIMEOUT anyway. The wait lasts from the capture of
+window H − 1 to the result. A trigger on noise or on the packet's own data confirms as the Fine timing document
+states (section Preemption candidate). With DET_CFG.LAG = N the cyclic prefix of every data symbol is periodic
+at the detector's lag. Over a prefix the metric is about (CP/W)\ :sup:`2` plus the spread of a sum of W
+products, so the detector triggers on a large share of the prefixes when W is 2·CP or less and THRESHOLD is
+0x4000 (0.25), and on few of them from W = 4·CP on. At N = L use W ≥ 4·CP where the rule for the detector window
+with preamble tracking allows it, and M\ :sub:`sp` = 64 with a candidate threshold of at least 0x3000.
 
 .. list-table:: Result of a packet that waits behind the front
    :header-rows: 1
@@ -439,14 +456,14 @@ packet aborted first, no later packet would close the waiting one. A preemption 
 close the waiting packet, because the candidate that takes over reaches its own LTS2 or is aborted in turn. A
 lost or foreign result therefore never leaves a packet open.
 
-At most one packet waits behind the front. A trigger in TRACK is taken only while no packet waits, and a packet
-stops waiting in the cycle after its result is accepted or its close is decided. The waiting packet is closed at
-the latest when the newer packet's LTS2 window has been captured, so a newer packet that reaches its own header
-wait always finds no packet waiting. A packet whose result with L_pkt = H has been accepted before symbol H − 1
-was equalized no longer waits. It finishes like any older packet in the back end, and a trigger can be taken
-over the front packet in the meantime. A trigger in TRACK before the header windows are captured, or after the
-front packet's result has been accepted, is ignored. Records leave in packet order whatever the order of their
-causes, so the waiting packet's record always precedes the newer packet's.
+At most one packet waits behind the front. A candidate is taken in the header wait only while no packet waits,
+and a packet stops waiting in the cycle after its result is accepted or its close is decided. The waiting packet
+is closed at the latest when the newer packet's LTS2 window has been captured, so a newer packet that reaches its
+own header wait always finds no packet waiting. A packet whose result with L_pkt = H has been accepted before
+symbol H − 1 was equalized no longer waits. It finishes like any older packet in the back end, and a candidate
+can be taken over the front packet in the meantime. A trigger in TRACK before the header windows are captured,
+or after the front packet's result has been accepted, is ignored. Records leave in packet order whatever the
+order of their causes, so the waiting packet's record always precedes the newer packet's.
 
 When the result of a packet still at the front arrives after its L_pkt windows have been captured, the packet
 leaves TRACK at once. A window of it that is still in capture is completed and discarded, or dropped when the
@@ -491,9 +508,10 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        correlation peaks, from the first peak after the trigger on, and leaves out the segments of the last
        Q = ⌊(M\ :sub:`sp` + W\ :sub:`sp` − 2)/L⌋ + 1 peaks. There must be enough of them for its error to stay
        inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at L = 16, 32,
-       64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger, so count the
-       preamble from there, less Q + 1 periods (2 to 6). With fewer than Q + 2 peaks the detector's estimate at
-       the trigger stays in use. When a segment's angle departs from the sum by more than the bound of the Fine
+       64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the packet's start, which
+       is its trigger or, for a packet taken as a preemption candidate, the candidate's confirmation, so count
+       the preamble from there, less Q + 1 periods (2 to 6). With fewer than Q + 2 peaks the detector's estimate
+       at the trigger stays in use. When a segment's angle departs from the sum by more than the bound of the Fine
        timing document (section Coarse frequency), for example where a second preamble continues the chain of
        peaks, the sum restarts and the count starts again from the next peak
    * - Fine-timing taps
@@ -620,8 +638,16 @@ Where requests meet
    * - Trigger while no closing-record slot is free, or while a gain step settles
      - The trigger is not taken and the detector stays armed
    * - Trigger in TRACK
-     - Taken when the front packet only waits for its header result (see Header result), otherwise ignored with
-       the detector armed
+     - Taken as a preemption candidate when the front packet only waits for its header result (see Header
+       result), otherwise ignored with the detector armed
+   * - Confirmation of a candidate of the header wait in the cycle of the front packet's header result
+     - The result is applied first. With L_pkt = H the packet ends and the candidate is dropped, with a valid
+       length above H the confirmation ends the packet with PREEMPTED, and with an error result the lower cause
+       code, PREEMPTED, is reported. Every case but the first starts the candidate as a new packet
+   * - Confirmation or failure of a candidate of the header wait in the cycle in which the front packet's next
+       window finds no free buffer
+     - A confirmation and the buffer both take the newer packet, once. A failure is applied first, so the
+       packet closes with HEADER_TIMEOUT or OVERRUN as without a candidate
    * - Trigger in the cycle of the front packet's header result
      - The result is applied first, and the trigger is handled in the state that follows
    * - Header result of the waiting packet in the cycle of its header timeout

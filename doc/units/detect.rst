@@ -68,9 +68,9 @@ guard flag and the loud test of the packet DC estimate below.
 * *Header wait.* While the front packet waits for its header result (``seq_det_hdr_wait``), every sample sets
   d = 2\ :sup:`16`·e in place of its step, with e the DC estimate that the ingress removes at that moment
   (``ing_det_removed_dc``, the packet's estimate scaled by the accepted gain steps when AGC_CFG.DC_GAIN is set).
-  A trigger in this state is taken in TRACK, which keeps the front end open, so no quiet sample and no reload
-  come after the packet. Without the hold, the loud steps of the packet's data would leave d up to a few
-  2\ :sup:`QUANT_SHIFT` away from the DC, and the plain filter would decay that offset in view of the metric,
+  A packet taken in this state, once its candidate is confirmed, keeps the front end open, so no quiet sample
+  and no reload come after the packet. Without the hold, the loud steps of the packet's data would leave d up to
+  a few 2\ :sup:`QUANT_SHIFT` away from the DC, and the plain filter would decay that offset in view of the metric,
   which triggers on it about L + W + K samples after the packet. The hold ends with the wait, so a packet taken
   meanwhile starts its loud steps from e.
 

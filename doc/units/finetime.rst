@@ -674,13 +674,14 @@ part, and sat limits each part to −8 and 7. One tap is rotated per cycle from 
 energy of the first M\ :sub:`sp` rotated taps is summed alongside. ``cand_load`` follows the last tap, and the
 candidate search starts when ``cand_ready`` rises, about 80 cycles after the pulse.
 
-The candidate shares the two arrays with the packet in flight. Before the confirmation array B forms it, because
-no LTS result is needed yet. After the confirmation array A forms the short-preamble correlation at every sample
-whose r mod L lies from L − 2 to ⌊L/8⌋ + 2 around the last peak's period, and the candidate at every other
-sample. The window reaches past the period so that the later paths of the current preamble are not taken for a
-candidate. Once the window is decided, array A forms the candidate at every sample. LTS results that array B did
-not form enter the edge history as zero. The assignment of a sample is made at its strobe from the peaks
-decided by then.
+The sequencer starts a candidate in ACQUIRE and TRAIN, and in TRACK while its packet waits for the header
+result. The candidate shares the two arrays with the packet in flight. Before the confirmation array B forms
+it, because no LTS result is needed yet. After the confirmation array A forms the short-preamble correlation at
+every sample whose r mod L lies from L − 2 to ⌊L/8⌋ + 2 around the last peak's period, and the candidate at
+every other sample. The window reaches past the period so that the later paths of the current preamble are not
+taken for a candidate. Once the window is decided, array A forms the candidate at every sample, in TRACK as
+well. LTS results that array B did not form enter the edge history as zero. The assignment of a sample is made
+at its strobe from the peaks decided by then.
 
 The first candidate result above T\ :sub:`cand` pulses ``ft_seq_candidate_confirm``, unless the short-preamble
 result of the same sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current
@@ -688,8 +689,23 @@ packet, whose search takes it, so a trigger that repeats the current packet's ow
 After the confirmation a candidate result exists only where the current search cannot take a peak. If
 CONFIRM_PERIODS × L results pass after the candidate pulse without a confirmation, ``ft_seq_candidate_fail``
 pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse
-restarts it. Results whose short-preamble test is not made (see Gain steps) do not count towards CONFIRM_PERIODS
-× L.
+restarts it. Nothing else cancels it, so a candidate that the sequencer has dropped still answers. Results whose
+short-preamble test is not made (see Gain steps) do not count towards CONFIRM_PERIODS × L.
+
+On content that does not repeat the short preamble, such as noise, data symbols or a training field, one
+result crosses T\ :sub:`cand` with about the probability that ρ\ :sup:`2` of M\ :sub:`sp` independent
+complex Gaussian samples exceeds it,
+
+.. math::
+
+   P(\rho^2 \ge T) = (1 - T)^{M_{sp} - 1}, \qquad T = T_{cand}/2^{16}
+
+and with up to a few times that on band-limited content. The candidate confirms when one of its CONFIRM_PERIODS ×
+L results crosses. With M\ :sub:`sp` = 64 and T\ :sub:`cand` = 0x3000 (SP_THRESHOLD 0x0C00 with SP_SPAN 2)
+the tail is 2·10\ :sup:`−6` per result, and with M\ :sub:`sp` = 32 it is 1.6·10\ :sup:`−3`, which confirms
+most candidates within 512 results. The detector triggers on a packet's own content at N = L, on the training
+field and on the cyclic prefixes of the data symbols, so such a trigger costs the packet nothing only when
+M\ :sub:`sp` is large and T\ :sub:`cand` well above 65,536/M\ :sub:`sp`.
 
 Timing rules
 ------------

@@ -25,8 +25,8 @@ States
    * - TRAIN
      - The window is decided. Waits for ``fft_seq_lts_done``
    * - TRACK
-     - Data windows are captured until the last window of the packet, or until a trigger is taken while the packet
-       only waits for its header result
+     - Data windows are captured until the last window of the packet, or until a newer packet is taken while the
+       packet only waits for its header result
    * - ABORT
      - Closing records of aborted packets are being sent. Lasts a few cycles
    * - SOFT_RESET
@@ -69,7 +69,12 @@ to TRAIN and ``fft_seq_lts_done`` to TRACK. An ``fft_seq_overrun`` before the ci
 packet comes from the capture of an older packet and is ignored.
 
 **Take in TRACK.** While the front packet is in TRACK with at least H windows captured and no accepted header
-result, a trigger is taken under the LISTEN rules. The start sequence is the one above, without
+result (the header wait), a trigger that passes the LISTEN rules is taken as a preemption candidate (see
+Preemption). The front packet keeps capturing windows while the candidate searches. The newer packet is taken
+in TRACK when, with the result still missing, either the candidate is confirmed by its own short-preamble peak
+or an ``fft_seq_overrun`` of the front packet arrives while the candidate is pending. The overrun means that a
+window of the front packet found both buffers held by its symbols H and later, so the packet cannot continue
+without its result whatever the candidate is. The start sequence is the one of a promoted candidate, without
 ``seq_ing_restore`` or ``seq_ft_stop``, so the AGC step sum carries into the new packet. The older packet becomes
 the waiting packet. One cycle after the take, ``seq_fft_window_limit`` is set to H with ``seq_fft_limit_valid``,
 so that its capture ends after the window in progress, and ``seq_eq_limit_final`` of the waiting packet is raised
@@ -87,16 +92,16 @@ at 10 MS/s, ``make test-fft``). That is less than the N samples from the start o
 to its LTS2 window, the first point at which the newer packet needs the second buffer. A window of the waiting
 packet still in capture is released by the newer packet's ``seq_fft_circ_start``.
 
-Only one packet waits at a time. A take in TRACK is refused while a packet waits and is allowed again from the
-cycle after the waiting packet's result is accepted or its close is decided. A waiting packet is closed at the
-latest at the newer packet's ``fft_seq_lts_done`` (see Symbol counting), before that packet can reach its own
-header wait, so the refusal cannot apply in TRACK. A packet whose result with L = H has been accepted while its
-symbol H − 1 is still being equalized no longer waits. It finishes like any older packet in the back end, and a
-trigger can be taken over the front packet meanwhile.
+Only one packet waits at a time. No candidate is taken in the header wait while a packet waits, and candidates
+are allowed again from the cycle after the waiting packet's result is accepted or its close is decided. A
+waiting packet is closed at the latest at the newer packet's ``fft_seq_lts_done`` (see Symbol counting), before
+that packet can reach its own header wait, so the refusal cannot apply in TRACK. A packet whose result with
+L = H has been accepted while its symbol H − 1 is still being equalized no longer waits. It finishes like any
+older packet in the back end, and a trigger can be taken over the front packet meanwhile.
 
 ``seq_det_hdr_wait`` is high while the front packet is in TRACK, has captured its header windows and has no
-accepted result, the state in which a trigger is taken in TRACK. The detector holds its DC filter at the
-ingress's DC estimate meanwhile.
+accepted result, the state in which a trigger is taken as a candidate in TRACK. It stays high while that
+candidate searches. The detector holds its DC filter at the ingress's DC estimate meanwhile.
 
 Symbol counting
 ---------------
@@ -130,6 +135,7 @@ symbols (see the Egress document, section Closing records).
 The header timeout counts cycles from the ``eq_seq_symbol_done`` of symbol H − 1 and fires after HDR_TIMEOUT
 cycles (zero disables it). An ``fft_seq_overrun`` that arrives while the result of the front packet is pending
 after symbol H − 1 is done is reported as HEADER_TIMEOUT, because the held symbol H is what blocks the buffer.
+With a candidate of the header wait pending it takes the newer packet instead (see Packet start).
 
 The waiting packet has its own buffer rule. It is closed with HEADER_TIMEOUT at the ``fft_seq_lts_done`` of a
 newer front packet in TRAIN if its result has not been accepted by then (a result in the same cycle is applied
@@ -152,17 +158,18 @@ Aborts and closing records
      - ACQUIRE, TRAIN
      - ``ft_seq_abort`` with its cause
    * - PREEMPTED
-     - ACQUIRE, TRAIN
-     - ``ft_seq_candidate_confirm`` of a pending candidate
+     - ACQUIRE, TRAIN, TRACK
+     - ``ft_seq_candidate_confirm`` of a pending candidate. In TRACK only for a candidate of the header wait
+       once the front packet's result with a valid length above H has been accepted
    * - HEADER_ERROR, BAD_LENGTH
      - TRACK
      - Accepted header result, see above
    * - HEADER_TIMEOUT
      - TRACK
-     - Timer, or overrun while the result is pending after symbol H − 1
+     - Timer, or overrun while the result is pending after symbol H − 1 and no candidate is pending
    * - OVERRUN
      - ACQUIRE, TRAIN, TRACK
-     - ``fft_seq_overrun``
+     - ``fft_seq_overrun``, in the header wait only while no candidate is pending
    * - INPUT_STALL
      - ACQUIRE, TRAIN, TRACK
      - STALL_TIMEOUT cycles without ``ing_seq_sample_valid`` (zero disables it)
@@ -190,19 +197,35 @@ a cause, far inside the 64-cycle bound.
 Preemption
 ----------
 
-In ACQUIRE and TRAIN a trigger that passes the take rules is taken as a candidate: ``seq_det_take`` is sent, but no
-slot is reserved and the packet id does not advance. The front packet keeps loading the fine-timing coarse
-refreshes. The first ``det_seq_coarse_valid`` that follows the take by two cycles or more is the candidate's
-estimate and starts the candidate search with ``seq_ft_candidate``.
+In ACQUIRE and TRAIN, and in the header wait of TRACK, a trigger that passes the take rules is taken as a
+candidate: ``seq_det_take`` is sent, but no slot is reserved and the packet id does not advance. The front
+packet keeps loading the fine-timing coarse refreshes in ACQUIRE and keeps capturing its windows in TRACK. The
+first ``det_seq_coarse_valid`` that follows the take by two cycles or more is the candidate's estimate and starts
+the candidate search with ``seq_ft_candidate``. A trigger on the packet's own content, for example on the
+periodic training field or on the cyclic prefixes of its data symbols when DET_CFG.LAG equals N, therefore ends
+the packet only if the candidate's own short-preamble test also passes on that content.
 
-* ``ft_seq_candidate_confirm``: the front packet is closed with PREEMPTED, the candidate gets the next id and its
-  reserve in the same cycle, and it starts as a new packet in ACQUIRE (start pulses one cycle later, coarse load
-  one cycle after those).
+* ``ft_seq_candidate_confirm`` in ACQUIRE or TRAIN, or in TRACK after the front packet's result with a valid
+  length above H was accepted: the front packet is closed with PREEMPTED, the candidate gets the next id and
+  its reserve in the same cycle, and it starts as a new packet in ACQUIRE (start pulses one cycle later, coarse
+  load one cycle after those).
+* ``ft_seq_candidate_confirm`` in the header wait: the take in TRACK (see Packet start). The candidate gets the
+  next id and its reserve in the same cycle and starts as above, and the front packet becomes the waiting
+  packet.
 * ``ft_seq_candidate_fail``: the candidate is dropped. Nothing was reserved, so the egress needs no unreserve.
-* The front packet fails (NOT_CONFIRMED, NO_LTS, OVERRUN or INPUT_STALL) while a candidate is pending: the front
-  packet is closed with its cause and the candidate starts as a new packet, as on a confirmation. This covers a
-  false alarm followed by a real packet.
-* The front packet enters TRACK, or is aborted by the host: the candidate is dropped and a late answer is ignored.
+  The detector stays disarmed until it re-arms by itself.
+* The front packet fails while a candidate is pending (NOT_CONFIRMED, NO_LTS, OVERRUN or INPUT_STALL, and in
+  TRACK also HEADER_ERROR, BAD_LENGTH and the header timer): the front packet is closed with its cause and the
+  candidate starts as a new packet, as on a confirmation. This covers a false alarm followed by a real packet.
+  An overrun in the header wait with a candidate pending is not a cause but the take in TRACK.
+* The front packet enters TRACK from TRAIN, ends (its result with L = H, or its last window captured), or is
+  aborted by the host: the candidate is dropped and a late answer is ignored. When the packet ends, the
+  detector is cleared and re-armed as at every end of a front end, so a real packet behind the candidate
+  triggers again on the rest of its preamble.
+
+Fine timing keeps searching a candidate that the sequencer dropped at the entry to TRACK until its answer or the
+next ``seq_ft_candidate``, and that answer can arrive in the cycle of the next ``seq_ft_candidate``. The
+sequencer therefore ignores a candidate answer in the cycle in which it pulses ``seq_ft_candidate``.
 
 Gain restore and clock gates
 ----------------------------
