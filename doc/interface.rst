@@ -413,12 +413,12 @@ If the result is accepted while the candidate still searches, the candidate is d
 (L_pkt = H, or its last window captured). While a packet with L_pkt above H goes on, the candidate goes on
 searching, and its confirmation ends the packet with PREEMPTED. An error result or a header timeout closes the
 packet with its cause and starts the candidate as a new packet. A packet taken in the wait starts at the
-confirmation, about one short-preamble period after its trigger, so its preamble must be that much longer than
-for a packet taken in LISTEN.
+confirmation, up to about one short-preamble period after its trigger, so its preamble must be that much longer
+than for a packet taken in LISTEN.
 
 A packet with L_pkt above H is therefore ended with PREEMPTED by a detector trigger during its header wait only
 when the candidate of that trigger confirms, or is still searching when the packet needs a buffer without its
-result, in which case the packet would have ended with HEADER_TIMEOUT anyway. The wait lasts from the capture of
+result, in which case the packet could not have gone on anyway. The wait lasts from the capture of
 window H − 1 to the result. A trigger on noise or on the packet's own data confirms as the Fine timing document
 states (section Preemption candidate). With DET_CFG.LAG = N the cyclic prefix of every data symbol is periodic
 at the detector's lag. Over a prefix the metric is about (CP/W)\ :sup:`2` plus the spread of a sum of W
