@@ -407,7 +407,7 @@ own short-preamble peak, or the older packet's next window finds no free FFT buf
 the next one wait for the result. The older packet then leaves the front to wait for its result, the new packet
 starts in ACQUIRE, and no further window of the older packet is captured. Windows of it from symbol H on that
 were captured before the take are dropped without output, so that their FFT buffers are free for the newer
-packet. Its result ends it as follows. A candidate that fails is dropped, and the packet goes on waiting.
+packet. A candidate that fails is dropped, and the packet goes on waiting.
 
 If the result is accepted while the candidate still searches, the candidate is dropped when the packet ends
 (L_pkt = H, or its last window captured). While a packet with L_pkt above H goes on, the candidate goes on
@@ -418,13 +418,15 @@ than for a packet taken in LISTEN.
 
 A packet with L_pkt above H is therefore ended with PREEMPTED by a detector trigger during its header wait only
 when the candidate of that trigger confirms, or is still searching when the packet needs a buffer without its
-result, in which case the packet could not have gone on anyway. The wait lasts from the capture of
-window H − 1 to the result. A trigger on noise or on the packet's own data confirms as the Fine timing document
+result, in which case the packet could not have gone on anyway. The wait lasts from the capture of window H − 1
+to the result. A trigger on noise or on the packet's own data confirms as the Fine timing document
 states (section Preemption candidate). With DET_CFG.LAG = N the cyclic prefix of every data symbol is periodic
 at the detector's lag. Over a prefix the metric is about (CP/W)\ :sup:`2` plus the spread of a sum of W
 products, so the detector triggers on a large share of the prefixes when W is 2·CP or less and THRESHOLD is
 0x4000 (0.25), and on few of them from W = 4·CP on. At N = L use W ≥ 4·CP where the rule for the detector window
 with preamble tracking allows it, and M\ :sub:`sp` = 64 with a candidate threshold of at least 0x3000.
+
+A packet that waits behind the front is ended by its result as follows.
 
 .. list-table:: Result of a packet that waits behind the front
    :header-rows: 1
