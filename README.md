@@ -132,7 +132,7 @@ customer's.
 | Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without. With the chain end on the detector's flags, the model alone (`+model_only`) places 1,022 of 1,024 at N = 128, CP = 16 and 1,010 of 1,024 (98.63%, below the target) at N = 1,024, CP = 256, where the RTL places the model's 249 and 253 of 256 at the points `detect_1024_cp256_0` and `_2` | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
-| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.816% of 95,766 bits (flop table from `make synth` of `8e5292a`), no SRAM enabled, the egress macros included | `make test-listen_power` |
+| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.706% of 101,974 bits (flop table from `make synth` of `35fd4cf`), no SRAM enabled, the egress macros included | `make test-listen_power` |
 | Equalized tones beyond the output range, saturated after the phase correction | as the model | every railed part at the model's rail, in-range parts within 0.05 dB | `make test-top`, `eq_saturation` |
 | Mean square error of coarse plus fine frequency at 10 dB, AWGN, 200 packets per N, as a multiple of the variance bound 1/(4π²N³ρ) | at most 2 | 1.10, 1.19, 0.91, 1.14 at N = 128 to 1,024 | `make test-top`, `fine_freq_128` to `fine_freq_1024` |
 | Coarse frequency error at ±36.6 kHz, L = 128 | | 94.5 Hz worst | `make test-top`, `coarse_edge` |
@@ -197,9 +197,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - Runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
-  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`,
-  `agc_dc_step_track`, `track_lag_128`, `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble
-  chain, gain steps and coarse sum, below) and the fine-timing unit run `finetime_coarse_second_two_path`.
+  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `track_lag_128`,
+  `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble chain and coarse sum, below) and the
+  fine-timing unit run `finetime_coarse_second_two_path`.
 - The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
   through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
   on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
@@ -224,10 +224,18 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   result 2.25 times the kept span's strongest, the model placed 512 of 512 at two of those four points, against
   502 now, and the RTL with the current span rule, before the refusal was limited to aperiodic flags, places the
   same 249 and 253 of 256 there (`dv/perf.py` points `detect_1024_cp256_0` and `_2`).
-- `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the
-  short preamble leave the pre-step DC in the detector's blocker, its flags stay periodic into LTS1 and the LTS1
-  head is refused. The model misses or misplaces 5 of 16 packets, and on the RTL one window lies 57 samples
-  after the model's (29.6 dB loss).
+- With the blocker held through a gain step, a packet whose DC estimate is stale (the offset changed while the
+  receiver listened, too recently for a new trusted block) leaves the same residue in the detector after the step
+  as in the ingress, scaled by the step, where the blocker used to follow the new offset with its own time
+  constant. Found by reasoning, not measured.
+- No top-level run holds the blocker through a gain step with no sample strobed while the step is busy, which needs
+  AGC_TIME.SETTLE = 0 and fewer than 10 MS/s or a gap in the input. The harness feeds one sample every 8 cycles and
+  programs SETTLE 32. The top-level model takes a step that returns the sum of the steps to zero as a restore, and
+  leaves out the hold of a restore with a sum of zero, which has no handshake to time it. It keeps a busy span open
+  through a restore whose hold starts within 16 samples of the span's end. A restore further away stays quiet in the
+  model, as where an earlier packet is followed with the length of the packet asked for (292 samples after the span
+  in `agc_held_wait`, two symbols short) or where the RTL places a window late (42 to 61 samples in
+  `agc_dc_step_track`).
 - `track_lag_128`: at N = L = 128, CP = 32, a guard of 32 and DET_CFG.WINDOW 64, receiver 2 closes its first
   packet with PREEMPTED while it waits for its header result, after 2 of 3 symbols (RTL with the period flags),
   while the model, which has no header wait, places all 16 packets in the CP. At N = L the cyclic prefixes are
