@@ -301,9 +301,9 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
        confirming peak, or 2L + 2 samples after the last hidden correlation if that is later
    * - 3
      - PREEMPTED
-     - A new trigger in acquire or train, or during the packet's wait for its header result, was confirmed by its
-       own short-preamble peak, or a packet that had left the front to wait for its header result (see Header
-       result) got a valid length above H
+     - A new trigger in acquire or train, or during the packet's wait for its header result, was confirmed by two
+       of its own short-preamble peaks one period apart, or a packet that had left the front to wait for its
+       header result (see Header result) got a valid length above H
    * - 4
      - HEADER_ERROR
      - Header result for this packet with ``hdr_ok`` low
@@ -366,7 +366,9 @@ bridges the untested results, so a step neither confirms a detection nor moves i
 short-preamble correlation is *hidden*, and left out of the counts of NOT_CONFIRMED and of a preemption
 candidate, only while the step has been busy for fewer than AGC_TIME.SETTLE + M\ :sub:`sp` + W\ :sub:`sp` − 1
 samples. A front end that withholds ``gain_ready`` therefore delays an abort by at most AGC_CFG.STEP_LIMIT ×
-(AGC_TIME.SETTLE + 2(M\ :sub:`sp` + W\ :sub:`sp` − 1) − 1) samples.
+(AGC_TIME.SETTLE + 2(M\ :sub:`sp` + W\ :sub:`sp` − 1) − 1) samples. A preemption candidate is not given up
+before 2L + 1 correlations have passed after the last untested one, so that every phase of the period can still
+give two tested peaks one period apart after a step.
 
 DC offset
 ---------
@@ -517,12 +519,14 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        correlation peaks, from the first peak after the trigger on, and leaves out the segments of the last
        Q = ⌊(M\ :sub:`sp` + W\ :sub:`sp` − 2)/L⌋ + 1 peaks. There must be enough of them for its error to stay
        inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at L = 16, 32,
-       64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the packet's start, which
-       is its trigger or, for a packet taken as a preemption candidate, the candidate's confirmation, so count
-       the preamble from there, less Q + 1 periods (2 to 6). With fewer than Q + 2 peaks the detector's estimate
-       at the trigger stays in use. When a segment's angle departs from the sum by more than the bound of the Fine
+       64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger, so count the
+       preamble from there, less Q + 1 periods (2 to 6). With fewer than Q + 2 peaks the detector's estimate at
+       the trigger stays in use. When a segment's angle departs from the sum by more than the bound of the Fine
        timing document (section Coarse frequency), for example where a second preamble continues the chain of
-       peaks, the sum restarts and the count starts again from the next peak
+       peaks, the sum restarts and the count starts again from the next peak. A packet started from a preemption
+       candidate, in acquire, train or the header wait, counts from the confirmation of its two peaks one period
+       apart (see cause PREEMPTED) instead of from its trigger, and that confirmation comes up to 2L + 10 samples
+       after the trigger's coarse estimate
    * - Fine-timing taps
      - FT_CFG.SP_TAPS and LTS_TAPS are whole groups of 8, M = 8 to 64
    * - Fine-timing thresholds
@@ -536,7 +540,8 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        multiple of L, and against the guard and the first L samples of LTS1
    * - Confirmation periods
      - CONFIRM_PERIODS · L ≥ M\ :sub:`sp` − 1 + L, so that a whole period of results with a full correlation
-       window falls inside the confirmation window
+       window falls inside the confirmation window, and CONFIRM_PERIODS ≥ 3, so that a preemption candidate, which
+       needs two peaks one period apart, has two whole periods after its taps have been rotated
    * - Fine-timing deadline
      - M\ :sub:`lts` + 16 + D' + TIMING_ADVANCE < N − 16, and with FT_SPAN.TRACK clear ⌊5L/4⌋ + D' +
        TIMING_ADVANCE + 5 ≤ N + G + L − M\ :sub:`sp`, at the configured N. D' is HISTORY_DEPTH when
@@ -562,7 +567,13 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        spread must therefore not exceed CP − 1 for the data windows to stay free of intersymbol interference. At
        the shortest CP of 8 a single-path channel allows D + TIMING_ADVANCE = 7, for example HISTORY_DEPTH 3 and
        TIMING_ADVANCE 4. The reset values (16 and 4) need a CP of at least 21 plus the spread. With an LTS
-       span of W the search reaches D' = W − 1 + D positions, so D' + TIMING_ADVANCE must not exceed CP − 1
+       span of W the search reaches D' = W − 1 + D positions, so D' + TIMING_ADVANCE must not exceed CP − 1.
+       The first path is the earliest one whose LTS correlation magnitude reaches EDGE_FRACTION of the strongest
+       single correlation result. A path that arrives between two samples gives results of about 0.64 of its
+       magnitude, and two paths one sample apart can add in one result to about 1.27 times the larger one. On a
+       dense channel a first path at half the magnitude of the largest path can therefore reach only about a
+       quarter of the strongest result, stay below the limit, and the window then starts after it (see the Fine
+       timing document, section Limitations)
    * - Fine-timing configuration for dispersive channels
      - Program FT_SPAN and the fine-timing registers from the CP. Below a CP of 32 keep the fine-timing reset
        values with D and TIMING_ADVANCE as the window-placement rule gives (TIMING_ADVANCE = min(4, CP/2),

@@ -22,7 +22,7 @@ holds a sample taken while a gain step settles is not tested at all.
    * - Module
      - Function
    * - ``mgo_finetime``
-     - Peak search, abort causes, window decision, candidate control, array assignment
+     - Peak search, abort causes, window decision, array assignment
    * - ``mgo_finetime_corr``
      - Scale, reduction, delay line, tap energies, window energies and threshold tests
    * - ``mgo_finetime_array``
@@ -45,6 +45,8 @@ holds a sample taken while a gain step settles is not tested at all.
      - Normalization, iterative vectoring CORDIC, coarse and fine frequency words, noise
    * - ``mgo_finetime_taprot``
      - Rotation of the short-preamble taps for a candidate
+   * - ``mgo_finetime_cand``
+     - Candidate control: hit bits of the last period, confirmation, fail counts and the tap rotation
 
 Correlator
 ----------
@@ -689,14 +691,36 @@ taken for a candidate. Once the window is decided, array A forms the candidate a
 well. LTS results that array B did not form enter the edge history as zero. The assignment of a sample is made
 at its strobe from the peaks decided by then.
 
-The first candidate result above T\ :sub:`cand` pulses ``ft_seq_candidate_confirm``, unless the short-preamble
-result of the same sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current
-packet, whose search takes it, so a trigger that repeats the current packet's own preamble is not confirmed.
-After the confirmation a candidate result exists only where the current search cannot take a peak. If
-CONFIRM_PERIODS × L results pass after the candidate pulse without a confirmation, ``ft_seq_candidate_fail``
-pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse
-restarts it. Nothing else cancels it, so a candidate that the sequencer has dropped still answers. Results whose
-short-preamble test is not made (see Gain steps) do not count towards CONFIRM_PERIODS × L.
+A candidate result is a *hit* when it is above T\ :sub:`cand`, unless the short-preamble result of the same
+sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current packet, whose search
+takes it, so a trigger that repeats the current packet's own preamble is not confirmed. After the confirmation a
+candidate result exists only where the current search cannot take a peak. A result that does not exist, or whose
+candidate test is not made, is no hit.
+
+The candidate is confirmed by two hits exactly L results apart. The unit keeps one bit per result for the last L
+results since the candidate pulse, and the first hit whose result L results earlier was also a hit pulses
+``ft_seq_candidate_confirm``. Every result moves the bits on by one, and a result whose candidate test is not
+made enters them as no hit. A short preamble repeats every L samples through any channel, so its candidate
+results cross at the same position in consecutive periods. A crossing on training content, data or noise has no
+such partner, except by chance or at N = L, where the LTS and the cyclic prefixes of the data repeat at lag L.
+
+``ft_seq_candidate_fail`` pulses at the first result without a confirmation at which both of these hold:
+
+* CONFIRM_PERIODS × L results that are not hidden (see Gain steps) have passed since the candidate pulse.
+* At least 2L + 1 results have passed since the last result after the pulse whose candidate test was not made.
+
+A gain step splits the window into two parts whose results cannot pair across the untested stretch, and the
+second condition leaves every phase of the period a pair of tested results after it. ``seq_ft_start`` and
+``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse clears the bits and restarts it.
+Nothing else cancels it, so a candidate that the sequencer has dropped still answers.
+
+A single hit is not enough, because a trigger during the front packet's training field or data is taken as a
+candidate, and T\ :sub:`cand` lies only a few noise means of ρ² above the floor (six at L = M\ :sub:`sp` = 32
+with the settings for dispersive channels). A hit on that content would close a packet that is being received
+with PREEMPTED. The second hit costs the candidate one period, so it confirms after at least two periods of its
+own preamble have passed the correlator. The confirmation window of CONFIRM_PERIODS × L results must therefore
+hold at least 2L results after the taps are rotated (see the interface specification, section Configuration
+rules).
 
 On content that does not repeat the short preamble, such as noise, data symbols or a training field, one
 result crosses T\ :sub:`cand` with about the probability that ρ\ :sup:`2` of M\ :sub:`sp` independent
@@ -706,12 +730,15 @@ complex Gaussian samples exceeds it,
 
    P(\rho^2 \ge T) = (1 - T)^{M_{sp} - 1}, \qquad T = T_{cand}/2^{16}
 
-and with up to a few times that on band-limited content. The candidate confirms when one of its CONFIRM_PERIODS ×
-L results crosses. With M\ :sub:`sp` = 64 and T\ :sub:`cand` = 0x3000 (SP_THRESHOLD 0x0C00 with SP_SPAN 2)
-the tail is 2·10\ :sup:`−6` per result, and with M\ :sub:`sp` = 32 it is 1.6·10\ :sup:`−3`, which confirms
-most candidates within 512 results. The detector triggers on a packet's own content at N = L, on the training
-field and on the cyclic prefixes of the data symbols, so such a trigger costs the packet nothing only when
-M\ :sub:`sp` is large and T\ :sub:`cand` well above 65,536/M\ :sub:`sp`.
+and with up to a few times that on band-limited content. With M\ :sub:`sp` = 64 and T\ :sub:`cand` = 0x3000
+(SP_THRESHOLD 0x0C00 with SP_SPAN 2) the tail is 2·10\ :sup:`−6` per result, and with M\ :sub:`sp` = 32 it is
+1.6·10\ :sup:`−3`. At N = L the detector triggers on a packet's own training field and on the cyclic prefixes of
+its data symbols, and a hit on a correlation window that holds a prefix finds its partner one period later on
+the same samples. In a side calculation on data at N = L = 128, CP 32 and 30 dB (not a ``make`` target),
+candidates confirmed in none of 18,740 windows of 512 results with M\ :sub:`sp` = 64 and T\ :sub:`cand` =
+0x3000, in 7.5·10\ :sup:`−4` of them with T\ :sub:`cand` = 0x2000, and in 10% with M\ :sub:`sp` = 32 and
+T\ :sub:`cand` = 0x3000. Such a trigger therefore costs the packet nothing only when M\ :sub:`sp` is large and
+T\ :sub:`cand` well above 65,536/M\ :sub:`sp`.
 
 Timing rules
 ------------
@@ -740,6 +767,32 @@ Limitations
 * A candidate whose own short-preamble peaks fall from two samples before to L/8 + 2 samples after the current
   packet's period is not seen while the current packet searches its LTS, because array A forms the current
   packet's short-preamble result there.
+* A preemption candidate needs two hits one period apart, and each is a single result. On channels whose energy
+  is spread over many paths a real preamble's single results are weak, and a candidate then fails where one hit
+  would have confirmed it. A side calculation with the specified rotation and test on the test air interface
+  (N = 512, L = M\ :sub:`sp` = 32, settings for dispersive channels, 22 dB, 200 packets per channel, not a
+  ``make`` target) searched 4L results from 12 samples after the trigger, which is CONFIRM_PERIODS 4 after the
+  rotation. It confirmed candidates on a real preamble in 200, 163 and 112 packets at RMS delay spreads of 4, 8
+  and 16 (200, 169 and 119 with one hit), and in every packet on AWGN at 3 dB with L = 16, 32 and 64. With
+  CONFIRM_PERIODS 3, whose window is 3L − 10 results after the rotation, it confirmed 199, 160 and 102 (200, 166
+  and 117 with one hit).
+* Candidates on the training field or data of a packet confirm at most 0.32% of the time at L = 32 in the same
+  calculation (38% to 52% with one hit) and never at L = 64. T\ :sub:`cand` scales with SP_THRESHOLD, so the
+  exposure grows at L = M\ :sub:`sp` = 16. On AWGN at 3 dB (N = 256) with the settings for dispersive channels,
+  where T\ :sub:`cand` is three noise means of ρ², 8.5% of candidates on noise and 18% to 20% on training
+  content or data still confirm. With SP_THRESHOLD 0x2000 and SP_SPAN 0 at L = M\ :sub:`sp` = 16 it is 54.6% on
+  noise and 74.7% on training content or data, the worst case measured, and at L = M\ :sub:`sp` = 32 it is
+  2.5% and 7.4% to 7.8%. The exposure is therefore a host that sets SP_TAPS = L = 16. Kept at 64 with L = 16
+  and SP_THRESHOLD 0x2000, as the configuration for dispersive channels below a CP of 32 does, the taps give
+  0.06% on noise and 0.7% on training content (CONFIRM_PERIODS 5, 100 packets).
+* A candidate that is still pending when the front packet enters TRACK is dropped (see the Sequencer document,
+  section Preemption). The front packet then continues, as with a collision, and the new packet is lost. The
+  second hit comes one period later than a single one, so more candidates are still pending there. For a real
+  packet whose trigger falls uniformly over the front packet's TRAIN and whose candidate has a hit in every
+  period, the share confirmed in time falls from about 66% to 18% at N = 128, L = 64 and from 94.5% to 88% at
+  N = 512, L = 32 (arithmetic on the state timing, not a ``make`` target).
+* At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a candidate hit on that content has a
+  partner one period later, and the second hit does not keep such a candidate from closing the front packet.
 * Before the confirmation, a new preamble whose residual offset is small enough for the unrotated taps to cross
   their threshold confirms the current detection instead of the candidate. The current search then receives
   that packet. The segment before its first peak is discarded, so the coarse sum holds only that packet's
@@ -781,7 +834,10 @@ Limitations
   DET_THRESH.THRESHOLD is accepted as a peak while the chain is open. On long channels the metric stays in that
   band for a while after the preamble. With the settings for dispersive channels, L = 32, N = 256 or 512 and
   22 dB, up to about 7% of packets are lost at RMS delay spread 16 and up to about 4% at RMS delay spread 8,
-  part of them this way.
+  part of them this way. Such a peak on LTS1 content moves the eligible range past the LTS1 head and onto the
+  LTS2 head, so the window lands one symbol late. In the side calculation of the edge item below, at N = 512,
+  11, 15 and 24 of 500 windows landed in LTS2 at RMS delay spreads of 4, 8 and 16, all but 1 and 3 of them
+  after a crossing 85 to 222 samples after the end of the preamble had been taken as the last peak.
 * With TRACK, peaks whose first crossing wanders more than two samples off the period, which happens on channels
   longer than L, are missed, and a confirmation on a crossing off the period leaves the chain with one peak.
 * On a channel whose energy spreads well beyond the LTS span, a span of LTS1 content can hold more than the
@@ -799,6 +855,21 @@ Limitations
 * On a channel whose delay spread is several periods L long, a short-preamble result carries a small part of
   the energy even with a span, so the chain of peaks can stop inside the preamble and the LTS range end before
   LTS1.
+* On a dense channel the first path can stay below the edge limit, because the strongest single result can hold
+  two paths (see the interface specification, section Configuration rules, Fine-timing window placement). In the
+  top-level run ``span_noise_tail_512`` (receiver 0, packet 2, taps 0 to 12 with path 2 at 0.28 and paths 11 and
+  12 at 0.45 and 0.55 of the channel's magnitude) the strongest result held paths 11 and 12, path 2 reached
+  0.088 of its \|c\|\ :sup:`2` against a limit of 0.25, two results 18 and 22 positions before the first tap
+  reached 0.079 and 0.070, and the first data window started 6.8 samples after the first tap and 4.8 after path
+  2, block and model alike. EDGE_FRACTION 74 or 75 would separate path 2 from the guard results of this packet,
+  but no single EDGE_FRACTION separates such paths from the results before them across channels. In a side
+  calculation with the reference model (settings for dispersive channels, N = 512, 22 dB, 500 packets per
+  channel, not a ``make`` target) EDGE_FRACTION 0.5
+  placed 8, 4 and 12 windows after the first path that reaches half the magnitude of the largest path, at RMS
+  delay spreads of 4, 8 and 16, most of them by 0.1 to 2 samples, with the median window 4 samples before the
+  first tap at RMS 4 and 8. At 0.3 and 0.25, 1, 1 and 4 windows stayed late, but the median window moved to 32
+  to 35 samples before the first tap, and on the channel of RMS 8 with taps to 32, 292 and 367 windows started before the part of
+  the CP that is free of intersymbol interference, against 47 at 0.5.
 * The edge search of a span reaches D' positions back from n\ :sub:`p`, which can lie W − 1 positions after the
   strongest result, so a first path more than D' − W + 1 samples before a stronger one can be missed. At N = 128
   with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, which is 8 samples.
@@ -906,9 +977,16 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
      - An LTS span (W = 8, N = 256, 128-sample guard) first kept on a half-amplitude copy of the LTS head early
        in the guard, then replaced by the LTS1 span before the release
    * - ``finetime_candidate``
-     - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm within
-       70 samples of the preamble. A candidate on noise, one whose Δ is forced to zero at +0.012, and one on the
-       current packet's own preamble fail, and a candidate on a second preamble after the window confirms
+     - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm after the
+       new preamble's second period, within 3L samples of its start. A candidate on noise, one whose Δ is forced
+       to zero at +0.012, and one on the current packet's own preamble fail. After the window, second preambles
+       of 16 and 2 periods confirm after their second period, and a single period fails after CONFIRM_PERIODS ×
+       L results
+   * - ``finetime_candidate_step``
+     - CONFIRM_PERIODS 3, N = 1,024 and L = 64 with the front packet searching its LTS, and a gain step held
+       busy for 201 samples from 24 results after the candidate pulse, so that the count ends inside the
+       untested stretch. A second preamble half a period off the front packet's peaks must confirm between L
+       and 2L + 6 samples after the last untested result, and on noise the fail must come 2L + 1 results after it
 
 In every timing run except the known failure the window lay at its expected position, the refreshes were within
 677 words of the model at L = 16, 372 at L = 32, 173 at L = 64 and 78 at L = 128, and pulsed at most 62 cycles
@@ -923,7 +1001,9 @@ result, refreshes only after two peaks and before the window, a segment line tha
 places, a sum that holds segments only behind a full line, refreshes only from a non-empty sum after their
 restart test has passed, no segment move while a test is open, a restart that empties the sum and the line,
 abort causes that match the phase of the search, one-cycle pulses, and candidate answers only for an open
-candidate. With TRACK it asserts that no later peak comes with the chain closed or SEARCH_TIMEOUT results after the confirmation, and that the chain is closed by
+candidate. From its own history of candidate hits, one bit per slot of the period, it gives the exact cycle of
+every confirmation (a hit whose result L results earlier was a hit, at least L + 1 results after the pulse) and
+of every fail (CONFIRM_PERIODS × L results that are not hidden and 2L + 1 results after the last untested one). With TRACK it asserts that no later peak comes with the chain closed or SEARCH_TIMEOUT results after the confirmation, and that the chain is closed by
 then. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
 within the search bound. Hidden results advance no count, the kept LTS result and the window start do not change
 after the window, and the gain and flag queues follow the raw queue, with the flags of a sample in place before

@@ -251,9 +251,15 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
   SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the preamble's own products against a limit of 4.6·10⁻⁶,
   where the model is within 2.4·10⁻⁸, not traced. `span_noise_tail_512`: one window 6.8 samples after the
-  first path, where the taps allow 2, block and model alike, and one packet that the model receives is lost
-  because the block closes its detection with PREEMPTED for a second trigger that then ends in NO_LTS (not
-  traced, the model has no candidates).
+  first path, where the taps allow 2, block and model alike, because the strongest LTS result holds two paths
+  and the first path stays below the edge limit (a limit of the edge search, see the Fine timing document,
+  section Limitations). A trigger on the LTS2 of receiver 0's first packet gives a preemption candidate with
+  one rotated result above its threshold and no second hit one period later, so the candidate fails and the
+  packet is received. The same run on seeds 1 to 40 (only seed 81 is listed) passes 21 times. Eight runs stop
+  when a packet that waited for its header result is closed with PREEMPTED by a trigger taken during the wait,
+  as the interface's header-wait exposure allows (not traced further). No packet is lost to a candidate, 10
+  windows land in LTS2, and 4 lie 0.4 to 49 samples after the edge path. Runs that stop early check fewer
+  packets, so these counts are lower bounds.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
@@ -267,7 +273,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   a 4-bit model of the detector (settings for dispersive channels, L = 32, 22 dB, 200 packets per row, not a
   `make` target) loses 9 and 15 of 200 packets at RMS spread 16 (N = 512 and 256, one of them NO_LTS, the rest
   windows outside the CP) and 6 and 8 of 200 at RMS spread 8 (N = 256 and 512), part of them through such
-  crossings, and 1 of 300 on AWGN at 3 dB with L = 16. No top-level run covers these channels yet.
+  crossings, and 1 of 300 on AWGN at 3 dB with L = 16. A second side calculation with the model's whole
+  acquisition (N = 512, 500 packets per channel) found 11, 15 and 24 windows in LTS2 at RMS spreads 4, 8 and 16,
+  all but 1 and 3 of them after a crossing on LTS1 content taken as the last peak. No top-level run covers these channels yet.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
   FFT then closes the packet with OVERRUN on valid input (nine of the 55 subset points with the earlier chain rules; on the current RTL five points stop on an
   OVERRUN record, not traced to this cause). The edge search of a span
@@ -353,7 +361,19 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   LTS is lost. With HDR_TIMEOUT nonzero, a waiting packet whose newer packet fails before its LTS2 waits for its
   timer (up to 3.3 ms at the reset value), and later records and COMMIT_PENDING wait behind it. Only one packet can
   wait at a time. The FFT transforms a waiting packet's windows beyond the header before the equalizer drops them.
-- A preemption candidate still pending when the front packet reaches track is dropped, and that packet is lost.
+- A preemption candidate still pending when the front packet reaches track is dropped, and that packet is lost
+  while the front packet continues. The candidate's second peak one period after the first leaves more
+  candidates pending there: for a real packet whose trigger falls uniformly over the front packet's TRAIN, the
+  share confirmed in time falls from about 66% with one peak to 18% at N = 128, L = 64, and from 94.5% to 88% at
+  N = 512, L = 32 (arithmetic on the state timing, not a `make` target).
+- A preemption candidate is confirmed on two single short-preamble results one period apart. In a side
+  calculation (not a `make` target, see the Fine timing document, section Limitations) candidates on a real
+  preamble at N = 512, L = 32 and 22 dB confirmed in 163 and 112 of 200 packets at RMS spreads 8 and 16 (160 and
+  102 with CONFIRM_PERIODS 3), and with SP_TAPS = L = 16 and the reset SP_THRESHOLD 54.6% of candidates on noise
+  and 74.7% on training content or data still confirmed at 3 dB, each closing the packet being received.
+- At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a preemption candidate on that
+  content finds its second peak one period later, and the rule of two peaks does not keep it from closing the
+  packet being received with PREEMPTED (found by reasoning, no run).
 - The FFT proof covers buffer ownership, not transform data.
 - Mutant M33 (reset value of a correlator array's product flag) is waived as invisible at the correlator outputs.
   This was argued by reading the RTL; the eqy run reported it equivalent but also passed a check it should not
