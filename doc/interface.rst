@@ -331,15 +331,16 @@ Gain steps
 
 The receiver's AGC asks the RF front end to change its gain by ``gain_step`` dB with a valid/ready handshake. The
 request stays valid with a stable step until ``gain_ready``. Steps are requested only between the trigger and
-AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, with AGC_TIME.SETTLE samples between a
-step's acceptance and the next power measurement. The front end must have applied a step, and settled, within
-AGC_TIME.SETTLE samples of its acceptance. Detector triggers are not taken while a step settles. When a
-packet's last window has been captured, or when a packet ends with an abort, the receiver requests one step equal
-to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
-sums are cleared and the detector is re-armed at every end of a packet's front end other than a preemption or a
-packet taken in TRACK, once the restore step has settled, or at once when no restore step is needed. The settle
-time counts accepted input samples, so it ends at once while the input is closed (receiver disabled or in soft
-reset).
+AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, with AGC_TIME.SETTLE samples between
+a step's acceptance and the next power measurement. The front end must have applied a step, and settled, within
+AGC_TIME.SETTLE samples of its acceptance. Detector triggers are not taken while a step settles. When a packet's
+last window has been captured, or when a packet ends with an abort, the receiver requests one step equal to minus
+the sum of the steps accepted for that packet, so every packet starts from the same gain. For a packet that ends
+with a candidate of its header wait pending, the step is requested when that candidate fails (see Header result).
+The detector sums are cleared and the detector is re-armed at every end of a packet's front end other than a
+preemption or a packet taken in TRACK, once the restore step has settled, or at once when no restore step is
+needed. The settle time counts accepted input samples, so it ends at once while the input is closed (receiver
+disabled or in soft reset).
 
 A packet that starts without the end of the previous one, a preemption or a packet taken while the previous packet
 waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the end of the
@@ -411,22 +412,32 @@ follows the header symbols directly.
 The receiver captures a packet's windows in TRACK. Once the H header windows of the packet are captured and only
 its header result is missing (the header wait), a trigger that meets the rules of LISTEN (a free record slot, no
 gain step settling) is taken as a preemption candidate, as in acquire and train, and the packet's windows are
-still captured. The newer packet is taken when, with the result still missing, the candidate is confirmed by its
-own short-preamble peak, or the older packet's next window finds no free FFT buffer, because its symbol H and
-the next one wait for the result. The older packet then leaves the front to wait for its result, the new packet
-starts in ACQUIRE, and no further window of the older packet is captured. Windows of it from symbol H on that
-were captured before the take are dropped without output, so that their FFT buffers are free for the newer
-packet. A candidate that fails is dropped, and the packet goes on waiting.
+still captured. The newer packet is taken when, with the result still missing, the candidate is confirmed by two
+of its own short-preamble peaks one period apart, or any window of the older packet finds no free FFT buffer while
+the candidate is pending. The older packet cannot capture another window before its result then, because its
+symbols H and later hold the buffers or, with the output stalled, its symbol H − 1 still holds one. The older
+packet then leaves the front to wait for its result, the new packet starts in ACQUIRE, and no further window of
+the older packet is captured. Windows of it from symbol H on that were captured before the take are dropped
+without output, so that their FFT buffers are free for the newer packet. A candidate that fails is dropped, and
+the packet goes on waiting.
 
-If the result is accepted while the candidate still searches, the candidate is dropped when the packet ends
-(L_pkt = H, or its last window captured). While a packet with L_pkt above H goes on, the candidate goes on
-searching, and its confirmation ends the packet with PREEMPTED. An error result or a header timeout closes the
-packet with its cause and starts the candidate as a new packet. A packet taken in the wait starts at the
-confirmation, up to about one short-preamble period after its trigger, so its preamble must be that much longer
-than for a packet taken in LISTEN.
+If the result is accepted while the candidate still searches, the candidate goes on searching. While a packet with
+L_pkt above H goes on, a confirmation ends it with PREEMPTED and starts the candidate as a new packet. When the
+packet ends (L_pkt = H, or its last window captured), it finishes its symbols in the back end, and the receiver
+keeps the candidate and its front end running until the candidate answers. STATUS.STATE reads LISTEN meanwhile, no
+trigger is taken and a commit waits. A confirmation starts the candidate as a new packet, and a failure ends the
+front end as at the end of any packet, with the gain restore and the detector clear. An error result or a header
+timeout closes the packet with its cause and starts the candidate as a new packet.
+
+A packet taken from a candidate of the header wait starts at the confirmation, whatever the older packet's result
+does meanwhile. The confirmation needs two peaks one period apart and comes up to 2L + 10 samples after the
+detector's coarse estimate of the trigger, which follows the take by 21 cycles (see Configuration rules, Coarse
+products). Its preamble must therefore be that much longer than for a packet taken in LISTEN. A candidate that
+fails holds the front end for up to CONFIRM_PERIODS × L correlation results after the older packet's end, plus
+hidden ones.
 
 A packet with L_pkt above H is therefore ended with PREEMPTED by a detector trigger during its header wait only
-when the candidate of that trigger confirms, or is still searching when the packet needs a buffer without its
+when the candidate of that trigger confirms, or is still pending when the packet needs a buffer without its
 result, in which case the packet could not have gone on anyway. The wait lasts from the capture of window H − 1
 to the result. A trigger on noise or on the packet's own data confirms as the Fine timing document
 states (section Preemption candidate). With DET_CFG.LAG = N the cyclic prefix of every data symbol is periodic
@@ -660,14 +671,19 @@ Where requests meet
    * - Trigger in TRACK
      - Taken as a preemption candidate when the front packet only waits for its header result (see Header
        result), otherwise ignored with the detector armed
-   * - Confirmation of a candidate of the header wait in the cycle of the front packet's header result
-     - The result is applied first. With L_pkt = H the packet ends and the candidate is dropped, with a valid
-       length above H the confirmation ends the packet with PREEMPTED, and with an error result the lower cause
-       code, PREEMPTED, is reported. Every case but the first starts the candidate as a new packet
-   * - Confirmation or failure of a candidate of the header wait in the cycle in which the front packet's next
-       window finds no free buffer
-     - A confirmation and the buffer both take the newer packet, once. A failure is applied first, so the
-       packet closes with HEADER_TIMEOUT or OVERRUN as without a candidate
+   * - Confirmation of a candidate of the header wait in the cycle of the front packet's header result, or of
+       its last window
+     - The result or the window is applied first. A packet that then has all its windows (L_pkt = H, or its
+       last window captured) ends normally, one with a valid length above H and windows still to capture is
+       closed with PREEMPTED, and with an error result the lower cause code, PREEMPTED, is reported. The
+       candidate starts as a new packet in every case
+   * - Confirmation of a candidate of the header wait in the cycle in which the front packet's next window finds
+       no free buffer
+     - A confirmation and the buffer both take the newer packet, once
+   * - Failure of a pending candidate in the cycle of an abort cause of the front packet, also a window that
+       finds no free buffer in the header wait
+     - The failure is applied first. The packet closes with its cause (HEADER_TIMEOUT or OVERRUN for the
+       buffer) as without a candidate, and the candidate is not started
    * - Trigger in the cycle of the front packet's header result
      - The result is applied first, and the trigger is handled in the state that follows
    * - Header result of the waiting packet in the cycle of its header timeout

@@ -682,14 +682,15 @@ part, and sat limits each part to −8 and 7. One tap is rotated per cycle from 
 energy of the first M\ :sub:`sp` rotated taps is summed alongside. ``cand_load`` follows the last tap, and the
 candidate search starts when ``cand_ready`` rises, about 80 cycles after the pulse.
 
-The sequencer starts a candidate in ACQUIRE and TRAIN, and in TRACK while its packet waits for the header
-result. The candidate shares the two arrays with the packet in flight. Before the confirmation array B forms
-it, because no LTS result is needed yet. After the confirmation array A forms the short-preamble correlation at
-every sample whose r mod L lies from L − 2 to ⌊L/8⌋ + 2 around the last peak's period, and the candidate at
-every other sample. The window reaches past the period so that the later paths of the current preamble are not
-taken for a candidate. Once the window is decided, array A forms the candidate at every sample, in TRACK as
-well. LTS results that array B did not form enter the edge history as zero. The assignment of a sample is made
-at its strobe from the peaks decided by then.
+The sequencer starts a candidate in ACQUIRE and TRAIN, and in TRACK while its packet waits for the header result.
+A candidate of the header wait runs on after its packet has left TRACK, until it answers, because the sequencer
+holds ``seq_ft_stop`` back meanwhile. The candidate shares the two arrays with the packet in flight. Before the
+confirmation array B forms it, because no LTS result is needed yet. After the confirmation array A forms the
+short-preamble correlation at every sample whose r mod L lies from L − 2 to ⌊L/8⌋ + 2 around the last peak's
+period, and the candidate at every other sample. The window reaches past the period so that the later paths of the
+current preamble are not taken for a candidate. Once the window is decided, array A forms the candidate at every
+sample, in TRACK as well. LTS results that array B did not form enter the edge history as zero. The assignment of
+a sample is made at its strobe from the peaks decided by then.
 
 A candidate result is a *hit* when it is above T\ :sub:`cand`, unless the short-preamble result of the same
 sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current packet, whose search

@@ -19,7 +19,8 @@ States
    * - DISABLED
      - CTRL.ENABLE is low. The input is not accepted and nothing but the sequencer and APB logic is clocked
    * - LISTEN
-     - Only the detector runs. A trigger starts a packet
+     - Only the detector runs. A trigger starts a packet. After a packet that ended with a candidate of its
+       header wait pending, the front end runs on until that candidate answers
    * - ACQUIRE
      - A trigger has been taken. Waits for the short-preamble confirmation and the LTS1 window
    * - TRAIN
@@ -70,18 +71,18 @@ packet comes from the capture of an older packet and is ignored.
 
 **Take in TRACK.** While the front packet is in TRACK with at least H windows captured and no accepted header
 result (the header wait), a trigger that passes the LISTEN rules is taken as a preemption candidate (see
-Preemption). The front packet keeps capturing windows while the candidate searches. The newer packet is taken
-in TRACK when, with the result still missing, either the candidate is confirmed by its own short-preamble peak
-or an ``fft_seq_overrun`` of the front packet arrives while the candidate is pending. The overrun means that a
-window of the front packet found both buffers held by its symbols H and later, so the packet cannot continue
-without its result whatever the candidate is. The start sequence is the one of a promoted candidate, without
-``seq_ing_restore`` or ``seq_ft_stop``, so the AGC step sum carries into the new packet. The older packet becomes
-the waiting packet. One cycle after the take, ``seq_fft_window_limit`` is set to H with ``seq_fft_limit_valid``,
-so that its capture ends after the window in progress, and ``seq_eq_limit_final`` of the waiting packet is raised
-with its limit left at H. The equalizer then drops symbols H and later of that packet (windows captured before
-the take) and frees their buffers for the newer packet. Whether the packet ends is decided by its own
-result-accepted flag, not by the final flag, so symbol H − 1 alone does not end it. The waiting packet's header
-timer continues from the value it had at the front.
+Preemption). The front packet keeps capturing windows while the candidate searches. The newer packet is taken in
+TRACK when, with the result still missing, either the candidate is confirmed by its own short-preamble peaks or
+any ``fft_seq_overrun`` of the front packet arrives while the candidate is pending, from the cycle after its take
+on. An overrun means that the packet cannot capture another window before its result, because its symbols H and
+later hold both buffers or, with the output stalled, its symbol H − 1 still holds one. The start sequence is the
+one of a promoted candidate, without ``seq_ing_restore`` or ``seq_ft_stop``, so the AGC step sum carries into the
+new packet. The older packet becomes the waiting packet. One cycle after the take, ``seq_fft_window_limit`` is set
+to H with ``seq_fft_limit_valid``, so that its capture ends after the window in progress, and
+``seq_eq_limit_final`` of the waiting packet is raised with its limit left at H. The equalizer then drops symbols
+H and later of that packet (windows captured before the take) and frees their buffers for the newer packet.
+Whether the packet ends is decided by its own result-accepted flag, not by the final flag, so symbol H − 1 alone
+does not end it. The waiting packet's header timer continues from the value it had at the front.
 
 The FFT cannot drop a packet's windows from a given number on. ``seq_fft_abort`` frees every buffer of the
 packet except the one in readout, including header windows not yet read, and the checker ties it to a closing
@@ -89,8 +90,10 @@ record, so it is not used at the take. The windows beyond the header are release
 each after its transform. A window is transformed before the next one is captured, so at the take at most one
 window beyond the header is still to be transformed, which takes at most 5,201 cycles at N = 1,024 (650 samples
 at 10 MS/s, ``make test-fft``). That is less than the N samples from the start of the newer packet's LTS1 window
-to its LTS2 window, the first point at which the newer packet needs the second buffer. A window of the waiting
-packet still in capture is released by the newer packet's ``seq_fft_circ_start``.
+to its LTS2 window, the first point at which the newer packet needs the second buffer. This bound assumes that
+the output is ready. With the output stalled, symbol H − 1 and the dropped windows behind it leave the buffers
+only as the output drains, as for any packet. A window of the waiting packet still in capture is released by the
+newer packet's ``seq_fft_circ_start``.
 
 Only one packet waits at a time. No candidate is taken in the header wait while a packet waits, and candidates
 are allowed again from the cycle after the waiting packet's result is accepted or its close is decided. A
@@ -100,8 +103,9 @@ L = H has been accepted while its symbol H − 1 is still being equalized no lon
 older packet in the back end, and a trigger can be taken over the front packet meanwhile.
 
 ``seq_det_hdr_wait`` is high while the front packet is in TRACK, has captured its header windows and has no
-accepted result, the state in which a trigger is taken as a candidate in TRACK. It stays high while that
-candidate searches. The detector holds its DC filter at the ingress's DC estimate meanwhile.
+accepted result, the state in which a trigger is taken as a candidate in TRACK. A candidate taken in the wait
+does not end it. It ends with the accepted result. The detector holds its DC filter at the ingress's DC estimate
+meanwhile.
 
 Symbol counting
 ---------------
@@ -120,8 +124,9 @@ the result arrives after L windows were already captured (a header-only packet, 
 stays valid after the packet leaves, until the next ``seq_fft_circ_start``, so a window still in capture is the
 last one. Until that window ends the front gate stays open (window drain): the drain ends at the next
 ``fft_seq_window_done``, an overrun, the next circular capture start, the closing record of the packet, an input
-stall or 1,282 input samples (N + N/4 + 2 at N = 1,024), whichever comes first. A take in TRACK starts the same
-drain for the waiting packet. Triggers are taken during a drain.
+stall or 1,282 input samples (N + N/4 + 2 at N = 1,024), whichever comes first. A take in TRACK on a
+confirmation starts the same drain for the waiting packet. A take on an overrun starts none, because the capture
+has stopped at the overrun and no window end follows. Triggers are taken during a drain.
 
 A packet ends with an END record at ``eq_seq_symbol_done`` for symbol L − 1. If symbols 0 to H − 1 are already
 done when a result with L = H is accepted (also in the same cycle), the END record is sent at once.
@@ -160,7 +165,8 @@ Aborts and closing records
    * - PREEMPTED
      - ACQUIRE, TRAIN, TRACK
      - ``ft_seq_candidate_confirm`` of a pending candidate. In TRACK only for a candidate of the header wait
-       once the front packet's result with a valid length above H has been accepted
+       once the front packet's result with a valid length above H has been accepted, and not in the cycle in
+       which the packet leaves TRACK with its last window
    * - HEADER_ERROR, BAD_LENGTH
      - TRACK
      - Accepted header result, see above
@@ -217,11 +223,28 @@ the packet only if the candidate's own short-preamble test also passes on that c
 * The front packet fails while a candidate is pending (NOT_CONFIRMED, NO_LTS, OVERRUN or INPUT_STALL, and in
   TRACK also HEADER_ERROR, BAD_LENGTH and the header timer): the front packet is closed with its cause and the
   candidate starts as a new packet, as on a confirmation. This covers a false alarm followed by a real packet.
-  An overrun in the header wait with a candidate pending is not a cause but the take in TRACK.
-* The front packet enters TRACK from TRAIN, ends (its result with L = H, or its last window captured), or is
-  aborted by the host: the candidate is dropped and a late answer is ignored. When the packet ends, the
-  detector is cleared and re-armed as at every end of a front end, so a real packet behind the candidate
-  triggers again on the rest of its preamble.
+  A failure in the cycle of the cause is applied first, so the candidate is dropped and not started. An overrun
+  in the header wait with a candidate pending is not a cause but the take in TRACK.
+* The front packet enters TRACK from TRAIN, or is aborted by the host: the candidate is dropped and a late
+  answer is ignored.
+
+A candidate of the header wait can outlive its packet. When the front packet leaves TRACK with its result
+accepted (L = H, or its last window captured) while the candidate is pending, the packet finishes in the back
+end like any older packet, and the state goes to LISTEN with the candidate kept. ``seq_ing_restore``,
+``seq_ft_stop`` and the detector clear are held back, the front gate stays open, and no trigger is taken, until
+the candidate answers:
+
+* ``ft_seq_candidate_confirm``: the candidate gets the next id and its reserve and starts in ACQUIRE as on a
+  take in TRACK, with its estimate and the AGC step sum of the older packet. A confirmation in the cycle in
+  which the packet leaves TRACK starts it the same way.
+* ``ft_seq_candidate_fail``: the end of the front end follows as it would have at the packet's end
+  (``seq_ing_restore``, ``seq_ft_stop``, the front drain and, after the restore, ``seq_det_clear``).
+* Host abort, disable or soft reset: the candidate is dropped and the end of the front end follows.
+
+A real packet whose trigger was taken during the header wait therefore starts at its candidate's confirmation
+whatever the older packet's result does meanwhile. The wait is bounded by the candidate's own search, at most
+CONFIRM_PERIODS × L results plus hidden ones. At N = L a candidate on a cyclic prefix holds the front gate open
+for up to that long after a packet, and commits wait for it.
 
 Fine timing keeps searching a candidate that the sequencer dropped at the entry to TRACK until its answer or the
 next ``seq_ft_candidate``, and that answer can arrive in the cycle of the next ``seq_ft_candidate``. The
@@ -230,8 +253,9 @@ sequencer therefore ignores a candidate answer in the cycle in which it pulses `
 Gain restore and clock gates
 ----------------------------
 
-When the front packet leaves the front for any reason other than a preemption, ``seq_ing_restore`` and
-``seq_ft_stop`` pulse. Triggers are then ignored for 4 cycles and for as long as ``ing_seq_gain_busy`` is high.
+When the front packet leaves the front for any reason other than a preemption or a take in TRACK,
+``seq_ing_restore`` and ``seq_ft_stop`` pulse, or for a packet that leaves with a candidate of its header wait
+pending, when that candidate fails or is dropped. Triggers are then ignored for 4 cycles and for as long as ``ing_seq_gain_busy`` is high.
 If the ingress was busy, ``seq_det_clear`` pulses when it settles. ``seq_det_clear`` also pulses on the step
 from DISABLED to LISTEN, which covers enable and the end of a soft reset.
 
@@ -244,8 +268,8 @@ from DISABLED to LISTEN, which covers enable and the end of a soft reset.
    * - ``seq_x_det_en``
      - CTRL.ENABLE or state not DISABLED
    * - ``seq_x_front_en``
-     - ACQUIRE, TRAIN or TRACK, any start, stop, restore or coarse-load pulse, 4 cycles after a restore,
-       ``ing_seq_gain_busy`` and a window drain. After a take from LISTEN the gate opens with the start pulses, not in the first
+     - ACQUIRE, TRAIN or TRACK, a pending candidate, any start, stop, restore or coarse-load pulse, 4 cycles
+       after a restore, ``ing_seq_gain_busy`` and a window drain. After a take from LISTEN the gate opens with the start pulses, not in the first
        ACQUIRE cycle, because the ingress drops a strobe left in its pipeline only in the start cycle
    * - ``seq_x_capture_en``
      - From the circular capture start until the front packet leaves, and with ``seq_fft_circ_start`` or
@@ -256,8 +280,8 @@ from DISABLED to LISTEN, which covers enable and the end of a soft reset.
 Commit and soft reset
 ---------------------
 
-``seq_cfg_commit_ok`` is high in LISTEN (except in a cycle that takes a trigger) and in DISABLED, with no open
-packet, an idle back end, no gain restore and no gain step in progress. The configuration block copies the
+``seq_cfg_commit_ok`` is high in LISTEN (except in a cycle that takes a trigger, and while a candidate is
+pending) and in DISABLED, with no open packet, an idle back end, no gain restore and no gain step in progress. The configuration block copies the
 shadows in the first such cycle after CTRL.COMMIT, unless a soft reset is in progress.
 
 CTRL.SOFT_RESET raises ``cfg_seq_soft_req``, which stays high until ``seq_cfg_soft_ready``. The sequencer enters
