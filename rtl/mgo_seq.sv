@@ -181,6 +181,14 @@ module mgo_seq
   logic take_track;
   logic take_cand;
   logic cand_confirm;
+  logic cand_answer_ok;
+  logic cand_fail;
+  logic cand_linger;
+  logic cand_keep;
+  logic track_preempt;
+  logic wait_overrun_take;
+  logic end_take;
+  logic front_done;
   logic hdr_accept;
   logic hdr_good;
   logic hdr_wait;
@@ -210,7 +218,9 @@ module mgo_seq
   logic new_front;
   logic retire;
   logic leave_front;
+  logic front_release;
   logic [FrontDrainWidth-1:0] front_drain_q;
+  logic cand_start;
   logic det_coarse_accept;
   logic ft_coarse_accept;
   logic coarse_accept;
@@ -232,8 +242,8 @@ module mgo_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       front_drain_q <= '0;
-    end else if (leave_front || (front_drain_q != '0)) begin
-      front_drain_q <= leave_front ? FrontDrainWidth'(FrontDrainCycles) : front_drain_q - 1'b1;
+    end else if (front_release || (front_drain_q != '0)) begin
+      front_drain_q <= front_release ? FrontDrainWidth'(FrontDrainCycles) : front_drain_q - 1'b1;
     end
   end
 
@@ -249,9 +259,15 @@ module mgo_seq
   // Trigger acceptance. The trigger level is stale in the cycle a detector take or clear is issued.
   assign trigger_ok = det_seq_trigger && egr_seq_slot_free[next_pkt_q] && !ing_seq_gain_busy &&
       !restore_q && !det_clear_q && !det_take_q;
-  assign take_listen = (state_q == StListen) && !host_abort && trigger_ok;
-  assign cand_confirm = ft_seq_candidate_confirm && (cand_q == CandSearch) &&
-      ((state_q == StAcquire) || (state_q == StTrain));
+  assign take_listen = (state_q == StListen) && (cand_q == CandNone) && !host_abort && trigger_ok;
+
+  // Candidate answers. An answer in the cycle of seq_ft_candidate belongs to a dropped candidate.
+  assign cand_answer_ok = (cand_q == CandSearch) && !ft_candidate_q;
+  assign cand_confirm = ft_seq_candidate_confirm && cand_answer_ok;
+  assign cand_fail = ft_seq_candidate_fail && cand_answer_ok;
+
+  // A candidate of the header wait that outlived its packet's front end
+  assign cand_linger = (state_q == StListen) && (cand_q != CandNone);
 
   // Header result of the front packet
   assign hdr_accept = hdr_valid && (state_q == StTrack) && front_live && !final_q[front_pkt_q] &&
@@ -259,7 +275,7 @@ module mgo_seq
   assign length_bad = (hdr_length < header_symbols) || (hdr_length > cfg_seq.max_length);
   assign hdr_good = hdr_accept && hdr_ok && !length_bad;
 
-  // The header windows are captured and only the result is missing, so a trigger is taken as in listen
+  // The header windows are captured and only the result is missing, so a trigger is taken as a candidate
   assign hdr_wait = (state_q == StTrack) && front_live && !final_q[front_pkt_q] &&
       (captured_q >= header_symbols);
 
@@ -278,6 +294,18 @@ module mgo_seq
       (eq_seq_symbol_pkt == front_pkt_q) && (eq_seq_symbol_number == header_symbols - 1'b1);
   assign header_limit_reached = (hdr_done_q || hdr_last_done) && (hdr_length == header_symbols);
 
+  // Front packet has all its windows
+  assign front_done = (state_q == StTrack) &&
+      (window_last || (hdr_good && ((captured_q >= hdr_length) ||
+                                    (fft_seq_window_done && (fft_seq_window_count >= hdr_length)))));
+
+  // Wait candidate outcomes. A confirmation after a result above H preempts the packet unless its last
+  // window comes in the same cycle, and any overrun in the wait takes the newer packet.
+  assign track_preempt = cand_confirm && (state_q == StTrack) && !front_done &&
+      (final_q[front_pkt_q] || (hdr_accept && !(hdr_good && (hdr_length == header_symbols))));
+  assign wait_overrun_take = hdr_wait && !back_valid_q && !hdr_accept && !host_abort &&
+      (cand_q != CandNone) && !cand_fail && front_overrun;
+
   // Front abort cause, lowest code first
   always_comb begin
     front_cause_valid = 1'b0;
@@ -286,20 +314,20 @@ module mgo_seq
       if (ft_seq_abort && ((state_q == StAcquire) || (state_q == StTrain))) begin
         front_cause_valid = 1'b1;
         front_cause = ft_seq_abort_cause;
-      end else if (cand_confirm && !host_abort) begin
+      end else if (cand_confirm && !host_abort && ((state_q != StTrack) || track_preempt)) begin
         front_cause_valid = 1'b1;
         front_cause = CausePreempted;
       end else if (hdr_accept && !hdr_ok) begin
         front_cause_valid = 1'b1;
         front_cause = CauseHeaderError;
-      end else if (hdr_expired || (front_overrun && (state_q == StTrack) && hdr_done_q &&
-                                   !final_q[front_pkt_q])) begin
+      end else if (hdr_expired || (front_overrun && !wait_overrun_take && (state_q == StTrack) &&
+                                   hdr_done_q && !final_q[front_pkt_q])) begin
         front_cause_valid = 1'b1;
         front_cause = CauseHeaderTimeout;
       end else if (hdr_accept && length_bad) begin
         front_cause_valid = 1'b1;
         front_cause = CauseBadLength;
-      end else if (front_overrun) begin
+      end else if (front_overrun && !wait_overrun_take) begin
         front_cause_valid = 1'b1;
         front_cause = CauseOverrun;
       end else if (stall_expired) begin
@@ -345,24 +373,28 @@ module mgo_seq
     end
   end
 
-  // A candidate outlives a failed front packet
-  assign promote = front_cause_valid && !host_abort && (cand_q != CandNone) &&
-      ((state_q == StAcquire) || (state_q == StTrain));
-  assign take_cand = ((state_q == StAcquire) || (state_q == StTrain)) && front_live &&
+  // A candidate outlives a failed front packet, unless it fails in the same cycle
+  assign promote = front_cause_valid && !host_abort && (cand_q != CandNone) && !cand_fail &&
+      ((state_q == StAcquire) || (state_q == StTrain) || (state_q == StTrack));
+  assign take_cand = ((((state_q == StAcquire) || (state_q == StTrain)) && front_live) ||
+                      (hdr_wait && !back_valid_q && !hdr_accept)) &&
       (cand_q == CandNone) && !front_cause_valid && !host_abort && trigger_ok;
-  assign take_track = hdr_wait && !back_valid_q && !hdr_accept && !front_cause_valid &&
-      !host_abort && trigger_ok;
-  assign new_front = take_listen || take_track || promote;
+  assign take_track = hdr_wait && !back_valid_q && !hdr_accept && !front_cause_valid && !host_abort &&
+      (cand_confirm || wait_overrun_take);
 
   // Last needed window captured
-  assign retire = (state_q == StTrack) && !host_abort && !front_cause_valid &&
-      (window_last || (hdr_good && ((captured_q >= hdr_length) ||
-                                    (fft_seq_window_done && (fft_seq_window_count >= hdr_length)))));
+  assign retire = front_done && !host_abort && !front_cause_valid;
+
+  // A wait candidate still pending when its packet retires keeps the front end running until it answers
+  assign cand_keep = retire && (cand_q != CandNone) && !cand_fail && !cand_confirm;
+  assign end_take = cand_confirm && !host_abort && (retire || cand_linger);
+  assign new_front = take_listen || take_track || promote || end_take;
 
   // A window beyond the packet's needs may be in capture when it leaves the front. The FFT limit stops the
-  // capture after that window, and the front gate stays open until it has ended.
-  assign drain_start = (take_track || (retire && hdr_good && (captured_q >= hdr_length))) &&
-      !fft_seq_window_done;
+  // capture after that window, and the front gate stays open until it has ended. After an overrun the
+  // capture is idle already.
+  assign drain_start = ((take_track && !wait_overrun_take) ||
+                        (retire && hdr_good && (captured_q >= hdr_length))) && !fft_seq_window_done;
   assign drain_exit = drain_q && (fft_seq_window_done || fft_seq_overrun || circ_start ||
                                   (serve_valid && (serve_pkt == drain_pkt_q)) || stall_expired ||
                                   (drain_count_q == DrainWidth'(DrainSamples)));
@@ -383,7 +415,7 @@ module mgo_seq
           state_d = StSoftRst;
         end else if (host_abort) begin
           state_d = (|alive_q) ? StAbort : (cfg_seq_enable ? StListen : StDisabled);
-        end else if (take_listen) begin
+        end else if (take_listen || end_take) begin
           state_d = StAcquire;
         end
       end
@@ -392,7 +424,7 @@ module mgo_seq
           state_d = StSoftRst;
         end else if (host_abort) begin
           state_d = StAbort;
-        end else if (promote || take_track) begin
+        end else if (promote || take_track || end_take) begin
           state_d = StAcquire;
         end else if (front_cause_valid) begin
           state_d = StAbort;
@@ -419,6 +451,10 @@ module mgo_seq
   assign leave_front = front_active && !((state_d == StAcquire) || (state_d == StTrain) ||
                                          (state_d == StTrack)) ;
 
+  // End of the front end: restore, fine-timing stop and gate drain
+  assign front_release = (leave_front && !cand_keep) ||
+      (cand_linger && !end_take && (cand_fail || host_abort));
+
   // Candidate
   always_comb begin
     cand_d = cand_q;
@@ -426,10 +462,11 @@ module mgo_seq
       CandNone: if (take_cand) cand_d = CandTaken;
       CandTaken: cand_d = CandCoarse;
       CandCoarse: if (det_seq_coarse_valid) cand_d = CandSearch;
-      CandSearch: if (ft_seq_candidate_fail || ft_seq_candidate_confirm) cand_d = CandNone;
+      CandSearch: if (cand_fail || cand_confirm) cand_d = CandNone;
       default: cand_d = CandNone;
     endcase
-    if (leave_front || promote || (state_d == StTrack)) begin
+    if (front_release || promote || take_track || end_take ||
+        ((state_q == StTrain) && (state_d == StTrack))) begin
       cand_d = CandNone;
     end
   end
@@ -522,6 +559,8 @@ module mgo_seq
   end
 
   // Coarse value for the derotator and the record
+  assign cand_start = (promote || take_track || end_take) && (cand_q == CandSearch);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_pending_q <= 1'b0;
@@ -529,7 +568,7 @@ module mgo_seq
       coarse_q <= '0;
     end else begin
       if (new_front) begin
-        load_pending_q <= promote && (cand_q == CandSearch);
+        load_pending_q <= cand_start;
       end else if (coarse_load_d || leave_front) begin
         load_pending_q <= 1'b0;
       end else if (coarse_accept) begin
@@ -538,12 +577,12 @@ module mgo_seq
 
       // A promoted candidate already has its estimate, a new take waits for it
       if (new_front) begin
-        trigger_coarse_q <= !(promote && (cand_q == CandSearch));
+        trigger_coarse_q <= !cand_start;
       end else if (coarse_accept || leave_front) begin
         trigger_coarse_q <= 1'b0;
       end
 
-      if (promote && (cand_q == CandSearch)) begin
+      if (cand_start) begin
         coarse_q <= det_seq_coarse_freq;
       end else if (coarse_accept) begin
         coarse_q <= coarse_pick;
@@ -667,7 +706,7 @@ module mgo_seq
       restore_hold_q <= '0;
       restore_busy_q <= 1'b0;
     end else begin
-      if (leave_front) begin
+      if (front_release) begin
         restore_q <= 1'b1;
         restore_hold_q <= RestoreWidth'(RestoreHold);
         restore_busy_q <= 1'b0;
@@ -787,15 +826,15 @@ module mgo_seq
       reserve_q <= 1'b0;
       reserve_pkt_q <= '0;
     end else begin
-      det_take_q <= take_listen || take_track || take_cand;
+      det_take_q <= take_listen || take_cand;
       det_clear_q <= ((state_q == StDisabled) && (state_d == StListen)) ||
           (restore_q && restore_busy_q && (restore_hold_q == '0) && !ing_seq_gain_busy);
       ing_start_q <= start_q;
       derot_start_q <= start_q;
       ft_start_q <= start_q;
-      ing_restore_q <= leave_front;
+      ing_restore_q <= front_release;
       coarse_load_q <= coarse_load_d;
-      ft_stop_q <= leave_front;
+      ft_stop_q <= front_release;
       ft_candidate_q <= (cand_q == CandCoarse) && det_seq_coarse_valid && (cand_d == CandSearch);
       circ_start_q <= circ_start;
       reserve_q <= new_front;
@@ -850,7 +889,8 @@ module mgo_seq
   // Outputs
   assign seq_cfg_state = state_q;
   assign seq_cfg_trigger = det_take_q;
-  assign seq_cfg_commit_ok = (((state_q == StListen) && !take_listen) || (state_q == StDisabled)) &&
+  assign seq_cfg_commit_ok = (((state_q == StListen) && !take_listen && !cand_linger) ||
+                              (state_q == StDisabled)) &&
       be_seq_idle && !(|alive_q) && !restore_q && !ing_seq_gain_busy;
   assign seq_cfg_soft_ready = (state_q == StSoftRst) && !(|alive_q) && !restore_q &&
       !ing_seq_gain_busy && be_seq_idle;
@@ -858,7 +898,7 @@ module mgo_seq
   assign seq_x_det_en = cfg_seq_enable || (state_q != StDisabled);
   // The front gate opens from listen together with the start pulses, not a cycle before them, because the
   // ingress drops a strobe left in its pipeline only in the start cycle.
-  assign seq_x_front_en = (front_active && !start_listen_q) || ing_start_q || derot_start_q ||
+  assign seq_x_front_en = (front_active && !start_listen_q) || cand_linger || ing_start_q || derot_start_q ||
       ft_start_q || ft_stop_q || ing_restore_q || coarse_load_q || restore_q || ing_seq_gain_busy ||
       drain_q || (front_drain_q != '0);
   assign seq_x_capture_en = capture_q || circ_start_q || serve_valid;

@@ -125,6 +125,16 @@ The detector, fine timing, FFT, equalizer, header decoder and host can therefore
      - A close is pending only for a packet that is alive
    * - Slot gate
      - The slot limits, flags, measurements and FFT limit hold whenever the slot gate enable is low
+   * - Failure first
+     - No candidate is started in a cycle in which it fails (``ft_seq_candidate_fail`` outside its
+       ``seq_ft_candidate`` cycle)
+   * - Overrun take
+     - An overrun of the front packet in the header wait with a candidate pending, no failure and no host request
+       starts a new front packet in that cycle
+   * - No drain at an overrun take
+     - A take in TRACK in the cycle of a front overrun starts no window drain
+   * - Release without candidate
+     - ``seq_ing_restore`` and ``seq_ft_stop`` come only with no candidate pending
 
 The bound has a wide margin. The same proof still passes with the bound lowered to 9 cycles and fails at 8,
 with a trace in which the sequencer reaches listen 9 cycles after the cause because it stays in abort while the

@@ -40,7 +40,20 @@ module mgo_seq_chk
     input logic                                             back_valid_q,
     input pkt_id_t                                          back_pkt_q,
     input logic                                             back_end,
-    input logic      [  NumPktSlots-1:0]                    end_req
+    input logic      [  NumPktSlots-1:0]                    end_req,
+    input logic      [              1:0]                    cand_q,
+    input logic                                             cand_confirm,
+    input logic                                             cand_fail,
+    input logic                                             ft_seq_candidate_confirm,
+    input logic                                             fft_seq_overrun,
+    input logic                                             hdr_valid,
+    input logic                                             hdr_wait,
+    input logic                                             take_track,
+    input logic                                             retire,
+    input logic                                             front_cause_valid,
+    input cause_e                                           front_cause,
+    input logic      [  NumPktSlots-1:0]                    final_q,
+    input pkt_id_t                                          front_pkt_q
 );
 
   localparam int BoundWidth = $clog2(AbortBound + 2);
@@ -164,6 +177,49 @@ module mgo_seq_chk
       state_q
   ) inside {StListen, StAcquire, StTrain, StTrack}))
   else $error("mgo_seq_chk: take in state %0d", $past(state_q));
+
+  // Preemption candidate. A take in TRACK needs a candidate that confirms or a front overrun.
+  a_track_take_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_track |-> (cand_q != 2'd0) && (ft_seq_candidate_confirm || fft_seq_overrun))
+  else $error("mgo_seq_chk: take in TRACK without a candidate answer or overrun");
+
+  a_track_cand_take :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_det_take && ($past(
+      state_q
+  ) == StTrack) |-> $past(
+      hdr_wait
+  ))
+  else $error("mgo_seq_chk: candidate taken in TRACK outside the header wait");
+
+  a_track_preempt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    front_cause_valid && (front_cause == CausePreempted) && (state_q == StTrack) |->
+      ft_seq_candidate_confirm && (final_q[front_pkt_q] || hdr_valid))
+  else $error("mgo_seq_chk: PREEMPTED in TRACK without a confirmation after the result");
+
+  // Answers in the cycle of seq_ft_candidate belong to a dropped candidate
+  a_answer_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_ft_candidate |-> !cand_confirm && !cand_fail)
+  else $error("mgo_seq_chk: candidate answer taken in its own pulse cycle");
+
+  // A pending candidate outlives its packet's end and holds the front end until it answers
+  a_cand_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire && (cand_q != 2'd0) && !cand_confirm && !cand_fail |=>
+      (state_q == StListen) && (cand_q != 2'd0))
+  else $error("mgo_seq_chk: candidate dropped at its packet's end");
+
+  a_cand_linger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state_q == StListen) && (cand_q != 2'd0) |-> seq_x_front_en && !seq_cfg_commit_ok)
+  else $error("mgo_seq_chk: front gate closed or commit allowed with a candidate pending");
+
+  a_cand_linger_take :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_det_take |-> !$past(
+      (state_q == StListen) && (cand_q != 2'd0)
+  ))
+  else $error("mgo_seq_chk: trigger taken with a candidate pending in LISTEN");
 
   // Gates open for every command
   a_front_gate :

@@ -16,7 +16,7 @@ bmc: smtbmc yices
 read_slang -D FORMAL --top mgo_seq_formal mgo_pkg.sv mgo_seq.sv mgo_clock_gate.sv mgo_seq_flow_chk.sv mgo_seq_flow_bind.sv mgo_seq_formal.sv
 prep -top mgo_seq_formal
 setundef -undriven -anyseq
-select -assert-count 7 t:$check r:FLAVOR=assert %i
+select -assert-count 11 t:$check r:FLAVOR=assert %i
 
 [files]
 ../../rtl/mgo_pkg.sv

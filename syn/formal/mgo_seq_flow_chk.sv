@@ -29,7 +29,20 @@ module mgo_seq_flow_chk
     input logic                                                seq_fft_abort,
     input pkt_id_t                                             seq_fft_abort_pkt,
     input logic                                                seq_eq_abort,
-    input pkt_id_t                                             seq_eq_abort_pkt
+    input pkt_id_t                                             seq_eq_abort_pkt,
+    input logic      [              1:0]                       cand_q,
+    input logic                                                seq_ft_candidate,
+    input logic                                                ft_seq_candidate_fail,
+    input logic                                                fft_seq_overrun,
+    input logic                                                capture_q,
+    input logic                                                hdr_valid,
+    input logic                                                hdr_wait,
+    input logic                                                back_valid_q,
+    input logic                                                promote,
+    input logic                                                take_track,
+    input logic                                                drain_start,
+    input logic                                                seq_ing_restore,
+    input logic                                                seq_ft_stop
 );
 
   localparam int BoundWidth = $clog2(AbortBound + 2);
@@ -53,6 +66,8 @@ module mgo_seq_flow_chk
   logic                      hold_q;
   logic                      drop_q;
   pkt_id_t                   drop_pkt_q;
+  logic                      cand_fail_seen;
+  logic                      wait_overrun;
 
   // Abort causes and the states that end the wait
   assign abort_seen = front_cause_valid || (host_abort && (front_active || (|alive_q)));
@@ -75,6 +90,11 @@ module mgo_seq_flow_chk
       abort_cycles_q <= '0;
     end
   end
+
+  // Candidate failure outside the pulse cycle, and an overrun of the front packet in the header wait
+  assign cand_fail_seen = ft_seq_candidate_fail && (cand_q == 2'd3) && !seq_ft_candidate;
+  assign wait_overrun = hdr_wait && !back_valid_q && !hdr_valid && !host_abort && (cand_q != 2'd0) &&
+      !cand_fail_seen && fft_seq_overrun && capture_q;
 
   // Reserved slots seen at the egress port
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,6 +153,10 @@ module mgo_seq_flow_chk
       assert (seq_egr_close_valid == drop_q && (!drop_q || seq_egr_close.pkt == drop_pkt_q));
       f_pending_alive : assert ((pending_q & ~alive_q) == '0);
       f_gate_hold : assert (!hold_q || gated == gated_q);
+      f_fail_first : assert (!(promote && cand_fail_seen));
+      f_overrun_take : assert (!wait_overrun || new_front);
+      f_overrun_no_drain : assert (!(take_track && fft_seq_overrun && capture_q && drain_start));
+      f_release_no_cand : assert (!(seq_ing_restore || seq_ft_stop) || (cand_q == 2'd0));
     end
   end
 `else
@@ -168,6 +192,25 @@ module mgo_seq_flow_chk
   a_gate_hold :
   assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> gated == gated_q)
   else $error("mgo_seq_flow_chk: slot register changed with its clock gate closed");
+
+  a_fail_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !(promote && cand_fail_seen))
+  else $error("mgo_seq_flow_chk: failed candidate started on a front abort in its fail cycle");
+
+  a_overrun_take :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_overrun |-> new_front)
+  else
+    $error("mgo_seq_flow_chk: overrun in the header wait with a candidate pending took no packet");
+
+  a_overrun_no_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(take_track && fft_seq_overrun && capture_q && drain_start))
+  else $error("mgo_seq_flow_chk: window drain started by a take on an overrun");
+
+  a_release_no_cand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (seq_ing_restore || seq_ft_stop) |-> cand_q == 2'd0)
+  else $error("mgo_seq_flow_chk: front end ended with a candidate pending");
 `endif
 
 endmodule
