@@ -340,7 +340,13 @@ pending and no ABORT state lasts 64 cycles, that every equalizer abort comes wit
 record one cycle after the FFT drop of its packet, that a waiting packet has its final equalizer limit at H and
 no END without an accepted result, takes only after a trigger, open gates for every command, start pulses
 together, commits only in LISTEN or DISABLED without open packets, and no input acceptance while disabled or in
-soft reset.
+soft reset. For the header wait it asserts that a take in TRACK comes only with a pending candidate and its
+confirmation or an overrun, that a candidate is taken in TRACK only in the wait, that PREEMPTED in TRACK comes
+only with a confirmation after the result, that no answer is taken in the cycle of ``seq_ft_candidate``, and
+that a candidate pending at its packet's end is kept, with the front gate open, commits held and no trigger
+taken. ``mgo_seq_flow_chk`` asserts, in simulation and in the proof, that a failed candidate is never started,
+that an overrun in the wait with a candidate pending starts the newer packet, that a take on an overrun starts no
+window drain, and that ``seq_ing_restore`` and ``seq_ft_stop`` never come with a candidate pending.
 ``mgo_cfg_chk`` asserts the APB request rules, PSLVERR only in the completing cycle, at most one wait state and
 exactly the address-determined timing, no meeting of the host and the back end on the tone table, commits only in
 allowed cycles, no change of the active configuration without a commit, a 16-cycle soft reset and
@@ -349,32 +355,41 @@ allowed cycles, no change of the active configuration without a commit, a 16-cyc
 Unit tests
 ----------
 
-``make test-seq`` drives the sequencer directly with an egress slot model and a scoreboard that pairs every reserve
-with one close. Its directed cases cover every state transition, every abort cause in each state where it can
-arrive, stale and foreign header results, header-only packets (result after extra windows, with and without a window
-in capture, the window drain by count and a trigger taken during it, before the last header symbol and in the same
-cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the last symbol
-and one before its done (one record with the accepted length, the late done ignored), the accepted length on
-records, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed candidate,
-promotion of a candidate after a failed front packet, gain restore, trigger refusal (TRACK before the header windows
-and after the result, no free slot, gain busy), the coarse sources (the detector's estimate of the take, fine-timing
-refreshes in ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and soft reset from
-TRACK and from DISABLED. The take in TRACK is covered with every result of the waiting packet (END before and after
-its last header symbol, PREEMPTED, HEADER_ERROR, BAD_LENGTH, HEADER_TIMEOUT), a newer packet aborted first, the
-close of the waiting packet at the newer packet's LTS2 followed by a take over that packet, a take allowed while an
-older packet with an accepted result finishes its header symbols, host abort and soft reset with a packet waiting.
-Two cases cover the buffers of a waiting packet. In the first, windows H and H + 1 are captured before the take and
-the decoder answers after the newer packet's circular capture start. The bench checks that the equalizer limit of
-the waiting packet is final at H from the cycle after the take, that no FFT drop is sent for it and that symbol
-H − 1 alone does not end it. In the second, HDR_TIMEOUT is 0 and the waiting packet's result is lost or sent with
-another packet number. It stays open while the newer packet trains and is closed with HEADER_TIMEOUT at that
-packet's LTS2, or at once when the newer packet is not confirmed. A random phase on the runner's fixed seed then
-sends 400 packets down random paths (abort in any front state by any cause that can arrive there, a header result in
-TRACK that ends the packet, aborts it or is stale, or a take in TRACK followed by a random result for the waiting
-packet or the newer packet's LTS2), and checks each record's cause against the injected event. Every record is also
-checked for its coarse word (the last value loaded), its window start (from the bench's own sample count) and its
-FFT and equalizer abort pulses. The run passes with 494 packets, each closed once, 20 of them taken in TRACK, and
-every cause produced at least 3 times.
+``make test-seq`` drives the sequencer directly with an egress slot model and a scoreboard that pairs every
+reserve with one close. Its directed cases cover every state transition, every abort cause in each state where it
+can arrive, stale and foreign header results, header-only packets (result after extra windows, with and without a
+window in capture, the window drain by count and a trigger taken during it, before the last header symbol and in
+the same cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the
+last symbol and one before its done (one record with the accepted length, the late done ignored), the accepted
+length on records, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed
+candidate, promotion of a candidate after a failed front packet, gain restore, trigger refusal (TRACK before the
+header windows and after the result, no free slot, gain busy), the coarse sources (the detector's estimate of the
+take, fine-timing refreshes in ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and
+soft reset from TRACK and from DISABLED. The take in TRACK is covered with every result of the waiting packet (END
+before and after its last header symbol, PREEMPTED, HEADER_ERROR, BAD_LENGTH, HEADER_TIMEOUT), a newer packet
+aborted first, the close of the waiting packet at the newer packet's LTS2 followed by a take over that packet, a
+take allowed while an older packet with an accepted result finishes its header symbols, host abort and soft reset
+with a packet waiting. Every take in TRACK goes through a candidate that the bench confirms at least one cycle
+after ``seq_ft_candidate``. The candidate of the header wait has its own cases: a failure that leaves the packet
+waiting, a result with L = H while the candidate searches followed by its confirmation (no restore, stop or
+trigger take meanwhile, the front gate open and commits held) or its failure (restore and stop then), a host abort
+with a candidate kept past its packet's last window, a confirmation in the cycle of the last window and in the
+cycle of an L = H result (END and a start), a confirmation after a longer result (PREEMPTED in TRACK), an overrun
+before the candidate's estimate and one while it searches (the take, no window drain), a failure in the cycle of
+an overrun and of a header error (no start), a header error with the candidate searching (a start), and an answer
+in the cycle of ``seq_ft_candidate`` (ignored). Two cases cover the buffers of a waiting packet. In the first,
+windows H and H + 1 are captured before the take and the decoder answers after the newer packet's circular capture
+start. The bench checks that the equalizer limit of the waiting packet is final at H from the cycle after the
+take, that no FFT drop is sent for it and that symbol H − 1 alone does not end it. In the second, HDR_TIMEOUT is 0
+and the waiting packet's result is lost or sent with another packet number. It stays open while the newer packet
+trains and is closed with HEADER_TIMEOUT at that packet's LTS2, or at once when the newer packet is not confirmed.
+A random phase on the runner's fixed seed then sends 400 packets down random paths (abort in any front state by
+any cause that can arrive there, a header result in TRACK that ends the packet, aborts it or is stale, or a take
+in TRACK followed by a random result for the waiting packet or the newer packet's LTS2), and checks each record's
+cause against the injected event. Every record is also checked for its coarse word (the last value loaded), its
+window start (from the bench's own sample count) and its FFT and equalizer abort pulses. The run passes with 514
+packets, each closed once, 19 of them taken in TRACK in the random phase, and every cause produced at least 3
+times.
 
 ``make test-cfg`` is a C++ testbench that takes every offset, field mask and reset value from
 ``sw/mgo_ofdmrx_regs.h``. It checks reset values, an access started in reset and one in the first cycle after

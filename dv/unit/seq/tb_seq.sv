@@ -918,6 +918,7 @@ module tb_seq;
     wait_cycles(2);
     `PULSE(det_seq_coarse_valid)
     new_pkt = next_pkt;
+    wait_cycles(1);
     `PULSE(ft_seq_candidate_confirm)
     expect_close(old_pkt, CausePreempted, "preempted in train");
     next_pkt++;
@@ -1096,19 +1097,304 @@ module tb_seq;
     settle_restore();
   endtask
 
-  // Trigger in track while the front packet only waits for its header result
+  // Trigger in the header wait: a candidate without a reserve, then its search
+  task automatic wait_candidate(input freq_t coarse, input string where);
+    int guard = 0;
+    det_seq_trigger = 1'b1;
+    while (!seq_det_take && guard < 50) begin
+      @(negedge clk);
+      guard++;
+    end
+    det_seq_trigger = 1'b0;
+    if (!seq_det_take) begin
+      fail({where, ": trigger in the header wait not taken"});
+      return;
+    end
+    if (seq_egr_reserve) fail({where, ": trigger in the header wait taken as a packet"});
+    wait_cycles(3);
+    det_seq_coarse_freq = coarse;
+    `PULSE(det_seq_coarse_valid)
+    if (!seq_ft_candidate) fail({where, ": no candidate search after the coarse"});
+    wait_cycles(2);
+  endtask
+
+  // Start of a candidate as a new packet, one cycle after its answer or cause
+  task automatic expect_cand_start(input freq_t coarse, input string where);
+    int loads_before = loads;
+    if (!seq_egr_reserve || seq_egr_reserve_pkt != next_pkt) fail({where, ": no reserve for the candidate"});
+    @(negedge clk);
+    if (!(seq_ing_start && seq_derot_start && seq_ft_start)) fail({where, ": candidate start pulses"});
+    if (seq_x_front_pkt != next_pkt) fail({where, ": candidate packet id"});
+    expect_state(StAcquire, where);
+    next_pkt++;
+    wait_cycles(3);
+    if (loads != loads_before + 1 || load_values[$] != coarse) fail({where, ": candidate estimate not loaded"});
+  endtask
+
+  // Take in TRACK at the confirmation of a candidate of the header wait
   task automatic take_in_track(input pkt_id_t old_pkt);
-    int takes_before = takes;
     int stops_before = stops;
     int restores_before = restores;
-    take_packet(32'h0F00_0000 + 32'(old_pkt));
-    if (takes != takes_before + 1) fail("trigger in track not taken");
+    freq_t coarse = 32'h0F00_0000 + 32'(old_pkt);
+    wait_candidate(coarse, "take in track");
+    if (seq_x_front_pkt != old_pkt) fail("front changed by a candidate of the header wait");
+    expect_state(StTrack, "header wait with a candidate");
+    `PULSE(ft_seq_candidate_confirm)
+    expect_cand_start(coarse, "take in track");
     if (seq_x_front_pkt != old_pkt + 2'd1) fail("new front id after a take in track");
     if (stops != stops_before || restores != restores_before)
       fail("stop or restore pulsed for a take in track");
     if (!seq_fft_limit_valid || seq_fft_window_limit != SymCountWidth'(HeaderSymbols))
       fail("fft limit not set to the header windows at a take in track");
     if (!u_seq.back_valid_q || u_seq.back_pkt_q != old_pkt) fail("older packet not kept behind");
+  endtask
+
+  // Candidate answers and same-cycle rules of the header wait
+  task automatic wait_candidate_rules();
+    pkt_id_t first;
+    int restores_before;
+    int stops_before;
+    int takes_before;
+    int reserves_before;
+
+    $display("header wait: a failed candidate leaves the packet waiting");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_0001, "failed wait candidate");
+    expect_state(StTrack, "packet waits with a candidate");
+    if (!seq_det_hdr_wait) fail("header wait ended by its candidate");
+    `PULSE(ft_seq_candidate_fail)
+    wait_cycles(3);
+    expect_no_close("failed wait candidate");
+    expect_state(StTrack, "packet waits after a failed candidate");
+    if (seq_x_front_pkt != first) fail("front id changed by a failed wait candidate");
+    header(1'b1, HeaderSymbols, first);
+    expect_close(first, CauseEnd, "packet after a failed wait candidate");
+    window_done(3);
+    settle_restore();
+
+    $display("header wait: result L = H while the candidate searches, confirmation after the end");
+    first = next_pkt;
+    take_packet(32'h0100_0000);
+    confirm_packet();
+    train_packet(32'h10, 32'h20, 32'h30);
+    window_done(1);
+    window_done(2);
+    symbol_done(first, 0);
+    wait_candidate(32'h0A00_0002, "kept wait candidate");
+    restores_before = restores;
+    stops_before = stops;
+    takes_before = takes;
+    header(1'b1, HeaderSymbols, first);
+    @(negedge clk);
+    expect_state(StListen, "packet ended with its candidate pending");
+    expect_no_close("header-only packet before its last header symbol");
+    det_seq_trigger = 1'b1;
+    wait_cycles(5);
+    det_seq_trigger = 1'b0;
+    if (takes != takes_before) fail("trigger taken with a candidate pending in listen");
+    symbol_done(first, 1);
+    expect_close(first, CauseEnd, "header-only packet in the back end");
+    wait_cycles(20);
+    expect_state(StListen, "candidate searches after its packet's record");
+    if (!seq_x_front_en) fail("front gate closed with a candidate pending");
+    if (seq_cfg_commit_ok) fail("commit allowed with a candidate pending");
+    if (restores != restores_before || stops != stops_before)
+      fail("front end ended with a candidate pending");
+    `PULSE(ft_seq_candidate_confirm)
+    expect_cand_start(32'h0A00_0002, "candidate confirmed after its packet's end");
+    if (restores != restores_before || stops != stops_before)
+      fail("restore or stop at the start of a kept candidate");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
+    settle_restore();
+
+    $display("header wait: a candidate that fails after its packet's end ends the front end then");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_0003, "kept candidate that fails");
+    restores_before = restores;
+    stops_before = stops;
+    header(1'b1, HeaderSymbols, first);
+    expect_close(first, CauseEnd, "header-only packet with its candidate pending");
+    wait_cycles(5);
+    expect_state(StListen, "candidate kept after the record");
+    if (restores != restores_before || stops != stops_before)
+      fail("front end ended with a candidate pending");
+    `PULSE(ft_seq_candidate_fail)
+    wait_cycles(2);
+    if (restores != restores_before + 1 || stops != stops_before + 1)
+      fail("no restore and stop at the failure of a kept candidate");
+    settle_restore();
+    wait_cycles(70);
+    if (seq_x_front_en) fail("front gate open after the kept candidate failed");
+    if (!seq_cfg_commit_ok) fail("commit not allowed after the kept candidate failed");
+
+    $display("header wait: host abort with a kept candidate");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_0004, "kept candidate at a host abort");
+    window_done(3);
+    header(1'b1, HeaderSymbols + 2, first);
+    window_done(4);
+    @(negedge clk);
+    expect_state(StListen, "longer packet captured with its candidate pending");
+    restores_before = restores;
+    `PULSE(cfg_seq_host_abort)
+    expect_close(first, CauseHostAbort, "packet in the back end at a host abort");
+    expect_return("host abort with a kept candidate");
+    if (restores != restores_before + 1) fail("no restore at a host abort with a kept candidate");
+    settle_restore();
+
+    $display("header wait: confirmation in the cycle of the last window ends the packet and starts the candidate");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_0005, "confirmation at the last window");
+    header(1'b1, HeaderSymbols + 2, first);
+    wait_cycles(2);
+    expect_state(StTrack, "longer packet goes on with its candidate");
+    window_done(3);
+    fft_seq_window_count = SymCountWidth'(HeaderSymbols + 2);
+    fft_seq_window_done = 1'b1;
+    ft_seq_candidate_confirm = 1'b1;
+    @(negedge clk);
+    fft_seq_window_done = 1'b0;
+    ft_seq_candidate_confirm = 1'b0;
+    expect_cand_start(32'h0A00_0005, "confirmation at the last window");
+    symbol_done(first, 2);
+    expect_no_close("longer packet before its last symbol");
+    symbol_done(first, 3);
+    expect_close(first, CauseEnd, "longer packet ends after its candidate started");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
+    settle_restore();
+
+    $display("header wait: confirmation after a longer result preempts the packet in track");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_0006, "confirmation after a longer result");
+    header(1'b1, HeaderSymbols + 3, first);
+    window_done(3);
+    `PULSE(ft_seq_candidate_confirm)
+    expect_cand_start(32'h0A00_0006, "candidate after a preemption in track");
+    expect_close(first, CausePreempted, "longer packet preempted in track");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
+    settle_restore();
+
+    $display("header wait: result L = H and confirmation in one cycle");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_0007, "confirmation with the result");
+    hdr_ok = 1'b1;
+    hdr_length = SymCountWidth'(HeaderSymbols);
+    hdr_packet = first;
+    hdr_valid = 1'b1;
+    ft_seq_candidate_confirm = 1'b1;
+    @(negedge clk);
+    hdr_valid = 1'b0;
+    ft_seq_candidate_confirm = 1'b0;
+    expect_cand_start(32'h0A00_0007, "confirmation with the result");
+    expect_close(first, CauseEnd, "header-only packet with a confirmation in its result cycle");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
+    settle_restore();
+
+    $display("header wait: an overrun before the candidate's estimate takes the newer packet");
+    packet_to_header(first);
+    det_seq_trigger = 1'b1;
+    while (!seq_det_take) @(negedge clk);
+    det_seq_trigger = 1'b0;
+    `PULSE(fft_seq_overrun)
+    if (!seq_egr_reserve || seq_egr_reserve_pkt != next_pkt)
+      fail("overrun with a candidate before its estimate took no packet");
+    @(negedge clk);
+    expect_state(StAcquire, "packet taken at the overrun");
+    next_pkt++;
+    expect_no_close("waiting packet at the overrun take");
+    if (!u_seq.back_valid_q || u_seq.back_pkt_q != first) fail("older packet not waiting after the overrun take");
+    det_seq_coarse_freq = 32'h0A00_0008;
+    `PULSE(det_seq_coarse_valid)
+    wait_cycles(3);
+    if (load_values[$] != 32'h0A00_0008) fail("estimate of a packet taken at an overrun not loaded");
+    header(1'b1, HeaderSymbols, first);
+    expect_close(first, CauseEnd, "waiting packet after the overrun take");
+    ft_seq_abort_cause = CauseNotConfirmed;
+    `PULSE(ft_seq_abort)
+    expect_close(next_pkt - 2'd1, CauseNotConfirmed, "packet taken at the overrun");
+    expect_return("packet taken at the overrun");
+    settle_restore();
+    wait_cycles(70);
+    if (seq_x_front_en) fail("front gate held by a window drain after an overrun take");
+
+    $display("header wait: an overrun while the candidate searches takes the newer packet");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_0009, "overrun while searching");
+    `PULSE(fft_seq_overrun)
+    expect_cand_start(32'h0A00_0009, "overrun while searching");
+    header(1'b1, HeaderSymbols + 1, first);
+    expect_close(first, CausePreempted, "longer waiting packet after the overrun take");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
+    settle_restore();
+
+    $display("header wait: a failure in the cycle of an overrun is applied first");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_000A, "failure with an overrun");
+    reserves_before = reserves;
+    fft_seq_overrun = 1'b1;
+    ft_seq_candidate_fail = 1'b1;
+    @(negedge clk);
+    fft_seq_overrun = 1'b0;
+    ft_seq_candidate_fail = 1'b0;
+    expect_close(first, CauseHeaderTimeout, "overrun with a failing candidate");
+    expect_return("overrun with a failing candidate");
+    expect_state(StListen, "no packet after a failing candidate");
+    if (reserves != reserves_before) fail("failed candidate started at an overrun");
+    settle_restore();
+
+    $display("header wait: a failure in the cycle of a header error is applied first");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_000B, "failure with a header error");
+    reserves_before = reserves;
+    hdr_ok = 1'b0;
+    hdr_length = SymCountWidth'(HeaderSymbols);
+    hdr_packet = first;
+    hdr_valid = 1'b1;
+    ft_seq_candidate_fail = 1'b1;
+    @(negedge clk);
+    hdr_valid = 1'b0;
+    ft_seq_candidate_fail = 1'b0;
+    expect_close(first, CauseHeaderError, "header error with a failing candidate");
+    expect_return("header error with a failing candidate");
+    if (reserves != reserves_before) fail("failed candidate started at a header error");
+    settle_restore();
+
+    $display("header wait: a header error with a candidate searching starts the candidate");
+    packet_to_header(first);
+    wait_candidate(32'h0A00_000C, "header error with a candidate");
+    header(1'b0, HeaderSymbols, first);
+    expect_cand_start(32'h0A00_000C, "candidate after a header error");
+    expect_close(first, CauseHeaderError, "header error with a candidate searching");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
+    settle_restore();
+
+    $display("stale candidate answer in the cycle of seq_ft_candidate");
+    first = next_pkt;
+    take_packet(32'h0100_0001);
+    det_seq_trigger = 1'b1;
+    wait_cycles(2);
+    det_seq_trigger = 1'b0;
+    wait_cycles(2);
+    det_seq_coarse_freq = 32'h0A00_000D;
+    `PULSE(det_seq_coarse_valid)
+    if (!seq_ft_candidate) fail("no candidate search after the coarse");
+    `PULSE(ft_seq_candidate_confirm)
+    wait_cycles(3);
+    expect_no_close("answer in the cycle of seq_ft_candidate");
+    expect_state(StAcquire, "front after a stale answer");
+    if (seq_x_front_pkt != first) fail("front changed by a stale answer");
+    `PULSE(ft_seq_candidate_confirm)
+    expect_cand_start(32'h0A00_000D, "candidate after the stale answer");
+    expect_close(first, CausePreempted, "confirmation after the stale answer");
+    `PULSE(cfg_seq_host_abort)
+    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
+    settle_restore();
   endtask
 
   // A result with L = H accepted before symbol H - 1 is done: the newer packet may be taken over in TRACK
@@ -1619,6 +1905,7 @@ module tb_seq;
     preemption();
     coarse_source();
     track_take();
+    wait_candidate_rules();
     soft_reset();
     soft_reset_idle();
     random_packets(400);
