@@ -129,12 +129,17 @@ The detector, fine timing, FFT, equalizer, header decoder and host can therefore
      - No candidate is started in a cycle in which it fails (``ft_seq_candidate_fail`` outside its
        ``seq_ft_candidate`` cycle)
    * - Overrun take
-     - An overrun of the front packet in the header wait with a candidate pending, no failure and no host request
-       starts a new front packet in that cycle
+     - An overrun of the front packet in the header wait with a candidate pending, and no failure, host request,
+       header timeout or input stall in that cycle, starts a new front packet without closing the older one
    * - No drain at an overrun take
      - A take in TRACK in the cycle of a front overrun starts no window drain
    * - Release without candidate
      - ``seq_ing_restore`` and ``seq_ft_stop`` come only with no candidate pending
+
+Each of the four header-wait properties fails when the rule it checks is removed from a copy of the
+sequencer (a failed candidate started, the overrun take limited to a searching candidate, a window drain at the
+overrun take, a restore with the candidate kept), which shows that their cases are reachable under these
+assumptions.
 
 The bound has a wide margin. The same proof still passes with the bound lowered to 9 cycles and fails at 8,
 with a trace in which the sequencer reaches listen 9 cycles after the cause because it stays in abort while the

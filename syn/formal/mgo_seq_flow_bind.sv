@@ -32,6 +32,8 @@ bind mgo_seq mgo_seq_flow_chk u_flow_chk (
     .capture_q            (capture_q),
     .hdr_valid            (hdr_valid),
     .hdr_wait             (hdr_wait),
+    .hdr_expired          (hdr_expired),
+    .stall_expired        (stall_expired),
     .back_valid_q         (back_valid_q),
     .promote              (promote),
     .take_track           (take_track),

@@ -37,6 +37,8 @@ module mgo_seq_flow_chk
     input logic                                                capture_q,
     input logic                                                hdr_valid,
     input logic                                                hdr_wait,
+    input logic                                                hdr_expired,
+    input logic                                                stall_expired,
     input logic                                                back_valid_q,
     input logic                                                promote,
     input logic                                                take_track,
@@ -92,9 +94,10 @@ module mgo_seq_flow_chk
   end
 
   // Candidate failure outside the pulse cycle, and an overrun of the front packet in the header wait
+  // with no other cause in that cycle
   assign cand_fail_seen = ft_seq_candidate_fail && (cand_q == 2'd3) && !seq_ft_candidate;
   assign wait_overrun = hdr_wait && !back_valid_q && !hdr_valid && !host_abort && (cand_q != 2'd0) &&
-      !cand_fail_seen && fft_seq_overrun && capture_q;
+      !cand_fail_seen && fft_seq_overrun && capture_q && !hdr_expired && !stall_expired;
 
   // Reserved slots seen at the egress port
   always_ff @(posedge clk or negedge rst_n) begin
@@ -154,7 +157,7 @@ module mgo_seq_flow_chk
       f_pending_alive : assert ((pending_q & ~alive_q) == '0);
       f_gate_hold : assert (!hold_q || gated == gated_q);
       f_fail_first : assert (!(promote && cand_fail_seen));
-      f_overrun_take : assert (!wait_overrun || new_front);
+      f_overrun_take : assert (!wait_overrun || (new_front && !front_cause_valid));
       f_overrun_no_drain : assert (!(take_track && fft_seq_overrun && capture_q && drain_start));
       f_release_no_cand : assert (!(seq_ing_restore || seq_ft_stop) || (cand_q == 2'd0));
     end
@@ -198,7 +201,7 @@ module mgo_seq_flow_chk
   else $error("mgo_seq_flow_chk: failed candidate started on a front abort in its fail cycle");
 
   a_overrun_take :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_overrun |-> new_front)
+  assert property (@(posedge clk) disable iff (!rst_n) wait_overrun |-> new_front && !front_cause_valid)
   else
     $error("mgo_seq_flow_chk: overrun in the header wait with a candidate pending took no packet");
 
