@@ -1,25 +1,25 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked only from the
-requirements and the plan. They worked concrete cases through it and reported faults they could show. A second
-review of the plan added findings 15 to 20. Later changes of a unit's structure were reviewed the same way
-before their RTL was written: the rebuilt fine timing added findings 21 to 31, pilot tracking 32 and 33, the
-equalizer and channel estimator 34 to 38, and the smaller detector and derotator 39 to 45. The take of a
-trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
-packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
-macros 55 to 62, the detector's DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking
-69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78, the mend of a DC
-step in listen and of a gain held through a header wait, before its RTL, findings 79 and 80, the headroom of
-the datapath for packets near the input's full scale, reviewed before its RTL, findings 81 to 84, and the
-coarse sum's waiting segments and restart test, before their RTL, findings 85 and 86. The end of the
-fine-timing preamble chain and the gain-step masks were reviewed in three rounds before their RTL and added
-findings 87 to 98, and the top-level runs of that RTL added finding 99. The hold of the detector's DC blocker
-through a gain step was reviewed before its RTL and added findings 100 to 102. The confirmation of a preemption
-candidate on two hits one period apart was reviewed before its RTL and added findings 103 to 109. Each row gives
-the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
-says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
-``make formal``.
+The plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements
+and the plan. They worked concrete cases through it and reported faults they could show. A second review of the
+plan added findings 15 to 20. Later changes of a unit's structure were reviewed the same way before their RTL was
+written: the rebuilt fine timing added findings 21 to 31, pilot tracking 32 and 33, the equalizer and channel
+estimator 34 to 38, and the smaller detector and derotator 39 to 45. The take of a trigger while a packet waits
+for its header result was reviewed after its RTL and added findings 46 to 49, and the packet DC estimate taken
+before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM macros 55 to 62, the detector's
+DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking 69 to 76. A report
+against the reset structure, after its RTL, added findings 77 and 78, the mend of a DC step in listen and of a
+gain held through a header wait, before its RTL, findings 79 and 80, the headroom of the datapath for packets near
+the input's full scale, reviewed before its RTL, findings 81 to 84, and the coarse sum's waiting segments and
+restart test, before their RTL, findings 85 and 86. The end of the fine-timing preamble chain and the gain-step
+masks were reviewed in three rounds before their RTL and added findings 87 to 98, and the top-level runs of that
+RTL added finding 99. The hold of the detector's DC blocker through a gain step was reviewed before its RTL and
+added findings 100 to 102. The confirmation of a preemption candidate on two hits one period apart was reviewed
+before its RTL and added findings 103 to 109, and the candidate of a header wait, before its RTL, findings 110 to
+115. Each row gives the failing case, its severity, the fix and the test or run that covers it. A row whose test
+does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
+test-top``, and proofs with ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -859,3 +859,58 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - The text says that no single EDGE_FRACTION does so across channels and cites the side calculation's
        figures.
      - ``span_noise_tail_512`` (known failure, receiver 0 packet 2)
+   * - 110
+     - The header-wait candidate was first planned to be dropped when its packet ended with a result of length
+       H or its last window. A real packet whose result came between its trigger and its confirmation was then
+       started only after the detector clear, or lost at a short preamble. In ``late_header_end`` (seed 56)
+       with the newer preamble cut to 4 or 5 periods it ended NOT_CONFIRMED, where a take at the trigger
+       received it.
+     - high
+     - The candidate outlives its packet. The packet finishes in the back end, the receiver goes to LISTEN with
+       the front end running, and the candidate's confirmation starts it, or its failure ends the front end
+       with the restore and the clear. A confirmation in the cycle of the packet's end starts it as well. The
+       interface states the start delay of such a packet.
+     - ``make test-seq`` (result L = H while the candidate searches, failure and host abort after the end,
+       confirmation with the last window and with the result), checker properties ``a_cand_keep``,
+       ``a_cand_linger`` and ``a_release_no_cand``, ``late_header_end`` and ``track_lag_128``. The review's
+       stimulus, a variant of ``late_header_end`` that is not committed, receives both packets at 5 periods and
+       loses the newer one at 4 periods, because two hits start it 97 samples after its trigger (listed as a
+       known issue)
+   * - 111
+     - An overrun in the header wait while the candidate waited for its estimate, or in its
+       ``seq_ft_candidate`` cycle, closed the packet with HEADER_TIMEOUT or OVERRUN, where the specification
+       takes the newer packet for any pending candidate.
+     - low
+     - Any pending candidate that does not fail in that cycle turns the overrun into the take. The estimate of
+       a candidate taken before it arrives is loaded when it comes.
+     - ``make test-seq`` (overrun before the estimate and while searching), formal property ``f_overrun_take``
+   * - 112
+     - A candidate failure in the cycle of a front abort cause started the failed candidate as a new packet.
+     - low
+     - The failure is applied first in every state, and the interface has a row for it.
+     - ``make test-seq`` (failure with an overrun and with a header error), formal property ``f_fail_first``
+   * - 113
+     - A take in TRACK on an overrun started a window drain, which no window end would finish, so the front
+       gate could stay open in LISTEN for up to 1,282 samples.
+     - low
+     - The take on an overrun starts no drain.
+     - ``make test-seq`` (front gate closed after the packet taken at an overrun ends), formal property
+       ``f_overrun_no_drain``
+   * - 114
+     - The Sequencer document said that ``seq_det_hdr_wait`` stays high while the wait's candidate searches, and
+       that the overrun in the header wait means that symbols H and later hold both buffers. The first is false
+       after an accepted result above H, and the second with the output stalled, where symbol H − 1 still holds
+       one.
+     - low
+     - The texts say that the wait ends with the accepted result, that any overrun in the wait takes the newer
+       packet for both reasons, and that the 5,201-cycle bound holds with the output ready.
+     - None, text only
+   * - 115
+     - The texts of the header-wait candidate assumed a confirmation on one hit, up to one period after the
+       trigger. With the confirmation on two hits one period apart it comes up to 2L + 10 samples after the
+       trigger's estimate.
+     - low
+     - The interface and the Fine timing document give the two-hit figures. No checker property ties a
+       candidate in TRACK to the header wait, so the drop of a candidate at the entry to TRACK (finding 103)
+       can still be changed.
+     - ``late_header_end``, ``late_header_preempted`` and ``agc_held_wait`` on the two-hit RTL

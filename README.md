@@ -61,7 +61,8 @@ map and pilots) is loaded by the host at run time.
   cycle with a table phasor, saturated once after the phase correction.
 - Egress with credit-based issue and a closing record of six beats (end or abort, with cause, measurements and the
   start of the first data window) for every detection. Packets are numbered, so an abort cancels only its own
-  packet's work, and a trigger is taken while an older packet only waits for its header result. Its 32-tone FIFO
+  packet's work, and a trigger during an older packet's wait for its header result is taken as a preemption
+  candidate, whose confirmation starts the newer packet. Its 32-tone FIFO
   sits in two SG13G2 two-port SRAM macros behind the two-port wrapper.
 - A read-only ID register with the block identifier and its version.
 
@@ -197,7 +198,7 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - Runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
-  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `track_lag_128`,
+  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
   `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble chain and coarse sum, below) and the
   fine-timing unit run `finetime_coarse_second_two_path`.
 - The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
@@ -236,16 +237,27 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   model, as where an earlier packet is followed with the length of the packet asked for (292 samples after the span
   in `agc_held_wait`, two symbols short) or where the RTL places a window late (42 to 61 samples in
   `agc_dc_step_track`).
-- `track_lag_128`: at N = L = 128, CP = 32, a guard of 32 and DET_CFG.WINDOW 64, receiver 2 closes its first
-  packet with PREEMPTED while it waits for its header result, after 2 of 3 symbols (RTL with the period flags),
-  while the model, which has no header wait, places all 16 packets in the CP. At N = L the cyclic prefixes are
-  periodic at the detector's lag, and with 2·CP = W they give a metric of about (CP/W)² = 0.25, at THRESHOLD, so
-  the detector triggers on the packet's own data. A probe of the same run with every symbol a header symbol
-  (not committed) ended all 16 packets at the model's windows, also with the window of 128, and receiver 2 then
-  closed 4 detections without a packet (PREEMPTED, NO_LTS and NOT_CONFIRMED twice). The sequencer takes such a
-  trigger at once, while the specification (Sequencer document, section Preemption, and the interface's Header
-  result) now takes it as a preemption candidate that must confirm on its own short preamble. The RTL does not
-  do that yet.
+- At N = L the cyclic prefixes of the data are periodic at the detector's lag, and with W ≤ 2·CP the detector
+  triggers on a large share of them (receiver 2 of `track_lag_128`: CP 32, DET_CFG.WINDOW 64). Each such trigger
+  in a header wait is a preemption candidate, which ends the packet only if it confirms on two hits one period
+  apart, and `track_lag_128` passes. A candidate on a prefix still holds the front end for up to
+  CONFIRM_PERIODS × L results after its packet. In a side calculation on data (N = L = 128, CP 32, 30 dB, windows
+  of 512 results, not a `make` target) two hits confirmed none of 18,740 candidates with M_sp = 64 and T_cand
+  0x3000, but 10% with M_sp = 32, because a hit on a window that holds a prefix has its partner one period later.
+  That is about 0.05 lost packets per packet at receiver 2's trigger rate with M_sp = 32 (estimate, not a run).
+- A packet taken from a candidate of a header wait starts at its confirmation, up to 2L + 10 samples after the
+  trigger's estimate, so its preamble must be that much longer than for a packet taken in LISTEN. A scratch
+  variant of `late_header_end` (seed 56, receiver 0 at N = 128, L = 64, not committed) with the newer packet's
+  preamble cut to 4 periods loses that packet whatever the time of the older packet's result: its candidate
+  confirms 97 samples after the trigger, 58 samples before the preamble ends, and the packet closes
+  NOT_CONFIRMED. The same sequencer with a confirmation on one hit, and the earlier RTL, which took the trigger
+  at once, receive both packets. At 5 periods both packets are received with the result at any of 8 times from
+  1,740 to 1,880 samples. No committed run answers the older packet between the newer packet's trigger and its
+  confirmation.
+- A false alarm in a header wait (noise or a prefix) that is still pending when a real packet arrives keeps that
+  packet's trigger from being taken until the candidate answers, up to CONFIRM_PERIODS × L results. If the
+  candidate fails on the real preamble, the packet starts up to that much later or is lost. Found by reasoning,
+  not simulated.
 - `coarse_second_preamble`: a second preamble at +0.004 turns per sample after one at −0.001 (N = 1,024, L = 32,
   24 dB) is blended into the coarse sum, as the restart rule allows when κ comes from a peak level of about 1,860,
   and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
@@ -255,11 +267,17 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   and the first path stays below the edge limit (a limit of the edge search, see the Fine timing document,
   section Limitations). A trigger on the LTS2 of receiver 0's first packet gives a preemption candidate with
   one rotated result above its threshold and no second hit one period later, so the candidate fails and the
-  packet is received. The same run on seeds 1 to 40 (only seed 81 is listed) passes 21 times. Eight runs stop
-  when a packet that waited for its header result is closed with PREEMPTED by a trigger taken during the wait,
-  as the interface's header-wait exposure allows (not traced further). No packet is lost to a candidate, 10
-  windows land in LTS2, and 4 lie 0.4 to 49 samples after the edge path. Runs that stop early check fewer
-  packets, so these counts are lower bounds.
+  packet is received. The same run on seeds 1 to 40 (only seed 81 is listed), before triggers in a header wait
+  were taken as candidates, passed 21 times, and eight runs stopped when a packet that waited for its header
+  result was closed with PREEMPTED by a trigger taken during the wait. In that sweep no packet was lost to a
+  candidate, 10 windows landed in LTS2, and 4 lay 0.4 to 49 samples after the edge path. Runs that stop early
+  check fewer packets, so these counts are lower bounds. With the candidate, six of the eight seeds that stopped
+  pass, and seeds 15 and 26 fail with receiver 0's first window in LTS2 (+509 and +508 samples). The other 32
+  seeds were not rerun.
+- `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 7 of 64 first data windows lie outside the range of
+  the taps. Six of them (+1.56 to +488.15 samples) are placed the same way by the model, after a kept LTS span
+  was replaced by a later larger one or after peaks on guard and LTS1 content. Receiver 2's packet 4 starts at
+  +165.29 where the model's window is at −32.71, not traced. No packet is lost where the model receives it.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
