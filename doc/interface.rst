@@ -433,8 +433,9 @@ A packet taken from a candidate of the header wait starts at the confirmation, w
 does meanwhile. The confirmation needs two peaks one period apart and comes up to 2L + 10 samples after the
 detector's coarse estimate of the trigger, which follows the take by 21 cycles (see Configuration rules, Coarse
 products). Its preamble must therefore be that much longer than for a packet taken in LISTEN. A candidate that
-fails holds the front end for up to CONFIRM_PERIODS × L correlation results after the older packet's end, plus
-hidden ones.
+fails holds the front end after the older packet's end until its failure, which comes CONFIRM_PERIODS × L
+correlation results after the start of its search, plus hidden ones and, after a gain step, no earlier than 2L + 1
+results after the last untested one.
 
 A packet with L_pkt above H is therefore ended with PREEMPTED by a detector trigger during its header wait only
 when the candidate of that trigger confirms, or is still pending when the packet needs a buffer without its

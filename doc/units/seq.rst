@@ -242,9 +242,11 @@ the candidate answers:
 * Host abort, disable or soft reset: the candidate is dropped and the end of the front end follows.
 
 A real packet whose trigger was taken during the header wait therefore starts at its candidate's confirmation
-whatever the older packet's result does meanwhile. The wait is bounded by the candidate's own search, at most
-CONFIRM_PERIODS × L results plus hidden ones. At N = L a candidate on a cyclic prefix holds the front gate open
-for up to that long after a packet, and commits wait for it.
+whatever the older packet's result does meanwhile. The wait is bounded by the candidate's own search, whose
+failure comes CONFIRM_PERIODS × L results after its ``seq_ft_candidate`` plus hidden ones, and no earlier than 2L
++ 1 results after an untested one (see the Fine timing document, section Preemption candidate). At N = L a
+candidate on a cyclic prefix holds the front gate open for up to that long after a packet, and commits wait for
+it.
 
 Fine timing keeps searching a candidate that the sequencer dropped at the entry to TRACK until its answer or the
 next ``seq_ft_candidate``, and that answer can arrive in the cycle of the next ``seq_ft_candidate``. The
