@@ -522,7 +522,7 @@ once per line, and a ``check.py`` checks the run's output files after the simula
      - Records in reservation order, credits, abort records behind older end records and random backpressure
    * - ``seq``
      - Sequencer scenarios: start sequence, abort causes and the abort bound, coarse loads, header results and
-       the takes in TRACK while a packet waits for its result, and random packet paths
+       the candidates and takes in TRACK while a packet waits for its result, and random packet paths
    * - ``listen_power``
      - The whole block in listen over 10\ :sup:`6` noise samples per receiver: share of flop bits enabled and
        SRAM enables, at two noise levels
@@ -1075,7 +1075,7 @@ are from its measurement on the current RTL (above).
      - Evaluated at elaboration for constant tables, never at run time
    * - ``default`` arms: ``mgo_cfg.sv`` 283 and 505, ``mgo_eq_phasor.sv`` 267–269, ``mgo_fft_bufmgr.sv`` 181,
        ``mgo_fft_engine.sv`` 208, ``mgo_finetime_angle.sv`` 105, ``mgo_ingress_agc.sv`` 196, ``mgo_pilot.sv``
-       377, ``mgo_pilot_loop.sv`` 158, ``mgo_recip_seed.sv`` 74, ``mgo_seq.sv`` 414 and 429
+       377, ``mgo_pilot_loop.sv`` 158, ``mgo_recip_seed.sv`` 74, ``mgo_seq.sv`` 447 and 466
      - Cannot be reached. Each case lists every value its selector takes: the constant tables have an entry for
        every index, and the state registers are reset and only loaded with listed states
    * - Clamps of values outside the configuration rules: ``mgo_finetime.sv`` 195–196 (L outside 16 to 128)
@@ -1099,7 +1099,7 @@ are from its measurement on the current RTL (above).
    * - ``mgo_finetime_freq.sv`` 742–743
      - Noise above 2\ :sup:`32` − 1 LSB², which needs an input near full scale with a very low SNR; no run
        reaches it
-   * - ``mgo_seq.sv`` 381–382 and 407–408
+   * - ``mgo_seq.sv`` 414–415 and 440–441
      - A soft reset requested in LISTEN and in ABORT. ``abort_places`` requests one in LISTEN since after
        this measurement; no run requests one in ABORT, which lasts only until the closing records are queued
 
