@@ -682,13 +682,15 @@ part, and sat limits each part to −8 and 7. One tap is rotated per cycle from 
 energy of the first M\ :sub:`sp` rotated taps is summed alongside. ``cand_load`` follows the last tap, and the
 candidate search starts when ``cand_ready`` rises, about 80 cycles after the pulse.
 
-The candidate shares the two arrays with the packet in flight. Before the confirmation array B forms it, because
-no LTS result is needed yet. After the confirmation array A forms the short-preamble correlation at every sample
-whose r mod L lies from L − 2 to ⌊L/8⌋ + 2 around the last peak's period, and the candidate at every other
-sample. The window reaches past the period so that the later paths of the current preamble are not taken for a
-candidate. Once the window is decided, array A forms the candidate at every sample. LTS results that array B did
-not form enter the edge history as zero. The assignment of a sample is made at its strobe from the peaks
-decided by then.
+The sequencer starts a candidate in ACQUIRE and TRAIN, and in TRACK while its packet waits for the header result.
+A candidate of the header wait runs on after its packet has left TRACK, until it answers, because the sequencer
+holds ``seq_ft_stop`` back meanwhile. The candidate shares the two arrays with the packet in flight. Before the
+confirmation array B forms it, because no LTS result is needed yet. After the confirmation array A forms the
+short-preamble correlation at every sample whose r mod L lies from L − 2 to ⌊L/8⌋ + 2 around the last peak's
+period, and the candidate at every other sample. The window reaches past the period so that the later paths of the
+current preamble are not taken for a candidate. Once the window is decided, array A forms the candidate at every
+sample, in TRACK as well. LTS results that array B did not form enter the edge history as zero. The assignment of
+a sample is made at its strobe from the peaks decided by then.
 
 A candidate result is a *hit* when it is above T\ :sub:`cand`, unless the short-preamble result of the same
 sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current packet, whose search
@@ -711,6 +713,7 @@ such partner, except by chance or at N = L, where the LTS and the cyclic prefixe
 A gain step splits the window into two parts whose results cannot pair across the untested stretch, and the
 second condition leaves every phase of the period a pair of tested results after it. ``seq_ft_start`` and
 ``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse clears the bits and restarts it.
+Nothing else cancels it, so a candidate that the sequencer has dropped still answers.
 
 A single hit is not enough, because a trigger during the front packet's training field or data is taken as a
 candidate, and T\ :sub:`cand` lies only a few noise means of ρ² above the floor (six at L = M\ :sub:`sp` = 32
@@ -719,6 +722,24 @@ with PREEMPTED. The second hit costs the candidate one period, so it confirms af
 own preamble have passed the correlator. The confirmation window of CONFIRM_PERIODS × L results must therefore
 hold at least 2L results after the taps are rotated (see the interface specification, section Configuration
 rules).
+
+On content that does not repeat the short preamble, such as noise, data symbols or a training field, one
+result crosses T\ :sub:`cand` with about the probability that ρ\ :sup:`2` of M\ :sub:`sp` independent
+complex Gaussian samples exceeds it,
+
+.. math::
+
+   P(\rho^2 \ge T) = (1 - T)^{M_{sp} - 1}, \qquad T = T_{cand}/2^{16}
+
+and with up to a few times that on band-limited content. With M\ :sub:`sp` = 64 and T\ :sub:`cand` = 0x3000
+(SP_THRESHOLD 0x0C00 with SP_SPAN 2) the tail is 2·10\ :sup:`−6` per result, and with M\ :sub:`sp` = 32 it is
+1.6·10\ :sup:`−3`. At N = L the detector triggers on a packet's own training field and on the cyclic prefixes of
+its data symbols, and a hit on a correlation window that holds a prefix finds its partner one period later on
+the same samples. In a side calculation on data at N = L = 128, CP 32 and 30 dB (not a ``make`` target),
+candidates confirmed in none of 18,740 windows of 512 results with M\ :sub:`sp` = 64 and T\ :sub:`cand` =
+0x3000, in 7.5·10\ :sup:`−4` of them with T\ :sub:`cand` = 0x2000, and in 10% with M\ :sub:`sp` = 32 and
+T\ :sub:`cand` = 0x3000. Such a trigger therefore costs the packet nothing only when M\ :sub:`sp` is large and
+T\ :sub:`cand` well above 65,536/M\ :sub:`sp`.
 
 Timing rules
 ------------

@@ -19,14 +19,15 @@ States
    * - DISABLED
      - CTRL.ENABLE is low. The input is not accepted and nothing but the sequencer and APB logic is clocked
    * - LISTEN
-     - Only the detector runs. A trigger starts a packet
+     - Only the detector runs. A trigger starts a packet. After a packet that ended with a candidate of its
+       header wait pending, the front end runs on until that candidate answers
    * - ACQUIRE
      - A trigger has been taken. Waits for the short-preamble confirmation and the LTS1 window
    * - TRAIN
      - The window is decided. Waits for ``fft_seq_lts_done``
    * - TRACK
-     - Data windows are captured until the last window of the packet, or until a trigger is taken while the packet
-       only waits for its header result
+     - Data windows are captured until the last window of the packet, or until a newer packet is taken while the
+       packet only waits for its header result
    * - ABORT
      - Closing records of aborted packets are being sent. Lasts a few cycles
    * - SOFT_RESET
@@ -69,14 +70,19 @@ to TRAIN and ``fft_seq_lts_done`` to TRACK. An ``fft_seq_overrun`` before the ci
 packet comes from the capture of an older packet and is ignored.
 
 **Take in TRACK.** While the front packet is in TRACK with at least H windows captured and no accepted header
-result, a trigger is taken under the LISTEN rules. The start sequence is the one above, without
-``seq_ing_restore`` or ``seq_ft_stop``, so the AGC step sum carries into the new packet. The older packet becomes
-the waiting packet. One cycle after the take, ``seq_fft_window_limit`` is set to H with ``seq_fft_limit_valid``,
-so that its capture ends after the window in progress, and ``seq_eq_limit_final`` of the waiting packet is raised
-with its limit left at H. The equalizer then drops symbols H and later of that packet (windows captured before
-the take) and frees their buffers for the newer packet. Whether the packet ends is decided by its own
-result-accepted flag, not by the final flag, so symbol H − 1 alone does not end it. The waiting packet's header
-timer continues from the value it had at the front.
+result (the header wait), a trigger that passes the LISTEN rules is taken as a preemption candidate (see
+Preemption). The front packet keeps capturing windows while the candidate searches. The newer packet is taken in
+TRACK when, with the result still missing, either the candidate is confirmed by its own short-preamble peaks or
+any ``fft_seq_overrun`` of the front packet arrives while the candidate is pending, from the cycle after its take
+on. An overrun means that the packet cannot capture another window before its result, because its symbols H and
+later hold both buffers or, with the output stalled, its symbol H − 1 still holds one. The start sequence is the
+one of a promoted candidate, without ``seq_ing_restore`` or ``seq_ft_stop``, so the AGC step sum carries into the
+new packet. The older packet becomes the waiting packet. One cycle after the take, ``seq_fft_window_limit`` is set
+to H with ``seq_fft_limit_valid``, so that its capture ends after the window in progress, and
+``seq_eq_limit_final`` of the waiting packet is raised with its limit left at H. The equalizer then drops symbols
+H and later of that packet (windows captured before the take) and frees their buffers for the newer packet.
+Whether the packet ends is decided by its own result-accepted flag, not by the final flag, so symbol H − 1 alone
+does not end it. The waiting packet's header timer continues from the value it had at the front.
 
 The FFT cannot drop a packet's windows from a given number on. ``seq_fft_abort`` frees every buffer of the
 packet except the one in readout, including header windows not yet read, and the checker ties it to a closing
@@ -84,19 +90,22 @@ record, so it is not used at the take. The windows beyond the header are release
 each after its transform. A window is transformed before the next one is captured, so at the take at most one
 window beyond the header is still to be transformed, which takes at most 5,201 cycles at N = 1,024 (650 samples
 at 10 MS/s, ``make test-fft``). That is less than the N samples from the start of the newer packet's LTS1 window
-to its LTS2 window, the first point at which the newer packet needs the second buffer. A window of the waiting
-packet still in capture is released by the newer packet's ``seq_fft_circ_start``.
+to its LTS2 window, the first point at which the newer packet needs the second buffer. This bound assumes that
+the output is ready. With the output stalled, symbol H − 1 and the dropped windows behind it leave the buffers
+only as the output drains, as for any packet. A window of the waiting packet still in capture is released by the
+newer packet's ``seq_fft_circ_start``.
 
-Only one packet waits at a time. A take in TRACK is refused while a packet waits and is allowed again from the
-cycle after the waiting packet's result is accepted or its close is decided. A waiting packet is closed at the
-latest at the newer packet's ``fft_seq_lts_done`` (see Symbol counting), before that packet can reach its own
-header wait, so the refusal cannot apply in TRACK. A packet whose result with L = H has been accepted while its
-symbol H − 1 is still being equalized no longer waits. It finishes like any older packet in the back end, and a
-trigger can be taken over the front packet meanwhile.
+Only one packet waits at a time. No candidate is taken in the header wait while a packet waits, and candidates
+are allowed again from the cycle after the waiting packet's result is accepted or its close is decided. A
+waiting packet is closed at the latest at the newer packet's ``fft_seq_lts_done`` (see Symbol counting), before
+that packet can reach its own header wait, so the refusal cannot apply in TRACK. A packet whose result with
+L = H has been accepted while its symbol H − 1 is still being equalized no longer waits. It finishes like any
+older packet in the back end, and a trigger can be taken over the front packet meanwhile.
 
 ``seq_det_hdr_wait`` is high while the front packet is in TRACK, has captured its header windows and has no
-accepted result, the state in which a trigger is taken in TRACK. The detector holds its DC filter at the
-ingress's DC estimate meanwhile.
+accepted result, the state in which a trigger is taken as a candidate in TRACK. A candidate taken in the wait
+does not end it. It ends with the accepted result. The detector holds its DC filter at the ingress's DC estimate
+meanwhile.
 
 Symbol counting
 ---------------
@@ -115,8 +124,9 @@ the result arrives after L windows were already captured (a header-only packet, 
 stays valid after the packet leaves, until the next ``seq_fft_circ_start``, so a window still in capture is the
 last one. Until that window ends the front gate stays open (window drain): the drain ends at the next
 ``fft_seq_window_done``, an overrun, the next circular capture start, the closing record of the packet, an input
-stall or 1,282 input samples (N + N/4 + 2 at N = 1,024), whichever comes first. A take in TRACK starts the same
-drain for the waiting packet. Triggers are taken during a drain.
+stall or 1,282 input samples (N + N/4 + 2 at N = 1,024), whichever comes first. A take in TRACK on a
+confirmation starts the same drain for the waiting packet. A take on an overrun starts none, because the capture
+has stopped at the overrun and no window end follows. Triggers are taken during a drain.
 
 A packet ends with an END record at ``eq_seq_symbol_done`` for symbol L − 1. If symbols 0 to H − 1 are already
 done when a result with L = H is accepted (also in the same cycle), the END record is sent at once.
@@ -130,6 +140,7 @@ symbols (see the Egress document, section Closing records).
 The header timeout counts cycles from the ``eq_seq_symbol_done`` of symbol H − 1 and fires after HDR_TIMEOUT
 cycles (zero disables it). An ``fft_seq_overrun`` that arrives while the result of the front packet is pending
 after symbol H − 1 is done is reported as HEADER_TIMEOUT, because the held symbol H is what blocks the buffer.
+With a candidate of the header wait pending it takes the newer packet instead (see Packet start).
 
 The waiting packet has its own buffer rule. It is closed with HEADER_TIMEOUT at the ``fft_seq_lts_done`` of a
 newer front packet in TRAIN if its result has not been accepted by then (a result in the same cycle is applied
@@ -152,17 +163,19 @@ Aborts and closing records
      - ACQUIRE, TRAIN
      - ``ft_seq_abort`` with its cause
    * - PREEMPTED
-     - ACQUIRE, TRAIN
-     - ``ft_seq_candidate_confirm`` of a pending candidate
+     - ACQUIRE, TRAIN, TRACK
+     - ``ft_seq_candidate_confirm`` of a pending candidate. In TRACK only for a candidate of the header wait
+       once the front packet's result with a valid length above H has been accepted, and not in the cycle in
+       which the packet leaves TRACK with its last window
    * - HEADER_ERROR, BAD_LENGTH
      - TRACK
      - Accepted header result, see above
    * - HEADER_TIMEOUT
      - TRACK
-     - Timer, or overrun while the result is pending after symbol H − 1
+     - Timer, or overrun while the result is pending after symbol H − 1 and no candidate is pending
    * - OVERRUN
      - ACQUIRE, TRAIN, TRACK
-     - ``fft_seq_overrun``
+     - ``fft_seq_overrun``, in the header wait only while no candidate is pending
    * - INPUT_STALL
      - ACQUIRE, TRAIN, TRACK
      - STALL_TIMEOUT cycles without ``ing_seq_sample_valid`` (zero disables it)
@@ -190,25 +203,61 @@ a cause, far inside the 64-cycle bound.
 Preemption
 ----------
 
-In ACQUIRE and TRAIN a trigger that passes the take rules is taken as a candidate: ``seq_det_take`` is sent, but no
-slot is reserved and the packet id does not advance. The front packet keeps loading the fine-timing coarse
-refreshes. The first ``det_seq_coarse_valid`` that follows the take by two cycles or more is the candidate's
-estimate and starts the candidate search with ``seq_ft_candidate``.
+In ACQUIRE and TRAIN, and in the header wait of TRACK, a trigger that passes the take rules is taken as a
+candidate: ``seq_det_take`` is sent, but no slot is reserved and the packet id does not advance. The front
+packet keeps loading the fine-timing coarse refreshes in ACQUIRE and keeps capturing its windows in TRACK. The
+first ``det_seq_coarse_valid`` that follows the take by two cycles or more is the candidate's estimate and starts
+the candidate search with ``seq_ft_candidate``. A trigger on the packet's own content, for example on the
+periodic training field or on the cyclic prefixes of its data symbols when DET_CFG.LAG equals N, therefore ends
+the packet only if the candidate's own short-preamble test also passes on that content.
 
-* ``ft_seq_candidate_confirm``: the front packet is closed with PREEMPTED, the candidate gets the next id and its
-  reserve in the same cycle, and it starts as a new packet in ACQUIRE (start pulses one cycle later, coarse load
-  one cycle after those).
+* ``ft_seq_candidate_confirm`` in ACQUIRE or TRAIN, or in TRACK after the front packet's result with a valid
+  length above H was accepted: the front packet is closed with PREEMPTED, the candidate gets the next id and
+  its reserve in the same cycle, and it starts as a new packet in ACQUIRE (start pulses one cycle later, coarse
+  load one cycle after those).
+* ``ft_seq_candidate_confirm`` in the header wait: the take in TRACK (see Packet start). The candidate gets the
+  next id and its reserve in the same cycle and starts as above, and the front packet becomes the waiting
+  packet.
 * ``ft_seq_candidate_fail``: the candidate is dropped. Nothing was reserved, so the egress needs no unreserve.
-* The front packet fails (NOT_CONFIRMED, NO_LTS, OVERRUN or INPUT_STALL) while a candidate is pending: the front
-  packet is closed with its cause and the candidate starts as a new packet, as on a confirmation. This covers a
-  false alarm followed by a real packet.
-* The front packet enters TRACK, or is aborted by the host: the candidate is dropped and a late answer is ignored.
+  The detector stays disarmed until it re-arms by itself.
+* The front packet fails while a candidate is pending (NOT_CONFIRMED, NO_LTS, OVERRUN or INPUT_STALL, and in
+  TRACK also HEADER_ERROR, BAD_LENGTH and the header timer): the front packet is closed with its cause and the
+  candidate starts as a new packet, as on a confirmation. This covers a false alarm followed by a real packet.
+  A failure in the cycle of the cause is applied first, so the candidate is dropped and not started. An overrun
+  in the header wait with a candidate pending is not a cause but the take in TRACK.
+* The front packet enters TRACK from TRAIN, or is aborted by the host: the candidate is dropped and a late
+  answer is ignored.
+
+A candidate of the header wait can outlive its packet. When the front packet leaves TRACK with its result
+accepted (L = H, or its last window captured) while the candidate is pending, the packet finishes in the back
+end like any older packet, and the state goes to LISTEN with the candidate kept. ``seq_ing_restore``,
+``seq_ft_stop`` and the detector clear are held back, the front gate stays open, and no trigger is taken, until
+the candidate answers:
+
+* ``ft_seq_candidate_confirm``: the candidate gets the next id and its reserve and starts in ACQUIRE as on a
+  take in TRACK, with its estimate and the AGC step sum of the older packet. A confirmation in the cycle in
+  which the packet leaves TRACK starts it the same way.
+* ``ft_seq_candidate_fail``: the end of the front end follows as it would have at the packet's end
+  (``seq_ing_restore``, ``seq_ft_stop``, the front drain and, after the restore, ``seq_det_clear``).
+* Host abort, disable or soft reset: the candidate is dropped and the end of the front end follows.
+
+A real packet whose trigger was taken during the header wait therefore starts at its candidate's confirmation
+whatever the older packet's result does meanwhile. The wait is bounded by the candidate's own search, whose
+failure comes CONFIRM_PERIODS × L results after its ``seq_ft_candidate`` plus hidden ones, and no earlier than 2L
++ 1 results after an untested one (see the Fine timing document, section Preemption candidate). At N = L a
+candidate on a cyclic prefix holds the front gate open for up to that long after a packet, and commits wait for
+it.
+
+Fine timing keeps searching a candidate that the sequencer dropped at the entry to TRACK until its answer or the
+next ``seq_ft_candidate``, and that answer can arrive in the cycle of the next ``seq_ft_candidate``. The
+sequencer therefore ignores a candidate answer in the cycle in which it pulses ``seq_ft_candidate``.
 
 Gain restore and clock gates
 ----------------------------
 
-When the front packet leaves the front for any reason other than a preemption, ``seq_ing_restore`` and
-``seq_ft_stop`` pulse. Triggers are then ignored for 4 cycles and for as long as ``ing_seq_gain_busy`` is high.
+When the front packet leaves the front for any reason other than a preemption or a take in TRACK,
+``seq_ing_restore`` and ``seq_ft_stop`` pulse, or for a packet that leaves with a candidate of its header wait
+pending, when that candidate fails or is dropped. Triggers are then ignored for 4 cycles and for as long as ``ing_seq_gain_busy`` is high.
 If the ingress was busy, ``seq_det_clear`` pulses when it settles. ``seq_det_clear`` also pulses on the step
 from DISABLED to LISTEN, which covers enable and the end of a soft reset.
 
@@ -221,8 +270,8 @@ from DISABLED to LISTEN, which covers enable and the end of a soft reset.
    * - ``seq_x_det_en``
      - CTRL.ENABLE or state not DISABLED
    * - ``seq_x_front_en``
-     - ACQUIRE, TRAIN or TRACK, any start, stop, restore or coarse-load pulse, 4 cycles after a restore,
-       ``ing_seq_gain_busy`` and a window drain. After a take from LISTEN the gate opens with the start pulses, not in the first
+     - ACQUIRE, TRAIN or TRACK, a pending candidate, any start, stop, restore or coarse-load pulse, 4 cycles
+       after a restore, ``ing_seq_gain_busy`` and a window drain. After a take from LISTEN the gate opens with the start pulses, not in the first
        ACQUIRE cycle, because the ingress drops a strobe left in its pipeline only in the start cycle
    * - ``seq_x_capture_en``
      - From the circular capture start until the front packet leaves, and with ``seq_fft_circ_start`` or
@@ -233,8 +282,8 @@ from DISABLED to LISTEN, which covers enable and the end of a soft reset.
 Commit and soft reset
 ---------------------
 
-``seq_cfg_commit_ok`` is high in LISTEN (except in a cycle that takes a trigger) and in DISABLED, with no open
-packet, an idle back end, no gain restore and no gain step in progress. The configuration block copies the
+``seq_cfg_commit_ok`` is high in LISTEN (except in a cycle that takes a trigger, and while a candidate is
+pending) and in DISABLED, with no open packet, an idle back end, no gain restore and no gain step in progress. The configuration block copies the
 shadows in the first such cycle after CTRL.COMMIT, unless a soft reset is in progress.
 
 CTRL.SOFT_RESET raises ``cfg_seq_soft_req``, which stays high until ``seq_cfg_soft_ready``. The sequencer enters
@@ -293,7 +342,13 @@ pending and no ABORT state lasts 64 cycles, that every equalizer abort comes wit
 record one cycle after the FFT drop of its packet, that a waiting packet has its final equalizer limit at H and
 no END without an accepted result, takes only after a trigger, open gates for every command, start pulses
 together, commits only in LISTEN or DISABLED without open packets, and no input acceptance while disabled or in
-soft reset.
+soft reset. For the header wait it asserts that a take in TRACK comes only with a pending candidate and its
+confirmation or an overrun, that a candidate is taken in TRACK only in the wait, that PREEMPTED in TRACK comes
+only with a confirmation after the result, that no answer is taken in the cycle of ``seq_ft_candidate``, and
+that a candidate pending at its packet's end is kept, with the front gate open, commits held and no trigger
+taken. ``mgo_seq_flow_chk`` asserts, in simulation and in the proof, that a failed candidate is never started,
+that an overrun in the wait with a candidate pending starts the newer packet, that a take on an overrun starts no
+window drain, and that ``seq_ing_restore`` and ``seq_ft_stop`` never come with a candidate pending.
 ``mgo_cfg_chk`` asserts the APB request rules, PSLVERR only in the completing cycle, at most one wait state and
 exactly the address-determined timing, no meeting of the host and the back end on the tone table, commits only in
 allowed cycles, no change of the active configuration without a commit, a 16-cycle soft reset and
@@ -302,32 +357,41 @@ allowed cycles, no change of the active configuration without a commit, a 16-cyc
 Unit tests
 ----------
 
-``make test-seq`` drives the sequencer directly with an egress slot model and a scoreboard that pairs every reserve
-with one close. Its directed cases cover every state transition, every abort cause in each state where it can
-arrive, stale and foreign header results, header-only packets (result after extra windows, with and without a window
-in capture, the window drain by count and a trigger taken during it, before the last header symbol and in the same
-cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the last symbol
-and one before its done (one record with the accepted length, the late done ignored), the accepted length on
-records, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed candidate,
-promotion of a candidate after a failed front packet, gain restore, trigger refusal (TRACK before the header windows
-and after the result, no free slot, gain busy), the coarse sources (the detector's estimate of the take, fine-timing
-refreshes in ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and soft reset from
-TRACK and from DISABLED. The take in TRACK is covered with every result of the waiting packet (END before and after
-its last header symbol, PREEMPTED, HEADER_ERROR, BAD_LENGTH, HEADER_TIMEOUT), a newer packet aborted first, the
-close of the waiting packet at the newer packet's LTS2 followed by a take over that packet, a take allowed while an
-older packet with an accepted result finishes its header symbols, host abort and soft reset with a packet waiting.
-Two cases cover the buffers of a waiting packet. In the first, windows H and H + 1 are captured before the take and
-the decoder answers after the newer packet's circular capture start. The bench checks that the equalizer limit of
-the waiting packet is final at H from the cycle after the take, that no FFT drop is sent for it and that symbol
-H − 1 alone does not end it. In the second, HDR_TIMEOUT is 0 and the waiting packet's result is lost or sent with
-another packet number. It stays open while the newer packet trains and is closed with HEADER_TIMEOUT at that
-packet's LTS2, or at once when the newer packet is not confirmed. A random phase on the runner's fixed seed then
-sends 400 packets down random paths (abort in any front state by any cause that can arrive there, a header result in
-TRACK that ends the packet, aborts it or is stale, or a take in TRACK followed by a random result for the waiting
-packet or the newer packet's LTS2), and checks each record's cause against the injected event. Every record is also
-checked for its coarse word (the last value loaded), its window start (from the bench's own sample count) and its
-FFT and equalizer abort pulses. The run passes with 494 packets, each closed once, 20 of them taken in TRACK, and
-every cause produced at least 3 times.
+``make test-seq`` drives the sequencer directly with an egress slot model and a scoreboard that pairs every
+reserve with one close. Its directed cases cover every state transition, every abort cause in each state where it
+can arrive, stale and foreign header results, header-only packets (result after extra windows, with and without a
+window in capture, the window drain by count and a trigger taken during it, before the last header symbol and in
+the same cycle), simultaneous causes, an overrun before the circular capture start, an abort in the cycle of the
+last symbol and one before its done (one record with the accepted length, the late done ignored), the accepted
+length on records, host abort of a finishing packet, preemption confirmed in ACQUIRE and in TRAIN, a failed
+candidate, promotion of a candidate after a failed front packet, gain restore, trigger refusal (TRACK before the
+header windows and after the result, no free slot, gain busy), the coarse sources (the detector's estimate of the
+take, fine-timing refreshes in ACQUIRE, also with a candidate pending, none in TRAIN or in the start cycles), and
+soft reset from TRACK and from DISABLED. The take in TRACK is covered with every result of the waiting packet (END
+before and after its last header symbol, PREEMPTED, HEADER_ERROR, BAD_LENGTH, HEADER_TIMEOUT), a newer packet
+aborted first, the close of the waiting packet at the newer packet's LTS2 followed by a take over that packet, a
+take allowed while an older packet with an accepted result finishes its header symbols, host abort and soft reset
+with a packet waiting. Every take in TRACK goes through a candidate that the bench confirms at least one cycle
+after ``seq_ft_candidate``. The candidate of the header wait has its own cases: a failure that leaves the packet
+waiting, a result with L = H while the candidate searches followed by its confirmation (no restore, stop or
+trigger take meanwhile, the front gate open and commits held) or its failure (restore and stop then), a host abort
+with a candidate kept past its packet's last window, a confirmation in the cycle of the last window and in the
+cycle of an L = H result (END and a start), a confirmation after a longer result (PREEMPTED in TRACK), an overrun
+before the candidate's estimate and one while it searches (the take, no window drain), a failure in the cycle of
+an overrun and of a header error (no start), a header error with the candidate searching (a start), and an answer
+in the cycle of ``seq_ft_candidate`` (ignored). Two cases cover the buffers of a waiting packet. In the first,
+windows H and H + 1 are captured before the take and the decoder answers after the newer packet's circular capture
+start. The bench checks that the equalizer limit of the waiting packet is final at H from the cycle after the
+take, that no FFT drop is sent for it and that symbol H − 1 alone does not end it. In the second, HDR_TIMEOUT is 0
+and the waiting packet's result is lost or sent with another packet number. It stays open while the newer packet
+trains and is closed with HEADER_TIMEOUT at that packet's LTS2, or at once when the newer packet is not confirmed.
+A random phase on the runner's fixed seed then sends 400 packets down random paths (abort in any front state by
+any cause that can arrive there, a header result in TRACK that ends the packet, aborts it or is stale, or a take
+in TRACK followed by a random result for the waiting packet or the newer packet's LTS2), and checks each record's
+cause against the injected event. Every record is also checked for its coarse word (the last value loaded), its
+window start (from the bench's own sample count) and its FFT and equalizer abort pulses. The run passes with 514
+packets, each closed once, 19 of them taken in TRACK in the random phase, and every cause produced at least 3
+times.
 
 ``make test-cfg`` is a C++ testbench that takes every offset, field mask and reset value from
 ``sw/mgo_ofdmrx_regs.h``. It checks reset values, an access started in reset and one in the first cycle after
