@@ -401,6 +401,16 @@ complete the list.
        holds symbol 2 before B triggers, so A must close with HEADER_TIMEOUT (2 symbols) after the first sample of
        that window and before B is taken, with the receiver in LISTEN in between. The later answer is discarded
        and B must end normally
+   * - ``header_race_end_4``, ``header_race_end_5``, ``header_race_end_16``
+     - Receiver 0 alone at N = 128, CP = 32, L = 64, H = 2. Packet A carries only its 2 header symbols, and
+       packet B (4 symbols) keeps the last 4, 5 or all 16 periods of its short preamble and is placed so that its
+       trigger falls in A's data window 3. The decoder answers A with L = 2 in the cycle after COUNT_TRIGGER
+       shows B's trigger. A's result must reach the sequencer after that and before any confirmation of a
+       candidate. A must end with 2 symbols at the model's window, and B must end within 0.5 dB of the model with
+       the model's window and its frequency within 0.02·fs/N of the true offset
+   * - ``header_race_preempted_4``, ``header_race_preempted_5``, ``header_race_preempted_16``
+     - As ``header_race_end_`` with A answered L = 5, so that A goes on if it is still at the front. A must close
+       with PREEMPTED, and B must end as above
    * - ``false_alarm_128`` to ``false_alarm_1024``
      - The burst of ``false_alarm_then_packet`` ahead of a packet of 4 and one of 3 symbols, all four receivers
        at one FFT size, with carrier offsets of +36.6, −36.6, +25 and −12 kHz. At most one detection without a
@@ -618,6 +628,9 @@ Results
    * - ``late_header_overrun``
      - HEADER_TIMEOUT at window 4, B received
      - Pass, A's record 34 cycles after the first sample of its window 4 was accepted
+   * - ``header_race_end_4`` to ``header_race_preempted_16``
+     - A ends with END or PREEMPTED, B received
+     - Pass on all six. The sequencer took B at its trigger, and A's result reached it 1 to 3 cycles later
    * - ``false_alarm_128`` to ``false_alarm_1024``, ``window_position``, ``leading_edge_128``,
        ``leading_edge_1024``, ``lag_32_128``
      - Loss within 0.5 dB, frequency within 0.02·fs/N, window in the ISI-free part of the CP

@@ -1310,6 +1310,7 @@ int main(int argc, char** argv) {
   if (test == "late_header_end") return test_late_header_end(seed);
   if (test == "late_header_preempted") return test_late_header_preempted(seed);
   if (test == "late_header_overrun") return test_late_header_overrun(seed);
+  if (test == "header_race") return test_header_race(seed);
   if (test == "coarse_overflow") return test_coarse_overflow(seed);
   if (test == "coarse_single_peak") return test_coarse_single_peak(seed);
   if (test == "guard_minimum") return test_guard_minimum(seed);

@@ -552,6 +552,7 @@ struct Event {
   enum Kind { Packet, Truncated, Burst } kind = Packet;
   int length = 6;            // data symbols of the packet
   int cut = 0;               // samples sent of a truncated packet, or the length of a burst
+  int skip = 0;              // samples of a packet's short preamble left out at its start
   double gap = 600.0;        // samples after the end of the previous event
   double carrier_hz = NAN;   // the receiver's offset when not a number
   int cause = 0;             // expected closing cause
@@ -597,12 +598,12 @@ void prepare_events(Bench& bench, int r, const RxPlan& plan, std::vector<Event>&
     Event& e = events[j];
     e.start = j == 0 ? plan.lead_in : end + e.gap;
     e.packet = make_packet(a.air, std::max(e.length, 1), seed * 1000 + r * 100 + j);
-    if (e.kind == Event::Packet) e.wave = e.packet.wave;
+    if (e.kind == Event::Packet) e.wave.assign(e.packet.wave.begin() + e.skip, e.packet.wave.end());
     if (e.kind == Event::Truncated) e.wave.assign(e.packet.wave.begin(), e.packet.wave.begin() + e.cut);
     if (e.kind == Event::Burst) e.wave = edge_burst(a.air.lag, e.cut, seed * 13 + r * 5 + j);
     e.sp_end = int(std::ceil(e.start)) + a.air.sp_length();
-    end = e.start + double(e.wave.size());
-    if (std::isnan(e.carrier_hz)) base.push_back({&e.wave, e.start});
+    end = e.start + double(e.skip + e.wave.size());
+    if (std::isnan(e.carrier_hz)) base.push_back({&e.wave, e.start + e.skip});
     a.packets.push_back(e.packet);
     a.lengths.push_back(e.kind == Event::Packet ? e.length : 0);
     a.starts.push_back(e.start);
@@ -618,7 +619,7 @@ void prepare_events(Bench& bench, int r, const RxPlan& plan, std::vector<Event>&
     config.snr_db = 300.0;
     config.carrier_hz = e.carrier_hz;
     config.sample_ppm = plan.drift ? e.carrier_hz / 915.0e6 * 1.0e6 : 0.0;
-    const Received extra = render_stream({{&e.wave, e.start}}, length, config, seed * 37 + r * 7 + j);
+    const Received extra = render_stream({{&e.wave, e.start + e.skip}}, length, config, seed * 37 + r * 7 + j);
     for (int n = 0; n < length; ++n) a.received.samples[n] += extra.samples[n];
   }
   const double noise_per_part = std::sqrt(a.received.noise_variance / 2.0);
@@ -653,11 +654,12 @@ void prepare_events(Bench& bench, int r, const RxPlan& plan, std::vector<Event>&
   static const char* kinds[] = {"packet", "truncated packet", "periodic burst"};
   for (size_t j = 0; j < events.size(); ++j) {
     Event& e = events[j];
-    e.trigger = first_trigger(planned, std::max(0, int(e.start) - 150), a.air.lag);
+    e.trigger = first_trigger(planned, std::max(0, int(e.start) + e.skip - 150), a.air.lag);
     std::printf("rx%d event %zu: %s of %zu samples at %.2f, %+.0f Hz, trigger near %d, expected cause %d", r, j,
                 kinds[e.kind], e.wave.size(), e.start, e.offset(a), e.trigger, e.cause);
     if (e.kind == Event::Packet) {
-      const ModelPacket model = model_receive(planned, std::max(0, int(e.start) - 150), e.length, a.air, model_config(a));
+      const ModelPacket model =
+          model_receive(planned, std::max(0, int(e.start) + e.skip - 150), e.length, a.air, model_config(a));
       if (!model.found) {
         std::printf("\n");
         bench.fail("rx" + std::to_string(r) + " event " + std::to_string(j) + ": the model finds no packet");
@@ -736,7 +738,8 @@ void check_events(Bench& bench, int r, const std::vector<Event>& events, bool pe
   for (size_t j = 0; j < events.size() && j < a.scoreboard.results.size() && bench.error.empty(); ++j) {
     const Event& e = events[j];
     if (e.cause != MGO_CAUSE_END) continue;
-    check_packet_numerics(bench, r, j, e.packet, std::max(0, int(e.start) - 150), e.offset(a), 0.5, per_symbol);
+    check_packet_numerics(bench, r, j, e.packet, std::max(0, int(e.start) + e.skip - 150), e.offset(a), 0.5,
+                          per_symbol);
   }
 }
 

@@ -458,6 +458,156 @@ int run_preempted_acquire(uint64_t seed, const char* name) {
   return finish(bench, name);
 }
 
+// Header result of a waiting packet between a newer packet's trigger and that packet's first short-preamble peak.
+// Receiver 0 (N = 128, CP = 32, L = 64, H = 2) carries A with only its header symbols and B, whose short preamble
+// keeps only its last periods, moved so that it triggers in the capture of A's window 3. A is answered as soon as
+// COUNT_TRIGGER shows B's trigger, with L_pkt = H (A ends with END) or with a length above H (A closes with
+// PREEMPTED). B must end normally in both.
+int run_header_race(uint64_t seed, bool above, int periods, const std::string& name) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const RxPlan plan{.n = 128, .cp = 32, .carrier_hz = -18000.0, .ready_probability = 0.8, .stall_max = 6,
+                    .lead_in = 610.2};
+  const int h = HeaderSymbols, n = plan.n, symbol = plan.n + plan.cp, full = 16;
+  const int announced = above ? h + 3 : h;
+  if (periods < 1 || periods > full) {
+    bench.fail("periods " + std::to_string(periods) + " outside 1 to " + std::to_string(full));
+    return finish(bench, name);
+  }
+  RxAgent& a = bench.rx[0];
+  std::vector<Event> e = {{.length = h, .cause = above ? MGO_CAUSE_PREEMPTED : MGO_CAUSE_END,
+                           .answer = {Answer::None}},
+                          {.length = 4, .skip = (full - periods) * DetLag, .gap = 200.0}};
+  prepare_events(bench, 0, plan, e, seed);
+  if (!bench.error.empty()) return finish(bench, name);
+  const ModelPacket first = model_receive(front_end_samples(a.received.samples), std::max(0, int(e[0].start) - 150),
+                                          h, a.air, model_config(a));
+  const int aim = first.data_start + 3 * symbol + n / 2;
+  e[1].gap += aim - e[1].trigger;
+  prepare_events(bench, 0, plan, e, seed);
+  if (!bench.error.empty()) return finish(bench, name);
+  std::printf("rx0: B keeps %d of %d short-preamble periods, from sample %.0f, triggers near %d (window 3 of A from "
+              "%d to %d); its first full short-preamble correlation ends at %.0f\n",
+              periods, full, e[1].start + e[1].skip, e[1].trigger, first.data_start + 3 * symbol,
+              first.data_start + 3 * symbol + n - 1, e[1].start + e[1].skip + a.air.sp_tap_count - 1);
+
+  // A may output the symbols after its header while it goes on with a length above H
+  a.scoreboard.expected[0].length = announced;
+
+  // Probe events with their cycles
+  struct Seen {
+    int kind, a;
+    uint64_t cycle;
+  };
+  std::vector<Seen> seen;
+  fcov::coverage().listener = [&seen, &bench](int rx, int kind, int value, int) {
+    if (rx == 0 && (kind == fcov::EvState || kind == fcov::EvCandidate || kind == fcov::EvHeader))
+      seen.push_back({kind, value, bench.cycle});
+  };
+
+  int first_id = -1;
+  uint64_t header_done = 0;
+  const auto decoder = a.scoreboard.on_header_done;
+  a.scoreboard.on_header_done = [&, decoder](int pkt) {
+    decoder(pkt);
+    if (a.scoreboard.results.size() != 0 || first_id >= 0) return;
+    first_id = pkt;
+    header_done = bench.cycle;
+  };
+
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  Corner corner(bench);
+  if (!bring_up(bench, {0})) {
+    fcov::coverage().listener = nullptr;
+    return finish(bench, name);
+  }
+
+  // Poll COUNT_TRIGGER from A's header on, and answer A in the cycle after it shows B's trigger
+  bool reading = false, counted = false;
+  uint32_t base = 0, triggers = 0;
+  uint64_t answered = 0;
+  size_t answered_sample = 0;
+  corner.at(
+      "rx0 COUNT_TRIGGER shows B's trigger, A answered",
+      [&] {
+        if (!header_done) return false;
+        if (!reading && bench.apb_idle()) {
+          reading = true;
+          bench.read(0, MGO_COUNT_TRIGGER, [&](uint32_t value) {
+            reading = false;
+            if (!counted) base = value;
+            counted = true;
+            triggers = value;
+          });
+        }
+        return counted && triggers > base;
+      },
+      [&] {
+        answered = bench.cycle;
+        answered_sample = a.accept_cycle.size();
+        a.replies.push_back({bench.cycle + 1, first_id, announced, true});
+        std::printf("[%10llu] rx0 A answered with length %d after %zu samples, COUNT_TRIGGER %u\n",
+                    (unsigned long long)bench.cycle, announced, answered_sample, triggers);
+      });
+  const bool done = corner.traffic();
+  fcov::coverage().listener = nullptr;
+  for (const Seen& s : seen)
+    if (s.cycle >= header_done)
+      std::printf("[%10llu] rx0 %s %d\n", (unsigned long long)s.cycle,
+                  s.kind == fcov::EvState       ? "state"
+                  : s.kind == fcov::EvCandidate ? "candidate answer (1 confirm, 0 fail)"
+                                                : "header result kind (0 early, 1 late, 2 waiting, 3 discarded)",
+                  s.a);
+  if (!done) return finish(bench, name);
+  std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+  for (Action& action : corner.actions)
+    if (!action.done) bench.fail("step never reached: " + action.what);
+
+  // A's result accepted after B's trigger and before any confirmation of B's candidate
+  uint64_t accepted = 0;
+  for (const Seen& s : seen)
+    if (s.kind == fcov::EvHeader && answered && s.cycle > answered) {
+      accepted = s.cycle;
+      if (s.a == 3) bench.fail("rx0 A's result discarded");
+      break;
+    }
+  if (!accepted) bench.fail("rx0 A's result never seen by the sequencer, case not reached");
+  for (const Seen& s : seen)
+    if (s.kind == fcov::EvCandidate && s.a == 1 && s.cycle > header_done && s.cycle <= accepted)
+      bench.fail("rx0 B's candidate confirmed before A's result, case not reached");
+  std::printf("rx0: A's header out at cycle %llu, answered at %llu, result taken at %llu\n",
+              (unsigned long long)header_done, (unsigned long long)answered, (unsigned long long)accepted);
+
+  // A against the model, B against the model and its taps
+  const std::vector<SeenRecord> records = seen_records(a);
+  if (records.size() != e.size()) {
+    bench.fail("rx0 " + std::to_string(records.size()) + " records for " + std::to_string(e.size()) + " packets");
+    return finish(bench, name);
+  }
+  const ModelPacket model = check_packet_numerics(bench, 0, 0, e[0].packet, std::max(0, int(e[0].start) - 150),
+                                                  plan.carrier_hz, 0.5, false)
+                                .model;
+  RecordExpect want{.cause = e[0].cause, .n = n, .carrier_hz = plan.carrier_hz, .fine = true};
+  want.model_noise = model.noise;
+  want.power_low = model.power_low;
+  want.power_high = model.power_high;
+  want.window = model.window_start + 2 * n + plan.cp;
+  check_record(bench, 0, records[0], want, "A");
+  check_events(bench, 0, e);
+  check_extra(bench);
+  check_record_counters(bench);
+  return finish(bench, name);
+}
+
+int test_header_race(uint64_t seed) {
+  const std::string periods = plusarg("periods");
+  const bool above = has_plusarg("above");
+  const int count = periods.empty() ? 16 : std::stoi(periods);
+  return run_header_race(seed, above, count,
+                         std::string("header_race_") + (above ? "preempted_" : "end_") + std::to_string(count));
+}
+
 // Abort causes in TRAIN and in the back end, an early header result and a soft reset while listening
 // Receiver 0 is aborted by the host in TRAIN, receiver 1 loses its input in TRAIN, receiver 2 is aborted by the
 // host while its first packet's last symbols wait behind a stalled sink, and receiver 3 gets every header result as
