@@ -440,6 +440,10 @@ complete the list.
        window that the LTS guard and taps allow: 128 with a guard of 64 and 64 LTS taps, and 64 with 32 and 32,
        at CP = 32 and 16. Every packet must end with its window in the ISI-free part of the CP and its frequency
        within 0.02·fs/N of the true offset, as the model receives it, with no detection without a packet
+   * - ``track_lag_128_20db``, ``track_lag_128_10db``, ``track_lag_128_delay_1000``
+     - ``track_lag_128`` at 20 and 10 dB, and at 30 dB with every header result 1,000 cycles after the header's
+       last tone instead of 40, so that the header wait also holds the prefix of the next data symbol. The same
+       checks
    * - ``agc_dc_step_track``
      - A DC offset of 1,000 + 1,000j LSB ahead of the gain, AGC_CFG.DC_GAIN set, DET_CFG.DC_SHIFT 10, TRACK and
        packets 16 dB above the AGC target (N = 128, CP = 16, L = 32, 12 periods, 30 dB), so that a −16 dB step

@@ -783,9 +783,15 @@ int test_chain_agc_step(uint64_t seed) {
 // N = L = 128 with TRACK at 30 dB and the largest detector window that the LTS guard and taps allow, where LTS2
 // and the end of LTS1 are periodic at lag L: a window of 128 with a guard of 64 and 64 LTS taps on rx0 and rx1, and
 // of 64 with a guard of 32 and 32 taps on rx2 and rx3. Every packet ends with its window in the CP and no detection
-// without a packet.
+// without a packet. +snr sets another SNR, and +decoder_delay holds every header result for that many cycles
+// after the header's last tone, so that the header wait takes in the prefix of one more data symbol.
 int test_chain_lag_128(uint64_t seed) {
-  const std::string name = "track_lag_128";
+  const std::string snr_text = plusarg("snr"), delay_text = plusarg("decoder_delay");
+  const double snr = snr_text.empty() ? 30.0 : std::stod(snr_text);
+  const int decoder_delay = delay_text.empty() ? RxPlan{}.decoder_delay : std::stoi(delay_text);
+  std::string name = "track_lag_128";
+  if (!snr_text.empty()) name += "_" + snr_text + "db";
+  if (!delay_text.empty()) name += "_delay_" + delay_text;
   constexpr int Packets = 4, Lag = 128, Periods = 8;
   Bench bench(seed);
   bench.watchdog = 2000000;
@@ -800,9 +806,9 @@ int test_chain_lag_128(uint64_t seed) {
     regs[r].fine = ft_dispersive(air);
     regs[r].det_window = guards[r] + air.lts_tap_count;
     chain_prepare(bench, r,
-                  {.n = 128, .cp = cps[r], .smooth = 1, .carrier_hz = carriers[r], .snr_db = 30.0,
-                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
-                   .lead_in = 700.0 + 11.3 * r, .gap = 600},
+                  {.n = 128, .cp = cps[r], .smooth = 1, .carrier_hz = carriers[r], .snr_db = snr,
+                   .ready_probability = 0.8, .stall_max = 6, .decoder_delay = decoder_delay,
+                   .lengths = std::vector<int>(Packets, 3), .lead_in = 700.0 + 11.3 * r, .gap = 600},
                   air, {}, seed);
     bench.rx[r].scoreboard.max_extra_records = 1000;
     std::printf("rx%d: LTS_TAPS %d, DET_CFG.WINDOW %d, %s\n", r, air.lts_tap_count, regs[r].det_window,
