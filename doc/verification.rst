@@ -411,6 +411,9 @@ complete the list.
    * - ``header_race_preempted_4``, ``header_race_preempted_5``, ``header_race_preempted_16``
      - As ``header_race_end_`` with A answered L = 5, so that A goes on if it is still at the front. A must close
        with PREEMPTED, and B must end as above
+   * - ``header_race_end_16_after_48``, ``header_race_preempted_16_after_48``
+     - As ``header_race_end_16`` and ``header_race_preempted_16`` with A answered 48 samples after COUNT_TRIGGER
+       shows B's trigger, which lies between the first two short-preamble peaks after it
    * - ``false_alarm_128`` to ``false_alarm_1024``
      - The burst of ``false_alarm_then_packet`` ahead of a packet of 4 and one of 3 symbols, all four receivers
        at one FFT size, with carrier offsets of +36.6, −36.6, +25 and −12 kHz. At most one detection without a
@@ -632,9 +635,10 @@ Results
    * - ``late_header_overrun``
      - HEADER_TIMEOUT at window 4, B received
      - Pass, A's record 34 cycles after the first sample of its window 4 was accepted
-   * - ``header_race_end_4`` to ``header_race_preempted_16``
+   * - ``header_race_end_4`` to ``header_race_preempted_16_after_48``
      - A ends with END or PREEMPTED, B received
-     - Pass on all six. The sequencer took B at its trigger, and A's result reached it 1 to 3 cycles later
+     - Pass on all eight. The sequencer took B at its trigger (STATUS.STATE ACQUIRE), and A's result reached it
+       3 or 4 cycles later, or 383 cycles later in the two ``_after_48`` runs
    * - ``false_alarm_128`` to ``false_alarm_1024``, ``window_position``, ``leading_edge_128``,
        ``leading_edge_1024``, ``lag_32_128``
      - Loss within 0.5 dB, frequency within 0.02·fs/N, window in the ISI-free part of the CP

@@ -460,10 +460,10 @@ int run_preempted_acquire(uint64_t seed, const char* name) {
 
 // Header result of a waiting packet between a newer packet's trigger and that packet's first short-preamble peak.
 // Receiver 0 (N = 128, CP = 32, L = 64, H = 2) carries A with only its header symbols and B, whose short preamble
-// keeps only its last periods, moved so that it triggers in the capture of A's window 3. A is answered as soon as
-// COUNT_TRIGGER shows B's trigger, with L_pkt = H (A ends with END) or with a length above H (A closes with
-// PREEMPTED). B must end normally in both.
-int run_header_race(uint64_t seed, bool above, int periods, const std::string& name) {
+// keeps only its last periods, moved so that it triggers in the capture of A's window 3. A is answered with
+// L_pkt = H (A ends with END) or with a length above H (A closes with PREEMPTED), in the cycle after COUNT_TRIGGER
+// shows B's trigger or a number of samples later. B must end normally in both.
+int run_header_race(uint64_t seed, bool above, int periods, int delay, const std::string& name) {
   Bench bench(seed);
   bench.watchdog = 1500000;
   const RxPlan plan{.n = 128, .cp = 32, .carrier_hz = -18000.0, .ready_probability = 0.8, .stall_max = 6,
@@ -523,14 +523,15 @@ int run_header_race(uint64_t seed, bool above, int periods, const std::string& n
     return finish(bench, name);
   }
 
-  // Poll COUNT_TRIGGER from A's header on, and answer A in the cycle after it shows B's trigger
+  // Poll COUNT_TRIGGER from A's header on, and answer A the given number of samples after it shows B's trigger
   bool reading = false, counted = false;
   uint32_t base = 0, triggers = 0;
   uint64_t answered = 0;
-  size_t answered_sample = 0;
+  size_t answered_sample = 0, trigger_sample = 0;
   corner.at(
-      "rx0 COUNT_TRIGGER shows B's trigger, A answered",
+      "rx0 COUNT_TRIGGER shows B's trigger, A answered " + std::to_string(delay) + " samples later",
       [&] {
+        if (trigger_sample) return a.accept_cycle.size() >= trigger_sample + size_t(delay);
         if (!header_done) return false;
         if (!reading && bench.apb_idle()) {
           reading = true;
@@ -541,7 +542,8 @@ int run_header_race(uint64_t seed, bool above, int periods, const std::string& n
             triggers = value;
           });
         }
-        return counted && triggers > base;
+        if (counted && triggers > base) trigger_sample = a.accept_cycle.size();
+        return trigger_sample != 0 && delay == 0;
       },
       [&] {
         answered = bench.cycle;
@@ -576,8 +578,10 @@ int run_header_race(uint64_t seed, bool above, int periods, const std::string& n
   for (const Seen& s : seen)
     if (s.kind == fcov::EvCandidate && s.a == 1 && s.cycle > header_done && s.cycle <= accepted)
       bench.fail("rx0 B's candidate confirmed before A's result, case not reached");
-  std::printf("rx0: A's header out at cycle %llu, answered at %llu, result taken at %llu\n",
-              (unsigned long long)header_done, (unsigned long long)answered, (unsigned long long)accepted);
+  std::printf("rx0: A's header out at cycle %llu, B's trigger seen after %zu samples, A answered at %llu, result "
+              "taken at %llu\n",
+              (unsigned long long)header_done, trigger_sample, (unsigned long long)answered,
+              (unsigned long long)accepted);
 
   // A against the model, B against the model and its taps
   const std::vector<SeenRecord> records = seen_records(a);
@@ -601,11 +605,13 @@ int run_header_race(uint64_t seed, bool above, int periods, const std::string& n
 }
 
 int test_header_race(uint64_t seed) {
-  const std::string periods = plusarg("periods");
+  const std::string periods = plusarg("periods"), delay = plusarg("answer_after");
   const bool above = has_plusarg("above");
   const int count = periods.empty() ? 16 : std::stoi(periods);
-  return run_header_race(seed, above, count,
-                         std::string("header_race_") + (above ? "preempted_" : "end_") + std::to_string(count));
+  const int samples = delay.empty() ? 0 : std::stoi(delay);
+  return run_header_race(seed, above, count, samples,
+                         std::string("header_race_") + (above ? "preempted_" : "end_") + std::to_string(count) +
+                             (delay.empty() ? "" : "_after_" + delay));
 }
 
 // Abort causes in TRAIN and in the back end, an early header result and a soft reset while listening
