@@ -589,8 +589,11 @@ int run_header_race(uint64_t seed, bool above, int periods, int delay, const std
     bench.fail("rx0 " + std::to_string(records.size()) + " records for " + std::to_string(e.size()) + " packets");
     return finish(bench, name);
   }
+  // A is sent with its header symbols only, so symbols it outputs after them are left out
+  std::vector<int> beyond;
+  for (int m = h; m < announced; ++m) beyond.push_back(m);
   const ModelPacket model = check_packet_numerics(bench, 0, 0, e[0].packet, std::max(0, int(e[0].start) - 150),
-                                                  plan.carrier_hz, 0.5, false)
+                                                  plan.carrier_hz, 0.5, false, beyond)
                                 .model;
   RecordExpect want{.cause = e[0].cause, .n = n, .carrier_hz = plan.carrier_hz, .fine = true};
   want.model_noise = model.noise;
