@@ -442,11 +442,13 @@ complete the list.
      - N = L = 128 with TRACK at 30 dB in AWGN, four 3-symbol packets per receiver, with the largest detector
        window that the LTS guard and taps allow: 128 with a guard of 64 and 64 LTS taps, and 64 with 32 and 32,
        at CP = 32 and 16. Every packet must end with its window in the ISI-free part of the CP and its frequency
-       within 0.02·fs/N of the true offset, as the model receives it, with no detection without a packet
+       within 0.02·fs/N of the true offset, as the model receives it, with no detection without a packet. A
+       trigger on a packet's own prefixes must have been taken during a header wait at least once, which shows as
+       a preemption candidate answered while the receiver is in TRACK or, after the packet's end, in LISTEN
    * - ``track_lag_128_20db``, ``track_lag_128_10db``, ``track_lag_128_delay_1000``
-     - ``track_lag_128`` at 20 and 10 dB, and at 30 dB with every header result 1,000 cycles after the header's
-       last tone instead of 40, so that the header wait also holds the prefix of the next data symbol. The same
-       checks
+     - ``track_lag_128`` at 20 and 10 dB, and at 30 dB with 6-symbol packets and every header result 1,000 cycles
+       after the header's last tone instead of 40. The header wait then ends about 220 samples after the start
+       of symbol 2 instead of about 100, past the prefix of symbol 3. The same checks
    * - ``agc_dc_step_track``
      - A DC offset of 1,000 + 1,000j LSB ahead of the gain, AGC_CFG.DC_GAIN set, DET_CFG.DC_SHIFT 10, TRACK and
        packets 16 dB above the AGC target (N = 128, CP = 16, L = 32, 12 periods, 30 dB), so that a −16 dB step

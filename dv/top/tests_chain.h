@@ -783,12 +783,13 @@ int test_chain_agc_step(uint64_t seed) {
 // N = L = 128 with TRACK at 30 dB and the largest detector window that the LTS guard and taps allow, where LTS2
 // and the end of LTS1 are periodic at lag L: a window of 128 with a guard of 64 and 64 LTS taps on rx0 and rx1, and
 // of 64 with a guard of 32 and 32 taps on rx2 and rx3. Every packet ends with its window in the CP and no detection
-// without a packet. +snr sets another SNR, and +decoder_delay holds every header result for that many cycles
-// after the header's last tone, so that the header wait takes in the prefix of one more data symbol.
+// without a packet. +snr sets another SNR, +length the data symbols per packet, and +decoder_delay holds every
+// header result for that many cycles after the header's last tone, which lengthens the header wait.
 int test_chain_lag_128(uint64_t seed) {
-  const std::string snr_text = plusarg("snr"), delay_text = plusarg("decoder_delay");
+  const std::string snr_text = plusarg("snr"), delay_text = plusarg("decoder_delay"), length_text = plusarg("length");
   const double snr = snr_text.empty() ? 30.0 : std::stod(snr_text);
   const int decoder_delay = delay_text.empty() ? RxPlan{}.decoder_delay : std::stoi(delay_text);
+  const int length = length_text.empty() ? 3 : std::stoi(length_text);
   std::string name = "track_lag_128";
   if (!snr_text.empty()) name += "_" + snr_text + "db";
   if (!delay_text.empty()) name += "_delay_" + delay_text;
@@ -808,7 +809,7 @@ int test_chain_lag_128(uint64_t seed) {
     chain_prepare(bench, r,
                   {.n = 128, .cp = cps[r], .smooth = 1, .carrier_hz = carriers[r], .snr_db = snr,
                    .ready_probability = 0.8, .stall_max = 6, .decoder_delay = decoder_delay,
-                   .lengths = std::vector<int>(Packets, 3), .lead_in = 700.0 + 11.3 * r, .gap = 600},
+                   .lengths = std::vector<int>(Packets, length), .lead_in = 700.0 + 11.3 * r, .gap = 600},
                   air, {}, seed);
     bench.rx[r].scoreboard.max_extra_records = 1000;
     std::printf("rx%d: LTS_TAPS %d, DET_CFG.WINDOW %d, %s\n", r, air.lts_tap_count, regs[r].det_window,
@@ -816,14 +817,51 @@ int test_chain_lag_128(uint64_t seed) {
   }
   auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
   if (chain_model_only(bench, config_of, regs)) return finish(bench, name);
+
+  // Count candidate answers in TRACK, and in LISTEN after the packet has ended, from the sequencer probe
+  constexpr int StateListen = 1;
+  int state[NumRx] = {}, track_answers[NumRx] = {}, listen_answers[NumRx] = {}, confirms[NumRx] = {};
+  fcov::coverage().listener = [&](int rx, int kind, int value, int) {
+    if (rx < 0 || rx >= NumRx) return;
+    if (kind == fcov::EvState) state[rx] = value;
+    if (kind != fcov::EvCandidate || (state[rx] != fcov::StateTrack && state[rx] != StateListen)) return;
+    ++(state[rx] == fcov::StateTrack ? track_answers : listen_answers)[rx];
+    confirms[rx] += value;
+  };
+
+  // Note the sample count at each header's last tone
+  std::vector<size_t> header_out[NumRx];
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    const auto decoder = a.scoreboard.on_header_done;
+    a.scoreboard.on_header_done = [&a, &out = header_out[r], decoder](int pkt) {
+      decoder(pkt);
+      out.push_back(a.accept_cycle.size());
+    };
+  }
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
-  if (!ft_run_to_end(bench)) {
+  const bool ended = ft_run_to_end(bench);
+  fcov::coverage().listener = nullptr;
+  if (!ended) {
     ft_trace_all(bench, config_of);
     return finish(bench, name);
   }
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+
+  // Print each header wait's end against the prefixes of the symbols after the header
+  for (int r = 0; r < NumRx; ++r) {
+    const RxAgent& a = bench.rx[r];
+    for (size_t j = 0; j < header_out[r].size() && j < a.starts.size(); ++j) {
+      const double data = a.starts[j] + double(a.packets[j].data_start);
+      const double result = double(header_out[r][j]) + double(decoder_delay) / SamplePeriod;
+      std::printf("rx%d header %zu: result near sample %+.0f from the start of data symbol %d, whose prefix is "
+                  "%d samples long; symbols are %d samples\n",
+                  r, j, result - data - HeaderSymbols * a.air.symbol_length(), HeaderSymbols, a.air.cp,
+                  a.air.symbol_length());
+    }
+  }
   ChainScore total;
   for (int r = 0; r < NumRx; ++r) {
     const ChainScore score = chain_score(bench, r, config_of(bench.rx[r]), true);
@@ -833,6 +871,15 @@ int test_chain_lag_128(uint64_t seed) {
   }
   chain_check_lost(bench, name, total, NumRx * Packets, true);
   for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
+
+  // Every candidate answered in TRACK or LISTEN was taken in a header wait
+  int answered = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    std::printf("rx%d: candidates answered in TRACK %d, in LISTEN %d, confirmed %d\n", r, track_answers[r],
+                listen_answers[r], confirms[r]);
+    answered += track_answers[r] + listen_answers[r];
+  }
+  if (answered == 0) bench.fail("no header-wait candidate answered, so the case was not reached");
   check_counters(bench);
   return finish(bench, name);
 }
