@@ -242,7 +242,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   periodic at the detector's lag, and with 2·CP = W they give a metric of about (CP/W)² = 0.25, at THRESHOLD, so
   the detector triggers on the packet's own data. A probe of the same run with every symbol a header symbol
   (not committed) ended all 16 packets at the model's windows, also with the window of 128, and receiver 2 then
-  closed 4 detections without a packet (PREEMPTED, NO_LTS and NOT_CONFIRMED twice).
+  closed 4 detections without a packet (PREEMPTED, NO_LTS and NOT_CONFIRMED twice). `track_lag_128_20db`,
+  `track_lag_128_10db` and `track_lag_128_delay_1000` fail in the same way at receiver 2's first packet. They are
+  not in `dv/known_fail.txt`, so `make test-top` fails on them.
 - `coarse_second_preamble`: a second preamble at +0.004 turns per sample after one at −0.001 (N = 1,024, L = 32,
   24 dB) is blended into the coarse sum, as the restart rule allows when κ comes from a peak level of about 1,860,
   and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
