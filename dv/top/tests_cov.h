@@ -458,7 +458,7 @@ int run_preempted_acquire(uint64_t seed, const char* name) {
   return finish(bench, name);
 }
 
-// Header result of a waiting packet between a newer packet's trigger and that packet's first short-preamble peak.
+// Header result of a waiting packet between a newer packet's trigger and the confirmation of that trigger.
 // Receiver 0 (N = 128, CP = 32, L = 64, H = 2) carries A with only its header symbols and B, whose short preamble
 // keeps only its last periods, moved so that it triggers in the capture of A's window 3. A is answered with
 // L_pkt = H (A ends with END) or with a length above H (A closes with PREEMPTED), in the cycle after COUNT_TRIGGER
