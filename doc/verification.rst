@@ -405,6 +405,19 @@ complete the list.
        holds symbol 2 before B triggers, so A must close with HEADER_TIMEOUT (2 symbols) after the first sample of
        that window and before B is taken, with the receiver in LISTEN in between. The later answer is discarded
        and B must end normally
+   * - ``header_race_end_4``, ``header_race_end_5``, ``header_race_end_16``
+     - Receiver 0 alone at N = 128, CP = 32, L = 64, H = 2. Packet A carries only its 2 header symbols, and
+       packet B (4 symbols) keeps the last 4, 5 or all 16 periods of its short preamble and is placed so that its
+       trigger falls in A's data window 3. The decoder answers A with L = 2 in the cycle after COUNT_TRIGGER
+       shows B's trigger. A's result must reach the sequencer after that and before any confirmation of a
+       candidate. A must end with 2 symbols at the model's window, and B must end within 0.5 dB of the model with
+       the model's window and its frequency within 0.02·fs/N of the true offset
+   * - ``header_race_preempted_4``, ``header_race_preempted_5``, ``header_race_preempted_16``
+     - As ``header_race_end_`` with A answered L = 5, so that A goes on if it is still at the front. A must close
+       with PREEMPTED, and B must end as above
+   * - ``header_race_end_16_after_48``, ``header_race_preempted_16_after_48``
+     - As ``header_race_end_16`` and ``header_race_preempted_16`` with A answered 48 samples after COUNT_TRIGGER
+       shows B's trigger, which lies between the first two short-preamble peaks after it
    * - ``false_alarm_128`` to ``false_alarm_1024``
      - The burst of ``false_alarm_then_packet`` ahead of a packet of 4 and one of 3 symbols, all four receivers
        at one FFT size, with carrier offsets of +36.6, −36.6, +25 and −12 kHz. At most one detection without a
@@ -433,7 +446,13 @@ complete the list.
      - N = L = 128 with TRACK at 30 dB in AWGN, four 3-symbol packets per receiver, with the largest detector
        window that the LTS guard and taps allow: 128 with a guard of 64 and 64 LTS taps, and 64 with 32 and 32,
        at CP = 32 and 16. Every packet must end with its window in the ISI-free part of the CP and its frequency
-       within 0.02·fs/N of the true offset, as the model receives it, with no detection without a packet
+       within 0.02·fs/N of the true offset, as the model receives it, with no detection without a packet. A
+       trigger on a packet's own prefixes must have been taken during a header wait at least once, which shows as
+       a preemption candidate answered while the receiver is in TRACK or, after the packet's end, in LISTEN
+   * - ``track_lag_128_20db``, ``track_lag_128_10db``, ``track_lag_128_delay_1000``
+     - ``track_lag_128`` at 20 and 10 dB, and at 30 dB with 6-symbol packets and every header result 1,000 cycles
+       after the header's last tone instead of 40. The header wait then ends about 220 samples after the start
+       of symbol 2 instead of about 100, past the prefix of symbol 3. The same checks
    * - ``agc_dc_step_track``
      - A DC offset of 1,000 + 1,000j LSB ahead of the gain, AGC_CFG.DC_GAIN set, DET_CFG.DC_SHIFT 10, TRACK and
        packets 16 dB above the AGC target (N = 128, CP = 16, L = 32, 12 periods, 30 dB), so that a −16 dB step
@@ -630,6 +649,10 @@ Results
    * - ``late_header_overrun``
      - HEADER_TIMEOUT at window 4, B received
      - Pass, A's record 34 cycles after the first sample of its window 4 was accepted
+   * - ``header_race_end_4`` to ``header_race_preempted_16_after_48``
+     - A ends with END or PREEMPTED, B received
+     - Pass on all eight. The sequencer took B at its trigger (STATUS.STATE ACQUIRE), and A's result reached it
+       3 or 4 cycles later, or 383 cycles later in the two ``_after_48`` runs
    * - ``false_alarm_128`` to ``false_alarm_1024``, ``window_position``, ``leading_edge_128``,
        ``leading_edge_1024``, ``lag_32_128``
      - Loss within 0.5 dB, frequency within 0.02·fs/N, window in the ISI-free part of the CP

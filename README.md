@@ -256,8 +256,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   confirms 97 samples after the trigger, 58 samples before the preamble ends, and the packet closes
   NOT_CONFIRMED. The same sequencer with a confirmation on one hit, and the earlier RTL, which took the trigger
   at once, receive both packets. At 5 periods both packets are received with the result at any of 8 times from
-  1,740 to 1,880 samples. No committed run answers the older packet between the newer packet's trigger and its
-  confirmation.
+  1,740 to 1,880 samples. The committed runs `header_race_end_4` and `header_race_preempted_4` (older packet
+  answered with L = H or above while the newer packet's candidate searches, 4 periods of L = 64) fail this way
+  and are listed in `dv/known_fail.txt`. Their 5- and 16-period versions pass.
 - A false alarm in a header wait (noise or a prefix) that is still pending when a real packet arrives keeps that
   packet's trigger from being taken until the candidate answers, up to CONFIRM_PERIODS × L results. If the
   candidate fails on the real preamble, the packet starts up to that much later or is lost. Found by reasoning,
