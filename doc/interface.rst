@@ -493,9 +493,11 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at L = 16, 32,
        64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger, so count the
        preamble from there, less Q + 1 periods (2 to 6). With fewer than Q + 2 peaks the detector's estimate at
-       the trigger stays in use. When a segment's angle departs from the sum by more than the bound of the Fine
-       timing document (section Coarse frequency), for example where a second preamble continues the chain of
-       peaks, the sum restarts and the count starts again from the next peak
+       the trigger stays in use. A segment whose lag-L coherence is below half the sum's (one that holds a
+       gain step, the end of one preamble and the start of another, or guard samples) is left out. When a
+       segment's angle departs from the sum by more than the bound of the Fine timing document (section Coarse
+       frequency), for example where a second preamble continues the chain of peaks, the sum restarts and the
+       count starts again from the next peak
    * - Fine-timing taps
      - FT_CFG.SP_TAPS and LTS_TAPS are whole groups of 8, M = 8 to 64
    * - Fine-timing thresholds

@@ -549,67 +549,101 @@ of sample k the unit reads r[k − L] from slot k mod L, writes r[k] there and f
 
    p[k] = r[k]\,\overline{r[k-L]} \quad (k \ge L), \qquad p[k] = 0 \quad (k < L)
 
-at full precision (34-bit parts), which is added to the segment sum S (48-bit parts). At every accepted
-short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, S is closed as the segment S\ :sub:`j` of
-the products from e\ :sub:`j−1` + 1 to e\ :sub:`j` and cleared. The segment before the first peak is discarded.
+at full precision (34-bit parts), which is added to the segment sum S (48-bit parts). The energy of the same
+two samples is added to the segment energy E (48 bits),
+
+.. math::
+
+   E = \sum_k \tfrac{1}{2}\left(|r[k]|^2 + |r[k-L]|^2\right)
+     = \sum_k \left(\mathrm{Re}\, p[k] + \tfrac{1}{2}\,|r[k] - r[k-L]|^2\right)
+
+and the unit forms it in the second way, from the two squares of the 18-bit difference, on a squarer of its own
+that leaves the shared multiplier's schedule as it is. At every accepted short-preamble peak e\ :sub:`j`, after
+p[e\ :sub:`j`] has been added, S and E are closed as the segment S\ :sub:`j` of the products from
+e\ :sub:`j−1` + 1 to e\ :sub:`j` and cleared. The segment before the first peak is discarded.
 
 A short-preamble test whose window and span end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the end of
 the preamble still holds part of it, so peaks on the period can follow the last full one, and their segments hold
-products of the guard with the preamble. One period further on, a crossing on the guard's own content can still
-be taken, and its segment's angle lies near that of the sum too often for the restart test below to reject it.
-Closed segments therefore wait in a line of
+products of the guard with the preamble. Closed segments therefore wait in a line of
 
 .. math::
 
    Q = \left\lfloor \frac{M_{sp} + W_{sp} - 2}{L} \right\rfloor + 1
 
-segments (1 to 5), and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line and is added into the
-packet sum A. Segments still in the line when the window is decided are never used, so A holds the products from
-e\ :sub:`1` to the last peak less Q periods (less when peaks were missed). When any part of A, S or a waiting
-segment reaches 2\ :sup:`46` in magnitude, all of them are shifted right by one bit and every later product is
-shifted right by one bit more. The line and the restart test below are placed in ``mgo_finetime_coarse``.
+segments (1 to 5), and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line and, after the test below,
+is added into the packet sum A with its energy E\ :sub:`A`. Segments still in the line when the window is decided
+are never used, so A holds the products from e\ :sub:`1` to the last peak less Q periods (less when peaks were
+missed or segments set aside). When the energy of A, S or a waiting segment reaches 2\ :sup:`46`, all sums and
+energies are shifted right by one bit and every later product and square is shifted right by one bit more. An
+energy bounds both parts of its sum, so no part can reach 2\ :sup:`47`. The line and the test are placed in
+``mgo_finetime_coarse``.
 
 **Restart.** One packet has one carrier, so every segment of its preamble has the same expected angle, and a
-new preamble that the chain takes on the same period has the angle of its own carrier. When a segment S\
-:sub:`j−Q` is added into an A that already holds a segment, its angle is compared with the angle of A before the
-addition, which is the angle of the previous refresh:
+new preamble that the chain takes on the same period has the angle of its own carrier. A linear channel keeps a
+periodic input periodic once its memory has passed, so the lag-L products of one preamble are coherent to the
+same degree on any channel. The coherence of a segment or sum
 
 .. math::
 
-   \Delta = \arg S - \arg A \in [-\pi, \pi), \qquad
-   \sigma^2 = \frac{1}{2}\left(\frac{1}{\kappa^2} - 1\right)\left(\frac{1}{n_S} + \frac{1}{n_A}\right), \qquad
-   \kappa = \frac{\mathrm{SP\_THRESHOLD}}{2^{16}}\, 2^{v/1024}
+   \kappa = \frac{|S|}{E} \le 1
 
-where v is the level of the peak e\ :sub:`j`, and n\ :sub:`S` and n\ :sub:`A` count the products in S and A.
-κ is the peak's ρ\ :sup:`2`, limited to 1. It estimates the share of signal in a product and only falls with a
-residual offset or a dispersive channel, so σ errs on the large side. When \|Δ\| > max(7σ, 2π/256), A, the line
-and S are cleared, no refresh is made at e\ :sub:`j`, and the next accepted peak starts a new sum as the first
-peak does (its segment is discarded). The derotator keeps the previous refresh until the new sum makes one. The
-restart does not touch the chain of peaks, the LTS search or the window.
+is about γ/(1 + γ) for a per-sample SNR γ, whatever the channel, the taps or the carrier, and the derotator's
+residual offset does not enter it because the products are taken before the derotator. A segment that holds the
+end of one preamble and the start of another, a gain step, or guard samples against the last period is less
+coherent than the sum. When S\ :sub:`j−Q` leaves the line and A already holds a segment, the segment's κ\
+:sub:`S` and the sum's κ\ :sub:`A` decide as follows:
 
-The test is made without division, as 2 code(\|Δ\|) > B with Δ in turns times 2\ :sup:`20` and
+* κ\ :sub:`S` < κ\ :sub:`A`/2: the segment is set aside. It is not added, no refresh is made at e\ :sub:`j`, and
+  A and the line are kept.
+* Otherwise, with
+
+  .. math::
+
+     \Delta = \arg S - \arg A \in [-\pi, \pi), \qquad
+     \sigma^2 = \frac{1}{2}\left(\frac{1/\kappa_S^2 - 1}{n_S} + \frac{1/\kappa_A^2 - 1}{n_A}\right)
+
+  and n\ :sub:`S` and n\ :sub:`A` the numbers of products in S and A, the sum restarts when \|Δ\| > max(7σ,
+  2π/256): A, the line and S are cleared, no refresh is made at e\ :sub:`j`, and the next accepted peak starts a
+  new sum as the first peak does (its segment is discarded). The derotator keeps the previous refresh until the
+  new sum makes one.
+* Otherwise the segment is added and the refresh of e\ :sub:`j` is made.
+
+σ is the standard deviation of Δ for two independent sums of products with these coherences. A segment and the
+sum before it share the samples of one period, which makes the true spread of Δ up to 1.22 times σ at high SNR
+when n\ :sub:`A` = n\ :sub:`S`, so the bound is at least 5.7 standard deviations. The set-aside, the restart
+and the refresh leave the chain of peaks, the LTS search and the window alone.
+
+The test is made in the log domain with code′(x) = code(x) + T(x), where code() is the one of the leading-edge
+search in Search and window, 1024 (b + f) − 9·1024 for a value 2\ :sup:`b`\ (1 + f) of 1,024 or more, and T a
+64-entry table of 1024 (log\ :sub:`2`\ (1 + f) − f) at the lower end of each bin of the six leading bits of f.
+For S and for A, the vectoring CORDIC gives the magnitude m = K\|X\|/2\ :sup:`b` of the sum X shifted right by
+its b, with K the CORDIC gain. With E\ :sub:`b` the energy taken in the cycle in which the CORDIC takes X and
+shifted right by the same b, and F = K E\ :sub:`b` (K to 2\ :sup:`−18`, on the scale of m),
 
 .. math::
 
-   B = G(u) + \mathrm{code}(2^{10}(n_S + n_A)) - \mathrm{code}(2^{10} n_S) - \mathrm{code}(2^{10} n_A) + 23{,}872,
-   \qquad u = 13{,}312 - c_T - v
+   u = \mathrm{code'}(F) - \mathrm{code'}(m), \qquad
+   \Gamma = \mathrm{code'}(2^{10}(F - m)) - \mathrm{code'}(2^{10} F) + 2u + P(u), \qquad
+   P(t) = 1024 \log_2\left(1 + 2^{-t/1024}\right)
 
-where u = −1024 log\ :sub:`2` κ is limited to 0 and 8,191, c\ :sub:`T` = code(2\ :sup:`6`·SP_THRESHOLD)
-plus the part of 1024 log\ :sub:`2` that code() leaves out of its mantissa (taken at the lower end of 64 bins,
-so that κ is never overestimated), and G(u) = 1024 log\ :sub:`2`\ ((1/κ\ :sup:`2` − 1)/2), read as 2u − 1024
-plus a table of 1024 log\ :sub:`2`\ (1 − 2\ :sup:`−2u/1024`) with u exact below 16 and eight bins per octave
-above (G = −∞ at u = 0, where only the floor applies). code() is the one of the leading-edge search in Search
-and window, 1024 (b + f) − 9·1024 for a value 2\ :sup:`b`\ (1 + f) of 1,024 or more. The tables are computed at
-elaboration from constant functions in the RTL. These approximations move the compared ratio
-\|Δ\|/max(7σ, 2π/256) by less than about 10%, from the error of code() of at most 0.086 octave per term.
-Larger is the error of κ itself. The level v carries the code() error of both of its terms, so κ can be up to
-about 11% low at a true ρ\ :sup:`2` of 0.996, and σ, which grows as (1 − κ)\ :sup:`1/2` near 1, up to 5.8 times
-larger than with the exact ρ\ :sup:`2`.
+where u = −1024 log\ :sub:`2` κ is limited to 0 and 8,191, Γ = 1024 log\ :sub:`2`\ (1/κ\ :sup:`2` − 1) is
+−∞ when F ≤ m, and P is a table of 128 entries, one for every 64 of t at the lower end of its bin, and 0 from
+8,192. A segment is set aside when u\ :sub:`S` > u\ :sub:`A` + 1,024. Otherwise the sum restarts when
+\|Δ\| > 2\ :sup:`12` (Δ in turns times 2\ :sup:`20`, the floor) and 2 code′(\|Δ\|) > B with
 
-Every peak at which A holds at least one segment refreshes the coarse frequency, so the first refresh comes with
-peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is shifted right by the
-smallest b for which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of 20 iterations gives
-its angle θ in turns times 2\ :sup:`20`, and
+.. math::
+
+   B = \max(x, y) + P(|x - y|) + 22{,}848, \qquad
+   x = \Gamma_S - \mathrm{code'}(2^{10} n_S), \qquad y = \Gamma_A - \mathrm{code'}(2^{10} n_A)
+
+(when x and y are both −∞ only the floor applies). The tables are computed at elaboration from constant
+functions in the RTL. The code′ and P terms move the compared ratio \|Δ\|/max(7σ, 2π/256) by less than 3% and
+the set-aside boundary by less than 2%.
+
+Every peak at which A holds at least one segment and the test passes refreshes the coarse frequency, so the first
+refresh comes with peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is shifted
+right by the smallest b for which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of 20
+iterations gives its angle θ in turns times 2\ :sup:`20`, and
 
 .. math::
 
@@ -624,10 +658,13 @@ estimate.
 
 The refresh of peak e\ :sub:`j` pulses 58 to 62 cycles after the derotated strobe of e\ :sub:`j` (38 to 42
 after its result), the spread coming from the multiplier that the coarse products of later samples also use. At
-the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. A second CORDIC starts
-on the added segment one cycle before the refresh's own, and the restart decision is registered three cycles
-after its angle, one cycle before the refresh word can reach the output. A restart therefore withholds the pulse
-without moving it.
+the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. The test needs nothing of
+e\ :sub:`j`, because the segment that leaves at e\ :sub:`j` has headed the line since the move of e\ :sub:`j−1`,
+and A, its angle and its κ are those of the last refresh made. A second CORDIC therefore takes the new head at
+the move of e\ :sub:`j−1`, κ\ :sub:`A` is formed from the refresh CORDIC's magnitude when that refresh is made,
+and the decision is registered about 45 cycles after the result of e\ :sub:`j−1`, at least 70 cycles before the
+move of e\ :sub:`j` (the next peak lies at least L − 2 samples later). A peak whose head is set aside or
+restarts starts no refresh, and a refresh that is made pulses at the same time as without the test.
 
 Fine frequency and noise
 ------------------------
@@ -726,21 +763,16 @@ Limitations
   peak if its level is within two octaves of the previous peak, or with TRACK if it reaches F within two periods
   of the last peak. The coarse sum restarts when a segment of the new preamble departs from it by more than
   max(7σ, 2π/256) (see Coarse frequency). A new preamble whose carrier differs by less is blended into the sum,
-  with an error of at most that bound divided by 2πL. Because κ from the level can be well below the peak's true
-  ρ\ :sup:`2`, that is up to about 2.4·10\ :sup:`−3` turns per sample at L = 32 and 24 dB, and about 0.014 at
-  L = 16 and 3 dB. A channel whose energy is spread over paths lowers κ in the same way. On the unit
-  testbench's two-path channel (gains 0.8 and 1.0, 24 dB) κ is about 0.5 on a clean preamble and 0.35 on a new
-  one 0.01 turns per sample off, so a second preamble at +0.008 after one at −0.002 departs by 2.0 rad against a
-  bound of 2.5 rad, is blended, and leaves the coarse term 2.2 bins off at N = 512
-  (``finetime_coarse_second_two_path``). A carrier difference of a whole multiple of 1/L turns per sample is not
-  seen at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so
-  it must continue for Q + 2 more peaks.
-* The line holds back Q segments, so more than Q crossings on the guard after the last full peak put a guard
-  segment into the coarse sum. Its restart test uses κ from the level of the later, weaker crossing, whose bound
-  is wide. In the top-level run ``coarse_second_preamble`` (N = 512, L = M\ :sub:`sp` = 32, 24 dB, one path)
-  receiver 0 took crossings 64 and 95 samples after the preamble (levels 1,202 and 275, Q = 1). The segment up to
-  the first departed by 2.6 rad, passed with κ at 0.15, and left the coarse term 8.4·10\ :sup:`−5` turns per
-  sample off and the tones 2.1 dB below the model.
+  with an error of at most that bound divided by 2πL. With 32-product segments and a sum of 300 products that is
+  about 4.1·10\ :sup:`−4` turns per sample at 24 dB and 2.1·10\ :sup:`−3` at 10 dB (L = 32), and 0.014 at
+  L = 16 and 3 dB, on any channel. A carrier difference of a whole multiple of 1/L turns per sample is not seen
+  at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so it
+  must continue for Q + 2 more peaks. Until then the derotator holds the old frequency, and a new preamble whose
+  residual offset keeps its results below SP_THRESHOLD loses peaks, so the restart can come too late for a
+  refresh.
+* More than Q crossings on the guard after the last full peak bring a segment of guard samples against the last
+  period to the test. Such a segment is set aside when its coherence is below half the sum's, which is the usual
+  case. One whose coherence is higher is tested on its angle and can be added.
 * The coarse sum weights each product by the gain at its two samples. After a falling gain step of x dB between
   the first and the last peak, the products before the step count 10\ :sup:`x/10` times more than those after it,
   so the accuracy is that of the products on the louder side of the step. A falling step a few samples after the

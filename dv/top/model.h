@@ -70,6 +70,7 @@ struct ModelPacket {
   int lts_peak = -1;  // position (first sample) of the kept long-training result
   std::vector<std::pair<int, int>> lts_replaced;  // kept positions replaced later, and their replacements
   std::vector<int> coarse_restarts;  // peaks at which the coarse sum restarted
+  std::vector<int> coarse_aside;     // peaks whose leaving segment was set aside
   std::vector<int> lts_periodic;     // positions of LTS results above their threshold refused for periodic flags
   double lts_rho2 = 0.0;  // its squared normalized correlation
   double sp_best_rho2 = 0.0;  // largest short-preamble rho^2 of the last detection
@@ -209,6 +210,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.sp_refused.clear();
   packet.lts_replaced.clear();
   packet.coarse_restarts.clear();
+  packet.coarse_aside.clear();
   packet.lts_periodic.clear();
   packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
@@ -217,12 +219,15 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   double freq = detector_coarse, next_freq = detector_coarse, phase = 0.0;
   int refresh_at = -1;
 
-  // Coarse sum: the open segment, closed segments waiting in a line of Q, and the packet sum with product counts
+  // Coarse sum: the open segment, closed segments waiting in a line of Q, and the packet sum, with product counts
+  // and the energy of the products' samples
   // After a restart the next peak's segment is discarded as the first peak's is.
   struct Segment {
     cplx sum = 0.0;
+    double energy = 0.0;
     int products = 0;
   };
+  auto coherence = [](const Segment& s) { return s.energy > 0.0 ? std::min(1.0, std::abs(s.sum) / s.energy) : 0.0; };
   const int line_length = (sp_count + sp_span - 2) / lag + 1;
   Segment segment, accumulated;
   std::deque<Segment> line;
@@ -271,6 +276,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     // Lag-L products of the raw stream into the current segment
     if (k - first >= lag) {
       segment.sum += r[k] * std::conj(r[k - lag]);
+      segment.energy += (std::norm(r[k]) + std::norm(r[k - lag])) / 2.0;
       ++segment.products;
     }
     if (k < line_first) continue;
@@ -358,8 +364,9 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       strong_last = k;
     }
     if (peak) {
-      // Close the segment, pass the one Q peaks older into the sum, or restart the sum when its angle departs
-      // from the sum's by more than max(7 sigma, 2 pi / 256)
+      // Close the segment and pass the one Q peaks older into the sum. A segment whose own coherence is below half
+      // the sum's is set aside, and one whose angle departs from the sum's by more than max(7 sigma, 2 pi / 256)
+      // restarts the sum.
       const Segment closed = segment;
       segment = Segment();
       bool refresh = false;
@@ -370,21 +377,27 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
         if (int(line.size()) > line_length) {
           const Segment leaving = line.front();
           line.pop_front();
-          bool restart = false;
+          bool restart = false, aside = false;
           if (accumulated.products > 0) {
             const double departure = std::remainder(std::arg(leaving.sum) - std::arg(accumulated.sum), 2.0 * M_PI);
-            const double kappa = std::min(1.0, sp_rho2 * std::exp2(level / 1024.0));
-            const double sigma = std::sqrt(0.5 * (1.0 / (kappa * kappa) - 1.0) *
-                                           (1.0 / std::max(1, leaving.products) + 1.0 / accumulated.products));
-            restart = std::abs(departure) > std::max(7.0 * sigma, 2.0 * M_PI / 256.0);
+            const double kappa_s = coherence(leaving), kappa_a = coherence(accumulated);
+            aside = kappa_s < kappa_a / 2.0;
+            const double sigma =
+                kappa_s > 0.0 ? std::sqrt(0.5 * ((1.0 / (kappa_s * kappa_s) - 1.0) / std::max(1, leaving.products) +
+                                                 (1.0 / (kappa_a * kappa_a) - 1.0) / accumulated.products))
+                              : INFINITY;
+            restart = !aside && std::abs(departure) > std::max(7.0 * sigma, 2.0 * M_PI / 256.0);
           }
-          if (restart) {
+          if (aside) {
+            packet.coarse_aside.push_back(k);
+          } else if (restart) {
             accumulated = Segment();
             line.clear();
             discard_next = true;
             packet.coarse_restarts.push_back(k);
           } else {
             accumulated.sum += leaving.sum;
+            accumulated.energy += leaving.energy;
             accumulated.products += leaving.products;
             refresh = true;
           }
