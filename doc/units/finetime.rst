@@ -764,8 +764,8 @@ Limitations
   of the last peak. The coarse sum restarts when a segment of the new preamble departs from it by more than
   max(7σ, 2π/256) (see Coarse frequency). A new preamble whose carrier differs by less is blended into the sum,
   with an error of at most that bound divided by 2πL. With 32-product segments and a sum of 300 products that is
-  about 4.1·10\ :sup:`−4` turns per sample at 24 dB and 2.1·10\ :sup:`−3` at 10 dB (L = 32), and 0.014 at
-  L = 16 and 3 dB, on any channel. A carrier difference of a whole multiple of 1/L turns per sample is not seen
+  about 4.1·10\ :sup:`−4` turns per sample at 24 dB and 2.1·10\ :sup:`−3` at 10 dB (L = 32), and with
+  16-product segments 0.014 at L = 16 and 3 dB, on any channel. A carrier difference of a whole multiple of 1/L turns per sample is not seen
   at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so it
   must continue for Q + 2 more peaks. Until then the derotator holds the old frequency, and a new preamble whose
   residual offset keeps its results below SP_THRESHOLD loses peaks, so the restart can come too late for a

@@ -200,8 +200,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`,
   `agc_dc_step_track`, `track_lag_128`, `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble
   chain, gain steps and coarse sum, below) and the fine-timing unit run `finetime_coarse_second_two_path`.
-- The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
-  through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
+- The RTL's coarse restart test still takes κ from the peak's level, while the Fine timing document and the
+  reference model take it from the coherence of the segment and of the sum. The level understates ρ² on
+  dispersive channels and, through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
   on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
   2.4·10⁻³ turns per sample at L = 32 and 24 dB in AWGN, and on the unit testbench's two-path channel a carrier
   step of 0.01 turns per sample (`finetime_coarse_second_two_path`, known failure, coarse term 2.2 bins off at
@@ -235,14 +236,18 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   the detector triggers on the packet's own data. A probe of the same run with every symbol a header symbol
   (not committed) ended all 16 packets at the model's windows, also with the window of 128, and receiver 2 then
   closed 4 detections without a packet (PREEMPTED, NO_LTS and NOT_CONFIRMED twice).
-- `coarse_second_preamble`: a second preamble at +0.004 turns per sample after one at −0.001 (N = 1,024, L = 32,
-  24 dB) is blended into the coarse sum, as the restart rule allows when κ comes from a peak level of about 1,860,
-  and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
-  SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the preamble's own products against a limit of 4.6·10⁻⁶,
-  where the model is within 2.4·10⁻⁸, not traced. `span_noise_tail_512`: one window 6.8 samples after the
-  first path, where the taps allow 2, block and model alike, and one packet that the model receives is lost
-  because the block closes its detection with PREEMPTED for a second trigger that then ends in NO_LTS (not
-  traced, the model has no candidates).
+- `coarse_second_preamble`: the reference model takes the restart test's κ from the coherence of the segment and
+  of the sum, while the RTL still takes it from the peak level. Receiver 0 (N = 512) then adds a segment of guard
+  samples that the model sets aside (21.4 dB against 23.5 dB). Receiver 2 (N = 1,024, +0.004 turns per sample
+  after −0.001) blends the second preamble in the block, and in block and model alike its window lands in LTS2
+  because the chain takes crossings on the training field after the preamble. `coarse_sp_taps_above_lag`: one
+  coarse word (L = 16, SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the products counted from the model's
+  first peak, against a limit of 4.6·10⁻⁶. The block's detection starts about 10 samples after the model's and
+  its first peak is one period later, and its word lies 174 words from the products of its own peaks, inside the
+  2,124 words that the Fine timing document allows, so the run's reference is at fault.
+  `span_noise_tail_512`: one window 6.8 samples after the first path, where the taps allow 2, block and model
+  alike, and one packet that the model receives is lost because the block closes its detection with PREEMPTED
+  for a second trigger that then ends in NO_LTS (not traced, the model has no candidates).
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
