@@ -14,7 +14,9 @@ step in listen and of a gain held through a header wait, before its RTL, finding
 the datapath for packets near the input's full scale, reviewed before its RTL, findings 81 to 84, and the
 coarse sum's waiting segments and restart test, before their RTL, findings 85 and 86. The end of the
 fine-timing preamble chain and the gain-step masks were reviewed in three rounds before their RTL and added
-findings 87 to 98, and the top-level runs of that RTL added finding 99. Each row gives
+findings 87 to 98, and the top-level runs of that RTL added finding 99. The hold of the detector's DC blocker
+through a gain step was reviewed before its RTL and added findings 100 to 102. The confirmation of a preemption
+candidate on two hits one period apart was reviewed before its RTL and added findings 103 to 109. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -751,10 +753,12 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        the pre-step DC, which is periodic at lag L. The chain closed 364 to 525 samples after the preamble
        instead of about 40, and the LTS1 head was refused in 2 of 3 packets.
      - medium
-     - Not fixed. Scaling the blocker by the accepted step or holding the flags unknown until the blocker has
-       settled changes the detector's DC handling, so it is listed in the fine timing document's Limitations and
-       as a known issue.
-     - None, listed as a known issue
+     - The blocker holds the DC that the ingress removes on every sample strobed while a step or restore is busy
+       and on the first busy sample strobed after it (Detector document, section Algorithm). Scaling the
+       blocker by the step did as well in the model but needs a multiplier, and flags held unknown after a step
+       left the chain open for up to SEARCH_TIMEOUT.
+     - ``agc_dc_step_track`` (16 of 16 packets placed, every RTL window equal to the model's) and
+       ``detect_gain_step_dc``
    * - 99
      - With TRACK at 0 dB the preamble's detector metric lies at THRESHOLD, so later peaks whose flags were known
        and not periodic were refused. In ``perf_loss_128_cp8_0db`` (N = 128, CP 8, L = 64) the chain of one
@@ -767,3 +771,91 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        where crossings on the channel's tail can extend the chain (see the Limitations of the Fine timing
        document).
      - ``perf_loss_128_cp8_0db`` and ``acq_overrun_128_0db``
+   * - 100
+     - The hold was first planned with a flag set by a strobe that finds the step busy. At AGC_TIME.SETTLE = 0
+       the step is busy for two cycles and ends when the removed DC changes. At 8 MS/s or less with a front end
+       that is ready at once, no strobe falls in that time, so no sample loaded the new DC and the blocker kept
+       the DC from before the step.
+     - medium
+     - The flag is set in every cycle in which the step is busy and cleared by a strobe while it is not, so the
+       first busy sample after the busy time is held whether or not a strobe fell inside it. The checker keeps
+       its own flag by the same rule and asserts the design's against it.
+     - ``detect_gain_step_slow`` (one sample every 16 cycles, handshake 6 cycles after a strobe, fails with the
+       first flag) and ``detect_gain_step_settle0``
+   * - 101
+     - The hold was specified from the request to the first sample after the settle time. That left open
+       whether the sample strobed in the request cycle is held, which sample ends the hold at
+       AGC_TIME.SETTLE = 0, and from which sample the quantizer shift of a step applies. The reference model and
+       the planned RTL differed at both ends of the hold and at the shift.
+     - low
+     - The Detector document (section Algorithm) now states per strobe which samples are held and which of them
+       load the DC from before the step, and that the shift applies from the sample strobed in the cycle after
+       the handshake. The Interface specification (Gain steps) states the same in accepted samples.
+     - ``detect_gain_step_dc``, ``detect_gain_step_settle0`` and ``detect_gain_step_slow`` compare d after every
+       sample and the flags of every sample with a model that takes both boundaries from the Detector document,
+       and the top-level reference model follows them too
+   * - 102
+     - The planned unit testbench stepped the input from the handshake, before the removed DC changes, which no
+       front end within the interface does. It also dropped ``seq_x_front_en`` in the cycle of the restore, so
+       the restore samples would have been quiet instead of held.
+     - low
+     - The testbench acts as the ingress. The input steps from a sample strobed two or more cycles after the
+       handshake, with a set delay in samples, and ``seq_x_front_en`` stays high until the cycle after the
+       restore has settled.
+     - ``detect_gain_step_dc`` (input stepped four samples after the removed DC, restore samples held while
+       busy), ``detect_hdr_wait`` and ``detect_hdr_wait_12db``
+   * - 103
+     - A candidate still pending when the front packet enters TRACK is dropped, and the second hit comes one
+       period later. For a real packet whose trigger falls uniformly over the front packet's TRAIN with a hit in
+       every period, the share confirmed in time falls from about 66% to 18% at N = 128, L = 64 and from 94.5%
+       to 88% at N = 512, L = 32. The front packet then continues, as with a collision.
+     - medium
+     - Not fixed. Keeping the candidate alive into TRACK needs new sequencer, equalizer and egress rules for a
+       front packet closed in TRACK, so the cost is stated in the fine timing document's Limitations and as a
+       known issue.
+     - None, listed as a known issue
+   * - 104
+     - A gain step inside the candidate's window cuts it into parts that cannot pair across the untested
+       stretch. At CONFIRM_PERIODS 3 with L = M\ :sub:`sp` = 32 and a step 33 to 73 counted results after the
+       pulse, some phases of the period had no pair before the fail.
+     - low
+     - ``ft_seq_candidate_fail`` also waits until 2L + 1 results have passed since the last result whose
+       candidate test was not made.
+     - ``finetime_candidate_step``, checker property ``a_candidate_fail``
+   * - 105
+     - The Preemption candidate section said that untested results do not count towards CONFIRM_PERIODS × L,
+       while the Gain steps rules and the RTL leave out only hidden results, so a checker written from it
+       expects the fail later.
+     - low
+     - The section says that hidden results do not count, that every result moves the hit bits on by one, and
+       that an untested result enters them as no hit.
+     - Checker property ``a_candidate_fail`` in every unit and top-level run, ``finetime_candidate_step``
+   * - 106
+     - The Limitations figures for the candidate did not say that they were taken with a window of 4L results,
+       and left out the worst cases measured: 199, 160 and 102 of 200 real candidates at CONFIRM_PERIODS 3
+       (RMS spreads 4, 8 and 16), and 54.6% and 74.7% of candidates on noise and on training content confirmed
+       at L = M\ :sub:`sp` = 16 with SP_THRESHOLD 0x2000.
+     - low
+     - The figures give their window, the values at CONFIRM_PERIODS 3, the L = 16 figures at 0x2000, and those
+       with SP_TAPS kept at 64.
+     - None, side calculation (not a ``make`` target)
+   * - 107
+     - The interface's rule on coarse products counted from the trigger. A packet started by a preemption
+       starts at the candidate's confirmation, up to 2L + 10 samples after its estimate, so at L = 128 and
+       N = 1,024 it can get no coarse refresh.
+     - low
+     - The Coarse products rule counts such a packet from the confirmation.
+     - ``preempted_acquire`` (B, started by a preemption, ends within 0.5 dB of the model)
+   * - 108
+     - At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a candidate hit on that content
+       has a partner, while the text said that such crossings have none except by chance.
+     - low
+     - Not fixed. The Preemption candidate section, the Limitations and the known issues state it.
+     - None, listed as a known issue
+   * - 109
+     - The Limitations said that no EDGE_FRACTION separates the first path from the results before it in
+       ``span_noise_tail_512``, where 74 or 75 would.
+     - low
+     - The text says that no single EDGE_FRACTION does so across channels and cites the side calculation's
+       figures.
+     - ``span_noise_tail_512`` (known failure, receiver 0 packet 2)

@@ -301,8 +301,9 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
        confirming peak, or 2L + 2 samples after the last hidden correlation if that is later
    * - 3
      - PREEMPTED
-     - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
-       the front to wait for its header result (see Header result) got a valid length above H
+     - A new trigger in acquire or train was confirmed by two of its own short-preamble peaks one period apart,
+       or a packet that had left the front to wait for its header result (see Header result) got a valid length
+       above H
    * - 4
      - HEADER_ERROR
      - Header result for this packet with ``hdr_ok`` low
@@ -340,15 +341,22 @@ trigger taken in TRACK, once the restore step has settled, or at once when no re
 time counts accepted input samples, so it ends at once while the input is closed (receiver disabled or in soft
 reset).
 
-A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous
-packet waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the
-end of the newer packet returns the gain of both. While the sum S is not zero, the detector shifts its input by
-QUANT_SHIFT + ⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_SHIFT, so the noise under a held step,
-for example during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. During a header
-wait the detector's DC filter also holds the DC that the ingress removes, scaled by the held steps when
-AGC_CFG.DC_GAIN is set, because the front end stays open when a trigger is taken in TRACK and the filter is not
-reloaded after the waiting packet. A soft reset restores the gain before the datapath enters reset, and ``rst_n``
-does not (see Reset).
+A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous packet
+waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the end of the
+newer packet returns the gain of both. While the sum S is not zero, the detector shifts its input by QUANT_SHIFT +
+⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_SHIFT, so the noise under a held step, for example
+during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. The shift of a step applies from
+the sample accepted in its handshake cycle on. During a header wait the detector's DC filter also holds the DC that
+the ingress removes, scaled by the held steps when AGC_CFG.DC_GAIN is set, because the front end stays open when a
+trigger is taken in TRACK and the filter is not reloaded after the waiting packet. The filter holds the same DC
+through every step, so that a DC offset ahead of the gain does not leave its value from before the step, which the
+detector would find periodic. The first sample held is the one accepted in the cycle before ``gain_valid`` rises,
+or the first accepted after it, and the last is the first sample accepted after the settle time: the (SETTLE +
+1)-th sample accepted from the handshake cycle on, or with AGC_TIME.SETTLE = 0 the first accepted after the
+handshake cycle. Samples accepted up to the handshake cycle are held at the DC that the ingress removed before the
+step and later ones at the DC it removes after it. A restore starts one cycle earlier and, with SETTLE = 0, ends
+one cycle later (see the Detector document, section Algorithm). A soft reset restores the gain before the datapath
+enters reset, and ``rst_n`` does not (see Reset).
 
 Fine timing does not test a correlation that holds a sample from a step's request to the end of its settle
 time. Short-preamble results that end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the settle time, and
@@ -358,7 +366,9 @@ bridges the untested results, so a step neither confirms a detection nor moves i
 short-preamble correlation is *hidden*, and left out of the counts of NOT_CONFIRMED and of a preemption
 candidate, only while the step has been busy for fewer than AGC_TIME.SETTLE + M\ :sub:`sp` + W\ :sub:`sp` − 1
 samples. A front end that withholds ``gain_ready`` therefore delays an abort by at most AGC_CFG.STEP_LIMIT ×
-(AGC_TIME.SETTLE + 2(M\ :sub:`sp` + W\ :sub:`sp` − 1) − 1) samples.
+(AGC_TIME.SETTLE + 2(M\ :sub:`sp` + W\ :sub:`sp` − 1) − 1) samples. A preemption candidate is not given up
+before 2L + 1 correlations have passed after the last untested one, so that every phase of the period can still
+give two tested peaks one period apart after a step.
 
 DC offset
 ---------
@@ -497,7 +507,9 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        gain step, the end of one preamble and the start of another, or guard samples) is left out. When a
        segment's angle departs from the sum by more than the bound of the Fine timing document (section Coarse
        frequency), for example where a second preamble continues the chain of peaks, the sum restarts and the
-       count starts again from the next peak
+       count starts again from the next peak. A packet started by a preemption
+       counts from the confirmation of its two peaks one period apart (see cause PREEMPTED) instead of from its
+       trigger, and that confirmation comes up to 2L + 10 samples after the trigger's coarse estimate
    * - Fine-timing taps
      - FT_CFG.SP_TAPS and LTS_TAPS are whole groups of 8, M = 8 to 64
    * - Fine-timing thresholds
@@ -511,7 +523,8 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        multiple of L, and against the guard and the first L samples of LTS1
    * - Confirmation periods
      - CONFIRM_PERIODS · L ≥ M\ :sub:`sp` − 1 + L, so that a whole period of results with a full correlation
-       window falls inside the confirmation window
+       window falls inside the confirmation window, and CONFIRM_PERIODS ≥ 3, so that a preemption candidate, which
+       needs two peaks one period apart, has two whole periods after its taps have been rotated
    * - Fine-timing deadline
      - M\ :sub:`lts` + 16 + D' + TIMING_ADVANCE < N − 16, and with FT_SPAN.TRACK clear ⌊5L/4⌋ + D' +
        TIMING_ADVANCE + 5 ≤ N + G + L − M\ :sub:`sp`, at the configured N. D' is HISTORY_DEPTH when
@@ -537,23 +550,34 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        spread must therefore not exceed CP − 1 for the data windows to stay free of intersymbol interference. At
        the shortest CP of 8 a single-path channel allows D + TIMING_ADVANCE = 7, for example HISTORY_DEPTH 3 and
        TIMING_ADVANCE 4. The reset values (16 and 4) need a CP of at least 21 plus the spread. With an LTS
-       span of W the search reaches D' = W − 1 + D positions, so D' + TIMING_ADVANCE must not exceed CP − 1
+       span of W the search reaches D' = W − 1 + D positions, so D' + TIMING_ADVANCE must not exceed CP − 1.
+       The first path is the earliest one whose LTS correlation magnitude reaches EDGE_FRACTION of the strongest
+       single correlation result. A path that arrives between two samples gives results of about 0.64 of its
+       magnitude, and two paths one sample apart can add in one result to about 1.27 times the larger one. On a
+       dense channel a first path at half the magnitude of the largest path can therefore reach only about a
+       quarter of the strongest result, stay below the limit, and the window then starts after it (see the Fine
+       timing document, section Limitations)
    * - Fine-timing configuration for dispersive channels
      - Program FT_SPAN and the fine-timing registers from the CP. Below a CP of 32 keep the fine-timing reset
        values with D and TIMING_ADVANCE as the window-placement rule gives (TIMING_ADVANCE = min(4, CP/2),
        HISTORY_DEPTH = min(16, CP − TIMING_ADVANCE − 1)) and set TRACK. From a CP of 32 on, W is the largest
-       power of two up to CP/4 (at most 64), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00 and
-       LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`), which is 3.5 standard deviations of a
-       W-result noise mean above the noise floor 1/M\ :sub:`lts`. HISTORY_DEPTH D = max(0, min(CP − W − 4,
-       64 − W, G − W − 16)) and TIMING_ADVANCE = max(4, min(63, CP − D' − 1, G − D' − 13)) with D' = W − 1 + D
-       keep the deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8
-       the LTS threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780, 0x067A and 0x05C0 at W =
-       8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at
-       N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63. Use these settings with L = 16
-       to 64 on every channel, AWGN included. The chain of peaks then ends with the detector's periodicity, not
-       with the level of the short-preamble span. The detection target at 3 dB on AWGN is checked with them by the top-level runs
-       ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128) of ``make test-top``.
-       With L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing document, section
+       power of two up to CP/4 (at most 32), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00 and
+       LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`), which is 3.5 standard deviations of a W-result
+       noise mean above the noise floor 1/M\ :sub:`lts`. HISTORY_DEPTH D = max(0, min(CP − W − 4, 64 − W,
+       G − W − 16)) and TIMING_ADVANCE = max(4, min(63, CP − D' − 1, G − D' − 13)) with D' = W − 1 + D keep the
+       deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8 the LTS
+       threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780 and 0x067A at W = 8, 16 and 32. At
+       N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at N = 1,024, CP = 256 and
+       G = 256 it gives W = 32, D = 32 and TIMING_ADVANCE 63. Do not use a span of 64, although the field allows
+       it. A kept LTS1 span can be replaced by a later, larger span until its window is released, and at 3 dB on
+       AWGN a span of 64 results of noise or LTS1 content then exceeds the kept one too often for the detection
+       target. A span of 64 places more packets only where the RMS delay spread approaches CP/4, where at
+       CP = 256 many packets are not confirmed with either span. Use these settings with L = 16 to 64 on every
+       channel, AWGN included. The chain of peaks then ends with the detector's periodicity, not with the level
+       of the short-preamble span. The detection target at 3 dB on AWGN is checked with them by the top-level
+       runs ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128, W = 32) of
+       ``make test-top``, and at every N with CP = N/8 and N/4 by the detection points of ``make perf``. With
+       L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing document, section
        Limitations)
    * - Level after the trigger
      - Fine timing fixes its scale and the packet's derotator scale from the 16 samples that follow the

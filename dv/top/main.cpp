@@ -83,9 +83,15 @@ ModelConfig model_config(const RxAgent& agent) {
   config.quant_shift = agent.quant_shift;
   config.rearm = DetRearm / 65536.0;
   config.agc_settle = AgcSettle;
+
+  // Take a step that returns the sum to zero as the restore, which the AGC asks for when the front end closes
+  int sum = 0;
   for (const RxAgent::GainStep& step : agent.gain_steps) {
     config.gain_steps.push_back({int(step.sample), step.step});
     config.unsettled.push_back({int(step.request), int(step.handshake) + AgcSettle - 1});
+    sum += step.step;
+    config.detector_steps.push_back(model_detector_step(agent.accept_cycle, step.request_cycle, step.handshake_cycle,
+                                                        AgcSettle, sum == 0, step.step));
   }
   config.edge_fraction = EdgeFraction / 256.0;
   config.sp_threshold = std::sqrt(SpThreshold / 65536.0);
@@ -1247,6 +1253,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_output.h"
 #include "tests_abort.h"
 #include "tests_chain.h"
+#include "tests_dispersive.h"
 
 }  // namespace
 
@@ -1330,6 +1337,9 @@ int main(int argc, char** argv) {
   if (test == "agc_step_in_preamble") return test_chain_agc_step(seed);
   if (test == "track_lag_128") return test_chain_lag_128(seed);
   if (test == "agc_dc_step_track") return test_chain_dc_step(seed);
+  if (test == "span_rms8_256") return test_span_rms8_256(seed);
+  if (test == "span_rms16_512") return test_span_rms16_512(seed);
+  if (test == "span_no_lts_bound") return test_span_no_lts_bound(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

@@ -9,6 +9,15 @@
 #include "air.h"
 #include "fft.h"
 
+// Input samples of one accepted gain step for the detector: the first and last sample that hold the blocker at
+// the removed DC, the first sample quantized with the new shift, and the step in dB
+struct ModelDetectorStep {
+  int first;
+  int last;
+  int shift_from;
+  int step;
+};
+
 struct ModelConfig {
   int window = 32;
   double threshold = 0.5;
@@ -20,6 +29,7 @@ struct ModelConfig {
   bool dc_gain = true;    // AGC_CFG.DC_GAIN, scale the estimate with the accepted gain steps
   std::vector<std::pair<int, int>> gain_steps;  // accepted gain steps: first sample at the new gain, dB
   std::vector<std::pair<int, int>> unsettled;   // first and last input sample from a step's request to its settle
+  std::vector<ModelDetectorStep> detector_steps;  // the same steps as the detector's blocker sees them
   int agc_settle = 32;                          // AGC_TIME.SETTLE
   double sp_threshold = 0.35;  // normalized correlation magnitude, the square root of the register's rho^2
   double lts_threshold = 0.35;
@@ -152,6 +162,34 @@ inline cplx model_detector_sample(const cplx& y, int quant_shift) {
   return cplx(round_part(re), round_part(im));
 }
 
+// Detector samples of a gain step, from the cycle in which each input sample was accepted, the cycle in which
+// gain_valid rose, the handshake cycle H and AGC_TIME.SETTLE
+// A sample is strobed one cycle after it is accepted. The hold starts with the first sample strobed from the request
+// cycle on, one cycle earlier for a restore. It ends with the (SETTLE + 1)-th sample strobed from H + 1 on, or at
+// SETTLE 0 with the first strobed from H + 2 on (H + 3 for a restore). The new shift starts with the sample strobed
+// in H + 1. Samples past the end of the stream are counted as if they followed it.
+inline ModelDetectorStep model_detector_step(const std::vector<uint64_t>& accepted, uint64_t request,
+                                             uint64_t handshake, int settle, bool restore, int step) {
+  auto strobed_from = [&](uint64_t cycle) {
+    return int(std::lower_bound(accepted.begin(), accepted.end(), cycle == 0 ? 0 : cycle - 1) - accepted.begin());
+  };
+  ModelDetectorStep out;
+  out.first = strobed_from(restore && request > 0 ? request - 1 : request);
+  out.shift_from = strobed_from(handshake + 1);
+  out.last = settle > 0 ? out.shift_from + settle : strobed_from(handshake + (restore ? 3 : 2));
+  out.step = step;
+  return out;
+}
+
+// Quantizer shift at sample i, QUANT_SHIFT + floor(S / 6.0206) for the sum S of the gain steps whose shift applies by
+// then
+inline int model_quant_shift(const ModelConfig& config, int i) {
+  int sum = 0;
+  for (const ModelDetectorStep& step : config.detector_steps)
+    if (step.shift_from <= i) sum += step.step;
+  return std::clamp(config.quant_shift + int(std::floor(sum / (20.0 * std::log10(2.0)))), 0, 15);
+}
+
 // Period flags of the detector's samples first to last, its sums cleared at sample origin
 // The sums of quantized samples are whole numbers, so the tests below are exact.
 inline void model_period_flags(const std::vector<cplx>& y, int origin, int first, int last, int lag,
@@ -160,7 +198,7 @@ inline void model_period_flags(const std::vector<cplx>& y, int origin, int first
   const int window = std::clamp(config.window, 1, 128);
   const int begin = std::max(origin, first - period - window);
   std::vector<cplx> q(last + 1, 0.0);
-  for (int i = begin; i <= last; ++i) q[i] = model_detector_sample(y[i], config.quant_shift);
+  for (int i = begin; i <= last; ++i) q[i] = model_detector_sample(y[i], model_quant_shift(config, i));
   cplx sum = 0.0;
   double energy = 0.0;
   for (int i = begin; i <= last; ++i) {
@@ -496,6 +534,10 @@ inline cplx model_output_tone(const cplx& z) {
 constexpr int ModelTakeDelay = 2;
 constexpr int ModelDcBlock = 512;
 
+// The model ends a packet's busy span at its own last sample, and the RTL requests the restore once the last window
+// has been captured or the packet aborted. A step whose hold starts up to this many samples later is the restore.
+constexpr int ModelRestoreReach = 16;
+
 // Input samples of one detection during which the front end is open, first to last
 // The take before the span hands dc to the ingress, and the detector's blocker reloads it after the span when it
 // came from a block.
@@ -590,6 +632,13 @@ inline bool model_in_header_wait(const ModelConfig& config, int i) {
   return false;
 }
 
+// Whether sample i is held through a gain step, where a busy sample holds the blocker at the removed DC
+inline bool model_in_gain_step(const ModelConfig& config, int i) {
+  for (const ModelDetectorStep& step : config.detector_steps)
+    if (i >= step.first && i <= step.last) return true;
+  return false;
+}
+
 // Packet DC estimate handed over at the take after a trigger on sample trigger
 // Block means of quiet input become trusted once L + W + K + 1 quiet samples have followed them. Samples in a
 // busy span restart the block and discard the next one, and a block with 8 loud samples is never used.
@@ -635,7 +684,7 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
       else
         d += ((x << 16) - d) >> shift;
     };
-    if (is_busy && model_in_header_wait(config, i)) {
+    if (is_busy && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
       const cplx held = model_removed_dc(config, reload_value, i);
       blocker_re = std::llround(held.real()) << 16;
       blocker_im = std::llround(held.imag()) << 16;
@@ -754,9 +803,9 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
         fresh.busy();
       }
 
-      // Hold in a header wait, reload after a span, loud step in a span and its guard, running mean from the
-      // first sample
-      if (is_busy && model_in_header_wait(config, i)) {
+      // Hold in a header wait or a gain step, reload after a span, loud step in a span and its guard, running mean
+      // from the first sample
+      if (is_busy && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
         dc = model_removed_dc(config, reload_value, i);
         continue;
       }
@@ -802,10 +851,11 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   };
 
   // Period flags of a detection whose sums were cleared at origin, for TRACK
-  // From the take on the samples are busy, so the blocker moves only by the loud step on loud parts. Flags past the
-  // longest search are left unknown.
+  // From the take on the samples are busy, so the blocker moves only by the loud step on loud parts, and holds the
+  // DC that the ingress removes while a gain step is busy. Flags past the longest search are left unknown.
   std::vector<char> flags;
   std::vector<cplx> held;
+  std::vector<ModelSpan> busy;
   auto period_flags = [&](int origin, int trigger) {
     flags.assign(length, 0);
     if (!config.track) return;
@@ -814,9 +864,14 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     held.assign(r.begin(), r.begin() + last + 1);
     const double loud = std::ldexp(8.0, config.quant_shift);
     const double loud_step = std::ldexp(loud, -config.dc_shift);
+    const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config) : 0.0;
     cplx dc = input[take] - r[take];
     for (int i = take; i <= last; ++i) {
       held[i] = input[i] - dc;
+      if (model_in_gain_step(config, i)) {
+        dc = model_removed_dc(config, taken, i);
+        continue;
+      }
       const bool settled = i + 1 >= (1 << config.dc_shift);
       const double weight = std::ldexp(1.0, -(settled ? config.dc_shift : model_settle_shift(i + 1)));
       auto update = [&](double y) {
@@ -830,14 +885,21 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
 
   // Follow the detections before from for their front-end spans, each packet taken with the same length
   std::vector<cplx> d, p;
-  std::vector<ModelSpan> busy;
 
   // Record the take before the newest busy span, and remove DC again with it
   // Keep the front end open through a header wait that starts in the newest span, up to the next take
+  // Keep it open also through the busy samples of a gain step that starts in it or up to ModelRestoreReach samples
+  // after it, which is where the restore falls
   auto open_span = [&](int first, int last) {
     if (!busy.empty() && busy.back().last >= first) busy.back().last = first - 1;
-    for (const std::pair<int, int>& wait : config.header_waits)
-      if (wait.first <= last + 1 && wait.second > last) last = wait.second;
+    for (int before = -1; before != last;) {
+      before = last;
+      for (const std::pair<int, int>& wait : config.header_waits)
+        if (wait.first <= last + 1 && wait.second > last) last = wait.second;
+      for (const ModelDetectorStep& step : config.detector_steps)
+        if (step.first >= first && step.first <= last + ModelRestoreReach && step.last - 1 > last)
+          last = step.last - 1;
+    }
     busy.push_back({first, last});
   };
   auto follow = [&](int trigger) {

@@ -315,6 +315,16 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
   for (RxAgent& a : bench.rx) {
     if (!a.active) continue;
     std::vector<std::pair<int, int>> steps, unsettled;
+    std::vector<ModelDetectorStep> detector_steps;
+
+    // Accept a sample every 8 cycles, and request and accept each step in the cycle in which its first sample is
+    // strobed
+    std::vector<uint64_t> accept_cycles(a.received.samples.size());
+    for (size_t i = 0; i < accept_cycles.size(); ++i) accept_cycles[i] = uint64_t(i + 1) * SamplePeriod;
+    auto detector_step = [&](int first, int step, bool restore) {
+      const uint64_t request = accept_cycles[std::clamp(first, 0, int(accept_cycles.size()) - 1)] + 1;
+      detector_steps.push_back(model_detector_step(accept_cycles, request, request, AgcSettle, restore, step));
+    };
     auto feed = [&] {
       FrontEnd front_end;
       size_t next = 0;
@@ -329,6 +339,7 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
       ModelConfig config = config_of(a);
       config.gain_steps = steps;
       config.unsettled = unsettled;
+      config.detector_steps = detector_steps;
       return config;
     };
     feed();
@@ -356,6 +367,7 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
           }
           steps.push_back({last + 1, step});
           unsettled.push_back({last + 1, last + AgcSettle});
+          detector_step(last + 1, step, false);
           std::printf("rx%d packet %zu preview: gain step %+d dB from sample %d, %d samples after the trigger\n",
                       a.index, j, step, last + 1, last + 1 - model.trigger);
           sum += step;
@@ -368,6 +380,7 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
         if (sum && close > 0) {
           steps.push_back({close + 1, -sum});
           unsettled.push_back({close + 1, close + AgcSettle});
+          detector_step(close + 1, -sum, true);
           feed();
         }
       }
@@ -380,28 +393,9 @@ bool chain_model_only(Bench& bench, const std::function<ModelConfig(const RxAgen
   return true;
 }
 
-// Spans and TRACK on an exponential channel, each packet followed by noise only: every packet is received where
-// the model receives it, and the receiver listens again within the NO_LTS bound
-int test_chain_noise_tail(uint64_t seed) {
-  const std::string name = "span_noise_tail_512";
-  constexpr int Packets = 3, Lag = 32, Gap = 6000;
-  Bench bench(seed);
-  const double carriers[NumRx] = {36600.0, -21000.0, 9000.0, -33000.0};
-  std::vector<ChainRegisters> regs(NumRx);
-  size_t samples = 0;
-  for (int r = 0; r < NumRx; ++r) {
-    regs[r].fine = chain_fine(0x124, 0x07800C00, 32, 4);
-    regs[r].det_window = 32;
-    const AirInterface air = chain_air(512, 64, 64, Lag, 14, "", 0, seed * 7 + r);
-    chain_prepare(bench, r,
-                  {.n = 512, .cp = 64, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 22.0,
-                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
-                   .lead_in = 600.0 + 13.1 * r, .gap = Gap, .loop_gain = 64},
-                  air, chain_paths(4.0, 12, Packets, seed * 19 + r), seed);
-    bench.rx[r].scoreboard.max_extra_records = 1000;
-    samples = std::max(samples, bench.rx[r].received.samples.size());
-  }
-  bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
+// Run a stream of packets with noise after each, then score it: every packet is received where the model receives
+// it, and the receiver listens again within the NO_LTS bound
+int chain_run_tail(Bench& bench, const std::string& name, const std::vector<ChainRegisters>& regs, int planned) {
   auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
   if (ft_model_only(bench, config_of)) return finish(bench, name);
   bench.reset(10);
@@ -433,9 +427,33 @@ int test_chain_noise_tail(uint64_t seed) {
     total.attempts += score.attempts;
     chain_check_extra(bench, r, score.attempts + score.missed, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS});
   }
-  chain_check_lost(bench, name, total, NumRx * Packets, false);
+  chain_check_lost(bench, name, total, planned, false);
   check_counters(bench);
   return finish(bench, name);
+}
+
+// Spans and TRACK on an exponential channel, each packet followed by noise only
+int test_chain_noise_tail(uint64_t seed) {
+  const std::string name = "span_noise_tail_512";
+  constexpr int Packets = 3, Lag = 32, Gap = 6000;
+  Bench bench(seed);
+  const double carriers[NumRx] = {36600.0, -21000.0, 9000.0, -33000.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  size_t samples = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(0x124, 0x07800C00, 32, 4);
+    regs[r].det_window = 32;
+    const AirInterface air = chain_air(512, 64, 64, Lag, 14, "", 0, seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 512, .cp = 64, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 22.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 13.1 * r, .gap = Gap, .loop_gain = 64},
+                  air, chain_paths(4.0, 12, Packets, seed * 19 + r), seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+    samples = std::max(samples, bench.rx[r].received.samples.size());
+  }
+  bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
+  return chain_run_tail(bench, name, regs, NumRx * Packets);
 }
 
 // Spans and TRACK on AWGN with a BPSK short-preamble period: every packet ends with its window in the CP
@@ -561,7 +579,10 @@ int test_chain_taps_above_period(uint64_t seed) {
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
-  if (!ft_run_to_end(bench)) {
+
+  // Read STATUS every sample to bound the trigger of each packet
+  std::vector<ChainPoll> polls[NumRx];
+  if (!chain_run_polled(bench, polls, 1)) {
     ft_trace_all(bench, config_of);
     return finish(bench, name);
   }
@@ -577,10 +598,13 @@ int test_chain_taps_above_period(uint64_t seed) {
     total.attempts += score.attempts;
 
     // Coarse word against the preamble's own products from the first peak to a last peak inside the preamble,
-    // which may lie up to Q = (M_sp + W_sp - 2)/L + 1 periods before its end. Each reference allows a first peak within the
-    // on-period tolerance and a last peak up to two samples early, and the limit adds the coarse refresh's stated
-    // precision of 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that no sample mixes
-    // preamble and guard.
+    // which may lie up to Q = (M_sp + W_sp - 2)/L + 1 periods before its end. The first peak is the first crossing
+    // after the block's own trigger, 16 scale samples and M_sp - 1 line samples after the first sample after it.
+    // The trigger came before the first STATUS read in ACQUIRE, so the first peak may be any period of the model's
+    // chain from one period into the preamble up to the first period past that bound. Each reference allows a first
+    // peak within the on-period tolerance and a last peak up to two samples early, and the limit adds the coarse
+    // refresh's stated precision of 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that
+    // no sample mixes preamble and guard.
     const std::vector<int> owner = ft_match(bench, r);
     const double truth = a.channel.carrier_hz / SampleRate;
     const int line_length = (model_tap_count(a.air.sp_tap_count) + (1 << regs[r].fine.sp_span) - 2) / Lag + 1;
@@ -591,34 +615,60 @@ int test_chain_taps_above_period(uint64_t seed) {
       if (model.sp_peaks.empty()) continue;
       const double coarse = double(a.scoreboard.results[owner[j]].record.coarse) / TurnScale;
       const double preamble_end = a.starts[j] + a.air.sp_length();
-      const int first = model.sp_peaks[0];
-      const int preamble_last = int(std::lround(a.starts[j])) + a.air.sp_length() - 1;
+      const int preamble_first = int(std::lround(a.starts[j]));
+      const int preamble_last = preamble_first + a.air.sp_length() - 1;
+      const std::string where = "rx" + std::to_string(r) + " packet " + std::to_string(j);
+
+      // Latest first peak from the first read in ACQUIRE
+      int acquire = -1;
+      for (const ChainPoll& poll : polls[r])
+        if (double(poll.sample) >= a.starts[j] - 200.0 && poll.state == MGO_STATE_ACQUIRE) {
+          acquire = int(poll.sample);
+          break;
+        }
+      if (acquire < 0 || acquire > preamble_last) {
+        ++wrong;
+        bench.fail(where + ": STATUS never read ACQUIRE in the short preamble");
+        continue;
+      }
+      const int crossing_bound = acquire + ModelScaleSamples + model_tap_count(a.air.sp_tap_count) - 1;
+      int latest = model.sp_peaks[0];
+      while (latest < crossing_bound) latest += Lag;
+      int first = model.sp_peaks[0];
+      while (first - Lag >= preamble_first + Lag) first -= Lag;
       double best_error = 1.0, best_limit = 0.0, best_reference = 0.0;
-      int best_last = 0;
-      for (int held = 0; held <= line_length; ++held) {
-        const int last = first + Lag * ((preamble_last - first) / Lag - held);
-        const double reference = chain_products_coarse(a, first, last);
-        double spread = 0.0;
-        for (int early = -2; early <= 2; ++early)
-          for (int late = -2; late <= 0; ++late)
-            spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
-        const double limit = spread + (16384.0 / Lag + 1100.0) / TurnScale;
-        if (std::abs(coarse - reference) - limit < best_error - best_limit) {
-          best_error = std::abs(coarse - reference);
-          best_limit = limit;
-          best_reference = reference;
-          best_last = last;
+      int best_first = 0, best_last = 0;
+      for (; first <= latest && first + Lag <= preamble_last; first += Lag) {
+        for (int held = 0; held <= line_length; ++held) {
+          const int last = first + Lag * ((preamble_last - first) / Lag - held);
+          if (last <= first) continue;
+          const double reference = chain_products_coarse(a, first, last);
+          double spread = 0.0;
+          for (int early = -2; early <= 2; ++early)
+            for (int late = -2; late <= 0; ++late)
+              spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
+          const double limit = spread + (16384.0 / Lag + 1100.0) / TurnScale;
+          if (std::abs(coarse - reference) * best_limit < best_error * limit) {
+            best_error = std::abs(coarse - reference);
+            best_limit = limit;
+            best_reference = reference;
+            best_first = first;
+            best_last = last;
+          }
         }
       }
-      std::printf("rx%d packet %zu: coarse %+.3e turns per sample from the truth, the preamble's own products "
-                  "%+.3e (first peak %+.0f, last %+.0f from the preamble end), the model %+.3e; block minus "
-                  "preamble %+.3e, limit %.3e\n",
-                  r, j, coarse - truth, best_reference - truth, first - preamble_end, best_last - preamble_end,
-                  model.coarse - truth, coarse - best_reference, best_limit);
+      std::printf("%s: STATUS in ACQUIRE from %+.0f, model trigger %+.0f, first peak at most %+.0f from the "
+                  "preamble end\n",
+                  where.c_str(), acquire - preamble_end, model.trigger - preamble_end, latest - preamble_end);
+      std::printf("%s: coarse %+.3e turns per sample from the truth, the preamble's own products %+.3e (first peak "
+                  "%+.0f, %+d periods from the model's, last %+.0f from the preamble end), the model %+.3e; block "
+                  "minus preamble %+.3e, limit %.3e\n",
+                  where.c_str(), coarse - truth, best_reference - truth, best_first - preamble_end,
+                  (best_first - model.sp_peaks[0]) / Lag, best_last - preamble_end, model.coarse - truth,
+                  coarse - best_reference, best_limit);
       if (best_error > best_limit) {
         ++wrong;
-        bench.fail("rx" + std::to_string(r) + " packet " + std::to_string(j) + ": coarse word " +
-                   std::to_string((coarse - best_reference) * SampleRate) +
+        bench.fail(where + ": coarse word " + std::to_string((coarse - best_reference) * SampleRate) +
                    " Hz from the estimate over the preamble's own periods");
       }
     }

@@ -66,11 +66,18 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .flags_aperiodic         (flags_known_q && flags_aperiodic_q),
     .hidden                  (hidden_q),
     .line_count              (line_count_q),
-    .cand_count              (cand_count_q),
+    .cand_count              (cand_count),
+    .cand_search             (cand_search),
+    .cand_valid              (cand_valid),
+    .cand_above              (cand_above),
+    .sp_single               (sp_single),
+    .sp_tested               (sp_tested_q),
+    .front_confirm           (state_q == FtConfirm),
+    .confirm_limit           (confirm_limit_q),
     .lts_new_best            (lts_new_best),
     .best_index              (best_index_q),
     .window_start            (ft_x_window_start),
     .raw_pop                 (raw_pop_q),
     .flag_count              (flag_count_q),
-    .gain_count              (u_chain.gain_count_q)
+    .gain_count              (u_chain.gain_count)
 );

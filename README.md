@@ -129,10 +129,10 @@ customer's.
 | Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun. With the 17-bit DC removal and the detector's fresh reload (RTL before the chain end on the detector's flags), 130 of 132 pass: `dc_256_30db_-9150` (15.6 dB: one packet missed, one window 522 samples late) and `dc_512_30db_-18300` (2.95 dB, one window 876 samples late) fail, where the model is within 0.02 dB of ideal DC removal | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, packets scaled 6, 10, 14 and 24 times before rounding to 16 bits (up to 1,815 railed samples), model on the same samples | within 0.5 dB | 0.00 dB worst | `make test-top`, `full_scale_input` |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
-| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without. With the chain end on the detector's flags, the model alone (`+model_only`) places 1,022 of 1,024 at N = 128, CP = 16 and 1,010 of 1,024 (98.63%, below the target) at N = 1,024, CP = 256, where the RTL places the model's 249 and 253 of 256 at the points `detect_1024_cp256_0` and `_2` | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
+| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without. With the chain end on the detector's flags and the dispersive configuration of the interface specification (a span of at most 32), the model alone (`+model_only`, 1,024 packets per size and CP at the detection points of `dv/perf.py`) places 1,022 at N = 128, CP = 16, every packet at N = 128, CP = 32, at N = 256 and at N = 512, and 1,023 at N = 1,024, CP = 128; at N = 1,024, CP = 256 it places 1,021 of 1,024 (99.71%), where a span of 64 places 1,010 (98.63%). The RTL places the model's counts there, 255, 256, 256 and 254 of 256 at the points `detect_1024_cp256_0` to `_3`, 1,021 of 1,024 (99.71%, lower bound 99.24%) | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
-| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.816% of 95,766 bits (flop table from `make synth` of `8e5292a`), no SRAM enabled, the egress macros included | `make test-listen_power` |
+| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.706% of 101,974 bits (flop table from `make synth` of `35fd4cf`), no SRAM enabled, the egress macros included | `make test-listen_power` |
 | Equalized tones beyond the output range, saturated after the phase correction | as the model | every railed part at the model's rail, in-range parts within 0.05 dB | `make test-top`, `eq_saturation` |
 | Mean square error of coarse plus fine frequency at 10 dB, AWGN, 200 packets per N, as a multiple of the variance bound 1/(4π²N³ρ) | at most 2 | 1.10, 1.19, 0.91, 1.14 at N = 128 to 1,024 | `make test-top`, `fine_freq_128` to `fine_freq_1024` |
 | Coarse frequency error at ±36.6 kHz, L = 128 | | 94.5 Hz worst | `make test-top`, `coarse_edge` |
@@ -197,9 +197,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - Runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
-  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`,
-  `agc_dc_step_track`, `track_lag_128`, `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble
-  chain, gain steps and coarse sum, below) and the fine-timing unit run `finetime_coarse_second_two_path`.
+  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `track_lag_128`,
+  `coarse_second_preamble` (the preamble chain and coarse sum, below) and the
+  fine-timing unit run `finetime_coarse_second_two_path`.
 - The RTL's coarse restart test still takes κ from the peak's level, while the Fine timing document and the
   reference model take it from the coherence of the segment and of the sum. The level understates ρ² on
   dispersive channels and, through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
@@ -216,19 +216,31 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   points of N = 128, CP = 8 in the sweep subset and 119 of 216 at its nine 0 dB points (99 with the earlier
   rules of a noise floor and one missed period). The six 0 dB points on the CP/4 profile stay out of reach, 3 to
   13 of 24 packets each, where a point needs 20.
-- At 3 dB on AWGN the model places 8,174 of 8,192 packets over the 32 detection points of `dv/perf.py` (run
-  with `+model_only` before the refusal was limited to aperiodic flags), at least 99.71% per size and CP except
-  at N = 1,024, CP = 256: 1,010 of 1,024 (98.63%, below the target). Rerun with the current rule, N = 128,
-  CP = 16 gives 1,022 of 1,024 and N = 1,024, CP = 256 again 1,010. There the LTS span of 64 lets a later span
-  of noise or LTS content with a larger sum replace the kept LTS1 span, as the current rule allows until the
-  window is released, and the window lands 200 to 700 samples late. With the earlier rule, which needed a single
-  result 2.25 times the kept span's strongest, the model placed 512 of 512 at two of those four points, against
-  502 now, and the RTL with the current span rule, before the refusal was limited to aperiodic flags, places the
-  same 249 and 253 of 256 there (`dv/perf.py` points `detect_1024_cp256_0` and `_2`).
-- `agc_dc_step_track`: a DC offset ahead of the gain, DC_GAIN, DET_CFG.DC_SHIFT 10 and a −16 dB step in the
-  short preamble leave the pre-step DC in the detector's blocker, its flags stay periodic into LTS1 and the LTS1
-  head is refused. The model misses or misplaces 5 of 16 packets, and on the RTL one window lies 57 samples
-  after the model's (29.6 dB loss).
+- A kept LTS1 span can be replaced by a later, larger span of noise or LTS1 content until its window is released,
+  and the window then lands 200 to 700 samples late. At 3 dB on AWGN, N = 1,024, CP = 256, the model alone
+  misses 3 of 1,024 packets this way with the span of 32 that the interface specification gives there, and
+  14 (98.63%, below the target) with a span of 64. No replacement rule built on a quantity that
+  the channel preserves, such as the noise floor of a W-result mean, was tried. Over the 42 loss points of
+  `dv/perf.py` at that CP the span of 32 costs 12 of 504 packets on the CP/4 profile (RMS spread 64, model alone)
+  and gains 17 of 504 on the CP/8 profile. The model places the 20 packets that a point needs at 10 of the 21
+  CP/8 points and 1 of the 21 CP/4 points with the span of 32, and at 8 and none with 64.
+- With the interface's CP = 256 setting (W = 32, D = 32, TIMING_ADVANCE 63) the three-path packet of the fine-timing
+  unit case `span1024` takes a short-preamble crossing 191 samples after the preamble's end as a peak, because the
+  unit bench gives no detector flags and the chain stays open until SEARCH_TIMEOUT. Its coarse refresh then lands
+  9 samples inside the training pair, which the case refuses, so `finetime_span1024` keeps the span of 64. Not
+  traced, and the same channel was not run at top level.
+- With the blocker held through a gain step, a packet whose DC estimate is stale (the offset changed while the
+  receiver listened, too recently for a new trusted block) leaves the same residue in the detector after the step
+  as in the ingress, scaled by the step, where the blocker used to follow the new offset with its own time
+  constant. Found by reasoning, not measured.
+- No top-level run holds the blocker through a gain step with no sample strobed while the step is busy, which needs
+  AGC_TIME.SETTLE = 0 and fewer than 10 MS/s or a gap in the input. The harness feeds one sample every 8 cycles and
+  programs SETTLE 32. The top-level model takes a step that returns the sum of the steps to zero as a restore, and
+  leaves out the hold of a restore with a sum of zero, which has no handshake to time it. It keeps a busy span open
+  through a restore whose hold starts within 16 samples of the span's end. A restore further away stays quiet in the
+  model, as where an earlier packet is followed with the length of the packet asked for (292 samples after the span
+  in `agc_held_wait`, two symbols short) or where the RTL places a window late (42 to 61 samples in
+  `agc_dc_step_track`).
 - `track_lag_128`: at N = L = 128, CP = 32, a guard of 32 and DET_CFG.WINDOW 64, receiver 2 closes its first
   packet with PREEMPTED while it waits for its header result, after 2 of 3 symbols (RTL with the period flags),
   while the model, which has no header wait, places all 16 packets in the CP. At N = L the cyclic prefixes are
@@ -240,14 +252,26 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   of the sum, while the RTL still takes it from the peak level. Receiver 0 (N = 512) then adds a segment of guard
   samples that the model sets aside (21.4 dB against 23.5 dB). Receiver 2 (N = 1,024, +0.004 turns per sample
   after −0.001) blends the second preamble in the block, and in block and model alike its window lands in LTS2
-  because the chain takes crossings on the training field after the preamble. `coarse_sp_taps_above_lag`: one
-  coarse word (L = 16, SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the products counted from the model's
-  first peak, against a limit of 4.6·10⁻⁶. The block's detection starts about 10 samples after the model's and
-  its first peak is one period later, and its word lies 174 words from the products of its own peaks, inside the
-  2,124 words that the Fine timing document allows, so the run's reference is at fault.
-  `span_noise_tail_512`: one window 6.8 samples after the first path, where the taps allow 2, block and model
-  alike, and one packet that the model receives is lost because the block closes its detection with PREEMPTED
-  for a second trigger that then ends in NO_LTS (not traced, the model has no candidates).
+  because the chain takes crossings on the training field after the preamble.
+- `span_noise_tail_512`: one window 6.8 samples after the
+  first path, where the taps allow 2, block and model alike, because the strongest LTS result holds two paths
+  and the first path stays below the edge limit (a limit of the edge search, see the Fine timing document,
+  section Limitations). A trigger on the LTS2 of receiver 0's first packet gives a preemption candidate with
+  one rotated result above its threshold and no second hit one period later, so the candidate fails and the
+  packet is received. The same run on seeds 1 to 40 (only seed 81 is listed) passes 21 times. Eight runs stop
+  when a packet that waited for its header result is closed with PREEMPTED by a trigger taken during the wait,
+  as the interface's header-wait exposure allows (not traced further). No packet is lost to a candidate, 10
+  windows land in LTS2, and 4 lie 0.4 to 49 samples after the edge path. Runs that stop early check fewer
+  packets, so these counts are lower bounds.
+- `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 5 of 7 seeds.
+  In 7 detections on noise after the short preamble (rx1 with its gain steps, rx2 and rx3) the block and the
+  model disagree about a long-training span, and LTS_THRESHOLD must move by 0.1% to 10% for the model to close as
+  the block did, in both directions. That is more than the 2^-10 of the span codes, so on noise the model's LTS
+  results differ from the block's by more than the code error. Not traced.
+- `coarse_sp_taps_above_lag` bounds the block's first short-preamble peak by the first STATUS read in ACQUIRE,
+  which limits only how late the trigger came, because the interface gives no latency from a trigger to
+  STATUS.STATE. Earlier first peaks are accepted from one period into the preamble on, so a coarse sum that began
+  a few periods before the block's own first peak would still pass. Found by reasoning.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
@@ -261,7 +285,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   a 4-bit model of the detector (settings for dispersive channels, L = 32, 22 dB, 200 packets per row, not a
   `make` target) loses 9 and 15 of 200 packets at RMS spread 16 (N = 512 and 256, one of them NO_LTS, the rest
   windows outside the CP) and 6 and 8 of 200 at RMS spread 8 (N = 256 and 512), part of them through such
-  crossings, and 1 of 300 on AWGN at 3 dB with L = 16. No top-level run covers these channels yet.
+  crossings, and 1 of 300 on AWGN at 3 dB with L = 16. A second side calculation with the model's whole
+  acquisition (N = 512, 500 packets per channel) found 11, 15 and 24 windows in LTS2 at RMS spreads 4, 8 and 16,
+  all but 1 and 3 of them after a crossing on LTS1 content taken as the last peak. No top-level run covers these channels yet.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
   FFT then closes the packet with OVERRUN on valid input (nine of the 55 subset points with the earlier chain rules; on the current RTL five points stop on an
   OVERRUN record, not traced to this cause). The edge search of a span
@@ -277,7 +303,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` (RTL of `480fc9d`) meets
   12.5 ns with 1.59 ns of setup slack in fine timing, whose LTS decisions are now registered, and 2.81 ns or more
   in every other unit, short of the 1.9 ns per unit that the timing budget asks for in fine timing. The last quad
-  run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
+  run (RTL of `091d8b8`) failed with −1.34 ns in fine timing. On the RTL of `b14451b` (shift queue and two-hit
+  candidate) the same run gives 0.88 ns in fine timing, on a select of the coarse segment line that drives 200
+  loads before layout, 2.66 ns to the candidate's hit bits (from the short-preamble test of a single result),
+  and 183,467 cells in fine timing.
 - Fine timing is 182,062 cells in `make synth SYNTH_TOP=mgo_rx_core` against its budget of 40,000 (130,066 before
   the spans), and about 148,000 in the layout flow's synthesis before the spans.
 - One receiver is 348,502 cells against an aim of 150,000 (egress 5,833 with its tone FIFO in two-port macros).
@@ -347,7 +376,19 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   LTS is lost. With HDR_TIMEOUT nonzero, a waiting packet whose newer packet fails before its LTS2 waits for its
   timer (up to 3.3 ms at the reset value), and later records and COMMIT_PENDING wait behind it. Only one packet can
   wait at a time. The FFT transforms a waiting packet's windows beyond the header before the equalizer drops them.
-- A preemption candidate still pending when the front packet reaches track is dropped, and that packet is lost.
+- A preemption candidate still pending when the front packet reaches track is dropped, and that packet is lost
+  while the front packet continues. The candidate's second peak one period after the first leaves more
+  candidates pending there: for a real packet whose trigger falls uniformly over the front packet's TRAIN, the
+  share confirmed in time falls from about 66% with one peak to 18% at N = 128, L = 64, and from 94.5% to 88% at
+  N = 512, L = 32 (arithmetic on the state timing, not a `make` target).
+- A preemption candidate is confirmed on two single short-preamble results one period apart. In a side
+  calculation (not a `make` target, see the Fine timing document, section Limitations) candidates on a real
+  preamble at N = 512, L = 32 and 22 dB confirmed in 163 and 112 of 200 packets at RMS spreads 8 and 16 (160 and
+  102 with CONFIRM_PERIODS 3), and with SP_TAPS = L = 16 and the reset SP_THRESHOLD 54.6% of candidates on noise
+  and 74.7% on training content or data still confirmed at 3 dB, each closing the packet being received.
+- At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a preemption candidate on that
+  content finds its second peak one period later, and the rule of two peaks does not keep it from closing the
+  packet being received with PREEMPTED (found by reasoning, no run).
 - The FFT proof covers buffer ownership, not transform data.
 - Mutant M33 (reset value of a correlator array's product flag) is waived as invisible at the correlator outputs.
   This was argued by reading the RTL; the eqy run reported it equivalent but also passed a check it should not
