@@ -40,7 +40,9 @@ holds a sample taken while a gain step settles is not tested at all.
    * - ``mgo_finetime_queue``
      - Shift queue with a count, used for the raw samples and for their gain and flag entries
    * - ``mgo_finetime_coarse``
-     - Line of waiting coarse segments, restart test with its own CORDIC
+     - Line of waiting coarse segments with their energies, the sum's energy, the head's CORDIC and verdict
+   * - ``mgo_finetime_coarse_test``
+     - Coherence of the head and of the sum in the log domain, set-aside and restart decision
    * - ``mgo_finetime_angle``
      - Normalization, iterative vectoring CORDIC, coarse and fine frequency words, noise
    * - ``mgo_finetime_taprot``
@@ -565,10 +567,13 @@ two samples is added to the segment energy E (48 bits),
    E = \sum_k \tfrac{1}{2}\left(|r[k]|^2 + |r[k-L]|^2\right)
      = \sum_k \left(\mathrm{Re}\, p[k] + \tfrac{1}{2}\,|r[k] - r[k-L]|^2\right)
 
-and the unit forms it in the second way, from the two squares of the 18-bit difference, on a squarer of its own
-that leaves the shared multiplier's schedule as it is. At every accepted short-preamble peak e\ :sub:`j`, after
-p[e\ :sub:`j`] has been added, S and E are closed as the segment S\ :sub:`j` of the products from
-e\ :sub:`j−1` + 1 to e\ :sub:`j` and cleared. The segment before the first peak is discarded.
+and the unit forms it in the second way. The two squares of the 18-bit difference are formed on a squarer of its
+own, which leaves the shared multiplier's schedule as it is, shifted as the products are, and summed into F (48
+bits). At every accepted short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, the segment
+S\ :sub:`j` of the products from e\ :sub:`j−1` + 1 to e\ :sub:`j` is closed with its energy E = Re S + ⌊F/2⌋
+(0 if that is negative), its product count and its step flag, and S and F are cleared. The step flag is set when
+the result of any of its products is one that a gain step keeps from the short-preamble test (see Gain steps).
+The segment before the first peak is discarded.
 
 A short-preamble test whose window and span end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the end of
 the preamble still holds part of it, so peaks on the period can follow the last full one, and their segments hold
@@ -578,13 +583,15 @@ products of the guard with the preamble. Closed segments therefore wait in a lin
 
    Q = \left\lfloor \frac{M_{sp} + W_{sp} - 2}{L} \right\rfloor + 1
 
-segments (1 to 5), and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line and, after the test below,
-is added into the packet sum A with its energy E\ :sub:`A`. Segments still in the line when the window is decided
-are never used, so A holds the products from e\ :sub:`1` to the last peak less Q periods (less when peaks were
-missed or segments set aside). When the energy of A, S or a waiting segment reaches 2\ :sup:`46`, all sums and
-energies are shifted right by one bit and every later product and square is shifted right by one bit more. An
-energy bounds both parts of its sum, so no part can reach 2\ :sup:`47`. The line and the test are placed in
-``mgo_finetime_coarse``.
+segments (1 to 5), and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line. After the test below it is
+added into the packet sum A, with its energy into E\ :sub:`A` and its step flag into the sum's, or set aside, or
+it restarts the sum. Segments still in the line when the window is decided are never used, so A holds the
+products from e\ :sub:`1` to the last peak less Q periods (less when peaks were missed or segments set aside).
+When a part of S or A reaches 2\ :sup:`46` in magnitude, or F or E\ :sub:`A` reaches 2\ :sup:`46`, all sums and
+energies are shifted right by one bit and every later product and square is shifted right by one bit more. The
+F and E\ :sub:`A` conditions are registered top-bit checks, so they act one sample late, and E\ :sub:`A` stays
+below 2\ :sup:`48`. An energy bounds both parts of its sum, so the parts of a segment in the line stay below
+2\ :sup:`47`.
 
 **Restart.** One packet has one carrier, so every segment of its preamble has the same expected angle, and a
 new preamble that the chain takes on the same period has the angle of its own carrier. A linear channel keeps a
@@ -599,10 +606,14 @@ is about γ/(1 + γ) for a per-sample SNR γ, whatever the channel, the taps or 
 residual offset does not enter it because the products are taken before the derotator. A segment that holds the
 end of one preamble and the start of another, a gain step, or guard samples against the last period is less
 coherent than the sum. When S\ :sub:`j−Q` leaves the line and A already holds a segment, the segment's κ\
-:sub:`S` and the sum's κ\ :sub:`A` decide as follows:
+:sub:`S` and n\ :sub:`S` products and the sum's κ\ :sub:`A` and n\ :sub:`A` products decide as follows:
 
-* κ\ :sub:`S` < κ\ :sub:`A`/2: the segment is set aside. It is not added, no refresh is made at e\ :sub:`j`, and
-  A and the line are kept.
+* The segment is set aside when κ\ :sub:`S` < κ\ :sub:`A`/2, or when κ\ :sub:`S` < 15κ\ :sub:`A`/16 and
+  κ\ :sub:`S` < κ\ :sub:`A` − 5 √((1 − κ\ :sub:`A`\ :sup:`2`)/(2n\ :sub:`S`)). The second rule is five
+  standard deviations of a segment's coherence below the sum's. It catches a guard segment at high SNR, whose κ\
+  :sub:`S` of 0.5 to 0.7 passes the first rule, and the 1/16 keeps it clear of the rounding of the fixed-point
+  test. A segment that is set aside is not added, no refresh is made at e\ :sub:`j`, and A and its energy are
+  kept. The line still moves (S\ :sub:`j` enters it).
 * Otherwise, with
 
   .. math::
@@ -610,11 +621,17 @@ coherent than the sum. When S\ :sub:`j−Q` leaves the line and A already holds 
      \Delta = \arg S - \arg A \in [-\pi, \pi), \qquad
      \sigma^2 = \frac{1}{2}\left(\frac{1/\kappa_S^2 - 1}{n_S} + \frac{1/\kappa_A^2 - 1}{n_A}\right)
 
-  and n\ :sub:`S` and n\ :sub:`A` the numbers of products in S and A, the sum restarts when \|Δ\| > max(7σ,
-  2π/256): A, the line and S are cleared, no refresh is made at e\ :sub:`j`, and the next accepted peak starts a
-  new sum as the first peak does (its segment is discarded). The derotator keeps the previous refresh until the
-  new sum makes one.
+  the segment departs when \|Δ\| > max(7σ, 2π/256). A departing segment restarts the sum unless its own step
+  flag or the sum's is set, in which case it is set aside as above. A gain step with the packet DC removed
+  before it leaves a DC error in every later product that can be as large as the signal, so segments after a
+  step are never trusted to start a new sum.
 * Otherwise the segment is added and the refresh of e\ :sub:`j` is made.
+
+A restart acts at the move of e\ :sub:`j`: S\ :sub:`j` enters the line and is cleared with it, A, E\ :sub:`A`,
+the count and the sum's step flag are cleared, no refresh is made at e\ :sub:`j`, and the next accepted peak
+starts a new sum as the first peak does (its segment S\ :sub:`j+1` is discarded), so the first refresh after
+the restart comes at e\ :sub:`j+Q+2`. The derotator keeps the previous refresh until then. A segment that leaves
+into an empty A (the first one, or the first after a restart) is added without a test.
 
 σ is the standard deviation of Δ for two independent sums of products with these coherences. A segment and the
 sum before it share the samples of one period, which makes the true spread of Δ up to 1.22 times σ at high SNR
@@ -625,18 +642,27 @@ The test is made in the log domain with code′(x) = code(x) + T(x), where code(
 search in Search and window, 1024 (b + f) − 9·1024 for a value 2\ :sup:`b`\ (1 + f) of 1,024 or more, and T a
 64-entry table of 1024 (log\ :sub:`2`\ (1 + f) − f) at the lower end of each bin of the six leading bits of f.
 For S and for A, the vectoring CORDIC gives the magnitude m = K\|X\|/2\ :sup:`b` of the sum X shifted right by
-its b, with K the CORDIC gain. With E\ :sub:`b` the energy taken in the cycle in which the CORDIC takes X and
-shifted right by the same b, and F = K E\ :sub:`b` (K to 2\ :sup:`−18`, on the scale of m),
+its b, with K the CORDIC gain (the integer part of its x register). With E\ :sub:`b` the energy taken in the
+cycle in which the CORDIC takes X and shifted right by the same b (saturated at 2\ :sup:`24` − 1), and
+F = ⌊K E\ :sub:`b`\ ⌋ (K to 2\ :sup:`−18`, on the scale of m),
 
 .. math::
 
-   u = \mathrm{code'}(F) - \mathrm{code'}(m), \qquad
+   u = \mathrm{code'}(2^{10} F) - \mathrm{code'}(2^{10} m), \qquad
    \Gamma = \mathrm{code'}(2^{10}(F - m)) - \mathrm{code'}(2^{10} F) + 2u + P(u), \qquad
    P(t) = 1024 \log_2\left(1 + 2^{-t/1024}\right)
 
 where u = −1024 log\ :sub:`2` κ is limited to 0 and 8,191, Γ = 1024 log\ :sub:`2`\ (1/κ\ :sup:`2` − 1) is
 −∞ when F ≤ m, and P is a table of 128 entries, one for every 64 of t at the lower end of its bin, and 0 from
-8,192. A segment is set aside when u\ :sub:`S` > u\ :sub:`A` + 1,024. Otherwise the sum restarts when
+8,192. The factor 2\ :sup:`10` keeps every code′ argument in the logarithmic range of code(). With
+d = u\ :sub:`S` − u\ :sub:`A`, a segment is set aside when d > 1,024, or when d > 95 and
+
+.. math::
+
+   2 D(d) > \Gamma_A - \mathrm{code'}(2^{10} n_S) + 4{,}755, \qquad D(d) = 1024 \log_2\left(1 - 2^{-d/1024}\right)
+
+(always when Γ\ :sub:`A` = −∞), with D a table of 128 entries, one for every 8 of d at the lower end of its bin.
+4,755 is 1024 log\ :sub:`2`\ (25/2) plus the code offset of the count. Otherwise the segment departs when
 \|Δ\| > 2\ :sup:`12` (Δ in turns times 2\ :sup:`20`, the floor) and 2 code′(\|Δ\|) > B with
 
 .. math::
@@ -644,14 +670,19 @@ where u = −1024 log\ :sub:`2` κ is limited to 0 and 8,191, Γ = 1024 log\ :su
    B = \max(x, y) + P(|x - y|) + 22{,}848, \qquad
    x = \Gamma_S - \mathrm{code'}(2^{10} n_S), \qquad y = \Gamma_A - \mathrm{code'}(2^{10} n_A)
 
-(when x and y are both −∞ only the floor applies). The tables are computed at elaboration from constant
-functions in the RTL. The code′ and P terms move the compared ratio \|Δ\|/max(7σ, 2π/256) by less than 3% and
-the set-aside boundary by less than 2%.
+(when x and y are both −∞ only the floor applies, and when one is, B is the other plus 22,848). The tables are
+computed at elaboration from constant functions in the RTL. The code′ and P terms move the compared ratio
+\|Δ\|/max(7σ, 2π/256) by less than 3% and the first set-aside boundary by less than 2%. The CORDIC's magnitude
+is truncated to an integer and E\ :sub:`b` is floored. Near κ = 1, where F − m is only 40 to 240 when 7σ meets
+the floor, that moves σ by up to about 8% (a bound up to 8% low). The D table at the lower end of its bins
+moves the second set-aside boundary by up to 8% of its deviation, towards keeping the segment. These figures hold
+while m is 1,024 or more, which every sum of magnitude 622 or more in input units squared gives. Below that the
+truncation of m adds up to 1/m to κ.
 
-Every peak at which A holds at least one segment and the test passes refreshes the coarse frequency, so the first
-refresh comes with peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is shifted
-right by the smallest b for which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of 20
-iterations gives its angle θ in turns times 2\ :sup:`20`, and
+Every peak at which A holds at least one segment and the segment is added refreshes the coarse frequency, so the
+first refresh comes with peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is
+shifted right by the smallest b for which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of
+20 iterations gives its angle θ in turns times 2\ :sup:`20`, and
 
 .. math::
 
@@ -668,11 +699,15 @@ The refresh of peak e\ :sub:`j` pulses 58 to 62 cycles after the derotated strob
 after its result), the spread coming from the multiplier that the coarse products of later samples also use. At
 the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. The test needs nothing of
 e\ :sub:`j`, because the segment that leaves at e\ :sub:`j` has headed the line since the move of e\ :sub:`j−1`,
-and A, its angle and its κ are those of the last refresh made. A second CORDIC therefore takes the new head at
-the move of e\ :sub:`j−1`, κ\ :sub:`A` is formed from the refresh CORDIC's magnitude when that refresh is made,
-and the decision is registered about 45 cycles after the result of e\ :sub:`j−1`, at least 70 cycles before the
-move of e\ :sub:`j` (the next peak lies at least L − 2 samples later). A peak whose head is set aside or
-restarts starts no refresh, and a refresh that is made pulses at the same time as without the test.
+and A, its angle and its κ are those of the last refresh made. The move of e\ :sub:`j−1` shifts the line at
+coarse stages 9 and 10 of its result. At stage 11 the refresh CORDIC takes A with E\ :sub:`A`, and one cycle
+later, at stage 12, a second CORDIC takes the new head with its energy, so both read the line and the sums after
+the move. The two sides then share one pipeline of seven stages for κ, one cycle apart, and the decision follows
+in four more, about 45 cycles after the result of e\ :sub:`j−1`. The verdict is registered and held until the
+move of e\ :sub:`j`, which comes at least 70 cycles later because the next peak lies at least L − 2 samples
+later. A set-aside or a restart therefore starts no refresh, and a refresh that is made pulses at the same time
+as without the test. When e\ :sub:`j−1` made no refresh, κ\ :sub:`A` and the angle of A are those of the last
+refresh, which A has not changed since.
 
 Fine frequency and noise
 ------------------------
@@ -825,14 +860,34 @@ Limitations
   must continue for Q + 2 more peaks. Until then the derotator holds the old frequency, and a new preamble whose
   residual offset keeps its results below SP_THRESHOLD loses peaks, so the restart can come too late for a
   refresh.
-* More than Q crossings on the guard after the last full peak bring a segment of guard samples against the last
-  period to the test. Such a segment is set aside when its coherence is below half the sum's, which is the usual
-  case. One whose coherence is higher is tested on its angle and can be added.
+* A new preamble much weaker than the one in the sum is less coherent than the sum by more than the five
+  standard deviations of the set-aside rule, so its segments are set aside one by one and never restart the sum.
+  The packet is then received with the old packet's frequency. In a side calculation with the reference model
+  (N = 512, L = M\ :sub:`sp` = 32, the cut packet at 24 dB and −0.002 turns per sample, the new one at +0.008,
+  100 packets per row, not a ``make`` target) the sum restarted on the new preamble in 100 packets when it was
+  10 dB weaker, in 4 at 15 dB weaker, and in none at 20 and 24 dB weaker.
+* More than Q crossings on the guard after the last full peak bring segments of guard samples against the last
+  period to the test. Their coherence is well below the sum's, so they are set aside by one of the two rules,
+  except at low SNR, where κ\ :sub:`A` lies near 0.5 and the five-sigma rule is weaker than the half rule. In a
+  side calculation with the reference model (L = M\ :sub:`sp` = 16, N = 256, CP 32, guard 64, settings for
+  dispersive channels, AWGN, 2,000 to 3,000 packets per point, not a ``make`` target) no packet added a
+  segment that is at least half guard at 20 and 30 dB. At 10 dB 62 of 1,988 packets did, 6 of them with the
+  refresh reaching LTS1, with coarse errors of at most 3.1·10\ :sup:`−4` turns per sample. At 3 and 0 dB it was
+  134 and 120 of about 2,970 packets (21 and 26 with the refresh reaching LTS1). At L = 16 and M\ :sub:`sp` =
+  32 it was 4 of 1,998 at 10 dB and none at 20 and 30 dB.
 * The coarse sum weights each product by the gain at its two samples. After a falling gain step of x dB between
   the first and the last peak, the products before the step count 10\ :sup:`x/10` times more than those after it,
   so the accuracy is that of the products on the louder side of the step. A falling step a few samples after the
   first peak leaves only those few products in charge, and at low SNR the coarse estimate can then fall outside
   ±1/(2N) turns per sample.
+* A segment that holds or follows a gain step accepted since the sum's first product never restarts the sum, so
+  a new preamble that arrives after such a step is set aside or blended as a segment of the same packet would
+  be. With AGC_CFG.DC_GAIN clear, the packet DC estimate is not scaled with the step and leaves a DC error in
+  every later product. In the same side calculation at L = M\ :sub:`sp` = 16 with a −27 dB step 128 or 192
+  samples into the preamble (20 and 30 dB, 400 packets per point) no packet restarted, and the coarse error
+  stayed within 1.1·10\ :sup:`−3` turns per sample in one packet at 30 dB and within 2.6·10\ :sup:`−4` in the
+  others. Without the step flag 8 to 21 packets per point restarted on the post-step products, and up to 15
+  ended with errors beyond 1/(4N), up to 2.6·10\ :sup:`−3`.
 * With L = M\ :sub:`sp` = 32 and the settings for dispersive channels, SP_THRESHOLD 0x0C00 is 1.5/M\ :sub:`sp`,
   one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
   almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
@@ -909,11 +964,15 @@ Every window must start at the first path's LTS1 position minus the advance and 
 With an LTS span the window must start no earlier than the first path minus the CP and no later than the first
 path whose magnitude reaches half that of the strongest.
 A double-precision model of the coarse sum follows the observed peaks: it discards the segment before the first
-peak, keeps Q segments waiting, and makes the restart test with κ from the level of each peak as the unit
-registered it. Every peak at which the model adds a segment must bring exactly one refresh, within 2\ :sup:`14`/L
-+ 1,100 words of angle(A)/(2πL), and a peak at which it restarts must bring none. A test whose \|Δ\| lies between
-0.75 and 1.33 times its bound is within the precision of the unit's arithmetic, and the model then follows the
-unit's choice and reports it. The coarse term must end within a quarter bin of the true
+peak, keeps Q segments waiting with their energies and step flags (a product whose result the testbench's own
+gain-step stretches keep from the short-preamble test), and makes the set-aside and restart decisions of Coarse
+frequency. The unit's registered verdict for the head is read at each peak and must be the model's. Every peak
+at which the model adds a segment must bring exactly one refresh, within 2\ :sup:`14`/L + 1,100 words of
+angle(A)/(2πL), and a peak at which it sets aside or restarts must bring none. A decision whose \|Δ\| lies
+between 0.9 and 1.1 times its bound, whose κ\ :sub:`S` lies between 0.95 and 1.05 times κ\ :sub:`A`/2, or
+whose κ\ :sub:`A` − κ\ :sub:`S` lies between 0.8 and 1.2 times the five-sigma rule's limit is within the
+precision of the unit's arithmetic, and the model then takes the unit's verdict if one side of the boundary
+gives it, and reports it. The coarse term must end within a quarter bin of the true
 offset, the derotator frequency must be the same over LTS1 and LTS2, and the fine frequency and noise are compared
 with a double-precision model of the sums over the decided window, taken on the samples that the modelled
 derotator delivers at the packet's scale (8·2\ :sup:`12`/N words, and 2% plus 3·10\ :sup:`−5` of the mean power).
@@ -966,8 +1025,8 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
        its end, and 6 samples later a packet on its period at c = +0.008, −0.008, +0.004 and −0.011. The sum
        must restart and the window and coarse term must be the new packet's
    * - ``finetime_coarse_second_two_path``
-     - The same at c = +0.008, N = 512 on the two-path channel. Fails, and is listed as a known failure: the
-       new preamble is blended (see Limitations)
+     - The same at c = +0.008, N = 512 on the two-path channel, where the junction of the two preambles is set
+       aside and the next segment restarts the sum
    * - ``finetime_chain_end``
      - TRACK with detector flags that turn aperiodic W\ :sub:`det`/2 samples after the preamble (W\ :sub:`det`
        32 and 64), and a short-preamble period copied into a 192-sample guard on the period. No peak may come
@@ -1000,7 +1059,7 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
        untested stretch. A second preamble half a period off the front packet's peaks must confirm between L
        and 2L + 6 samples after the last untested result, and on noise the fail must come 2L + 1 results after it
 
-In every timing run except the known failure the window lay at its expected position, the refreshes were within
+In every timing run the window lay at its expected position, the refreshes were within
 677 words of the model at L = 16, 372 at L = 32, 173 at L = 64 and 78 at L = 128, and pulsed at most 62 cycles
 after the derotated strobe of their peak, and the fine result came 42 cycles after the last LTS2 sample. The fine
 frequency stayed within 42 words of the model.
@@ -1010,8 +1069,8 @@ property attempt outlives a reset on the gated clock, whether ``test_en`` is hig
 rates, one result per sample, that a raw sample waits for every result of the coarse line and that its queue never
 fills, one confirm, window and fine result per packet in that order, exactly N delay reads before the fine
 result, refreshes only after two peaks and before the window, a segment line that fills without gaps up to Q
-places, a sum that holds segments only behind a full line, refreshes only from a non-empty sum after their
-restart test has passed, no segment move while a test is open, a restart that empties the sum and the line,
+places, a sum that holds segments only behind a full line, refreshes only from a non-empty sum, no segment
+move while a test is open, a restart that empties the sum and the line,
 abort causes that match the phase of the search, one-cycle pulses, and candidate answers only for an open
 candidate. From its own history of candidate hits, one bit per slot of the period, it gives the exact cycle of
 every confirmation (a hit whose result L results earlier was a hit, at least L + 1 results after the pulse) and
@@ -1021,4 +1080,10 @@ within the search bound. Hidden results advance no count, the kept LTS result an
 after the window, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
 its result. Each of the three queues carries its own checker (``mgo_finetime_queue_chk``), which asserts that no
 entry is pushed into a full queue or popped from an empty one, that the count stays within the depth, and that
-the head is the oldest entry pushed since the last flush.
+the head is the oldest entry pushed since the last flush. The coarse line carries its own checker
+(``mgo_finetime_coarse_chk``), which asserts that every energy in the line and the sum's energy bound both parts
+of their sums within the floor of four scaled products per product, that no line energy reaches 2\ :sup:`47`,
+that the head's CORDIC starts only after the line has shifted, that every move of a head into a non-empty sum
+finds a registered verdict and no open test, that a set-aside keeps the sum, its energy, its count and the full
+line and makes no refresh, that a restart clears the sum, its energy, its count, its step flag and the line at
+the move and makes no refresh, and that every refresh follows an added segment.

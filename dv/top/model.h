@@ -264,6 +264,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     cplx sum = 0.0;
     double energy = 0.0;
     int products = 0;
+    bool step = false;  // a product whose result a gain step holds back, or for A one in a segment since its first
   };
   auto coherence = [](const Segment& s) { return s.energy > 0.0 ? std::min(1.0, std::abs(s.sum) / s.energy) : 0.0; };
   const int line_length = (sp_count + sp_span - 2) / lag + 1;
@@ -316,6 +317,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       segment.sum += r[k] * std::conj(r[k - lag]);
       segment.energy += (std::norm(r[k]) + std::norm(r[k - lag])) / 2.0;
       ++segment.products;
+      if (k - last_unsettled < sp_reach) segment.step = true;
     }
     if (k < line_first) continue;
 
@@ -402,9 +404,10 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       strong_last = k;
     }
     if (peak) {
-      // Close the segment and pass the one Q peaks older into the sum. A segment whose own coherence is below half
-      // the sum's is set aside, and one whose angle departs from the sum's by more than max(7 sigma, 2 pi / 256)
-      // restarts the sum.
+      // Close the segment and pass the one Q peaks older into the sum. A segment less coherent than the sum
+      // (below half its kappa, or 5 standard deviations of a segment's kappa and 1/16 below it) is set aside, and
+      // one whose angle departs from the sum's by more than max(7 sigma, 2 pi / 256) restarts the sum, unless a
+      // gain step lies in it or in the sum's segments, in which case it is set aside.
       const Segment closed = segment;
       segment = Segment();
       bool refresh = false;
@@ -419,15 +422,23 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
           if (accumulated.products > 0) {
             const double departure = std::remainder(std::arg(leaving.sum) - std::arg(accumulated.sum), 2.0 * M_PI);
             const double kappa_s = coherence(leaving), kappa_a = coherence(accumulated);
-            aside = kappa_s < kappa_a / 2.0;
+            const int n_s = std::max(1, leaving.products);
+            const double kappa_spread = 5.0 * std::sqrt(std::max(0.0, 1.0 - kappa_a * kappa_a) / (2.0 * n_s));
+            aside = kappa_s < kappa_a / 2.0 ||
+                    (kappa_s < kappa_a * 15.0 / 16.0 && kappa_s < kappa_a - kappa_spread);
             const double sigma =
-                kappa_s > 0.0 ? std::sqrt(0.5 * ((1.0 / (kappa_s * kappa_s) - 1.0) / std::max(1, leaving.products) +
+                kappa_s > 0.0 ? std::sqrt(0.5 * ((1.0 / (kappa_s * kappa_s) - 1.0) / n_s +
                                                  (1.0 / (kappa_a * kappa_a) - 1.0) / accumulated.products))
                               : INFINITY;
             restart = !aside && std::abs(departure) > std::max(7.0 * sigma, 2.0 * M_PI / 256.0);
+            if (restart && (accumulated.step || leaving.step)) {
+              restart = false;
+              aside = true;
+            }
           }
           if (aside) {
             packet.coarse_aside.push_back(k);
+            accumulated.step = accumulated.step || leaving.step;
           } else if (restart) {
             accumulated = Segment();
             line.clear();
@@ -437,6 +448,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
             accumulated.sum += leaving.sum;
             accumulated.energy += leaving.energy;
             accumulated.products += leaving.products;
+            accumulated.step = accumulated.step || leaving.step;
             refresh = true;
           }
         }
