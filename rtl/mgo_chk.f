@@ -8,6 +8,7 @@ rtl/chk/mgo_eq_chk.sv
 rtl/chk/mgo_fft_chk.sv
 rtl/chk/mgo_fifo_chk.sv
 rtl/chk/mgo_finetime_chk.sv
+rtl/chk/mgo_finetime_coarse_chk.sv
 rtl/chk/mgo_finetime_queue_chk.sv
 rtl/chk/mgo_handshake_chk.sv
 rtl/chk/mgo_ingress_chk.sv
@@ -22,6 +23,7 @@ rtl/chk/mgo_eq_bind.sv
 rtl/chk/mgo_fft_bind.sv
 rtl/chk/mgo_fifo_bind.sv
 rtl/chk/mgo_finetime_bind.sv
+rtl/chk/mgo_finetime_coarse_bind.sv
 rtl/chk/mgo_finetime_queue_bind.sv
 rtl/chk/mgo_ingress_bind.sv
 rtl/chk/mgo_pilot_bind.sv

@@ -3,36 +3,35 @@
 module mgo_finetime_freq
   import mgo_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             start,
-    input  logic                             stop,
-    input  logic          [             7:0] lag,
-    input  logic          [             3:0] sp_groups,
-    input  logic          [             1:0] sp_span,
-    input  logic          [            15:0] sp_threshold,
-    input  logic signed   [FtLevelWidth-1:0] peak_level,
-    input  fft_size_e                        size,
-    input  logic                             raw_valid,
-    input  cplx17_t                          raw_sample,
-    input  logic                             coarse_run,
-    input  logic                             res_valid,
-    input  logic                             res_peak,
-    input  logic                             window_valid,
-    input  sample_index_t                    window_start,
-    input  logic                             half_scale,
-    input  logic                             sample_valid,
-    input  dsample_t                         sample,
-    output logic                             ft_fft_delay_req,
-    output bin_t                             ft_fft_delay_addr,
-    input  logic                             fft_ft_delay_valid,
-    input  cplx16_t                          fft_ft_delay_data,
-    output logic                             coarse_valid,
-    output freq_t                            coarse_freq,
-    output logic                             fine_valid,
-    output freq_t                            fine_freq,
-    output logic          [  NoiseWidth-1:0] noise,
-    output logic          [             3:0] raw_count
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start,
+    input  logic                           stop,
+    input  logic          [           7:0] lag,
+    input  logic          [           3:0] sp_groups,
+    input  logic          [           1:0] sp_span,
+    input  fft_size_e                      size,
+    input  logic                           raw_valid,
+    input  cplx17_t                        raw_sample,
+    input  logic                           coarse_run,
+    input  logic                           res_valid,
+    input  logic                           res_peak,
+    input  logic                           res_unsettled,
+    input  logic                           window_valid,
+    input  sample_index_t                  window_start,
+    input  logic                           half_scale,
+    input  logic                           sample_valid,
+    input  dsample_t                       sample,
+    output logic                           ft_fft_delay_req,
+    output bin_t                           ft_fft_delay_addr,
+    input  logic                           fft_ft_delay_valid,
+    input  cplx16_t                        fft_ft_delay_data,
+    output logic                           coarse_valid,
+    output freq_t                          coarse_freq,
+    output logic                           fine_valid,
+    output freq_t                          fine_freq,
+    output logic          [NoiseWidth-1:0] noise,
+    output logic          [           3:0] raw_count
 );
 
   localparam int MinPoints = 128;
@@ -49,6 +48,8 @@ module mgo_finetime_freq
   localparam int ProductWidth = 2 * MultWidth;
   localparam int SumWidth = 48;
   localparam int SumLimit = 46;
+  localparam int DiffWidth = $bits(cplx17_t) / 2 + 1;
+  localparam int SquareWidth = 2 * DiffWidth;
   localparam int ProdShiftWidth = 6;
   localparam int CoarseStages = 11;
   localparam int FineOps = 8;
@@ -67,6 +68,8 @@ module mgo_finetime_freq
 
   typedef logic signed [MultWidth-1:0] operand_t;
   typedef logic signed [SumWidth-1:0] sum_t;
+  typedef logic [SumWidth-1:0] energy_t;
+  typedef logic signed [DiffWidth-1:0] diff_t;
 
   // Accumulators, shared by the coarse sums before the window and the fine sums after it
   typedef enum logic [1:0] {
@@ -165,6 +168,7 @@ module mgo_finetime_freq
   logic                                 lap_use_q;
   logic                                 peak_q;
   logic                                 peak_late_q;
+  logic                                 unsettled_q;
   logic                                 move_re;
   logic                                 move_im;
   logic          [  ProdShiftWidth-1:0] prod_shift_q;
@@ -202,6 +206,18 @@ module mgo_finetime_freq
   logic                                 range_shift;
   logic                                 range_taken;
 
+  // Segment energy from the squared differences of the two samples of each product
+  diff_t                                diff_re_q;
+  diff_t                                diff_im_q;
+  logic          [                 1:0] square_stage_q;
+  logic          [     SquareWidth-1:0] square_q;
+  logic          [     SquareWidth-1:0] square_scaled_q;
+  energy_t                              diff_sum_q;
+  energy_t                              seg_energy_q;
+  sum_t                                 seg_energy_d;
+  logic                                 energy_high_q;
+  logic                                 energy_limit;
+
   // Segment line and restart test
   logic                                 head_add;
   sum_t                                 head_re;
@@ -209,7 +225,6 @@ module mgo_finetime_freq
   logic                                 refresh_start;
   logic                                 refresh_issue;
   logic                                 total_clear;
-  logic                                 withhold;
 
   // Angles and results
   logic                                 angle_start;
@@ -384,12 +399,14 @@ module mgo_finetime_freq
       ram_addr_q <= '0;
       lap_use_q <= '0;
       peak_q <= '0;
+      unsettled_q <= '0;
     end else if (raw_pop) begin
-      new_q      <= raw_head;
-      half_q     <= slot_q[0];
-      ram_addr_q <= slot_q[SlotWidth-1:1];
-      lap_use_q  <= lap_q;
-      peak_q     <= res_peak;
+      new_q       <= raw_head;
+      half_q      <= slot_q[0];
+      ram_addr_q  <= slot_q[SlotWidth-1:1];
+      lap_use_q   <= lap_q;
+      peak_q      <= res_peak;
+      unsettled_q <= res_unsettled;
     end
   end
 
@@ -415,6 +432,75 @@ module mgo_finetime_freq
       peak_late_q <= 1'b0;
     end else if (coarse_age_q[7]) begin
       peak_late_q <= peak_q;
+    end
+  end
+
+  // Square the difference of each part of the product's two samples, scale it as the products, and
+  // sum it over the segment
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_re_q <= '0;
+      diff_im_q <= '0;
+    end else if (coarse_age_q[2]) begin
+      diff_re_q <= diff_t'(new_q.re) - diff_t'(old_q.re);
+      diff_im_q <= diff_t'(new_q.im) - diff_t'(old_q.im);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_stage_q <= '0;
+    end else if (raw_flush) begin
+      square_stage_q <= '0;
+    end else if (coarse_age_q[4] || coarse_age_q[5] || square_stage_q != '0) begin
+      square_stage_q <= {coarse_age_q[5] && lap_use_q, coarse_age_q[4] && lap_use_q};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      square_q        <= '0;
+      square_scaled_q <= '0;
+    end else begin
+      if (coarse_age_q[3]) begin
+        square_q <= SquareWidth'(diff_re_q * diff_re_q);
+      end else if (coarse_age_q[4]) begin
+        square_q <= SquareWidth'(diff_im_q * diff_im_q);
+      end
+      if (coarse_age_q[4] || coarse_age_q[5]) begin
+        square_scaled_q <= square_q >> prod_shift_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diff_sum_q <= '0;
+    end else if (clear_q[0] || move_im) begin
+      diff_sum_q <= '0;
+    end else if (square_stage_q != '0) begin
+      diff_sum_q <= diff_sum_q + energy_t'(square_scaled_q);
+    end else if (range_taken) begin
+      diff_sum_q <= diff_sum_q >> 1;
+    end
+  end
+
+  // Energy of the closing segment, Re S + F / 2, and the top bits that ask for a range shift
+  assign seg_energy_d = sum_q[SumSegRe] + sum_t'(diff_sum_q >> 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_energy_q <= '0;
+    end else if (move_re) begin
+      seg_energy_q <= seg_energy_d < 0 ? '0 : energy_t'(seg_energy_d);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_high_q <= 1'b0;
+    end else if (energy_high_q != (diff_sum_q[SumWidth-1:SumLimit] != '0)) begin
+      energy_high_q <= diff_sum_q[SumWidth-1:SumLimit] != '0;
     end
   end
 
@@ -669,7 +755,7 @@ module mgo_finetime_freq
       sum_q[2]
   ) || at_limit(
       sum_q[3]
-  ));
+  ) || energy_high_q || energy_limit);
 
   // Each sum has its own copy of the clear
   for (genvar index = 0; index < 4; index++) begin : g_sum
@@ -695,35 +781,36 @@ module mgo_finetime_freq
   end
 
   mgo_finetime_coarse #(
-      .SumWidth (SumWidth),
-      .TurnWidth(VectorAngleWidth)
+      .SumWidth  (SumWidth),
+      .TurnWidth (VectorAngleWidth),
+      .MagWidth  (MagWidth),
+      .ShiftWidth(ShiftWidth)
   ) u_coarse (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .clear        (start || window_valid),
-      .config_load  (start_late_q[0]),
-      .config_late  (start_late_q[1]),
-      .lag          (9'(lag_q)),
-      .sp_groups    (sp_groups),
-      .sp_span      (sp_span),
-      .sp_threshold (sp_threshold),
-      .peak_level   (peak_level),
-      .level_load   (coarse_age_q[1] && peak_q),
-      .product_count(coarse_age_q[8] && lap_use_q),
-      .move_early   (move_re),
-      .range_shift  (range_taken),
-      .seg_re       (sum_q[SumSegRe]),
-      .seg_im       (sum_q[SumSegIm]),
-      .refresh_stage(coarse_age_q[11] && peak_late_q),
-      .refresh_done (angle_done && !angle_fine_q),
-      .refresh_angle(angle),
-      .refresh_issue(refresh_issue),
-      .head_add     (head_add),
-      .head_re      (head_re),
-      .head_im      (head_im),
-      .refresh_start(refresh_start),
-      .total_clear  (total_clear),
-      .withhold     (withhold)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (start || window_valid),
+      .config_late      (start_late_q[1]),
+      .lag              (9'(lag_q)),
+      .sp_groups        (sp_groups),
+      .sp_span          (sp_span),
+      .product_count    (coarse_age_q[8] && lap_use_q),
+      .product_step     (unsettled_q),
+      .move_early       (move_re),
+      .range_shift      (range_taken),
+      .seg_re           (sum_q[SumSegRe]),
+      .seg_im           (sum_q[SumSegIm]),
+      .seg_energy       (seg_energy_q),
+      .refresh_stage    (coarse_age_q[11] && peak_late_q),
+      .refresh_done     (angle_done && !angle_fine_q),
+      .refresh_angle    (angle),
+      .refresh_magnitude(magnitude),
+      .refresh_shift    (norm_shift),
+      .head_add         (head_add),
+      .head_re          (head_re),
+      .head_im          (head_im),
+      .refresh_start    (refresh_start),
+      .total_clear      (total_clear),
+      .energy_limit     (energy_limit)
   );
 
   // Refresh at every peak that moves a segment into the sum, fine angle after the last LTS2 product
@@ -784,7 +871,7 @@ module mgo_finetime_freq
     end
   end
 
-  // Coarse word, withheld when its segment restarted the sum
+  // Coarse word
   assign refresh_issue = prod_tag_q.misc == MiscRecip;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -793,7 +880,7 @@ module mgo_finetime_freq
       coarse_freq  <= '0;
     end else begin
       if (refresh_issue || coarse_valid) begin
-        coarse_valid <= refresh_issue && !withhold;
+        coarse_valid <= refresh_issue;
       end
       if (prod_tag_q.misc == MiscRecip) begin
         coarse_freq <= freq_t'((prod_q + ProductWidth'(1 << (CoarseDrop - 1))) >>> CoarseDrop);

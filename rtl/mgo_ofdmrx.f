@@ -32,6 +32,7 @@ rtl/mgo_fifo.sv
 rtl/mgo_finetime.sv
 rtl/mgo_finetime_angle.sv
 rtl/mgo_finetime_coarse.sv
+rtl/mgo_finetime_coarse_test.sv
 rtl/mgo_finetime_code.sv
 rtl/mgo_finetime_array.sv
 rtl/mgo_finetime_corr.sv

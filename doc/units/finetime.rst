@@ -1027,6 +1027,10 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
    * - ``finetime_coarse_second_two_path``
      - The same at c = +0.008, N = 512 on the two-path channel, where the junction of the two preambles is set
        aside and the next segment restarts the sum
+   * - ``finetime_coarse_second_step``
+     - A carrier step from −0.001 to +0.002 turns per sample at N = 512 with a gain step held busy for 35
+       samples after the first refreshes. The second preamble's segments must be set aside, the sum must not
+       restart, and the coarse term must end within a quarter bin of the first preamble's carrier
    * - ``finetime_chain_end``
      - TRACK with detector flags that turn aperiodic W\ :sub:`det`/2 samples after the preamble (W\ :sub:`det`
        32 and 64), and a short-preamble period copied into a 192-sample guard on the period. No peak may come

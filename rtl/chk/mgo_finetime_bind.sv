@@ -56,7 +56,6 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .coarse_line_valid       (u_freq.u_coarse.line_valid_q),
     .coarse_line_len         (u_freq.u_coarse.line_len_q),
     .coarse_test_open        (u_freq.u_coarse.test_open),
-    .coarse_withhold         (u_freq.u_coarse.withhold),
     .coarse_total_clear      (u_freq.u_coarse.total_clear),
     .search_timeout          (cfg_ft.search_timeout),
     .lag                     (lag_q),

@@ -61,7 +61,6 @@ module mgo_finetime_chk
     input logic          [             4:0]                  coarse_line_valid,
     input logic          [             2:0]                  coarse_line_len,
     input logic                                              coarse_test_open,
-    input logic                                              coarse_withhold,
     input logic                                              coarse_total_clear,
     input logic          [            15:0]                  search_timeout,
     input logic          [             7:0]                  lag,
@@ -107,7 +106,6 @@ module mgo_finetime_chk
   logic              coarse_valid_q;
   logic              sp_peak_q;
   logic              cand_answer_q;
-  logic              withhold_q;
   logic [Log2NMax:0] size_n;
 
   // Results since the confirmation and since the last hidden one, and the counts of the last result
@@ -141,9 +139,7 @@ module mgo_finetime_chk
       coarse_valid_q <= 1'b0;
       sp_peak_q      <= 1'b0;
       cand_answer_q  <= 1'b0;
-      withhold_q     <= 1'b0;
     end else begin
-      withhold_q     <= coarse_withhold;
       pulse_q        <= ft_seq_confirm || ft_x_window_valid || ft_x_fine_valid || ft_seq_abort;
       coarse_valid_q <= ft_x_coarse_valid;
       sp_peak_q      <= ft_x_sp_peak;
@@ -361,19 +357,18 @@ module mgo_finetime_chk
     coarse_sum_have |-> coarse_line_valid == (5'd1 << coarse_line_len) - 5'd1 && !coarse_fresh)
   else $error("mgo_finetime_chk: coarse sum used with the line at %b", coarse_line_valid);
 
-  // A refresh holds a segment, follows its restart test and is withheld when the test failed
+  // A refresh holds a segment, and no segment moves while the test of the head is open
   a_coarse_refresh_sum :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ft_x_coarse_valid |-> coarse_sum_have && !coarse_test_open && !withhold_q)
-  else $error("mgo_finetime_chk: coarse refresh with an empty sum, an open test or a failed test");
+  assert property (@(posedge clk) disable iff (!rst_n) ft_x_coarse_valid |-> coarse_sum_have)
+  else $error("mgo_finetime_chk: coarse refresh with an empty sum");
 
   a_coarse_move_after_test :
-  assert property (@(posedge clk) disable iff (!rst_n) coarse_move |-> !coarse_test_open && !coarse_withhold)
+  assert property (@(posedge clk) disable iff (!rst_n) coarse_move |-> !coarse_test_open)
   else $error("mgo_finetime_chk: coarse segment moved while a restart test was open");
 
   a_coarse_restart_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-    coarse_total_clear |-> !coarse_sum_have && coarse_line_valid == '0 && coarse_fresh)
+    coarse_total_clear |=> !coarse_sum_have && coarse_line_valid == '0 && coarse_fresh)
   else $error("mgo_finetime_chk: coarse restart left a segment");
 
   // Each span sum equals the values of the codes in its history since the start

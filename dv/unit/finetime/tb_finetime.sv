@@ -148,19 +148,26 @@ module tb_finetime;
   real           refresh_worst_error;
   int            refresh_last_cycle;
 
-  // Coarse sum model: the segments between peaks, a line of Q waiting segments, the packet sum and
-  // its restart test, fed with the observed peaks and their levels
+  // Coarse sum model: the segments between peaks with their energies, a line of Q waiting segments,
+  // the packet sum and the head's coherence and restart test, fed with the observed peaks
   typedef enum {
     ExpectNone,
     ExpectRefresh,
-    ExpectRestart,
-    ExpectEither
+    ExpectRestart
   } expect_e;
+
+  typedef enum {
+    VerdictAdd,
+    VerdictAside,
+    VerdictRestart
+  } verdict_e;
 
   typedef struct {
     real re;
     real im;
+    real energy;
     int  count;
+    bit  step;
   } segment_t;
 
   segment_t      model_line          [$];
@@ -175,6 +182,9 @@ module tb_finetime;
   int            model_refreshes;
   int            model_restarts;
   int            model_close_calls;
+  int            model_asides;
+  int            model_sp_reach;
+  int            verdict_errors;
 
   // Observed events
   int            window_count;
@@ -243,37 +253,51 @@ module tb_finetime;
     return angle;
   endfunction
 
-  // Products of the raw samples after one peak up to the next, in double precision
+  // Products of the raw samples after one peak up to the next, in double precision, with the energy of
+  // their samples and whether a gain step holds back the result of any of them
   function automatic segment_t segment_between(int first, int last);
     segment_t segment;
     segment.re = 0.0;
     segment.im = 0.0;
+    segment.energy = 0.0;
     segment.count = 0;
+    segment.step = 1'b0;
     for (int k = first + 1; k <= last; k++) begin
       if (k >= lag) begin
         segment.re += real'(raw[k].re) * real'(raw[k-lag].re) + real'(raw[k].im) * real'(raw[k-lag].im);
         segment.im += real'(raw[k].im) * real'(raw[k-lag].re) - real'(raw[k].re) * real'(raw[k-lag].im);
+        segment.energy += (real'(raw[k].re) ** 2 + real'(raw[k].im) ** 2 + real'(raw[k-lag].re) ** 2 +
+                           real'(raw[k-lag].im) ** 2) / 2.0;
         segment.count++;
+        if (!tested(k, model_sp_reach)) segment.step = 1'b1;
       end
     end
     return segment;
   endfunction
 
+  function automatic real coherence(segment_t segment);
+    real kappa;
+    if (segment.energy <= 0.0) return 0.0;
+    kappa = $sqrt(segment.re ** 2 + segment.im ** 2) / segment.energy;
+    return (kappa > 1.0) ? 1.0 : kappa;
+  endfunction
+
   function automatic void model_clear();
     model_line.delete();
-    model_sum = '{0.0, 0.0, 0};
+    model_sum = '{0.0, 0.0, 0.0, 0, 1'b0};
     model_have = 1'b0;
     model_fresh = 1'b1;
     model_expect = ExpectNone;
     model_seen = 0;
     model_refreshes = 0;
     model_restarts = 0;
+    model_asides = 0;
     model_close_calls = 0;
   endfunction
 
   function automatic void model_restart();
     model_line.delete();
-    model_sum = '{0.0, 0.0, 0};
+    model_sum = '{0.0, 0.0, 0.0, 0, 1'b0};
     model_have = 1'b0;
     model_fresh = 1'b1;
     model_restarts++;
@@ -282,36 +306,46 @@ module tb_finetime;
   function automatic void model_add(segment_t segment);
     model_sum.re += segment.re;
     model_sum.im += segment.im;
+    model_sum.energy += segment.energy;
     model_sum.count += segment.count;
+    model_sum.step |= segment.step;
     model_have = 1'b1;
     model_value = $atan2(model_sum.im, model_sum.re) / (2.0 * Pi * real'(lag)) * TurnScale;
   endfunction
 
-  // Settle what the previous peak left open: a refresh that had to come, or a test too close to its
-  // bound for the model to decide, which follows the unit
+  // Settle what the previous peak left open: a refresh that had to come
   function automatic void model_close();
-    case (model_expect)
-      ExpectRefresh: begin
-        if (model_seen == 0) begin
-          refresh_errors++;
-          $display("finetime: no refresh after the peak at %0d", peak_index[peak_index.size()-1]);
-        end
-      end
-      ExpectEither: begin
-        if (model_seen == 0) begin
-          $display("finetime: restart within the precision of the bound");
-          model_restart();
-        end
-      end
-      default: ;
-    endcase
+    if (model_expect == ExpectRefresh && model_seen == 0) begin
+      refresh_errors++;
+      $display("finetime: no refresh after the peak at %0d", peak_index[peak_index.size()-1]);
+    end
     model_expect = ExpectNone;
     model_seen = 0;
   endfunction
 
-  // Apply a peak to the model and set what the unit must do next
-  function automatic void model_peak(int index, int level);
+  // Decide the head against the sum in double precision. Near a boundary, within the precision that
+  // the Fine timing document gives the fixed-point test (8% on the bound, 2% on the half-coherence
+  // rule, and the 1/16 floor and spread table of the 5-sigma rule), either outcome is allowed and
+  // the unit's verdict is taken.
+  function automatic void model_peak(int index);
     segment_t segment;
+    real      kappa_s;
+    real      kappa_a;
+    real      sigma;
+    real      delta;
+    real      bound;
+    real      ratio;
+    real      half_ratio;
+    real      spread;
+    real      spread_ratio;
+    bit       aside_may;
+    bit       aside_must;
+    bit       restart_may;
+    bit       restart_must;
+    bit       guarded;
+    bit       allowed   [3];
+    verdict_e unit;
+    verdict_e verdict;
     model_close();
     if (peak_index.size() < 2) begin
       model_fresh = 1'b0;
@@ -328,44 +362,89 @@ module tb_finetime;
     if (!model_have) begin
       model_add(model_head);
       model_expect = ExpectRefresh;
+      return;
+    end
+
+    // Coherence rules: below half the sum's, or 5 standard deviations of a segment's coherence and
+    // 1/16 below it
+    kappa_s = coherence(model_head);
+    kappa_a = coherence(model_sum);
+    half_ratio = kappa_s / (kappa_a / 2.0);
+    spread = 5.0 * $sqrt((1.0 - kappa_a * kappa_a) / (2.0 * real'(model_head.count)));
+    if (spread < kappa_a / 16.0) spread = kappa_a / 16.0;
+    spread_ratio = (kappa_a - kappa_s) / spread;
+    aside_must = half_ratio < 0.95 || spread_ratio > 1.2;
+    aside_may = half_ratio < 1.05 || spread_ratio > 0.8;
+
+    // Restart test
+    sigma = (kappa_s > 0.0) ? $sqrt(0.5 * ((1.0 / (kappa_s * kappa_s) - 1.0) / real'(model_head.count) +
+                                           (1.0 / (kappa_a * kappa_a) - 1.0) / real'(model_sum.count))) :
+        1.0e9;
+    delta = wrap($atan2(model_head.im, model_head.re) - $atan2(model_sum.im, model_sum.re));
+    bound = (7.0 * sigma > 2.0 * Pi / 256.0) ? 7.0 * sigma : 2.0 * Pi / 256.0;
+    ratio = absolute(delta) / bound;
+    restart_must = ratio > 1.1;
+    restart_may = ratio > 0.9;
+    guarded = model_head.step || model_sum.step;
+    if ($test$plusargs("trace")) begin
+      $display({"finetime: test at %0d, delta %0.4f rad, bound %0.4f rad, kappa %0.4f and %0.4f, ",
+                "%0d and %0d products, step %0d"}, index, delta, bound, kappa_s, kappa_a,
+               model_head.count, model_sum.count, guarded);
+    end
+
+    // The unit's verdict, registered before this move
+    if (!dut.u_freq.u_coarse.verdict_q) begin
+      verdict_errors++;
+      $display("finetime: no verdict for the head at the peak at %0d", index);
+      unit = VerdictAdd;
+    end else if (dut.u_freq.u_coarse.test_aside) begin
+      unit = VerdictAside;
+    end else if (dut.u_freq.u_coarse.test_restart) begin
+      unit = VerdictRestart;
     end else begin
-      real kappa;
-      real sigma;
-      real delta;
-      real bound;
-      real ratio;
-      kappa = real'(cfg_ft.sp_threshold) / 65536.0 * $pow(2.0, real'(level) / 1024.0);
-      if (kappa > 1.0) kappa = 1.0;
-      sigma = $sqrt((1.0 / (kappa * kappa) - 1.0) / 2.0 *
-                    (1.0 / real'(model_head.count) + 1.0 / real'(model_sum.count)));
-      delta = wrap($atan2(model_head.im, model_head.re) - $atan2(model_sum.im, model_sum.re));
-      bound = (7.0 * sigma > 2.0 * Pi / 256.0) ? 7.0 * sigma : 2.0 * Pi / 256.0;
-      ratio = absolute(delta) / bound;
-      if ($test$plusargs("trace")) begin
-        $display("finetime: test at %0d, delta %0.4f rad, kappa %0.4f, bound %0.4f rad, %0d and %0d products",
-                 index, delta, kappa, bound, model_head.count, model_sum.count);
+      unit = VerdictAdd;
+    end
+
+    // Outcomes that one side of each boundary gives; the unit's verdict must be one of them
+    allowed[VerdictAside] = aside_may || (restart_may && guarded);
+    allowed[VerdictRestart] = restart_may && !guarded && !aside_must;
+    allowed[VerdictAdd] = !aside_must && !restart_must;
+    if (allowed[unit]) begin
+      verdict = unit;
+      if (allowed[VerdictAside] + allowed[VerdictRestart] + allowed[VerdictAdd] > 1) begin
+        $display("finetime: verdict %s at the peak at %0d within the precision of the test", unit.name(),
+                 index);
       end
-      if (ratio > 1.33) begin
+    end else begin
+      verdict = allowed[VerdictAside] ? VerdictAside : allowed[VerdictRestart] ? VerdictRestart : VerdictAdd;
+      verdict_errors++;
+      $display({"finetime: verdict %s at the peak at %0d, expected %s (delta %0.3f rad, bound %0.3f, ",
+                "kappa %0.3f and %0.3f, step %0d)"}, unit.name(), index, verdict.name(), delta, bound,
+               kappa_s, kappa_a, guarded);
+    end
+
+    unique case (verdict)
+      VerdictAside: begin
+        $display("finetime: head set aside at the peak at %0d (kappa %0.3f and %0.3f)", index, kappa_s,
+                 kappa_a);
+        model_sum.step |= model_head.step;
+        model_asides++;
+      end
+      VerdictRestart: begin
         $display("finetime: restart expected at the peak at %0d (delta %0.3f rad, bound %0.3f)", index,
                  delta, bound);
         model_restart();
         model_expect = ExpectRestart;
-      end else if (ratio < 0.75) begin
+      end
+      default: begin
         model_add(model_head);
         model_expect = ExpectRefresh;
-      end else begin
-        model_expect = ExpectEither;
       end
-    end
+    endcase
   endfunction
 
   // Check a refresh against the model of the last peak
   function automatic real model_refresh(real rtl);
-    if (model_expect == ExpectEither && model_seen == 0) begin
-      $display("finetime: no restart within the precision of the bound");
-      model_add(model_head);
-      model_expect = ExpectRefresh;
-    end
     model_seen++;
     if (model_expect != ExpectRefresh || model_seen > 1) begin
       refresh_errors++;
@@ -394,7 +473,7 @@ module tb_finetime;
         index = sample_at(cycle - ResultLatency - 1);
         check(index >= 0, "peak pulse not 20 cycles after a strobe");
         peak_index.push_back(index);
-        model_peak(index, int'(dut.peak_level_q));
+        model_peak(index);
         last_peak_sample = derot_sent;
         if ($test$plusargs("trace")) $display("finetime: peak at sample %0d", index);
       end
@@ -660,6 +739,7 @@ module tb_finetime;
     real       copy_gain;
     int        second_periods;
     bit        expect_no_lts;
+    bit        expect_kept_sum;
     string     label;
   } job_t;
 
@@ -717,6 +797,7 @@ module tb_finetime;
     job.copy_gain     = 0.5;
     job.second_periods = -1;
     job.expect_no_lts = 1'b0;
+    job.expect_kept_sum = 1'b0;
     job.label         = label;
     return job;
   endfunction
@@ -760,6 +841,7 @@ module tb_finetime;
     cfg_ft.sp_span = 2'(job.sp_span_log2);
     cfg_ft.track = job.track;
     model_q = (job.sp_taps + (1 << job.sp_span_log2) - 2) / job.lag + 1;
+    model_sp_reach = job.sp_taps + (1 << job.sp_span_log2) - 1;
     if (job.lts_taps + PeakHold + span_back(job) + job.advance >= size_n - 16) begin
       $display("FAIL finetime: %s breaks the deadline rule", job.label);
       $fatal(1);
@@ -953,6 +1035,7 @@ module tb_finetime;
     request_errors = 0;
     refresh_count = 0;
     refresh_errors = 0;
+    verdict_errors = 0;
     refresh_worst_latency = 0;
     refresh_worst_error = 0.0;
     refresh_last_cycle = -1;
@@ -1326,12 +1409,17 @@ module tb_finetime;
         check(window_count == 1 && window_sample <= int'(window_start) + size_n - 1, $sformatf(
               "%s: window decided after %0d samples, deadline %0d", job.label, window_sample,
               int'(window_start) + size_n - 1));
-        $display("finetime: %s coarse %0.2e turns per sample off the carrier, %0d restarts",
-                 job.label, derot_freq_now - job.offset, model_restarts);
-        check(model_refreshes >= 1 && refresh_count == model_refreshes && refresh_errors == 0,
-              $sformatf("%s: %0d peaks, %0d refreshes, %0d expected, %0d off the model", job.label,
-                        peak_count, refresh_count, model_refreshes, refresh_errors));
-        if (job.old_cut >= 0) begin
+        $display("finetime: %s coarse %0.2e turns per sample off the carrier, %0d restarts, %0d set aside",
+                 job.label, derot_freq_now - job.offset, model_restarts, model_asides);
+        check(model_refreshes >= 1 && refresh_count == model_refreshes && refresh_errors == 0 &&
+                  verdict_errors == 0, $sformatf(
+              "%s: %0d peaks, %0d refreshes, %0d expected, %0d off the model, %0d verdicts off the model",
+              job.label, peak_count, refresh_count, model_refreshes, refresh_errors, verdict_errors));
+        if (job.expect_kept_sum) begin
+          check(model_restarts == 0 && model_asides >= 1, $sformatf(
+                "%s: %0d restarts and %0d set aside after the gain step", job.label, model_restarts,
+                model_asides));
+        end else if (job.old_cut >= 0) begin
           check(model_restarts >= 1, $sformatf("%s: the second preamble did not restart the sum",
                                                job.label));
         end
@@ -1341,8 +1429,14 @@ module tb_finetime;
         end
         check(refresh_worst_latency <= ResultLatency + 1 + 41, $sformatf(
               "%s: refresh %0d cycles after its peak", job.label, refresh_worst_latency));
-        check(absolute(derot_freq_now - job.offset) * size_n < 0.25, $sformatf(
-              "%s: coarse left %0.3f bins", job.label, (derot_freq_now - job.offset) * size_n));
+        if (job.expect_kept_sum) begin
+          check(absolute(derot_freq_now - job.old_offset) * size_n < 0.25, $sformatf(
+                "%s: coarse left %0.3f bins from the first preamble", job.label,
+                (derot_freq_now - job.old_offset) * size_n));
+        end else begin
+          check(absolute(derot_freq_now - job.offset) * size_n < 0.25, $sformatf(
+                "%s: coarse left %0.3f bins", job.label, (derot_freq_now - job.offset) * size_n));
+        end
         if (job.false_after >= 0) begin
           foreach (peak_index[index]) begin
             check(peak_index[index] < job_preamble_end + 8, $sformatf(
@@ -1708,6 +1802,26 @@ module tb_finetime;
             jobs.push_back(job);
           end
         end
+      end
+      "coarse_second_step": begin
+        // A carrier step of 0.003 turns per sample, N = 512, with a gain step busy for 35 samples after the
+        // first refreshes: the departing segments of the second preamble are set aside, the sum keeps the first,
+        // and the LTS is still found with the residual offset
+        job = new_job(JobTiming, Fft512, "N=512 second preamble at 0.0020 after a gain step");
+        job.lag = 32;
+        job.periods = 14;
+        job.sp_taps = 32;
+        job.sp_threshold = 16384;
+        job.snr_db = 24.0;
+        job.offset = 0.002;
+        job.old_offset = -0.001;
+        job.old_cut = 40;
+        job.first_gain = 1.0;
+        job.late_gain = 0.0;
+        job.busy_from = 200;
+        job.busy_to = 234;
+        job.expect_kept_sum = 1'b1;
+        jobs.push_back(job);
       end
       "coarse_second_two_path": begin
         // The same on the two-path channel, where the level gives a low kappa

@@ -1,0 +1,115 @@
+// Fine timing coarse line and restart test checker
+module mgo_finetime_coarse_chk #(
+    parameter int SumWidth  = 48,
+    parameter int LineDepth = 5
+) (
+    input logic                                        clk,
+    // The reset clears the checker flops and disables the properties, so it is used both ways.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                                        rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic                                        clear,
+    input logic        [LineDepth*(3*SumWidth+13)-1:0] line,
+    input logic        [                LineDepth-1:0] line_valid,
+    input logic                                        fresh,
+    input logic                                        sum_have,
+    input logic                                        move,
+    input logic                                        shifting,
+    input logic                                        test_begin,
+    input logic                                        test_open,
+    input logic                                        verdict,
+    input logic                                        verdict_aside,
+    input logic                                        verdict_restart,
+    input logic                                        moved,
+    input logic                                        refresh_start,
+    input logic        [                         15:0] total_count,
+    input logic        [                 SumWidth-1:0] total_energy,
+    input logic                                        total_step,
+    input logic signed [                 SumWidth-1:0] total_re,
+    input logic signed [                 SumWidth-1:0] total_im,
+    input logic                                        total_clear
+);
+
+  localparam int EntryWidth = 3 * SumWidth + 13;
+
+  typedef struct packed {
+    logic signed [SumWidth-1:0] re;
+    logic signed [SumWidth-1:0] im;
+    logic [SumWidth-1:0]        energy;
+    logic [11:0]                count;
+    logic                       step;
+  } segment_t;
+
+  segment_t                 entry_of      [LineDepth];
+  logic     [LineDepth-1:0] bounded;
+  logic                     total_bounded;
+
+  function automatic logic [SumWidth:0] slack(logic [15:0] count);
+    return {(SumWidth + 1 - 18)'(0), {count, 2'b00}} + (SumWidth + 1)'(4);
+  endfunction
+
+  function automatic logic [SumWidth:0] magnitude(logic signed [SumWidth-1:0] value);
+    return value < 0 ? -(SumWidth + 1)'(signed'(value)) : (SumWidth + 1)'(value);
+  endfunction
+
+  // An energy bounds both parts of its sum, within the floor of each scaled product and square
+  always_comb begin
+    for (int index = 0; index < LineDepth; index++) begin
+      entry_of[index] = line[index*EntryWidth+:EntryWidth];
+      bounded[index] = !line_valid[index] ||
+          ((SumWidth + 1)'(entry_of[index].energy) + slack(16'(entry_of[index].count)) >= magnitude(
+           entry_of[index].re) && (SumWidth + 1)'(entry_of[index].energy) + slack(16'(entry_of[index].count))
+           >= magnitude(entry_of[index].im) && !entry_of[index].energy[SumWidth-1]);
+    end
+    total_bounded = !sum_have || ((SumWidth + 1)'(total_energy) + slack(total_count) >= magnitude(total_re) &&
+                                  (SumWidth + 1)'(total_energy) + slack(total_count) >= magnitude(total_im));
+  end
+
+  a_energy_bounds_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !move |-> bounded == '1)
+  else $error("mgo_finetime_coarse_chk: line energies %b below their parts", ~bounded);
+
+  a_energy_bounds_total :
+  assert property (@(posedge clk) disable iff (!rst_n) !move && !$past(move) |-> total_bounded)
+  else $error("mgo_finetime_coarse_chk: sum energy %0d below its parts", total_energy);
+
+  // The test takes the head after the line has settled, and its verdict is in before the next move
+  a_test_after_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) test_begin |-> !shifting && !move)
+  else $error("mgo_finetime_coarse_chk: head tested while the line shifts");
+
+  a_verdict_at_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move && !fresh && line_valid[0] && sum_have |-> verdict && !test_open)
+  else $error("mgo_finetime_coarse_chk: head moved into the sum without a verdict");
+
+  // A set-aside keeps the sum, its energy and the full line, and makes no refresh
+  a_aside_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    move && !fresh && line_valid[0] && sum_have && verdict_aside |=>
+      !moved && $stable(
+      total_count
+  ) && $stable(
+      total_energy
+  ) && line_valid == $past(
+      line_valid
+  ) && sum_have)
+  else $error("mgo_finetime_coarse_chk: set-aside changed the sum");
+
+  // A restart empties the sum, its energy, its step flag and the line, and makes no refresh
+  a_restart_clears :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    move && !fresh && line_valid[0] && sum_have && verdict_restart |->
+      total_clear ##1 (!moved && !sum_have && line_valid == '0 && fresh && total_count == '0 &&
+      total_energy == '0 && !total_step && total_re == '0 && total_im == '0))
+  else $error("mgo_finetime_coarse_chk: restart left part of the sum");
+
+  a_verdict_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict |-> !(verdict_aside && verdict_restart))
+  else $error("mgo_finetime_coarse_chk: head both set aside and restarting");
+
+  a_refresh_after_add :
+  assert property (@(posedge clk) disable iff (!rst_n) refresh_start |-> moved && sum_have)
+  else $error("mgo_finetime_coarse_chk: refresh without an added segment");
+
+endmodule

@@ -198,18 +198,22 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `track_lag_128`,
-  `coarse_second_preamble` (the preamble chain and coarse sum, below) and the
-  fine-timing unit run `finetime_coarse_second_two_path`.
-- The RTL's coarse restart test still takes κ from the peak's level, while the Fine timing document and the
-  reference model take it from the coherence of the segment and of the sum. The level understates ρ² on
-  dispersive channels and, through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
-  on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
-  2.4·10⁻³ turns per sample at L = 32 and 24 dB in AWGN, and on the unit testbench's two-path channel a carrier
-  step of 0.01 turns per sample (`finetime_coarse_second_two_path`, known failure, coarse term 2.2 bins off at
-  N = 512). Segments of guard crossings at M_sp = L are now held back, but no unit run provokes such a crossing.
-- More than Q short-preamble crossings on the guard after the last full peak would put a guard segment into the
-  coarse sum, and the restart test would pass it when κ comes from the later, weaker crossing (found on
-  `coarse_second_preamble` before the chain ended on the detector's flags; no run provokes it now).
+  and `coarse_second_preamble` (the preamble chain and coarse sum, below).
+- The coarse sum sets a segment aside when its coherence is below half the sum's or five standard deviations and
+  1/16 below it. A new preamble 15 dB or more weaker than the one in the sum is therefore set aside segment by
+  segment and never restarts the sum, and its packet keeps the old frequency (side calculation with the reference
+  model, N = 512, L = 32, 24 dB and a carrier step of 0.01 turns per sample: caught in 100 of 100 packets 10 dB
+  weaker, 4 of 100 at 15 dB weaker and none at 20 and 24 dB weaker; with the half rule alone 97 to 100 of 100).
+  A variant in which a segment that only the five-sigma rule sets aside still restarts the sum when it departs
+  caught 96 to 100 of 100 in the same rows and kept the guard results below, but was not reviewed or built.
+- A segment that holds or follows a gain step accepted since the coarse sum's first product never restarts the
+  sum, so a new preamble after such a step is set aside or blended. A new preamble whose carrier lies within
+  max(7σ, 2π/256)/(2πL) of the sum's is blended: about 4.1·10⁻⁴ turns per sample at 24 dB and 2.1·10⁻³ at 10 dB
+  (L = 32), and 0.014 at L = 16 and 3 dB.
+- At low SNR, where the sum's coherence is near 0.5, segments of guard samples against the last period are still
+  added now and then: at L = M_sp = 16 with the settings for dispersive channels, 62 of 1,988 packets at 10 dB
+  and about 4% at 0 and 3 dB add a segment that is at least half guard (none at 20 and 30 dB), with coarse errors
+  up to 3.1·10⁻⁴ turns per sample at 10 dB (side calculation, Fine timing document, section Limitations).
 - With FT_SPAN.TRACK a later short-preamble peak is refused where the detector's flags are known and
   aperiodic, so that the preamble's metric at 0 dB, (S/(S+N))² ≈ 0.25 against the reset THRESHOLD 0x4000,
   keeps its peaks. The model, which follows the specification, places 71 of 72 packets at the three 0 dB
