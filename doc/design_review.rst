@@ -16,7 +16,9 @@ coarse sum's waiting segments and restart test, before their RTL, findings 85 an
 fine-timing preamble chain and the gain-step masks were reviewed in three rounds before their RTL and added
 findings 87 to 98, and the top-level runs of that RTL added finding 99. The hold of the detector's DC blocker
 through a gain step was reviewed before its RTL and added findings 100 to 102. The confirmation of a preemption
-candidate on two hits one period apart was reviewed before its RTL and added findings 103 to 109. Each row gives
+candidate on two hits one period apart was reviewed before its RTL and added findings 103 to 109, and the
+coarse restart test on the coherence of the segment and of the sum was reviewed before its RTL and added
+findings 110 to 116. Each row gives
 the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
 says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
 ``make formal``.
@@ -859,3 +861,74 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - The text says that no single EDGE_FRACTION does so across channels and cites the side calculation's
        figures.
      - ``span_noise_tail_512`` (known failure, receiver 0 packet 2)
+   * - 110
+     - At L = M\ :sub:`sp` = 16 with the settings for dispersive channels the chain takes crossings on the guard
+       14 samples apart, and Q = 2 holds back only two of them. At 20 and 30 dB a guard segment has κ\ :sub:`S`
+       of 0.5 to 0.7, above half the sum's, and its own low κ widens its bound to about 2 rad, so it is added. In
+       84 of about 1,985 packets at 30 dB a segment at least half guard was added, 14 of them with a refresh
+       inside LTS1, and the model's SNR fell by up to 9.4 dB. The Limitations called the set-aside the usual case.
+     - high
+     - A segment is also set aside when κ\ :sub:`S` < 15κ\ :sub:`A`/16 and κ\ :sub:`S` < κ\ :sub:`A` − 5
+       √((1 − κ\ :sub:`A`\ :sup:`2`)/(2n\ :sub:`S`)). The Limitations give the side calculation's figures,
+       and that a new preamble 15 dB or more weaker than the sum is now set aside and lost.
+     - ``coarse_guard_segments_16`` (L = M\ :sub:`sp` = 16, 30 dB, coarse words against the preamble's own
+       products), ``finetime_coarse_taps`` and every fine-timing unit run (verdicts against the model)
+   * - 111
+     - With AGC_CFG.DC_GAIN clear the packet DC estimate is not scaled with a gain step, so a −27 dB step in
+       mid-preamble leaves a DC error about as large as the signal in every later product. The post-step
+       segments then restart the sum and refresh from it: 8 to 21 of 400 packets at L = 16, 20 and 30 dB,
+       with coarse errors up to 2.6·10\ :sup:`−3` turns per sample, beyond 1/(2N) at N = 256.
+     - high
+     - Every segment carries a flag for products whose result a gain step keeps from the short-preamble test,
+       and the sum the flags of the segments it took or set aside. A departing segment with either flag set is
+       set aside instead of restarting the sum. A level gate was not used, because it loses a second preamble
+       10 dB weaker than the first.
+     - ``finetime_coarse_second_step`` (a departing second preamble after a step is set aside and the sum
+       kept), ``finetime_scale`` and ``finetime_gain_step`` (verdicts against the model), checker
+       ``a_restart_clears`` (the flag clears with the sum). No top-level run sets DC_GAIN clear with a step
+       after the first refreshes
+   * - 112
+     - code() is linear below 1,024, so u = code′(F) − code′(m) is wrong once m is below 1,024 (\|S\| below
+       about 622 in input units squared). At 4 LSB of noise per part a segment of κ 0.2 against a sum of 0.5
+       gave u = 1,422 where 2,378 is exact, and was not set aside.
+     - low
+     - u = code′(2\ :sup:`10` F) − code′(2\ :sup:`10` m), which reuses the code of 2\ :sup:`10` F that Γ
+       needs. The Fine timing document gives the range in which the stated precision holds.
+     - ``finetime_scale`` (a level of 60 LSB, verdicts against the model). No run goes below m = 1,024
+   * - 113
+     - The CORDIC magnitude's truncation and the floor of E\ :sub:`b` move F − m by up to about 4 units
+       where it is only 40 to 240, near κ = 1 where 7σ meets the floor, so the bound can be about 8% low. The
+       document stated 3% and the plan a testbench band of 0.95 to 1.05.
+     - low
+     - The Fine timing document states about 8% from these terms, and the unit testbench accepts either
+       outcome between 0.9 and 1.1 of the bound.
+     - Every fine-timing unit run (verdicts against the model within that band)
+   * - 114
+     - The plan started the head's CORDIC at stage 11, while main's test started at stage 10 before the line had
+       shifted, and did not say when a registered restart acts or that a set-aside still moves the line. Acting
+       on the restart at decision time would drop S\ :sub:`j` and keep S\ :sub:`j+1`, one segment off the model.
+     - low
+     - The head is taken at stage 12, after the line has shifted. A restart acts at the move of e\ :sub:`j`,
+       S\ :sub:`j` enters the line and is cleared with it, and S\ :sub:`j+1` is discarded. A set-aside moves the
+       line. The Fine timing document and the checker state each.
+     - Checker properties ``a_test_after_shift``, ``a_verdict_at_move``, ``a_aside_keeps`` and
+       ``a_restart_clears``, ``finetime_coarse_second`` and ``finetime_coarse_second_two_path`` (refresh count
+       per peak after the restart against the model), ``coarse_second_preamble``
+   * - 115
+     - The range-shift rule compared the energy of the open segment, which exists only at the move, so a 48-bit
+       adder would have stood before the shift that enables every sum. F can reach 2\ :sup:`47` once E\
+       :sub:`S` reaches 2\ :sup:`45` with the carrier near 1/(2L).
+     - low
+     - A range shift also comes when F or E\ :sub:`A` reaches 2\ :sup:`46`, from registered top-bit checks,
+       which keep E\ :sub:`S` below 2\ :sup:`47`. The line entries need no check.
+     - ``coarse_overflow`` and ``coarse_clipped`` (sums through range shifts), ``finetime_scale`` (raw input
+       beyond 16 bits), checker ``a_energy_bounds_line``
+   * - 116
+     - The plan counted about +4,300 generic cells and +8,500 after buffering for the energies and the test, where
+       the squarer, the two constant multiplies and six code instances alone come to about 7,000 generic gates.
+       The 240 new line flops would also have shared the strobes and select of the line's closest path.
+     - low
+     - The line energies have their own shift and halve strobes, the tail place of the line is decoded into one
+       registered copy per part of each entry, and one coherence pipeline serves the head and the sum. The
+       synthesis figures are quoted from ``make synth SYNTH_TOP=mgo_rx_core``.
+     - ``make synth SYNTH_TOP=mgo_rx_core`` (fine-timing cells and slack, see the README)

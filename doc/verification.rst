@@ -434,6 +434,13 @@ complete the list.
      - A DC offset of 1,000 + 1,000j LSB ahead of the gain, AGC_CFG.DC_GAIN set, DET_CFG.DC_SHIFT 10, TRACK and
        packets 16 dB above the AGC target (N = 128, CP = 16, L = 32, 12 periods, 30 dB), so that a −16 dB step
        falls inside every short preamble. The same checks as ``track_lag_128``, and the gain must return to 0 dB
+   * - ``coarse_guard_segments_16``
+     - L = M\ :sub:`sp` = 16 (28 periods, N = 256, CP = 32, guard 64) with the settings for dispersive channels
+       at 30 dB in AWGN, eight 3-symbol packets per receiver at four carriers, STATUS read every sample. Every
+       packet that the model receives must be received, and every coarse word must lie within 2\ :sup:`14`/L +
+       1,100 words, plus the spread of peaks two samples early or late, of the angle of the preamble's own
+       lag-L products from a first peak between one period into the preamble and the block's trigger to a last
+       peak up to Q periods before the preamble's end
    * - ``perf_loss_128_cp8_0db``
      - Sweep point (see Performance sweep): N = 128, CP = 8, AWGN, 0 dB, +36.6 kHz and +40 ppm
    * - ``perf_loss_512_cp32_cp4_30db``

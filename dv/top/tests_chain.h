@@ -551,29 +551,9 @@ double chain_products_coarse(const RxAgent& a, int first, int last) {
   return turns(sum) / double(a.air.lag);
 }
 
-// Short-preamble taps over more than one period: the coarse word must come from the preamble's own products,
-// from the first peak to the last peak whose window lies in the preamble
-int test_chain_taps_above_period(uint64_t seed) {
-  const std::string name = "coarse_sp_taps_above_lag";
-  constexpr int Packets = 3, Lag = 16;
-  Bench bench(seed);
-  bench.watchdog = 1500000;
-  const double carriers[NumRx] = {0.002 * SampleRate, -0.002 * SampleRate, 0.0129 * SampleRate, -0.002 * SampleRate};
-  const int taps[NumRx] = {32, 32, 32, 48};
-  std::vector<ChainRegisters> regs(NumRx);
-  for (int r = 0; r < NumRx; ++r) {
-    regs[r].fine = chain_fine(0, 0, HistoryDepth, TimingAdvance);
-    regs[r].fine.sp_threshold = int(std::lround(65536.0 * 8.0 / taps[r]));
-    regs[r].fine.lts_threshold = LtsThreshold;
-    regs[r].confirm_periods = 5;
-    const AirInterface air = chain_air(256, 32, 64, Lag, 25, "0100111101010100", taps[r], seed * 7 + r);
-    chain_prepare(bench, r,
-                  {.n = 256, .cp = 32, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 26.0,
-                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
-                   .lead_in = 600.0 + 9.0 * r, .gap = 500, .drift = false},
-                  air, {}, seed, 0.0);
-    bench.rx[r].scoreboard.max_extra_records = 1000;
-  }
+// Run the packets that the setup placed and check every coarse word against the preamble's own products, from the
+// first peak to the last peak whose window lies in the preamble
+int chain_own_products(Bench& bench, const std::string& name, int packets, std::vector<ChainRegisters>& regs) {
   auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
   if (ft_model_only(bench, config_of)) return finish(bench, name);
   bench.reset(10);
@@ -591,6 +571,7 @@ int test_chain_taps_above_period(uint64_t seed) {
   int wrong = 0;
   for (int r = 0; r < NumRx; ++r) {
     RxAgent& a = bench.rx[r];
+    const int lag = a.air.lag;
     const ModelConfig config = config_of(a);
     const ChainScore score = chain_score(bench, r, config, true);
     total.lost += score.lost;
@@ -607,7 +588,7 @@ int test_chain_taps_above_period(uint64_t seed) {
     // no sample mixes preamble and guard.
     const std::vector<int> owner = ft_match(bench, r);
     const double truth = a.channel.carrier_hz / SampleRate;
-    const int line_length = (model_tap_count(a.air.sp_tap_count) + (1 << regs[r].fine.sp_span) - 2) / Lag + 1;
+    const int line_length = (model_tap_count(a.air.sp_tap_count) + (1 << regs[r].fine.sp_span) - 2) / lag + 1;
     for (size_t j = 0; j < a.starts.size(); ++j) {
       if (owner[j] < 0) continue;
       bool receives = false;
@@ -633,21 +614,21 @@ int test_chain_taps_above_period(uint64_t seed) {
       }
       const int crossing_bound = acquire + ModelScaleSamples + model_tap_count(a.air.sp_tap_count) - 1;
       int latest = model.sp_peaks[0];
-      while (latest < crossing_bound) latest += Lag;
+      while (latest < crossing_bound) latest += lag;
       int first = model.sp_peaks[0];
-      while (first - Lag >= preamble_first + Lag) first -= Lag;
+      while (first - lag >= preamble_first + lag) first -= lag;
       double best_error = 1.0, best_limit = 0.0, best_reference = 0.0;
       int best_first = 0, best_last = 0;
-      for (; first <= latest && first + Lag <= preamble_last; first += Lag) {
+      for (; first <= latest && first + lag <= preamble_last; first += lag) {
         for (int held = 0; held <= line_length; ++held) {
-          const int last = first + Lag * ((preamble_last - first) / Lag - held);
+          const int last = first + lag * ((preamble_last - first) / lag - held);
           if (last <= first) continue;
           const double reference = chain_products_coarse(a, first, last);
           double spread = 0.0;
           for (int early = -2; early <= 2; ++early)
             for (int late = -2; late <= 0; ++late)
               spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
-          const double limit = spread + (16384.0 / Lag + 1100.0) / TurnScale;
+          const double limit = spread + (16384.0 / lag + 1100.0) / TurnScale;
           if (std::abs(coarse - reference) * best_limit < best_error * limit) {
             best_error = std::abs(coarse - reference);
             best_limit = limit;
@@ -664,7 +645,7 @@ int test_chain_taps_above_period(uint64_t seed) {
                   "%+.0f, %+d periods from the model's, last %+.0f from the preamble end), the model %+.3e; block "
                   "minus preamble %+.3e, limit %.3e\n",
                   where.c_str(), coarse - truth, best_reference - truth, best_first - preamble_end,
-                  (best_first - model.sp_peaks[0]) / Lag, best_last - preamble_end, model.coarse - truth,
+                  (best_first - model.sp_peaks[0]) / lag, best_last - preamble_end, model.coarse - truth,
                   coarse - best_reference, best_limit);
       if (best_error > best_limit) {
         ++wrong;
@@ -674,10 +655,60 @@ int test_chain_taps_above_period(uint64_t seed) {
     }
   }
   std::printf("%s: %d coarse words off the estimate over the preamble's own periods\n", name.c_str(), wrong);
-  chain_check_lost(bench, name, total, NumRx * Packets, true);
+  chain_check_lost(bench, name, total, NumRx * packets, true);
   for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
   check_counters(bench);
   return finish(bench, name);
+}
+
+
+// Short-preamble taps over more than one period: the coarse word must come from the preamble's own products,
+// from the first peak to the last peak whose window lies in the preamble
+int test_chain_taps_above_period(uint64_t seed) {
+  const std::string name = "coarse_sp_taps_above_lag";
+  constexpr int Packets = 3, Lag = 16;
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const double carriers[NumRx] = {0.002 * SampleRate, -0.002 * SampleRate, 0.0129 * SampleRate, -0.002 * SampleRate};
+  const int taps[NumRx] = {32, 32, 32, 48};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(0, 0, HistoryDepth, TimingAdvance);
+    regs[r].fine.sp_threshold = int(std::lround(65536.0 * 8.0 / taps[r]));
+    regs[r].fine.lts_threshold = LtsThreshold;
+    regs[r].confirm_periods = 5;
+    const AirInterface air = chain_air(256, 32, 64, Lag, 25, "0100111101010100", taps[r], seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 256, .cp = 32, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 26.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 9.0 * r, .gap = 500, .drift = false},
+                  air, {}, seed, 0.0);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+  }
+  return chain_own_products(bench, name, Packets, regs);
+}
+
+// L = M_sp = 16 with the settings for dispersive channels at 30 dB on AWGN, where the chain takes crossings on the
+// guard after the preamble: no segment of guard samples may reach the coarse word
+int test_chain_guard_products(uint64_t seed) {
+  const std::string name = "coarse_guard_segments_16";
+  constexpr int Packets = 8, Lag = 16;
+  Bench bench(seed);
+  bench.watchdog = 3000000;
+  const double carriers[NumRx] = {0.002 * SampleRate, -0.003 * SampleRate, 0.0037 * SampleRate, -0.0011 * SampleRate};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    const AirInterface air = chain_air(256, 32, 64, Lag, 28, "", 16, seed * 7 + r);
+    regs[r].fine = ft_dispersive(air);
+    chain_prepare(bench, r,
+                  {.n = 256, .cp = 32, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 30.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 9.0 * r, .gap = 500, .drift = false},
+                  air, {}, seed, 0.0);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+    std::printf("rx%d: %s\n", r, ft_dispersive_text(regs[r].fine).c_str());
+  }
+  return chain_own_products(bench, name, Packets, regs);
 }
 
 // A packet cut 40 samples before its preamble ends, followed 6 samples later, near its period, by a full packet

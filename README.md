@@ -252,11 +252,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   the detector triggers on the packet's own data. A probe of the same run with every symbol a header symbol
   (not committed) ended all 16 packets at the model's windows, also with the window of 128, and receiver 2 then
   closed 4 detections without a packet (PREEMPTED, NO_LTS and NOT_CONFIRMED twice).
-- `coarse_second_preamble`: the reference model takes the restart test's κ from the coherence of the segment and
-  of the sum, while the RTL still takes it from the peak level. Receiver 0 (N = 512) then adds a segment of guard
-  samples that the model sets aside (21.4 dB against 23.5 dB). Receiver 2 (N = 1,024, +0.004 turns per sample
-  after −0.001) blends the second preamble in the block, and in block and model alike its window lands in LTS2
-  because the chain takes crossings on the training field after the preamble.
+- `coarse_second_preamble`: receiver 2 (N = 1,024, +0.004 turns per sample after −0.001) restarts the coarse sum
+  on the new preamble and ends with its carrier (+39,973 Hz against +40,000 Hz), but its window lands in LTS2,
+  block and model alike, because the chain takes crossings on the training field 255 to 349 samples after the
+  preamble (non-TRACK level rule) and the kept LTS result is replaced by LTS2.
 - `span_noise_tail_512`: one window 6.8 samples after the
   first path, where the taps allow 2, block and model alike, because the strongest LTS result holds two paths
   and the first path stays below the edge limit (a limit of the edge search, see the Fine timing document,
