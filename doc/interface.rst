@@ -503,11 +503,13 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at L = 16, 32,
        64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger, so count the
        preamble from there, less Q + 1 periods (2 to 6). With fewer than Q + 2 peaks the detector's estimate at
-       the trigger stays in use. A segment whose lag-L coherence is below half the sum's (one that holds a
-       gain step, the end of one preamble and the start of another, or guard samples) is left out. When a
-       segment's angle departs from the sum by more than the bound of the Fine timing document (section Coarse
-       frequency), for example where a second preamble continues the chain of peaks, the sum restarts and the
-       count starts again from the next peak. A packet started by a preemption
+       the trigger stays in use. A segment whose lag-L coherence lies well below the sum's (one that holds a
+       gain step, the end of one preamble and the start of another, or guard samples) is left out, and so is a
+       preamble much weaker than the one in the sum. When a segment's angle departs from the sum by more than
+       the bound of the Fine timing document (section Coarse frequency), for example where a second preamble
+       continues the chain of peaks, the sum restarts and the count starts again from the next peak, unless a
+       gain step lies in that segment or in the sum, in which case the segment is left out. A packet started by
+       a preemption
        counts from the confirmation of its two peaks one period apart (see cause PREEMPTED) instead of from its
        trigger, and that confirmation comes up to 2L + 10 samples after the trigger's coarse estimate
    * - Fine-timing taps
