@@ -674,8 +674,8 @@ d = u\ :sub:`S` − u\ :sub:`A`, a segment is set aside when d > 1,024, or when 
 computed at elaboration from constant functions in the RTL. The code′ and P terms move the compared ratio
 \|Δ\|/max(7σ, 2π/256) by less than 3% and the first set-aside boundary by less than 2%. The CORDIC's magnitude
 is truncated to an integer and E\ :sub:`b` is floored. Near κ = 1, where F − m is only 40 to 240 when 7σ meets
-the floor, that moves σ by up to about 8% (a bound up to 8% low). The D table at the lower end of its bins
-moves the second set-aside boundary by up to 8% of its deviation, towards keeping the segment. These figures hold
+the floor, that moves σ by up to about 8% (a bound up to 8% low). The codes and the D table put the second
+set-aside boundary between 0.92 and 1.13 times the exact limit on κ\ :sub:`A` − κ\ :sub:`S`. These figures hold
 while m is 1,024 or more, which every sum of magnitude 622 or more in input units squared gives. Below that the
 truncation of m adds up to 1/m to κ.
 
