@@ -207,7 +207,7 @@ module mgo_finetime_freq
   logic                                 range_taken;
 
   // Segment energy from the squared differences of the two samples of each product
-  diff_t                                diff_re_q;
+  diff_t                                square_in_q;
   diff_t                                diff_im_q;
   logic          [                 1:0] square_stage_q;
   logic          [     SquareWidth-1:0] square_q;
@@ -436,14 +436,17 @@ module mgo_finetime_freq
   end
 
   // Square the difference of each part of the product's two samples, scale it as the products, and
-  // sum it over the segment
+  // sum it over the segment. The squarer reads one register that takes the real part, then the
+  // imaginary part, so no select stands before it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      diff_re_q <= '0;
-      diff_im_q <= '0;
+      square_in_q <= '0;
+      diff_im_q   <= '0;
     end else if (coarse_age_q[2]) begin
-      diff_re_q <= diff_t'(new_q.re) - diff_t'(old_q.re);
-      diff_im_q <= diff_t'(new_q.im) - diff_t'(old_q.im);
+      square_in_q <= diff_t'(new_q.re) - diff_t'(old_q.re);
+      diff_im_q   <= diff_t'(new_q.im) - diff_t'(old_q.im);
+    end else if (coarse_age_q[3]) begin
+      square_in_q <= diff_im_q;
     end
   end
 
@@ -462,10 +465,8 @@ module mgo_finetime_freq
       square_q        <= '0;
       square_scaled_q <= '0;
     end else begin
-      if (coarse_age_q[3]) begin
-        square_q <= SquareWidth'(diff_re_q * diff_re_q);
-      end else if (coarse_age_q[4]) begin
-        square_q <= SquareWidth'(diff_im_q * diff_im_q);
+      if (coarse_age_q[3] || coarse_age_q[4]) begin
+        square_q <= SquareWidth'(square_in_q * square_in_q);
       end
       if (coarse_age_q[4] || coarse_age_q[5]) begin
         square_scaled_q <= square_q >> prod_shift_q;

@@ -940,11 +940,10 @@ Limitations
 * The edge search of a span reaches D' positions back from n\ :sub:`p`, which can lie W − 1 positions after the
   strongest result, so a first path more than D' − W + 1 samples before a stronger one can be missed. At N = 128
   with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, which is 8 samples.
-* In the synthesis of ``make synth SYNTH_TOP=mgo_rx_core`` the unit maps to about 161,000 cells and 8,649
-  flops with the registered LTS decisions and before the coarse segment line (129,000 cells before the spans, of
-  which about 69,000 were buffers), against a budget of 40,000, and meets 12.5 ns with 1.88 ns of setup slack.
-  With the coarse segment line and restart test, before the registered LTS decisions, it was about 175,000
-  cells. Its logic area puts it in the largest wire-load class that abc selects, which buffers almost every net
+* In the synthesis of ``make synth SYNTH_TOP=mgo_rx_core`` the unit maps to 204,925 cells and 11,262 flops,
+  against a budget of 40,000, and meets 12.5 ns with 2.02 ns of setup slack. The energies and the coherence test
+  of the coarse sum take 21,629 cells and 1,139 flops of that (183,296 cells before them in the same run, 129,000
+  before the spans, of which about 69,000 were buffers). Its logic area puts it in the largest wire-load class that abc selects, which buffers almost every net
   with more than three loads. With each submodule mapped on its own it is about 79,500 cells, and without
   buffers about 60,000. The two correlator arrays are about 9,100 cells each, and the correlator's own line, tap
   selection, multiplier and squares about 29,000.

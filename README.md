@@ -303,15 +303,17 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   1 LSB after the shift can cost one more false detection after a close pair of packets.
 - The quantizer shift that follows a held gain keeps the noise at 1 to 4 LSB after the shift only while
   QUANT_SHIFT + ⌊S/6.02⌋ ≥ 0. Detection at 3 dB under a held gain is not measured (`perf_detect` holds no step).
-- The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` (RTL of `480fc9d`) meets
-  12.5 ns with 1.59 ns of setup slack in fine timing, whose LTS decisions are now registered, and 2.81 ns or more
-  in every other unit, short of the 1.9 ns per unit that the timing budget asks for in fine timing. The last quad
-  run (RTL of `091d8b8`) failed with −1.34 ns in fine timing. On the RTL of `b14451b` (shift queue and two-hit
-  candidate) the same run gives 0.88 ns in fine timing, on a select of the coarse segment line that drives 200
-  loads before layout, 2.66 ns to the candidate's hit bits (from the short-preamble test of a single result),
-  and 183,467 cells in fine timing.
-- Fine timing is 182,062 cells in `make synth SYNTH_TOP=mgo_rx_core` against its budget of 40,000 (130,066 before
-  the spans), and about 148,000 in the layout flow's synthesis before the spans.
+- The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` on the current RTL meets
+  12.5 ns with 2.02 ns of setup slack in fine timing (on the candidate count) and 2.80 ns or more in every other
+  unit, and 1.32 ns on paths to the output ports. The coarse line's tail select, 0.88 ns with 200 loads before
+  layout on the RTL before the coherence test, is decoded into one registered copy per part of each entry. The
+  last quad run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
+- Fine timing is 204,925 cells and 11,262 flops in `make synth SYNTH_TOP=mgo_rx_core` with the coarse coherence
+  test, against its budget of 40,000 (183,296 cells and 10,123 flops for the RTL before it in the same run, 130,066
+  cells before the spans), and about 148,000 in the layout flow's synthesis before the spans. The energies, the
+  squarer, the second coherence path and the line's decoded selects add 21,629 cells and 1,139 flops. The same
+  run gives fine timing 2.02 ns of setup slack (worst on the candidate count, 2.16 ns on the energy squarer),
+  against 0.88 ns on the coarse line's tail select for the RTL before it, and the receiver 371,178 cells.
 - One receiver is 348,502 cells against an aim of 150,000 (egress 5,833 with its tone FIFO in two-port macros).
   The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173 cells).
 - Layout (`make pnr`, unit by unit): the sequencer (RTL of `2a58467`), the ingress and the egress (RTL of
