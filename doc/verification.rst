@@ -142,10 +142,10 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    guard block after every busy span, the loud count against the blocker's output, the young, trusted and
    rejected snapshots and the choice at the take, taken two samples after the trigger. The busy spans run from
    the third sample after each earlier trigger to the detection's end, or to the last sample of its data windows
-   with the length of the packet asked for, and on through the busy samples of a gain step whose hold starts
-   within 16 samples of that end, which is where the restore falls. The estimate is removed from every sample
-   from the trigger on, scaled with DC_GAIN by the sum of the accepted gain steps from the first sample the
-   harness feeds after each step.
+   with the length of the packet asked for, and on through a wait for the header result that the run gives and
+   the busy samples of a gain step whose hold starts within 16 samples of that end, which is where the restore
+   falls. The estimate is removed from every sample from the trigger on, scaled with DC_GAIN by the sum of the
+   accepted gain steps from the first sample the harness feeds after each step.
 #. The blocker's hold through a gain step and the quantizer shift per sample as the Detector document gives them,
    from the cycles in which the harness saw each sample accepted, ``gain_valid`` rise and the handshake. A step
    that returns the sum of the steps to zero is taken as a restore.
@@ -177,10 +177,14 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
 
 The model leaves out two parts of the unit. It correlates the derotated samples at full precision instead of
 reducing them to 12 bits per part with the packet's shift, and it has no preemption candidates, so a trigger
-during a detection is never considered. A detection that ends with NOT_CONFIRMED or NO_LTS is skipped, and the
-detector search starts again after the sample that ended it. Of the detector's hold through a gain step it leaves
-out the restore with a sum of zero, which has no handshake to time it. That hold of one or two samples at the
-unchanged DC falls at the end of the busy span, which the model places from its own last sample.
+during a detection is never considered. The reduction adds rounding noise of 1/12 LSB² per part, which on noise
+moves the ratio of an LTS span to its threshold by several percent when the reduced noise is a few LSB rms, as
+after a gain step. Rounding its own samples would not bring the model closer, because its derotation phase differs
+from the block's, so the model cannot decide an LTS test that close to its threshold (see the README's known
+issues). A detection that ends with NOT_CONFIRMED or NO_LTS is skipped, and the detector search starts again after
+the sample that ended it. Of the detector's hold through a gain step it leaves out the restore with a sum of zero,
+which has no handshake to time it. That hold of one or two samples at the unchanged DC falls at the end of the
+busy span, which the model places from its own last sample.
 
 Checks
 ------
@@ -548,6 +552,14 @@ seed). To repeat one run by hand, start the built simulator with the same plusar
 ``+dump`` writes one CSV file per packet with the sent, block and model value and the reliability of every data
 tone, which helps to tell a channel-estimate error (the same error on a tone in every symbol) from a per-symbol
 one.
+
+To check the LTS correlator of every receiver bit for bit in a top-level run, build the harness with
+``MGO_VERILATOR_ARGS="-f dv/top/ft_trace.f"``, which binds ``tb_ft_probe`` into every ``mgo_finetime_corr`` and
+``tb_ft_event_probe`` into every ``mgo_finetime``, and start the run with ``+ft_trace=<prefix>``. Each probe writes
+the samples, results and search events of its instance to a file named after the prefix and the instance.
+``dv/top/ft_corr_check.py <prefix>`` then recomputes every LTS result from the samples that entered the
+correlator, with the scale, reduction, correlation, window energy, threshold, span sum and tests of the Fine timing
+document, and fails on any result that differs from the block's.
 
 Results
 -------
