@@ -282,6 +282,12 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   decides as the block does), because its derotation differs in phase from the block's by 0.002 to 0.12 turns and
   so rounds differently. No double-precision model can decide spans within about four times that rms of
   LTS_THRESHOLD, while the run accepts only the 2^-10 of the span codes.
+- The fine-timing unit runs with seeds 1 to 8 instead of their own (probes, not in the run list; 15 cases of
+  `dv/unit/finetime` per seed) fail in 17 case-seed pairs: windows late or missing and NO_LTS in `taps` (seeds 3,
+  4, 8), `span128` (1, 2, 3, 6, 8), `span1024` (1, 2, 3, 7, 8), `coarse_taps` (6) and `candidate` (2), and in
+  `coarse_second_two_path` (4, 7), where the new preamble's peaks stay below SP_THRESHOLD at the old frequency
+  and no restart comes. The RTL before the coarse coherence test fails in the same pairs and in
+  `coarse_second_two_path` on seeds 1, 2, 3 and 5 as well. Not traced.
 - `coarse_sp_taps_above_lag` bounds the block's first short-preamble peak by the first STATUS read in ACQUIRE,
   which limits only how late the trigger came, because the interface gives no latency from a trigger to
   STATUS.STATE. Earlier first peaks are accepted from one period into the preamble on, so a coarse sum that began
