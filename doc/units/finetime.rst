@@ -613,7 +613,7 @@ coherent than the sum. When S\ :sub:`j−Q` leaves the line and A already holds 
   standard deviations of a segment's coherence below the sum's. It catches a guard segment at high SNR, whose κ\
   :sub:`S` of 0.5 to 0.7 passes the first rule, and the 1/16 keeps it clear of the rounding of the fixed-point
   test. A segment that is set aside is not added, no refresh is made at e\ :sub:`j`, and A and its energy are
-  kept. The line still moves (S\ :sub:`j` enters it).
+  kept, but its step flag enters the sum's. The line still moves (S\ :sub:`j` enters it).
 * Otherwise, with
 
   .. math::
