@@ -199,17 +199,22 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
-  `coarse_second_preamble` (the preamble chain and coarse sum, below) and the
-  fine-timing unit run `finetime_coarse_second_two_path`.
-- The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
-  through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
-  on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
-  2.4·10⁻³ turns per sample at L = 32 and 24 dB in AWGN, and on the unit testbench's two-path channel a carrier
-  step of 0.01 turns per sample (`finetime_coarse_second_two_path`, known failure, coarse term 2.2 bins off at
-  N = 512). Segments of guard crossings at M_sp = L are now held back, but no unit run provokes such a crossing.
-- More than Q short-preamble crossings on the guard after the last full peak would put a guard segment into the
-  coarse sum, and the restart test would pass it when κ comes from the later, weaker crossing (found on
-  `coarse_second_preamble` before the chain ended on the detector's flags; no run provokes it now).
+  `coarse_second_preamble` (the preamble chain and coarse sum, below).
+- The coarse sum sets a segment aside when its coherence is below half the sum's or five standard deviations and
+  1/16 below it. A new preamble 15 dB or more weaker than the one in the sum is therefore set aside segment by
+  segment and never restarts the sum, and its packet keeps the old frequency (side calculation with the reference
+  model, N = 512, L = 32, 24 dB and a carrier step of 0.01 turns per sample: caught in 100 of 100 packets 10 dB
+  weaker, 4 of 100 at 15 dB weaker and none at 20 and 24 dB weaker; with the half rule alone 97 to 100 of 100).
+  A variant in which a segment that only the five-sigma rule sets aside still restarts the sum when it departs
+  caught 96 to 100 of 100 in the same rows and kept the guard results below, but was not reviewed or built.
+- A segment that holds or follows a gain step accepted since the coarse sum's first product never restarts the
+  sum, so a new preamble after such a step is set aside or blended. A new preamble whose carrier lies within
+  max(7σ, 2π/256)/(2πL) of the sum's is blended: about 4.1·10⁻⁴ turns per sample at 24 dB and 2.1·10⁻³ at 10 dB
+  (L = 32), and 0.014 at L = 16 and 3 dB.
+- At low SNR, where the sum's coherence is near 0.5, segments of guard samples against the last period are still
+  added now and then: at L = M_sp = 16 with the settings for dispersive channels, 62 of 1,988 packets at 10 dB
+  and about 4% at 0 and 3 dB add a segment that is at least half guard (none at 20 and 30 dB), with coarse errors
+  up to 3.1·10⁻⁴ turns per sample at 10 dB (side calculation, Fine timing document, section Limitations).
 - With FT_SPAN.TRACK a later short-preamble peak is refused where the detector's flags are known and
   aperiodic, so that the preamble's metric at 0 dB, (S/(S+N))² ≈ 0.25 against the reset THRESHOLD 0x4000,
   keeps its peaks. The model, which follows the specification, places 71 of 72 packets at the three 0 dB
@@ -263,9 +268,11 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   packet's trigger from being taken until the candidate answers, up to CONFIRM_PERIODS × L results. If the
   candidate fails on the real preamble, the packet starts up to that much later or is lost. Found by reasoning,
   not simulated.
-- `coarse_second_preamble`: a second preamble at +0.004 turns per sample after one at −0.001 (N = 1,024, L = 32,
-  24 dB) is blended into the coarse sum, as the restart rule allows when κ comes from a peak level of about 1,860,
-  and its window lands in LTS2, block and model alike. `span_noise_tail_512`: one window 6.8 samples after the
+- `coarse_second_preamble`: receiver 2 (N = 1,024, +0.004 turns per sample after −0.001) restarts the coarse sum
+  on the new preamble and ends with its carrier (+39,973 Hz against +40,000 Hz), but its window lands in LTS2,
+  block and model alike, because the chain takes crossings on the training field 255 to 349 samples after the
+  preamble (non-TRACK level rule) and the kept LTS result is replaced by LTS2.
+- `span_noise_tail_512`: one window 6.8 samples after the
   first path, where the taps allow 2, block and model alike, because the strongest LTS result holds two paths
   and the first path stays below the edge limit (a limit of the edge search, see the Fine timing document,
   section Limitations). A trigger on the LTS2 of receiver 0's first packet gives a preemption candidate with
@@ -297,6 +304,12 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   decides as the block does), because its derotation differs in phase from the block's by 0.002 to 0.12 turns and
   so rounds differently. No double-precision model can decide spans within about four times that rms of
   LTS_THRESHOLD, while the run accepts only the 2^-10 of the span codes.
+- The fine-timing unit runs with seeds 1 to 8 instead of their own (probes, not in the run list; 15 cases of
+  `dv/unit/finetime` per seed) fail in 17 case-seed pairs: windows late or missing and NO_LTS in `taps` (seeds 3,
+  4, 8), `span128` (1, 2, 3, 6, 8), `span1024` (1, 2, 3, 7, 8), `coarse_taps` (6) and `candidate` (2), and in
+  `coarse_second_two_path` (4, 7), where the new preamble's peaks stay below SP_THRESHOLD at the old frequency
+  and no restart comes. The RTL before the coarse coherence test fails in the same pairs and in
+  `coarse_second_two_path` on seeds 1, 2, 3 and 5 as well. Not traced.
 - `coarse_sp_taps_above_lag` bounds the block's first short-preamble peak by the first STATUS read in ACQUIRE,
   which limits only how late the trigger came, because the interface gives no latency from a trigger to
   STATUS.STATE. Earlier first peaks are accepted from one period into the preamble on, so a coarse sum that began
@@ -329,15 +342,17 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   1 LSB after the shift can cost one more false detection after a close pair of packets.
 - The quantizer shift that follows a held gain keeps the noise at 1 to 4 LSB after the shift only while
   QUANT_SHIFT + ⌊S/6.02⌋ ≥ 0. Detection at 3 dB under a held gain is not measured (`perf_detect` holds no step).
-- The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` (RTL of `480fc9d`) meets
-  12.5 ns with 1.59 ns of setup slack in fine timing, whose LTS decisions are now registered, and 2.81 ns or more
-  in every other unit, short of the 1.9 ns per unit that the timing budget asks for in fine timing. The last quad
-  run (RTL of `091d8b8`) failed with −1.34 ns in fine timing. On the RTL of `b14451b` (shift queue and two-hit
-  candidate) the same run gives 0.88 ns in fine timing, on a select of the coarse segment line that drives 200
-  loads before layout, 2.66 ns to the candidate's hit bits (from the short-preamble test of a single result),
-  and 183,467 cells in fine timing.
-- Fine timing is 182,062 cells in `make synth SYNTH_TOP=mgo_rx_core` against its budget of 40,000 (130,066 before
-  the spans), and about 148,000 in the layout flow's synthesis before the spans.
+- The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` on the current RTL meets
+  12.5 ns with 2.02 ns of setup slack in fine timing (on the candidate count) and 2.80 ns or more in every other
+  unit, and 1.32 ns on paths to the output ports. The coarse line's tail select, 0.88 ns with 200 loads before
+  layout on the RTL before the coherence test, is decoded into one registered copy per part of each entry. The
+  last quad run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
+- Fine timing is 204,925 cells and 11,262 flops in `make synth SYNTH_TOP=mgo_rx_core` with the coarse coherence
+  test, against its budget of 40,000 (183,296 cells and 10,123 flops for the RTL before it in the same run, 130,066
+  cells before the spans), and about 148,000 in the layout flow's synthesis before the spans. The energies, the
+  squarer, the second coherence path and the line's decoded selects add 21,629 cells and 1,139 flops. The same
+  run gives fine timing 2.02 ns of setup slack (worst on the candidate count, 2.16 ns on the energy squarer),
+  against 0.88 ns on the coarse line's tail select for the RTL before it, and the receiver 371,178 cells.
 - One receiver is 348,502 cells against an aim of 150,000 (egress 5,833 with its tone FIFO in two-port macros).
   The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173 cells).
 - Layout (`make pnr`, unit by unit): the sequencer (RTL of `2a58467`), the ingress and the egress (RTL of
