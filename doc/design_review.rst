@@ -124,7 +124,7 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
      - high
      - Buffers, descriptors, tones, tracking updates and records carry a packet number. An abort cancels only its
        own packet's work, and records leave in packet order.
-     - ``egress`` (abort record waits, newer tones wait), ``fft_overrun_n128`` (abort frees only its packet's buffers), ``abort_while_older_finishes`` (does not reach the case yet)
+     - ``egress`` (abort record waits, newer tones wait), ``fft_overrun_n128`` (abort frees only its packet's buffers), ``abort_while_older_finishes`` (does not reach the case yet), ``overrun_train`` (a new detection closed with OVERRUN while the older packet's last symbols hold the FFT buffers, which are delivered with the older end record first)
    * - 16
      - Packet 1 ends with a header timeout, packet 2 reaches track, and the decoder then returns packet 1's
        result (ok, 20 symbols). Packet 2 had 50 symbols and ends after 20 with a normal end record.

@@ -1243,8 +1243,9 @@ every run of ``dv/top`` on the current RTL (``make coverage COVERAGE_TESTS="dete
      - 0 (0)
      - Cannot be reached (see below)
    * - Abort OVERRUN in TRAIN
-     - 1
-     - ``perf_loss_128_cp32_cp8_0db``
+     - 1 (2)
+     - ``overrun_train`` (see below). In the measurement above ``perf_loss_128_cp32_cp8_0db`` hit it by chance,
+       and it no longer does on the current RTL
    * - Abort OVERRUN in TRACK
      - 2
      - ``abort_records``, ``abort_records_stalled``
@@ -1340,6 +1341,13 @@ Overruns of an older packet's capture are not counted before the new packet's ci
 then that capture has stopped at its window limit or its abort. This was read from the RTL of the sequencer and
 the FFT capture and is not proven.
 
+OVERRUN in TRAIN needs a packet whose LTS1 or LTS2 window finds no free FFT buffer, or whose LTS1 window starts
+before its circular capture. Both buffers are free while a receiver listens, so in a legal configuration the
+first needs an older packet whose symbols still hold the buffers, for example behind a sink that is stopped for
+longer than the output rate allows (interface specification, section Output rate). ``overrun_train`` builds it
+that way. Its count in parentheses comes from a coverage build of ``dv/top`` with that run alone, the steps of
+``make coverage COVERAGE_TESTS=top COVERAGE_RUNS=overrun_train`` without the other runs of ``dv/top``.
+
 Runs for points that no other run reaches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1408,8 +1416,22 @@ each also makes the numeric checks of the other top-level runs (loss within 0.5 
        close with PREEMPTED in ACQUIRE with its coarse frequency within fs/(2N), and B must end within 0.5 dB of
        the model
 
-The four runs above are selected by plusargs of ``abort_places`` (``+waiting=error``, ``length`` or ``host``,
-and ``+preempt_acquire``). Each fails when the probes do not report the close at its place.
+   * - ``overrun_train``
+     - Receivers 0 and 1 at N = 128, CP = 32, each with packet A (6 symbols), packet B 200 samples after it and
+       packet C 600 samples after B. The sink is stopped once A has delivered 4 of its symbols (receiver 0) or 5
+       (receiver 1), so the equalizer holds A's next symbol in readout. On receiver 0 A's last symbol holds the
+       other buffer and B's circular capture finds none at its LTS1 decision, and on receiver 1 B's LTS2 window
+       finds none. B must close with OVERRUN in TRAIN between the result of sample s + N − 6, at which the
+       LTS1 window is released, and 8 samples after s + N, s being the model's LTS1 start with one sample of
+       tolerance. STATUS must read LISTEN within the abort bound of 64 cycles (plus 2 for the read) while the
+       sink is still stopped, and MEAS_CLOSE and IRQ_STATUS must show no record 1,000 cycles later, because B's
+       record cannot be queued before A's. The sink runs again 2,000 cycles after the close. A's end record must
+       then leave first with all its symbols, B's abort record must follow with no tone, zero fine frequency,
+       noise and window start and its coarse word within fs/(2N), and the measurement registers must hold B's
+       record. C must end within 0.5 dB of the model
+
+The five runs above are selected by plusargs of ``abort_places`` (``+waiting=error``, ``length`` or ``host``,
+``+preempt_acquire`` and ``+overrun_train``). Each fails when the probes do not report the close at its place.
 
 The detector's unit runs below reach the points of ``dv/unit/detect`` that its other runs miss. ``check.py``
 checks them against its model as it does the other runs.

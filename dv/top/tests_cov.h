@@ -458,6 +458,197 @@ int run_preempted_acquire(uint64_t seed, const char* name) {
   return finish(bench, name);
 }
 
+// A packet that trains while the previous packet's symbols hold the FFT buffers behind a stopped sink. On each
+// receiver packet B follows packet A, and the sink stops before A's last tones leave. On receiver 0 it stops
+// before A's second-to-last symbol is read, so both buffers stay with A and B's circular capture has no buffer
+// when its LTS1 window is decided. On receiver 1 it stops before A's last symbol is read, so B captures LTS1 into
+// the free buffer and its LTS2 window finds none. B must close with OVERRUN in TRAIN, STATUS must leave the
+// packet states within the abort bound while the sink is still stopped, the records must leave in packet order
+// once the sink runs again, and packet C must end within 0.5 dB of the model.
+int run_overrun_train(uint64_t seed, const char* name) {
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  std::vector<CloseSeen> closes;
+  watch_closes(closes, bench);
+  constexpr int Receivers = 2;
+  constexpr int FirstLength = 6;
+  constexpr int AbortBound = 64;
+  constexpr int ReadLatency = 2;       // APB cycles of the STATUS read that sees the state
+  constexpr int PipelineSamples = 8;   // samples that the ingress, derotator and capture pipelines can hold
+  constexpr int DecisionLead = 6;      // the LTS1 window is released at the result of sample s + N - 6
+  constexpr uint64_t HeldAfterClose = 2000;
+  const RxPlan plans[Receivers] = {
+      {.n = 128, .cp = 32, .carrier_hz = 17000.0, .ready_probability = 0.8, .stall_max = 6, .lead_in = 610.4},
+      {.n = 128, .cp = 32, .smooth = 1, .carrier_hz = -23000.0, .ready_probability = 0.8, .stall_max = 6,
+       .lead_in = 655.1},
+  };
+  const int n = plans[0].n;
+  std::vector<Event> ev[Receivers];
+  for (int r = 0; r < Receivers; ++r) {
+    ev[r] = {{.length = FirstLength},
+             {.length = 4, .gap = 200.0, .cause = MGO_CAUSE_OVERRUN, .trained = false},
+             {.length = 5}};
+    prepare_events(bench, r, plans[r], ev[r], seed);
+  }
+  if (!bench.error.empty()) return finish(bench, name);
+
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  Corner corner(bench);
+  RxAgent* rx = bench.rx;
+
+  // A's measurements are overwritten by B's record, which is queued right behind it, so only B's and C's are
+  // read, each once its record has left
+  corner.watch_records = false;
+  size_t scanned[Receivers] = {}, records_out[Receivers] = {};
+  auto count_records = [&](int r) {
+    for (; scanned[r] < rx[r].output_log.size(); ++scanned[r])
+      if (rx[r].output_log[scanned[r]].last) ++records_out[r];
+    return records_out[r];
+  };
+  for (int r = 0; r < Receivers; ++r)
+    for (int index = 1; index < 3; ++index)
+      corner.at("rx" + std::to_string(r) + " record " + std::to_string(index) + " out",
+                [&, r, index] { return count_records(r) >= size_t(index + 1); },
+                [&, r, index] {
+                  corner.record_watch.records[r] = index + 1;
+                  corner.queue_record_reads(r, index);
+                });
+
+  // Stop each sink once A has delivered all but its last two symbols (rx0) or its last one (rx1)
+  uint64_t held_from[Receivers] = {}, released[Receivers] = {};
+  for (int r = 0; r < Receivers; ++r) {
+    const int delivered = FirstLength - 2 + r;
+    corner.at("rx" + std::to_string(r) + " sink stopped after " + std::to_string(delivered) + " of A's symbols",
+              [&, r, delivered] {
+                return rx[r].scoreboard.results.empty() && rx[r].scoreboard.open_symbols() >= delivered;
+              },
+              [&, r] {
+                rx[r].stall_left = 1000000;
+                held_from[r] = bench.cycle;
+              });
+  }
+
+  // Read STATUS from B's close on, and run the sink again some time after it
+  const CloseSeen none{-1, 0, 0, 0};
+  CloseSeen overrun[Receivers] = {none, none};
+  int64_t back[Receivers] = {-1, -1};
+  uint32_t held_close[Receivers] = {~0u, ~0u}, held_irq[Receivers] = {~0u, ~0u};
+  uint32_t back_state[Receivers] = {};
+  for (int r = 0; r < Receivers; ++r) {
+    corner.at("rx" + std::to_string(r) + " B closed with OVERRUN",
+              [&, r] {
+                for (const CloseSeen& close : closes)
+                  if (close.rx == r && close.cause == MGO_CAUSE_OVERRUN) {
+                    overrun[r] = close;
+                    return true;
+                  }
+                return false;
+              },
+              [&, r] {
+                corner.watch(r, [&, r](uint32_t status) {
+                  const uint32_t state = status & MGO_STATUS_STATE_MASK;
+                  if (is_packet_state(status) || state == MGO_STATE_ABORT) return false;
+                  back[r] = int64_t(bench.cycle) - int64_t(overrun[r].cycle);
+                  back_state[r] = state;
+                  return true;
+                });
+              });
+    corner.at("rx" + std::to_string(r) + " B's record still held",
+              [&, r] { return overrun[r].rx == r && bench.cycle >= overrun[r].cycle + HeldAfterClose / 2; },
+              [&, r] {
+                bench.read(r, MGO_MEAS_CLOSE, [&, r](uint32_t value) { held_close[r] = value; });
+                bench.read(r, MGO_IRQ_STATUS, [&, r](uint32_t value) { held_irq[r] = value; });
+              });
+    corner.at("rx" + std::to_string(r) + " sink runs again",
+              [&, r] { return overrun[r].rx == r && bench.cycle >= overrun[r].cycle + HeldAfterClose; },
+              [&, r] {
+                rx[r].stall_left = 0;
+                released[r] = bench.cycle;
+              });
+  }
+
+  if (!bring_up(bench, {0, 1})) return finish(bench, name);
+  const bool done = corner.traffic();
+  fcov::coverage().listener = nullptr;
+  if (!done) return finish(bench, name);
+  std::printf("[%10llu] all closing records received\n", (unsigned long long)bench.cycle);
+  for (Action& action : corner.actions)
+    if (!action.done) bench.fail("step never reached: " + action.what);
+  if (!bench.error.empty()) return finish(bench, name);
+
+  for (int r = 0; r < Receivers && bench.error.empty(); ++r) {
+    RxAgent& a = rx[r];
+    const std::string where = "rx" + std::to_string(r) + " ";
+    require_close(bench, closes, r, MGO_CAUSE_OVERRUN, MGO_STATE_TRAIN);
+    for (const CloseSeen& close : closes)
+      if (close.rx == r && close.cause == MGO_CAUSE_OVERRUN && close.place != MGO_STATE_TRAIN)
+        bench.fail(where + "OVERRUN close in " + fcov::place_name(close.place));
+
+    // Cause between the LTS1 decision, which waits for the result of sample s + N - 6, and the first LTS2 sample
+    // s + N once it has passed the ingress, derotator and capture pipelines
+    const ModelPacket model = model_receive(a.fed, std::max(0, int(ev[r][1].start) - 150), ev[r][1].length, a.air,
+                                            model_config(a));
+    if (!model.found) {
+      bench.fail(where + "the model finds no packet B");
+      break;
+    }
+    const int lts1 = model.window_start;
+    const int closed = int(samples_before(a, overrun[r].cycle));
+    const int earliest = lts1 + n - DecisionLead - WindowTolerance;
+    const int latest = lts1 + n + WindowTolerance + PipelineSamples;
+    const int64_t from_lts2 = int64_t(overrun[r].cycle) - int64_t(a.accept_cycle.at(lts1 + n));
+    std::printf("%sB: model LTS1 window at sample %d, OVERRUN close after %d samples (expected %d to %d), %lld "
+                "cycles after sample s + N was accepted\n",
+                where.c_str(), lts1, closed, earliest, latest, (long long)from_lts2);
+    if (closed < earliest || closed > latest)
+      bench.fail(where + "OVERRUN close after " + std::to_string(closed) + " samples, outside " +
+                 std::to_string(earliest) + " to " + std::to_string(latest));
+
+    // Back in LISTEN within the abort bound, with the sink still stopped
+    std::printf("%sSTATUS.STATE %u read %lld cycles after the close, bound %d plus %d for the read, sink stopped "
+                "from cycle %llu to %llu\n",
+                where.c_str(), back_state[r], (long long)back[r], AbortBound, ReadLatency,
+                (unsigned long long)held_from[r], (unsigned long long)released[r]);
+    if (back_state[r] != MGO_STATE_LISTEN) bench.fail(where + "STATE " + std::to_string(back_state[r]) + " after B");
+    if (back[r] < 0 || back[r] > AbortBound + ReadLatency)
+      bench.fail(where + "back in LISTEN " + std::to_string(back[r]) + " cycles after the close");
+
+    // Nothing queued before the sink runs again, so the registers keep their reset value
+    std::printf("%sMEAS_CLOSE 0x%08x and IRQ_STATUS 0x%02x while B's record waits behind A's tones\n", where.c_str(),
+                held_close[r], held_irq[r]);
+    if (held_close[r] != 0 || (held_irq[r] & (MGO_IRQ_PACKET_ABORT_MASK | MGO_IRQ_OVERRUN_MASK)) != 0)
+      bench.fail(where + "B's record events or measurements seen before its record was queued");
+
+    // A's end record, then B's abort record with no tone, then C's end record
+    const std::vector<SeenRecord> records = seen_records(a);
+    if (records.size() != ev[r].size()) {
+      bench.fail(where + std::to_string(records.size()) + " records for " + std::to_string(ev[r].size()) +
+                 " packets");
+      break;
+    }
+    std::printf("%sA's end record at cycle %llu, B's abort record at %llu, C's end record at %llu\n", where.c_str(),
+                (unsigned long long)records[0].cycle, (unsigned long long)records[1].cycle,
+                (unsigned long long)records[2].cycle);
+    if (!records[0].end || records[1].end || !records[2].end) bench.fail(where + "records out of packet order");
+    if (records[0].cycle <= overrun[r].cycle)
+      bench.fail(where + "A's record left before B's close, case not reached");
+    if (records[1].cycle < released[r]) bench.fail(where + "B's record left while the sink was stopped");
+    if (records[1].tones_seen != 0 || records[1].tones != 0) bench.fail(where + "tones of B before its record");
+    RecordExpect want{.cause = MGO_CAUSE_OVERRUN, .n = n, .carrier_hz = plans[r].carrier_hz};
+    window_power_range(a.fed, ev[r][1].trigger, closed, want.power_low, want.power_high);
+    check_record(bench, r, records[1], want, "B");
+    check_events(bench, r, ev[r]);
+  }
+  std::printf("measurement registers and IRQ_STATUS checked after %d records\n", corner.record_watch.checked);
+  if (bench.error.empty() && corner.record_watch.checked != 2 * Receivers)
+    bench.fail("measurement registers read after " + std::to_string(corner.record_watch.checked) + " of " +
+               std::to_string(2 * Receivers) + " records");
+  check_extra(bench);
+  check_record_counters(bench);
+  return finish(bench, name);
+}
+
 // Abort causes in TRAIN and in the back end, an early header result and a soft reset while listening
 // Receiver 0 is aborted by the host in TRAIN, receiver 1 loses its input in TRAIN, receiver 2 is aborted by the
 // host while its first packet's last symbols wait behind a stalled sink, and receiver 3 gets every header result as
@@ -469,6 +660,7 @@ int test_abort_places(uint64_t seed) {
   if (waiting == "length") return run_waiting_close(seed, WaitingClose::Length, "waiting_bad_length");
   if (waiting == "host") return run_waiting_close(seed, WaitingClose::Host, "waiting_host_abort");
   if (has_plusarg("preempt_acquire")) return run_preempted_acquire(seed, "preempted_acquire");
+  if (has_plusarg("overrun_train")) return run_overrun_train(seed, "overrun_train");
 
   Bench bench(seed);
   bench.watchdog = 2000000;
