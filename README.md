@@ -206,7 +206,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   model, N = 512, L = 32, 24 dB and a carrier step of 0.01 turns per sample: caught in 100 of 100 packets 10 dB
   weaker, 4 of 100 at 15 dB weaker and none at 20 and 24 dB weaker; with the half rule alone 97 to 100 of 100).
   A variant in which a segment that only the five-sigma rule sets aside still restarts the sum when it departs
-  caught 96 to 100 of 100 in the same rows and kept the guard results below, but was not reviewed or built.
+  caught 96 to 100 of 100 in the same rows, but its design review found that at L = M_sp = 16 with the settings
+  for dispersive channels a restart on a guard segment lets later guard segments refresh the coarse word before
+  the window is decided (1 to 4 of 1,000 packets per row at N = 1,024 on exponential channels of RMS spread 4 to
+  16 at 22 dB, up to 3.3·10⁻² turns per sample off), so it was not adopted.
 - A segment that holds or follows a gain step accepted since the coarse sum's first product never restarts the
   sum, so a new preamble after such a step is set aside or blended. A new preamble whose carrier lies within
   max(7σ, 2π/256)/(2πL) of the sum's is blended: about 4.1·10⁻⁴ turns per sample at 24 dB and 2.1·10⁻³ at 10 dB
