@@ -454,6 +454,8 @@ complete the list.
      - The same at 30 dB and 29,297 Hz with 32.019 ppm, which moves the DC onto data tone −3
    * - ``perf_detect_128``, ``perf_detect_1024``
      - Detection points: 200 packets at N = 128, CP = 16 and 100 packets at N = 1,024, CP = 128
+   * - ``perf_detect_128_l16``
+     - Detection point at a short-preamble period of 16: 1,024 packets at N = 128, CP = 32, L = 16
    * - ``perf_false_alarm``
      - False-alarm point: QUANT_SHIFT 9, 250,000 noise samples per receiver
    * - ``dc_tone_256``, ``dc_tone_1024``
@@ -683,7 +685,8 @@ stalled at random (ready with probability 0.8, stalls of up to 6 cycles).
        spread over ±36.6 kHz with the matching sampling offset. A packet counts when an end record is matched to
        it and its first data window (closing-record beat 5) starts in the ISI-free part of the cyclic prefix, from
        CP samples before to exactly at the first sample of data symbol 0 after the channel's timing. At least
-       99 % must count. The run prints the rate with its one-sided 95 % lower bound
+       99 % must count. The run prints the rate with its one-sided 95 % lower bound. ``+lag`` sets the
+       short-preamble period L (64 by default) and ``+det_window`` sets DET_CFG.WINDOW (64 by default)
    * - ``perf_false_alarm``
      - Noise only, with QUANT_SHIFT set to ``+qs`` on every receiver and levels of 2^qs·{1, 2^(1/3), 2^(2/3), 2}
        LSB rms per part on receivers 0 to 3, which spans the input range that the register map gives for that

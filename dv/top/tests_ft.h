@@ -3,7 +3,8 @@
 // Fine-timing registers for dispersive channels at one CP, as the interface specification gives them
 // Below a CP of 32 the reset values with the window-placement D and TIMING_ADVANCE, and TRACK. From 32 on a span of
 // W results, the largest power of two up to CP/4 and 32, with D and TIMING_ADVANCE from the deadline, guard and
-// placement rules.
+// placement rules. At 16 short-preamble taps the noise floor of one result lies above 0x0C00, so the short-preamble
+// threshold is raised there.
 struct FtDispersive {
   int sp_threshold = SpThreshold;
   int lts_threshold = LtsThreshold;
@@ -14,7 +15,7 @@ struct FtDispersive {
   bool track = true;
 };
 
-FtDispersive ft_dispersive(int cp, int guard, int lts_count) {
+FtDispersive ft_dispersive(int cp, int guard, int lts_count, int sp_count = 64) {
   FtDispersive regs;
   if (cp < 32) {
     regs.timing_advance = std::min(TimingAdvance, cp / 2);
@@ -25,7 +26,7 @@ FtDispersive ft_dispersive(int cp, int guard, int lts_count) {
   while (span * 2 <= std::min(cp / 4, 32)) span *= 2;
   while ((1 << regs.lts_span) < span) ++regs.lts_span;
   regs.sp_span = 2;
-  regs.sp_threshold = 0x0C00;
+  regs.sp_threshold = sp_count <= 16 ? 0x3000 : 0x0C00;
   regs.lts_threshold = int(std::lround(65536.0 * (1.0 + 3.5 / std::sqrt(double(span))) / lts_count));
   regs.history_depth = std::max(0, std::min({cp - span - 4, 64 - span, guard - span - 16}));
   const int reach = span - 1 + regs.history_depth;
@@ -34,7 +35,8 @@ FtDispersive ft_dispersive(int cp, int guard, int lts_count) {
 }
 
 FtDispersive ft_dispersive(const AirInterface& air) {
-  return ft_dispersive(air.cp, air.guard, model_tap_count(air.lts_tap_count));
+  return ft_dispersive(air.cp, air.guard, model_tap_count(air.lts_tap_count),
+                       model_tap_count(air.sp_tap_count));
 }
 
 // Replace fields of a configuration by the plusargs of their names (+lts_span=3 +track=0 +advance=8)

@@ -18,6 +18,7 @@ double perf_arg(const std::string& name, double fallback) {
 struct PerfStream {
   int n = 128;
   int cp = 32;
+  int lag = 64;  // short-preamble period L
   int profile = 0;  // 0 AWGN, 1 RMS delay spread CP/8, 2 CP/4
   double snr_db = 20.0;
   std::vector<double> carriers;  // per packet, Hz
@@ -34,7 +35,7 @@ struct PerfStream {
 void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
   RxAgent& a = bench.rx[r];
   a.active = true;
-  a.air = make_air_interface(plan.n, plan.cp, plan.n / 4, seed * 7 + r);
+  a.air = make_air_interface(plan.n, plan.cp, plan.n / 4, seed * 7 + r, plan.lag);
   a.header_symbols = plan.header_symbols;
   a.smooth = plan.smooth;
   a.loop_gain = 64;
@@ -86,7 +87,8 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
   sb.on_header_done = [&bench, &a](int pkt) {
     a.replies.push_back({bench.cycle + uint64_t(a.decoder_delay), pkt, a.lengths.at(0)});
   };
-  std::printf("rx%d: N %d, CP %d, smoothing %d, %.1f dB, ", r, plan.n, plan.cp, plan.smooth, plan.snr_db);
+  std::printf("rx%d: N %d, CP %d, L %d, smoothing %d, %.1f dB, ", r, plan.n, plan.cp, plan.lag, plan.smooth,
+              plan.snr_db);
   if (plan.profile)
     std::printf("%zu-tap exponential profile (decay %.2f samples, RMS delay spread %.2f samples after the cut), ",
                 a.received.taps.size(), a.channel.delay_spread,
@@ -106,9 +108,13 @@ void perf_prepare(Bench& bench, int r, const PerfStream& plan, uint64_t seed) {
 // plusargs of the fields can replace
 FtDispersive perf_registers(const AirInterface& air) { return ft_dispersive_args(ft_dispersive(air)); }
 
+// DET_CFG.WINDOW of a sweep receiver, the common value unless +det_window gives one
+int perf_det_window() { return int(perf_arg("det_window", DetWindow)); }
+
 // Model settings of a sweep receiver
 ModelConfig perf_model_config(const RxAgent& a) {
   ModelConfig config = model_config(a);
+  config.window = perf_det_window();
   ft_dispersive_model(config, perf_registers(a.air));
   return config;
 }
@@ -117,10 +123,18 @@ ModelConfig perf_model_config(const RxAgent& a) {
 // specified
 bool perf_bring_up(Bench& bench, const std::vector<int>& receivers) {
   for (int r : receivers) bench.check(r, MGO_AGC_CFG, MGO_AGC_CFG_RESET);
-  std::string note = " with";
+  std::string note = " with DET_CFG.WINDOW " + std::to_string(perf_det_window()) + ",";
   for (int r : receivers) note += " rx" + std::to_string(r) + " " + ft_dispersive_text(perf_registers(bench.rx[r].air));
   return bring_up(
-      bench, receivers, [&](int r) { ft_dispersive_writes(bench, r, perf_registers(bench.rx[r].air)); }, note);
+      bench, receivers,
+      [&](int r) {
+        const uint32_t base = uint32_t(r) * MGO_RX_STRIDE;
+        for (ApbOp& op : bench.apb_queue)
+          if (op.write && op.addr == base + MGO_DET_CFG)
+            op.data = (op.data & ~MGO_DET_CFG_WINDOW_MASK) | MGO_FIELD_SET(MGO_DET_CFG_WINDOW, perf_det_window());
+        ft_dispersive_writes(bench, r, perf_registers(bench.rx[r].air));
+      },
+      note);
 }
 
 // Run until every stream has ended and the output has been quiet for 20,000 cycles
@@ -361,6 +375,7 @@ int test_perf_detect(uint64_t seed) {
   PerfStream plan;
   plan.n = int(perf_arg("n", 128));
   plan.cp = int(perf_arg("cp", plan.n / 8));
+  plan.lag = int(perf_arg("lag", 64));
   plan.snr_db = perf_arg("snr", 3.0);
   plan.packets = int(perf_arg("packets", 200)) / NumRx;
   plan.length = 1;
@@ -423,10 +438,11 @@ int test_perf_detect(uint64_t seed) {
   const double rate = double(placed) / total;
   const double bound = perf_lower_bound(placed, total);
   const FtDispersive timing = perf_registers(bench.rx[0].air);
-  std::printf("perf detect: n %d cp %d depth %d advance %d lts_span %d sp_span %d track %d snr %.1f packets %d "
-              "closed %d placed %d extra %d rate %.4f lower95 %.4f\n",
-              plan.n, plan.cp, timing.history_depth, timing.timing_advance, timing.lts_span, timing.sp_span,
-              int(timing.track), plan.snr_db, total, closed, placed, extra, rate, bound);
+  std::printf("perf detect: n %d cp %d lag %d det_window %d depth %d advance %d lts_span %d sp_span %d track %d "
+              "snr %.1f packets %d closed %d placed %d extra %d rate %.4f lower95 %.4f\n",
+              plan.n, plan.cp, plan.lag, perf_det_window(), timing.history_depth, timing.timing_advance,
+              timing.lts_span, timing.sp_span, int(timing.track), plan.snr_db, total, closed, placed, extra, rate,
+              bound);
   if (rate < 0.99)
     bench.fail(std::to_string(placed) + " of " + std::to_string(total) +
                " packets detected with a correctly placed window, below 99 %");
