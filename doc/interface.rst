@@ -576,17 +576,17 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        past its bound, which 0x3000 avoids. Use these settings with L = 16 and 64 on every channel, AWGN included.
        The chain of peaks then ends with the detector's periodicity, not with the level of the short-preamble span.
        With L = 32 they miss the detection target on AWGN at N = 128 (CP = G = 32) for the same reason at a lower
-       rate. At 3 dB the RTL places 934 of 1,024 packets there with DET_CFG.WINDOW 64, and the model alone 989, 1,008
-       and 1,000 with windows 64, 32 and 16 (``perf_detect`` with ``+lag`` and ``+det_window``, not a ``make``
-       target). On AWGN and on channels whose RMS delay spread stays within 4 samples (CP/8), use SP_THRESHOLD 0x1800
-       there, with which the model places 1,020 and 1,022 of 1,024 with windows 64 and 32. Keep 0x0C00 at longer
-       spreads, because 0x1800 confirms fewer packets there (at an RMS spread of 8 samples a side calculation with
-       the reference model, not a ``make`` target, placed 20 to 90 fewer of 500 packets at 3, 10 and 22 dB). The
-       detection target at 3 dB on AWGN is checked with these settings by the top-level runs ``perf_detect_128``
-       (N = 128, CP 16), ``perf_detect_1024`` (N = 1,024, CP 128, W = 32) and ``perf_detect_128_l16`` (N = 128, CP
-       32, L = 16) of ``make test-top``, and at every N with CP = N/8 and N/4 with L = 64 by the detection points of
-       ``make perf``. With L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing
-       document, section Limitations)
+       rate. At 3 dB the RTL places 934 and 950 of 1,024 packets there with DET_CFG.WINDOW 64 and 32, and the model
+       alone 989, 1,008 and 1,000 with windows 64, 32 and 16 (``perf_detect`` with ``+lag`` and ``+det_window``, not
+       a ``make`` target). On AWGN and on channels whose RMS delay spread stays within 4 samples (CP/8), use
+       SP_THRESHOLD 0x1800 there, with which the model places 1,020 and 1,022 of 1,024 with windows 64 and 32. Keep
+       0x0C00 at longer spreads, because 0x1800 confirms fewer packets there (at an RMS spread of 8 samples a side
+       calculation with the reference model, not a ``make`` target, placed 20 to 90 fewer of 500 packets at 3, 10 and
+       22 dB). The detection target at 3 dB on AWGN is checked with these settings by the top-level runs
+       ``perf_detect_128`` (N = 128, CP 16), ``perf_detect_1024`` (N = 1,024, CP 128, W = 32) and
+       ``perf_detect_128_l16`` (N = 128, CP 32, L = 16) of ``make test-top``, and at every N with CP = N/8 and N/4
+       with L = 64 by the detection points of ``make perf``. With L = 32 a false alarm of the detector is nearly
+       always confirmed (see the Fine timing document, section Limitations)
    * - Level after the trigger
      - Fine timing fixes its scale and the packet's derotator scale from the 16 samples that follow the
        trigger. A later rise of the input level by more than about 21 dB clips the correlator input. A packet

@@ -129,7 +129,7 @@ customer's.
 | Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun. With the 17-bit DC removal and the detector's fresh reload (RTL before the chain end on the detector's flags), 130 of 132 pass: `dc_256_30db_-9150` (15.6 dB: one packet missed, one window 522 samples late) and `dc_512_30db_-18300` (2.95 dB, one window 876 samples late) fail, where the model is within 0.02 dB of ideal DC removal | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, packets scaled 6, 10, 14 and 24 times before rounding to 16 bits (up to 1,815 railed samples), model on the same samples | within 0.5 dB | 0.00 dB worst | `make test-top`, `full_scale_input` |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
-| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without. With the chain end on the detector's flags and the dispersive configuration of the interface specification (a span of at most 32), the model alone (`+model_only`, 1,024 packets per size and CP at the detection points of `dv/perf.py`) places 1,022 at N = 128, CP = 16, every packet at N = 128, CP = 32, at N = 256 and at N = 512, and 1,023 at N = 1,024, CP = 128; at N = 1,024, CP = 256 it places 1,021 of 1,024 (99.71%), where a span of 64 places 1,010 (98.63%). The RTL places the model's counts there, 255, 256, 256 and 254 of 256 at the points `detect_1024_cp256_0` to `_3`, 1,021 of 1,024 (99.71%, lower bound 99.24%). These points use L = 64. At N = 128, CP = 32 and L = 16 the RTL places 1,018 of 1,024 (99.41%, lower bound 98.85%, `perf_detect_128_l16`) with the dispersive configuration, whose SP_THRESHOLD is now 0x3000 at L = 16, and 641 with the earlier 0x0C00. Sweeps of `perf_detect` with `+lag` and `+det_window` (not a `make` target; RTL on one seed of 1,024 packets, model alone on 16 seeds of 64): L = 16, N = 128, CP = 32 with DET_CFG.WINDOW 64, 32 and 16, RTL 1,018, 1,023 and 1,019 (0x0C00: 641 and 954 at 64 and 32), model 1,014, 1,022 and 1,023 (0x0C00: 731, 947 and 937); L = 16 at N = 256 to 1,024, CP = N/8 and N/4 from 32, model 1,021 to 1,024 (0x0C00: 1,003 to 1,015 at N = 256); L = 32, N = 128, CP = 32, RTL 934 with window 64, model 989, 1,008 and 1,000, below the target (see Known issues); L = 32 at N = 256 to 1,024, model 1,015 to 1,024 | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
+| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without. With the chain end on the detector's flags and the dispersive configuration of the interface specification (a span of at most 32), the model alone (`+model_only`, 1,024 packets per size and CP at the detection points of `dv/perf.py`) places 1,022 at N = 128, CP = 16, every packet at N = 128, CP = 32, at N = 256 and at N = 512, and 1,023 at N = 1,024, CP = 128; at N = 1,024, CP = 256 it places 1,021 of 1,024 (99.71%), where a span of 64 places 1,010 (98.63%). The RTL places the model's counts there, 255, 256, 256 and 254 of 256 at the points `detect_1024_cp256_0` to `_3`, 1,021 of 1,024 (99.71%, lower bound 99.24%). These points use L = 64. At N = 128, CP = 32 and L = 16 the RTL places 1,018 of 1,024 (99.41%, lower bound 98.85%, `perf_detect_128_l16`) with the dispersive configuration, whose SP_THRESHOLD is now 0x3000 at L = 16, and 641 with the earlier 0x0C00. Sweeps of `perf_detect` with `+lag` and `+det_window` (not a `make` target; RTL on one seed of 1,024 packets, model alone on 16 seeds of 64): L = 16, N = 128, CP = 32 with DET_CFG.WINDOW 64, 32 and 16, RTL 1,018, 1,023 and 1,019 (0x0C00: 641 and 954 at 64 and 32), model 1,014, 1,022 and 1,023 (0x0C00: 731, 947 and 937); L = 16 at N = 256 to 1,024, CP = N/8 and N/4 from 32, model 1,021 to 1,024 (0x0C00: 1,003 to 1,015 at N = 256); L = 32, N = 128, CP = 32, RTL 934 and 950 with windows 64 and 32, model 989, 1,008 and 1,000, below the target (see Known issues); L = 32 at N = 256 to 1,024, model 1,015 to 1,024 | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
 | Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.706% of 101,974 bits (flop table from `make synth` of `35fd4cf`), no SRAM enabled, the egress macros included | `make test-listen_power` |
@@ -296,9 +296,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   acquisition (N = 512, 500 packets per channel) found 11, 15 and 24 windows in LTS2 at RMS spreads 4, 8 and 16,
   all but 1 and 3 of them after a crossing on LTS1 content taken as the last peak. No top-level run covers these channels yet.
 - With the dispersive configuration and L = 32, detection at 3 dB on AWGN misses the target at N = 128, CP = 32:
-  the RTL places 934 of 1,024 with DET_CFG.WINDOW 64 (`perf_detect +n=128 +cp=32 +lag=32 +packets=1024
-  +seed=67`, not in the run list; receivers 0 and 1 place 222 and 210 of 256, 2 and 3 place 254 and 248, so
-  the preamble sequence matters), and the model alone 989, 1,008 and 1,000 with windows 64, 32 and 16.
+  the RTL places 934 and 950 of 1,024 with DET_CFG.WINDOW 64 and 32 (`perf_detect +n=128 +cp=32 +lag=32
+  +packets=1024 +seed=67`, not in the run list; at window 64 receivers 0 and 1 place 222 and 210 of 256, 2 and 3
+  place 254 and 248, so the preamble sequence matters, and the model's window equals the RTL's for every packet
+  placed outside), and the model alone 989, 1,008 and 1,000 with windows 64, 32 and 16.
   With TRACK a span crossing of SP_THRESHOLD 0x0C00 (1.5 noise means at M_sp = 32) on guard or LTS1 content on
   the period is taken as a later peak while the detector's flags are not yet aperiodic, and moves the LTS search
   onto LTS2 or past its bound. SP_THRESHOLD 0x1800 places 1,020 and 1,022 (model, windows 64 and 32) but loses
