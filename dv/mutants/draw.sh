@@ -30,7 +30,8 @@ declare -A unit_files=(
   [sram]="mgo_sram_sp.sv"
   [clock_gate]="mgo_clock_gate.sv"
   [reset_sync]="mgo_reset_sync.sv"
-  [finetime]="mgo_finetime.sv mgo_finetime_angle.sv mgo_finetime_edge.sv mgo_finetime_freq.sv
+  [finetime]="mgo_finetime.sv mgo_finetime_angle.sv mgo_finetime_cand.sv mgo_finetime_chain.sv
+              mgo_finetime_edge.sv mgo_finetime_freq.sv mgo_finetime_queue.sv mgo_finetime_span.sv
               mgo_finetime_taprot.sv"
   [finetime_corr]="mgo_finetime_corr.sv mgo_finetime_array.sv mgo_finetime_code.sv"
   [pilot]="mgo_pilot.sv mgo_pilot_cordic.sv mgo_pilot_div.sv mgo_pilot_loop.sv mgo_pilot_pkg.sv"
