@@ -4,7 +4,8 @@
 # Usage: dv/mutants/run.sh [--record] [id...]
 # Applies each row of dv/mutants/table.tsv to its own copy of rtl/ and runs the row's unit test on
 # the copy. A failing check or the testbench's cycle watchdog kills a mutant. A build error, a
-# wall-clock time-out or a crash does not. --record writes the results into the table.
+# wall-clock time-out or a crash does not, and neither does a run listed in dv/known_fail.txt.
+# --record writes the results into the table.
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
@@ -14,6 +15,7 @@ out=$(realpath -m "${MGO_MUTANT_BUILD:-$root/build/mutants}")
 jobs=${MGO_MUTANT_JOBS:-$(nproc)}
 timeout_s=${MGO_MUTANT_TIMEOUT:-300}
 run_times=$root/dv/run_times.txt
+known_fail=$root/dv/known_fail.txt
 max_waivers=2
 
 # Share the object cache of the tests, so that a copy recompiles only the files its fault changes
@@ -21,7 +23,7 @@ export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 
 # Run one row on its own copy
 run_row() {
-  local id=$1 unit class file line op test old new waiver result copy log first
+  local id=$1 unit class file line op test old new waiver result copy log first run runs
   IFS=$'\t' read -r id unit class file line op test old new waiver result \
     < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
   copy=$out/$id/repo
@@ -46,14 +48,28 @@ run_row() {
     echo "no build" >"$out/$id/verdict"
     return 0
   fi
-  first=$(cat "$out/$id/build/$test"/*/sim.log "$out/$id/build/$test"/*/check.log 2>/dev/null |
+
+  # Leave out the runs listed as known failures, which fail without the fault as well
+  runs=()
+  for result in "$out/$id/build/$test"/*.result; do
+    [[ -f $result ]] || continue
+    run=$(basename "$result" .result)
+    if ! awk -v run="$run" '$1 == run { found = 1 } END { exit !found }' "$known_fail" 2>/dev/null; then
+      runs+=("$out/$id/build/$test/$run")
+    fi
+  done
+  if [[ ${#runs[@]} -eq 0 ]]; then
+    echo "no run" >"$out/$id/verdict"
+    return 0
+  fi
+  first=$(for run in "${runs[@]}"; do cat "$run/sim.log" "$run/check.log" 2>/dev/null; done |
     grep -m1 -E '^FAIL|%Error: .*Assertion failed|%Error: .*mgo_\w+_chk' || true)
   if [[ -n $first ]]; then
     echo "killed ${first:0:120}" >"$out/$id/verdict"
-  elif grep -qs 'wall-clock timeout' "$out/$id/build/$test"/*.result; then
+  elif grep -qs 'wall-clock timeout' "${runs[@]/%/.result}"; then
     echo "survived, wall-clock time-out" >"$out/$id/verdict"
-  elif grep -qsv '^PASS' "$out/$id/build/$test"/*.result; then
-    echo "survived, $(grep -hv '^PASS' "$out/$id/build/$test"/*.result | head -n 1)" >"$out/$id/verdict"
+  elif grep -qsv '^PASS' "${runs[@]/%/.result}"; then
+    echo "survived, $(grep -hv '^PASS' "${runs[@]/%/.result}" | head -n 1)" >"$out/$id/verdict"
   else
     echo "survived" >"$out/$id/verdict"
   fi
