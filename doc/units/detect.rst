@@ -443,7 +443,7 @@ widths. On noise at one sample every 8 cycles it measures 152 enabled bits per c
 Verification
 ------------
 
-``make test-detect`` runs the twenty-five cases of ``dv/unit/detect``. The testbench drives samples with random gaps
+``make test-detect`` runs the twenty-six cases of ``dv/unit/detect``. The testbench drives samples with random gaps
 of 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
 five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
 other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. Where a case
@@ -579,6 +579,14 @@ estimate at the take only has to bring fine timing within its range.
        so that no sample of a step is strobed while it is busy. 10 samples are held after the steps, and 10
        restore samples while busy. A flag that is set only by a strobe that sees the step busy (a copy, not
        committed) holds no sample of a step, and its trigger differs from the model after the first packet
+   * - ``detect_reload_window``
+     - 60,000 samples at 30 dB (noise 45 LSB rms, QUANT_SHIFT = 5, DC_SHIFT = 6), L = W = 32, the reset
+       thresholds, the first packet 1,200 samples after reset, then gaps of 130 to 250 samples and the front-end
+       gate held for 2,100 samples after each take, so that the next preamble begins soon after the reload. All 26
+       packets are detected, and 24 takes come while the reload window of the packet before is open. 11 of them
+       find a fresh mean stored and load it, and 13 find none (rejected by the halves check or not yet latched)
+       and load the block mean. With a reload that marks the fresh mean as stored (a copy, not committed), the
+       trigger differs from the model at the third packet
 
 The false-alarm target of one per 10\ :sup:`6` samples and the 99 % detection target are measured at the top
 level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing, that a trigger needs the armed
