@@ -1434,10 +1434,11 @@ line number as a hint, so that the table survives edits elsewhere in the file.
 
 A run kills its mutant when a run log holds a ``FAIL`` line (a failed check, the NumPy check or the testbench's
 cycle watchdog) or a failed assertion. A build error, a wall-clock time-out (300 s per run) or a crash is not a
-kill. ``make mutants`` runs the rows of the longest tests first, in ``MGO_MUTANT_JOBS`` jobs (every core by
-default) or in the jobs of ``make -j``, prints one line per row and a summary, and fails when a row
-survives without a waiver, when more than two rows are waived, or when a row does not build or its old text is
-gone. Such a row leaves the table, and any other row stays.
+kill, and a run listed in ``dv/known_fail.txt`` is left out, because it fails without the fault as well.
+``make mutants`` runs the rows of the longest tests first, in ``MGO_MUTANT_JOBS`` jobs (every core by default) or
+in the jobs of ``make -j``, prints one line per row and a summary, and fails when a row survives without a
+waiver, when more than two rows are waived, or when a row does not build or its old text is gone. Such a row
+leaves the table, and any other row stays.
 
 The lines are drawn by ``dv/mutants/draw.sh`` from the committed RTL, with ``shuf`` fed by a fixed random source,
 and every seed is drawn once. The script lists every line that one of the operators below changes, outside
@@ -1467,6 +1468,12 @@ before, so a number is never reused, and a later draw only adds rows.
      - A quota per unit or file: pilot tracking, the derotator and its CORDIC, egress, FIFO, ingress, the channel
        estimator, fine timing and its correlator, and every RTL file changed since the second draw
      - M43 to M70, 16 control and 12 data lines
+   * - 20261223
+     - The FIFO and its two-port RAM wrapper
+     - M71 to M75, 3 control and 2 data lines
+   * - 20261224
+     - The fine-timing queue, candidate control, span bases and gain-step chain, and the detector's DC estimate
+     - M76 to M95, 10 control and 10 data lines
 
 The class comes from a word match, so a few rows are misnamed. By function M04 and M26 of the first draw are data
 lines, and M35 and M36 of the second draw are data lines too, which gives 4 control and 8 data lines. Fine
@@ -1483,6 +1490,13 @@ the derotator, the detector with its DC estimate, the equalizer with its scaler,
 ``rtl/mgo_rx_core.sv`` changed as well, but it has no unit test, so its lines are left to the top-level tests, and
 ``rtl/mgo_pkg.sv`` holds no candidate line. The clock gate, reset synchronizer and RAM wrappers have three, three
 and eight candidate lines and no rows. By function about 17 of the 28 lines are control.
+
+The fifth draw takes 2 control and 2 data lines from each file that fine timing has gained since the earlier
+draws and that is no longer being rebuilt (``mgo_finetime_queue.sv``, ``mgo_finetime_cand.sv``,
+``mgo_finetime_span.sv`` and ``mgo_finetime_chain.sv``, which the finetime unit test builds), and from
+``mgo_detect_dc.sv``, whose gain-step hold is new. The coarse refresh (``mgo_finetime_coarse.sv``) and
+``mgo_finetime_freq.sv`` were being rebuilt and are left to a later draw. By function M82, M83, M90 and M95 are
+control lines, so the draw holds 14 control and 6 data lines.
 
 .. list-table:: Rows per unit after the third draw
    :header-rows: 1
@@ -1584,6 +1598,10 @@ The control and data columns give the class of the table, which comes from the w
      - 27 killed, M48 survived (``dv/mutants/run.sh`` on M43 to M70, 8 at a time, 16 minutes)
    * - Whole table before the third draw, 39 rows
      - 38 killed, 1 waived, none survived, 2.5 to 4 minutes on 8 cores
+   * - Seed 20261224, 20 rows
+     - 16 killed (M93 by ``detect_reload_window``), M76, M80, M83 and M91 waived as equivalent
+       (``dv/mutants/run.sh`` on M76 to M95, 2 at a time, 5.6 minutes, 11 minutes of row time of which 7.6 in
+       the four detector rows)
 
 In the first run of the first draw two rows survived. M09 widened the enable of the configuration register gate to every APB
 write and every access to a configuration register. Because each flop behind the gate has its own enable, this
@@ -1597,6 +1615,26 @@ M48 of the third draw survives the detector test and has no waiver. It ties the 
 of a DC-free sample to zero, so a sample is counted as loud only through its imaginary part. The detector test
 does not tell the two apart, most likely because none of its samples is loud in the real part alone, which has
 not been checked. A detector case with such samples, checked against the model, is still to be written.
+
+The first run of the fifth draw counted every finetime row as killed, because the runner still read the run
+``finetime_coarse_second_two_path``, which is a known failure. With that run left out, M93 survived the detector
+test. It marks the fresh mean as stored at every reload, so a take in an open reload window before a fresh mean
+is latched, or after the halves check has rejected it, reloads a stale mean. No detector run had a take in an open
+window without a stored fresh mean, so ``detect_reload_window`` was added, whose packets follow each other closely
+enough for 24 of its 26 takes to fall into the window of the packet before. It kills M93. M69 left the table,
+because its line moved with the candidate control from ``mgo_finetime.sv`` into ``mgo_finetime_cand.sv``.
+
+Four rows of the fifth draw are equivalent and waived. M76 widens the enable of the fine-timing queue's entries
+to every cycle, but without a push or a pop the loop assigns no entry. M91 clamps a lag of 16 to 16 in the
+gain-step chain, which the design does as well. ``dv/mutants/equiv.sh`` proves both equivalent with eqy on the
+chain and its two queues (outside CI). M80 loads the candidate's partner bit in every cycle, but the bit is read
+only by a pair in the search state, and results are at least 8 cycles apart (the interface's sample spacing,
+asserted by ``mgo_finetime_chk``), so the cycle before every such result loads the same bit in both designs. M83
+starts the candidate's count of tested results at zero instead of at its limit, which delays the fail only while
+CONFIRM_PERIODS × L − 1 is below 2L. The configuration rules require CONFIRM_PERIODS ≥ 3. Both rest on reading
+the RTL, because the registers they change differ from the design's and eqy, which matches registers by name,
+cannot prove them. With these four and M33 the table holds five waivers, more than the two allowed, so
+``make mutants`` fails.
 
 M33 survives the correlator test, and it is waived. It resets the product flag of a fine-timing correlator array
 to 1 instead of 0, so the reset value of the product stage enters the accumulator in the second cycle after

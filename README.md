@@ -109,7 +109,7 @@ changes. `make test-<name>` runs one test directory of `dv/unit/`, `dv/top` or `
 | `dv/unit/` | Unit testbenches |
 | `dv/top/` | C++ top-level harness, channel generator, reference model, scoreboard and the corner, fine-timing and sweep runs |
 | `dv/top_macros/`, `dv/sram/` | Top-level runs on the project's own SG13G2 SRAM macro models |
-| `dv/mutants/` | Mutant draw, table and runner |
+| `dv/mutants/` | Mutant draw, table, runner and equivalence check |
 | `dv/gls/` | Gate-level check: port recorder, Icarus testbench and comparison |
 | `doc/` | Specification, architecture, unit, review and verification documents |
 | `sw/` | C register header |
@@ -140,7 +140,7 @@ customer's.
 | FFT output against NumPy after the exponent | within the stated bound | 0.55 of the bound worst | `make test-fft` |
 | Slope phase error at the band edge, N = 1,024, 128 pilots, 10 dB | | 0.042 rad (neighbour differences: 0.43 rad) | `make test-pilot`, `pilot_accuracy` |
 | Abort cause to listen | 64 cycles | 9 cycles worst, proved | `make formal` |
-| Mutants killed by their named test, four draws, at least four rows per unit of the receiver | all, at most two waived | 70 of 71 killed, 1 waived (M33); M65 left the table with the flop FIFO's array | `make mutants` |
+| Mutants killed by their named test, five draws, at least four rows per unit of the receiver | all, at most two waived | not met: 5 waived (M33, M76, M80, M83, M91), all equivalent, M76 and M91 proved by eqy; the other 85 rows killed as recorded in the table; M65 and M69 left the table with their lines | `make mutants` |
 | Setup slack at 12.5 ns, slow corner, before layout, one receiver, RTL of `480fc9d` | no negative slack, 1.9 ns per unit | 1.59 ns in fine timing, every other unit 2.81 ns or more, 1.32 ns at the ports; the quad not rerun (−1.34 ns on the RTL of `091d8b8`) | `make synth SYNTH_TOP=mgo_rx_core` |
 | Line and branch coverage per unit of `rtl/`, checkers left out, RTL before the packet DC estimate | at least 90% each | lines 96.3 to 100%; branches 96.2 to 100%, detector 89.3%. Detector on the RTL with the packet DC estimate: 98.5% lines, 98.1% branches. Not remeasured in full since | `make coverage`; detector: `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 | Functional bins at the top level | every bin hit or listed | 52 of 54 hit (RTL before the fine-timing spans); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
@@ -389,6 +389,11 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - Mutant M33 (reset value of a correlator array's product flag) is waived as invisible at the correlator outputs.
   This was argued by reading the RTL; the eqy run reported it equivalent but also passed a check it should not
   have, so it is not counted as a proof.
+- The fifth mutant draw holds four equivalent rows, which are waived, so the table holds five waivers against the
+  limit of two and `make mutants` fails. M76 and M91 are proved equivalent by eqy (`dv/mutants/equiv.sh`).
+  M80 (candidate partner bit loaded in every cycle) and M83 (candidate's tested-result count starting at zero)
+  are equivalent only under the interface's sample spacing and the rule CONFIRM_PERIODS ≥ 3, argued by reading the
+  RTL, with no proof.
 - A block of the packet DC estimate with fewer than 8 loud samples is used, so short bursts between packets can
   bias the estimate (up to 79.7 LSB in the detector run `detect_loud_re`, reported there, not checked).
 - The egress tone FIFO's two-port macros may stay enabled after the sequencer returns to LISTEN while the last
