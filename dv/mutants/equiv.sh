@@ -16,7 +16,7 @@ mutate=$root/dv/mutants/mutate.py
 id=$1
 top=$2
 shift 2
-out=$root/build/mutants/equiv/$id
+out=$(realpath -m "${MGO_MUTANT_BUILD:-$root/build/mutants}")/equiv/$id
 
 # Look up the row
 IFS=$'\t' read -r _ _ _ file line _ _ old new _ _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table") || true
@@ -66,9 +66,9 @@ EOF
 echo "eqy on $id ($file:$line) with top $top"
 TMPDIR=/tmp eqy -f -j 1 -d "$out/work" "$out/equiv.eqy" >"$out/eqy.log" 2>&1 || true
 if grep -q 'DONE (PASS' "$out/eqy.log"; then
-  echo "PASS equiv: $id proved equivalent ($(grep -c 'Successfully proved equivalence of partition' "$out/eqy.log") partitions)"
+  echo "PASS equiv: $id proved equivalent, eqy, $(grep -c 'Successfully proved equivalence of partition' "$out/eqy.log") partitions"
 else
-  echo "FAIL equiv: $id not proved equivalent, see build/mutants/equiv/$id/eqy.log"
+  echo "FAIL equiv: $id not proved equivalent, see $out/eqy.log"
   grep -m3 -E 'Failed|ERROR' "$out/eqy.log" || true
   exit 1
 fi

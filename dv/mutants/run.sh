@@ -6,6 +6,11 @@
 # the copy. A failing check or the testbench's cycle watchdog kills a mutant. A build error, a
 # wall-clock time-out or a crash does not, and neither does a run listed in dv/known_fail.txt.
 # --record writes the results into the table.
+#
+# A waiver of the form "proved by <command>: <reason>" names an equivalence proof, dv/mutants/equiv.sh
+# (eqy) or dv/mutants/miter.sh (SymbiYosys), with the row's id among its arguments. Every such proof in
+# the table is rerun on each call, alongside the tests, and a row whose proof passes is counted as
+# proved, not waived. A proof that fails or cannot run fails the call.
 set -euo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
@@ -75,6 +80,55 @@ run_row() {
   fi
 }
 
+# Print the proof command of a row's waiver, or nothing if the waiver names none
+proof_command() {
+  awk -F'\t' -v id="$1" '$1 == id && $10 ~ /^proved by / {
+    command = substr($10, 11)
+    sub(/: .*/, "", command)
+    print command
+  }' "$table"
+}
+
+# Rerun the proof that a row's waiver names
+prove_row() {
+  local id=$1 command words word script has_id=0
+  mkdir -p "$out/proof"
+  command=$(proof_command "$id")
+  read -r -a words <<<"$command"
+  script=${words[0]:-}
+  if [[ $script != dv/mutants/equiv.sh && $script != dv/mutants/miter.sh ]]; then
+    echo "failed, no equivalence script in its waiver" >"$out/proof/$id.verdict"
+    return 0
+  fi
+  for word in "${words[@]:1}"; do
+    if [[ $word == "$id" ]]; then
+      has_id=1
+    elif [[ $word =~ ^M[0-9]+$ ]]; then
+      has_id=0
+      break
+    fi
+  done
+  if [[ $has_id -eq 0 ]]; then
+    echo "failed, the proof is not the row's own" >"$out/proof/$id.verdict"
+    return 0
+  fi
+  if (cd "$root" && MGO_MUTANT_BUILD=$out "${words[@]}") >"$out/proof/$id.log" 2>&1; then
+    echo "proved by $(grep -m1 '^PASS' "$out/proof/$id.log" | sed -E 's/^PASS [a-z]+: M[0-9]+ proved equivalent,? *//')" \
+      >"$out/proof/$id.verdict"
+  else
+    echo "failed, $(grep -m1 '^FAIL' "$out/proof/$id.log" | cut -d: -f2- | sed 's/^ *//')" >"$out/proof/$id.verdict"
+  fi
+}
+
+# Rerun one proof and print its verdict and wall time
+if [[ ${1:-} == --proof ]]; then
+  start=$SECONDS
+  prove_row "$2"
+  seconds=$((SECONDS - start))
+  echo "$2 proof $(cut -c 1-80 "$out/proof/$2.verdict") in $seconds s"
+  exit 0
+fi
+
 # Run one row and print its verdict and wall time as it finishes
 if [[ ${1:-} == --row ]]; then
   start=$SECONDS
@@ -119,10 +173,18 @@ done | awk -v times="$run_times" '
   }
   { printf "%d %d %s\n", $2 in seconds ? seconds[$2] : 1e9, NR, $1 }' | sort -k1,1nr -k2,2n | cut -d' ' -f3)
 
-# Each row copies the repository and runs its test in the shared pool of jobs
+# Each row copies the repository and runs its test in the shared pool of jobs, and the proofs that
+# the table's waivers name run in the same pool, first because eqy takes about a minute
+mapfile -t proved_ids < <(awk -F'\t' '/^M[0-9]/ && $10 ~ /^proved by / { print $1 }' "$table")
 schedule=$out/schedule.mk
 {
   echo ".PHONY: all"
+  for id in "${proved_ids[@]}"; do
+    echo "all: proof/$id"
+    echo ".PHONY: proof/$id"
+    echo "proof/$id:"
+    printf '\t+@%q --proof %q\n' "$root/dv/mutants/run.sh" "$id"
+  done
   for id in $ordered; do
     echo "all: row/$id"
     echo ".PHONY: row/$id"
@@ -133,6 +195,9 @@ schedule=$out/schedule.mk
 for id in "${ids[@]}"; do
   rm -f "$out/$id/verdict"
 done
+for id in "${proved_ids[@]}"; do
+  rm -f "$out/proof/$id.verdict"
+done
 if [[ ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then
   echo "running ${#ids[@]} mutant(s) in the jobs of the calling make, time-out ${timeout_s} s per run"
   make --no-print-directory -k -f "$schedule" all || true
@@ -141,10 +206,17 @@ else
   make --no-print-directory -k -j "$jobs" -f "$schedule" all || true
 fi
 
-# Report one line per row
+# Report one line per proof, then one per row
+unproved=0
+for id in "${proved_ids[@]}"; do
+  proof=$(cat "$out/proof/$id.verdict" 2>/dev/null || echo "failed, no result")
+  [[ $proof == proved* ]] || unproved=$((unproved + 1))
+  printf '%-3s proof    %s\n' "$id" "$proof"
+done
 killed=0
 survived=0
 waived=0
+proved=0
 broken=0
 for id in "${ids[@]}"; do
   IFS=$'\t' read -r _ unit class file line op test old new waiver _ \
@@ -156,7 +228,13 @@ for id in "${ids[@]}"; do
       status=killed
       ;;
     survived*)
-      if [[ $waiver != - ]]; then
+      if [[ $waiver == "proved by "* ]] && grep -qs '^proved' "$out/proof/$id.verdict"; then
+        proved=$((proved + 1))
+        status=proved
+      elif [[ $waiver == "proved by "* ]]; then
+        survived=$((survived + 1))
+        status=SURVIVED
+      elif [[ $waiver != - ]]; then
         waived=$((waived + 1))
         status=waived
       else
@@ -178,8 +256,13 @@ for id in "${ids[@]}"; do
 done
 
 # Summary
-echo "${#ids[@]} mutants: $killed killed, $survived survived, $waived waived, $broken not built or line gone"
+echo "${#ids[@]} mutants: $killed killed, $survived survived, $proved proved equivalent, $waived waived," \
+  "$broken not built or line gone"
 status=0
+if [[ $unproved -gt 0 ]]; then
+  echo "FAIL mutants: $unproved equivalence proof(s) failed or did not run"
+  status=1
+fi
 if [[ $survived -gt 0 ]]; then
   echo "FAIL mutants: $survived unwaived survivor(s)"
   status=1
@@ -188,7 +271,15 @@ if [[ $broken -gt 0 ]]; then
   echo "FAIL mutants: $broken row(s) did not build or lost their line, and must leave the table"
   status=1
 fi
-if [[ $(awk -F'\t' '/^M[0-9]/ && $10 != "-"' "$table" | wc -l) -gt $max_waivers ]]; then
+# Count every waiver of the table, except those whose proof passed in this call
+waivers=0
+while IFS= read -r id; do
+  if [[ " ${proved_ids[*]} " != *" $id "* ]] || ! grep -qs '^proved' "$out/proof/$id.verdict"; then
+    waivers=$((waivers + 1))
+  fi
+done < <(awk -F'\t' '/^M[0-9]/ && $10 != "-" { print $1 }' "$table")
+echo "waivers in the table: $waivers, at most $max_waivers"
+if [[ $waivers -gt $max_waivers ]]; then
   echo "FAIL mutants: more than $max_waivers waivers in the table"
   status=1
 fi
