@@ -1440,6 +1440,22 @@ in the jobs of ``make -j``, prints one line per row and a summary, and fails whe
 waiver, when more than two rows are waived, or when a row does not build or its old text is gone. Such a row
 leaves the table, and any other row stays.
 
+A survivor that is proved equivalent is not counted as waived. Its waiver begins with ``proved by`` and the
+command of its proof, ``dv/mutants/equiv.sh`` (eqy) or ``dv/mutants/miter.sh`` (a SymbiYosys miter), with the
+row's own number among the arguments, followed by a colon and the reason. ``make mutants`` reruns every such
+proof of the table in the same pool of jobs as the tests, and the row counts as proved only when its proof
+passes in that call. A proof that fails, times out or cannot run fails the target, and its row then counts as a
+survivor and as a waiver. The reruns add about two minutes of job time (the two eqy runs, about 70 s each, and
+the two miters, about 4 s each), run at the start of the pool.
+
+``dv/mutants/miter.sh`` applies the row to a copy of its file, renames the copy's module with the suffix
+``_gate`` and proves a miter file of ``dv/mutants/miter/`` in prove mode. The miter drives the original and the
+mutated unit from the same inputs, leaves reset after the first cycle, states the interface's rules as
+assumptions on the inputs, and asserts that every output is equal. The invariants that the induction needs are
+asserted as well, never assumed. A submodule that the row leaves alone and whose inputs are the unit's own can be
+shared (``--share``), so that the mutated side reads the original side's instance and the solver does not have to
+prove two copies of its arithmetic equal. The miter asserts that the inputs of both instances are equal.
+
 The lines are drawn by ``dv/mutants/draw.sh`` from the committed RTL, with ``shuf`` fed by a fixed random source,
 and every seed is drawn once. The script lists every line that one of the operators below changes, outside
 comments, declarations, the reset condition itself, generated constant tables and vendor macro code, and sorts it
@@ -1599,9 +1615,9 @@ The control and data columns give the class of the table, which comes from the w
    * - Whole table before the third draw, 39 rows
      - 38 killed, 1 waived, none survived, 2.5 to 4 minutes on 8 cores
    * - Seed 20261224, 20 rows
-     - 16 killed (M93 by ``detect_reload_window``), M76, M80, M83 and M91 waived as equivalent
+     - 16 killed (M93 by ``detect_reload_window``), M76, M80, M83 and M91 survived and proved equivalent
        (``dv/mutants/run.sh`` on M76 to M95, 2 at a time, 5.6 minutes, 11 minutes of row time of which 7.6 in
-       the four detector rows)
+       the four detector rows, before the proofs were rerun by the runner)
 
 In the first run of the first draw two rows survived. M09 widened the enable of the configuration register gate to every APB
 write and every access to a configuration register. Because each flop behind the gate has its own enable, this
@@ -1624,17 +1640,33 @@ window without a stored fresh mean, so ``detect_reload_window`` was added, whose
 enough for 24 of its 26 takes to fall into the window of the packet before. It kills M93. M69 left the table,
 because its line moved with the candidate control from ``mgo_finetime.sv`` into ``mgo_finetime_cand.sv``.
 
-Four rows of the fifth draw are equivalent and waived. M76 widens the enable of the fine-timing queue's entries
-to every cycle, but without a push or a pop the loop assigns no entry. M91 clamps a lag of 16 to 16 in the
-gain-step chain, which the design does as well. ``dv/mutants/equiv.sh`` proves both equivalent with eqy on the
-chain and its two queues (outside CI). M80 loads the candidate's partner bit in every cycle, but the bit is read
-only by a pair in the search state, and results are at least 8 cycles apart (the interface's sample spacing,
-asserted by ``mgo_finetime_chk``), so the cycle before every such result loads the same bit in both designs. M83
-starts the candidate's count of tested results at zero instead of at its limit, which delays the fail only while
-CONFIRM_PERIODS × L − 1 is below 2L. The configuration rules require CONFIRM_PERIODS ≥ 3. Both rest on reading
-the RTL, because the registers they change differ from the design's and eqy, which matches registers by name,
-cannot prove them. With these four and M33 the table holds five waivers, more than the two allowed, so
-``make mutants`` fails.
+Four rows of the fifth draw are equivalent, and each is proved so on every ``make mutants``. M76 widens the
+enable of the fine-timing queue's entries to every cycle, but without a push or a pop the loop assigns no entry.
+M91 clamps a lag of 16 to 16 in the gain-step chain, which the design does as well. ``dv/mutants/equiv.sh``
+proves both equivalent with eqy on the chain and its two queues. M80 loads the candidate's partner bit in every
+cycle, but the bit is read only by a pair in the search state, and results are at least 8 cycles apart, so the
+cycle before every such result loads the same bit in both designs. M83 starts the candidate's count of tested
+results at zero instead of at its limit, which would delay the fail only if CONFIRM_PERIODS × L − 1 were below
+2L. Their registers differ from the design's, so eqy, which matches registers by name, cannot prove them.
+``dv/mutants/miter.sh`` proves both with the miter ``mgo_finetime_cand_miter`` at the outputs of
+``mgo_finetime_cand``, by k-induction (smtbmc with yices, depth 8), which closes at length 1 in about 4 s. The
+miter assumes the following on the inputs.
+
+* Reset in the first cycle only.
+* Results at least 8 cycles apart. The interface gives this spacing to the samples, and ``mgo_finetime_chk``
+  asserts it there (``a_input_rate``). The spacing of the results is assumed from it, not asserted.
+* A period L from 16 to 128 and a confirmation count of CONFIRM_PERIODS × L with CONFIRM_PERIODS ≥ 3, in every
+  cycle, as the configuration rules require. In the design the count register holds zero from reset until the
+  cycle after the first start, and the sequencer takes a candidate only while it acquires or trains a packet, so
+  no candidate runs with that zero. This was read in the RTL, not proved.
+
+The invariants assert that the state, slot and hit registers of both sides are equal. For M80 the settled counts
+are equal too, and the partner bits are equal in the search state unless a result came in the cycle before. For
+M83 the partner bits are equal, and the mutated settled count either equals the original one or, while the
+original one is at its limit, is at its limit or at least the candidate count. The tap rotation is shared. As
+checks of the miter, the base case fails on M81 and the induction on M82 (both killed by the finetime test), and
+the induction does not close for M80 with results allowed in every cycle or for M83 with CONFIRM_PERIODS ≥ 2.
+abc pdr also proves M80 (11 s), but left M83 undecided after 240 s.
 
 M33 survives the correlator test, and it is waived. It resets the product flag of a fine-timing correlator array
 to 1 instead of 0, so the reset value of the product stage enters the accumulator in the second cycle after

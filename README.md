@@ -109,7 +109,7 @@ changes. `make test-<name>` runs one test directory of `dv/unit/`, `dv/top` or `
 | `dv/unit/` | Unit testbenches |
 | `dv/top/` | C++ top-level harness, channel generator, reference model, scoreboard and the corner, fine-timing and sweep runs |
 | `dv/top_macros/`, `dv/sram/` | Top-level runs on the project's own SG13G2 SRAM macro models |
-| `dv/mutants/` | Mutant draw, table, runner and equivalence check |
+| `dv/mutants/` | Mutant draw, table, runner, eqy check and SymbiYosys miters of proved-equivalent rows |
 | `dv/gls/` | Gate-level check: port recorder, Icarus testbench and comparison |
 | `doc/` | Specification, architecture, unit, review and verification documents |
 | `sw/` | C register header |
@@ -388,12 +388,14 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - The FFT proof covers buffer ownership, not transform data.
 - Mutant M33 (reset value of a correlator array's product flag) is waived as invisible at the correlator outputs.
   This was argued by reading the RTL; the eqy run reported it equivalent but also passed a check it should not
-  have, so it is not counted as a proof.
-- The fifth mutant draw holds four equivalent rows, which are waived, so the table holds five waivers against the
-  limit of two and `make mutants` fails. M76 and M91 are proved equivalent by eqy (`dv/mutants/equiv.sh`).
-  M80 (candidate partner bit loaded in every cycle) and M83 (candidate's tested-result count starting at zero)
-  are equivalent only under the interface's sample spacing and the rule CONFIRM_PERIODS ≥ 3, argued by reading the
-  RTL, with no proof.
+  have, so it is not counted as a proof. No SymbiYosys miter of the correlator from reset has been built. The
+  difference lasts until the first correlation, so its induction would need invariants over the whole
+  correlator.
+- Mutants M80 and M83 (candidate control) are proved equivalent by a SymbiYosys miter under assumptions on the
+  unit's inputs. Results are assumed at least 8 cycles apart, which the interface gives to the samples and
+  `mgo_finetime_chk` asserts for them (`a_input_rate`), but nothing asserts for the results. The configuration
+  rule CONFIRM_PERIODS ≥ 3 is assumed in every cycle, while the unit's confirmation count is zero from reset
+  until the first start. That no candidate comes in that time was read in the sequencer, not proved.
 - A block of the packet DC estimate with fewer than 8 loud samples is used, so short bursts between packets can
   bias the estimate (up to 79.7 LSB in the detector run `detect_loud_re`, reported there, not checked).
 - The egress tone FIFO's two-port macros may stay enabled after the sequencer returns to LISTEN while the last
