@@ -1618,6 +1618,12 @@ The control and data columns give the class of the table, which comes from the w
      - 16 killed (M93 by ``detect_reload_window``), M76, M80, M83 and M91 survived and proved equivalent
        (``dv/mutants/run.sh`` on M76 to M95, 2 at a time, 5.6 minutes, 11 minutes of row time of which 7.6 in
        the four detector rows, before the proofs were rerun by the runner)
+   * - Whole table after the fifth draw, 90 rows
+     - 85 killed, M76, M80, M83 and M91 proved equivalent in the same call, M33 waived, 1 waiver in the table.
+       ``make mutants`` with 2 jobs ran 66 rows and the four proofs in 39 minutes, until the disk was full.
+       ``dv/mutants/run.sh`` then ran the other 24 rows (3 minutes) and again the 10 fft and egress rows that had
+       finished last before the disk was full (1.5 minutes), each call with the four proofs, and every call
+       gave the same verdicts
 
 In the first run of the first draw two rows survived. M09 widened the enable of the configuration register gate to every APB
 write and every access to a configuration register. Because each flop behind the gate has its own enable, this

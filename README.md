@@ -140,7 +140,7 @@ customer's.
 | FFT output against NumPy after the exponent | within the stated bound | 0.55 of the bound worst | `make test-fft` |
 | Slope phase error at the band edge, N = 1,024, 128 pilots, 10 dB | | 0.042 rad (neighbour differences: 0.43 rad) | `make test-pilot`, `pilot_accuracy` |
 | Abort cause to listen | 64 cycles | 9 cycles worst, proved | `make formal` |
-| Mutants killed by their named test, five draws, at least four rows per unit of the receiver | all, at most two waived | not met: 5 waived (M33, M76, M80, M83, M91), all equivalent, M76 and M91 proved by eqy; the other 85 rows killed as recorded in the table; M65 and M69 left the table with their lines | `make mutants` |
+| Mutants killed by their named test, five draws, at least four rows per unit of the receiver | all, at most two waived | met: 85 killed, M76, M80, M83 and M91 proved equivalent by eqy or a SymbiYosys miter on every run, M33 waived; M65 and M69 left the table with their lines; the whole table ran in two calls, because the disk filled during the first | `make mutants` |
 | Setup slack at 12.5 ns, slow corner, before layout, one receiver, RTL of `480fc9d` | no negative slack, 1.9 ns per unit | 1.59 ns in fine timing, every other unit 2.81 ns or more, 1.32 ns at the ports; the quad not rerun (−1.34 ns on the RTL of `091d8b8`) | `make synth SYNTH_TOP=mgo_rx_core` |
 | Line and branch coverage per unit of `rtl/`, checkers left out, RTL before the packet DC estimate | at least 90% each | lines 96.3 to 100%; branches 96.2 to 100%, detector 89.3%. Detector on the RTL with the packet DC estimate: 98.5% lines, 98.1% branches. Not remeasured in full since | `make coverage`; detector: `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 | Functional bins at the top level | every bin hit or listed | 52 of 54 hit (RTL before the fine-timing spans); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
