@@ -1726,8 +1726,9 @@ results at zero instead of at its limit, which would delay the fail only if CONF
 miter assumes the following on the inputs.
 
 * Reset in the first cycle only.
-* Results at least 8 cycles apart. The interface gives this spacing to the samples, and ``mgo_finetime_chk``
-  asserts it there (``a_input_rate``). The spacing of the results is assumed from it, not asserted.
+* Results at least 8 cycles apart. The interface gives this spacing to the samples (``a_input_rate`` of
+  ``mgo_finetime_chk``), and the same checker asserts it for the results in every simulation
+  (``a_result_rate``). No proof covers it.
 * A period L from 16 to 128 and a confirmation count of CONFIRM_PERIODS × L with CONFIRM_PERIODS ≥ 3, in every
   cycle, as the configuration rules require. In the design the count register holds zero from reset until the
   cycle after the first start, and the sequencer takes a candidate only while it acquires or trains a packet, so

@@ -265,6 +265,12 @@ module mgo_finetime_chk
   assert property (@(posedge clk) disable iff (!rst_n) ing_ft_sample_valid |-> raw_gap_q >= 4'(SampleSlot - 1))
   else $error("mgo_finetime_chk: raw strobes %0d cycles apart", raw_gap_q + 1);
 
+  // The candidate control fetches its partner bit between results, and the miter of the mutant
+  // table assumes this spacing
+  a_result_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |=> !res_valid [* SampleSlot - 1])
+  else $error("mgo_finetime_chk: correlation results closer than %0d cycles", SampleSlot);
+
   a_slot_overlap :
   assert property (@(posedge clk) disable iff (!rst_n) line_shift |-> !slot_run || slot == 3'd7)
   else $error("mgo_finetime_chk: new line sample while the slots of the previous one run");

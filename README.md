@@ -458,8 +458,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   difference lasts until the first correlation, so its induction would need invariants over the whole
   correlator.
 - Mutants M80 and M83 (candidate control) are proved equivalent by a SymbiYosys miter under assumptions on the
-  unit's inputs. Results are assumed at least 8 cycles apart, which the interface gives to the samples and
-  `mgo_finetime_chk` asserts for them (`a_input_rate`), but nothing asserts for the results. The configuration
+  unit's inputs. Results are assumed at least 8 cycles apart, which `mgo_finetime_chk` asserts in every
+  simulation (`a_result_rate`) but no proof covers. The configuration
   rule CONFIRM_PERIODS ≥ 3 is assumed in every cycle, while the unit's confirmation count is zero from reset
   until the first start. That no candidate comes in that time was read in the sequencer, not proved.
 - A block of the packet DC estimate with fewer than 8 loud samples is used, so short bursts between packets can
