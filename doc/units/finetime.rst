@@ -494,17 +494,24 @@ The chain is *open* from the confirmation until the first result at which either
   count nor break the run),
 * SEARCH_TIMEOUT results have passed since the confirming result e\ :sub:`1`, every result counted.
 
-It then stays closed until ``seq_ft_start``. A later short-preamble result is accepted as a peak when the chain
+It then stays closed until ``seq_ft_start``. A later short-preamble result k is accepted as a peak when the chain
 is open, its flags are not known to be aperiodic, and:
 
+* one of the results k − L + 1 to k has known periodic flags, or none of the results k − 2L + 1 to k has known
+  aperiodic flags, counting every result since ``seq_ft_start``,
 * it is above T\ :sub:`sp`, r ≥ ⌊L/2⌋ and it lies on the period, as without TRACK,
 * v ≥ v\ :sub:`max` − 1536, where v\ :sub:`max` is the largest level of the confirming result and of the peaks
   accepted since, in place of v ≥ v\ :sub:`prev` − 2048,
 * no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below).
 
-A result whose metric lies between the two thresholds does not refuse its peak. At 0 dB the preamble's metric,
-about (S/(S + N))\ :sup:`2` = 0.25, lies at DET_THRESH.THRESHOLD, so a test on the periodic flag would refuse
-true peaks there. Any number of peaks may be missed while the chain is open.
+The period that a true peak ends lies in the preamble, so its detector windows hold preamble products, and at
+3 dB and above the metric of at least one of its results reaches DET_THRESH.THRESHOLD. Once the window of products
+has left the preamble by more than half, which takes about W\ :sub:`det`/2 results plus the channel's memory, no
+result is periodic, and a crossing one period later is refused. At 0 dB the preamble's metric, about (S/(S +
+N))\ :sup:`2` = 0.25, lies at DET_THRESH.THRESHOLD, so a period can pass without a periodic result. The metric
+then seldom falls below DET_THRESH.REARM_THRESHOLD, and the second term keeps those peaks, while after the
+preamble aperiodic results come within a few results of each other. A result whose own metric lies between the
+two thresholds does not refuse its peak. Any number of peaks may be missed while the chain is open.
 
 A result counts for q when it is above and r mod L lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last
 accepted peak. The unit keeps k\ :sub:`1`, the last such result, and k\ :sub:`0`. The confirming result sets
@@ -756,16 +763,22 @@ Limitations
   one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
   almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
   LTS_THRESHOLD.
-* With TRACK, a preamble peak whose detector flag is aperiodic is missed. If that happens to the last peaks
+* With TRACK, a preamble peak whose detector flag is aperiodic, or whose last 2L results hold an aperiodic
+  flag and whose last L results no periodic one, is missed. The second happens near 0 dB with a long detector
+  window. If that happens to the last peaks
   and the LTS test then crosses on preamble content whose flag is not periodic, the window is placed there, or
   the LTS range ends before LTS1. The flags are noisiest at low SNR with a short detector window. At N = L = 128,
   G = 32 and 3 dB with W\ :sub:`det` = 64, the longest window that the LTS rule allows there, about 1 packet in
   1,000 is lost this way.
-* With TRACK, a crossing on noise or training content whose metric lies between DET_THRESH.REARM_THRESHOLD and
-  DET_THRESH.THRESHOLD is accepted as a peak while the chain is open. On long channels the metric stays in that
-  band for a while after the preamble. With the settings for dispersive channels, L = 32, N = 256 or 512 and
-  22 dB, up to about 7% of packets are lost at RMS delay spread 16 and up to about 4% at RMS delay spread 8,
-  part of them this way.
+* With TRACK, a crossing on guard or training content is still accepted as a peak while a result of its own
+  period is periodic, or while the last 2L results hold no aperiodic one, that is up to about one period plus
+  W\ :sub:`det`/2 results plus the channel's memory after the preamble. Each accepted crossing moves the LTS
+  range and clears a held LTS result, and one that comes more than about G − W results after the preamble puts
+  the window in LTS2. On a channel whose taps reach the CP the metric can stay periodic until about CP +
+  W\ :sub:`det`/2 results after the preamble. With the settings for dispersive channels, L = 32, CP = G = 64 and
+  22 dB, this moves fewer than 1% of windows into LTS2 at RMS delay spreads 4 to 16. The short guard at N = 128
+  (G = 32) leaves less room. There, with L = 16 and W\ :sub:`det` = 64, which the LTS rule allows, about a third
+  of packets at 3 dB end in LTS2 or NO_LTS, and with W\ :sub:`det` = 32 about 2%.
 * With TRACK, peaks whose first crossing wanders more than two samples off the period, which happens on channels
   longer than L, are missed, and a confirmation on a crossing off the period leaves the chain with one peak.
 * On a channel whose energy spreads well beyond the LTS span, a span of LTS1 content can hold more than the

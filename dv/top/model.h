@@ -285,10 +285,13 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
 
   // Chain of peaks with TRACK: open from the confirmation until ceil(W/2) results with known flags in a row are
   // aperiodic or SEARCH_TIMEOUT results have passed since the confirmation
+  // A later peak also needs a periodic result among its last L results or no aperiodic one among its last 2L, so
+  // that crossings on guard and training content after the detector's fall are refused.
   const int flag_reach = std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) - 1;
   const int aperiodic_limit = (std::clamp(config.window, 1, 128) + 1) / 2;
   bool chain_open = false;
   int aperiodic_run = 0, chain_closed = -1;
+  int last_periodic = -(1 << 30), last_aperiodic = -(1 << 30);
   struct Pending {
     bool valid = false;
     bool kept = false;
@@ -327,6 +330,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     const bool periodic = known && (flag & ModelFlagPeriodic);
     const bool aperiodic = known && (flag & ModelFlagAperiodic);
     if (known) aperiodic_run = flag & ModelFlagAperiodic ? aperiodic_run + 1 : 0;
+    if (periodic) last_periodic = k;
+    if (aperiodic) last_aperiodic = k;
     ModelCorrelation sp, lts;
     if (fill >= sp_count) sp = model_correlate(d, k, air.sp_taps, sp_count);
     if (fill >= lts_count) {
@@ -384,7 +389,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
     const bool level_held = config.track ? level >= max_level - 1536.0 : level >= last_level - 2048.0;
-    const bool in_chain = !config.track || (chain_open && !aperiodic);
+    const bool periodic_near = k - last_periodic < lag || k - last_aperiodic >= 2 * lag;
+    const bool in_chain = !config.track || (chain_open && !aperiodic && periodic_near);
     const int quiet_count = k - strong_last >= blanking ? k - strong_last : k - strong_before;
     const bool quiet_now = config.track ? quiet_count >= quiet : since >= quiet;
     const bool peak =

@@ -259,12 +259,17 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   delay spread is several short-preamble periods long (N = 1,024, CP = 256, RMS spread 64: the short-preamble
   span stays near ρ² = 0.11, so packets are not confirmed, model alike), and at 0 dB on the CP/8 profile an LTS
   span inside the short preamble can be kept.
-- With preamble tracking, a crossing on noise or LTS content whose detector metric lies between the re-arm and
-  trigger thresholds extends the chain while it is open. A side calculation with the reference model's search and
-  a 4-bit model of the detector (settings for dispersive channels, L = 32, 22 dB, 200 packets per row, not a
-  `make` target) loses 9 and 15 of 200 packets at RMS spread 16 (N = 512 and 256, one of them NO_LTS, the rest
-  windows outside the CP) and 6 and 8 of 200 at RMS spread 8 (N = 256 and 512), part of them through such
-  crossings, and 1 of 300 on AWGN at 3 dB with L = 16. No top-level run covers these channels yet.
+- With preamble tracking, the Fine timing document refuses a later short-preamble peak unless one of the L
+  results that end at it has periodic detector flags or none of the last 2L has aperiodic ones. The reference
+  model follows that rule; the RTL does not yet, so a crossing on guard or LTS content whose detector metric lies
+  between the re-arm and trigger thresholds still extends the block's chain while it is open, and
+  `span_rms8_256` and `span_rms16_512` fail on windows that the block places in LTS2 and the model in the CP. A
+  side calculation with the reference model (settings of the issue's case 1, L = 32, 22 dB, 500 packets per
+  row, not a `make` target) puts 3 of 500 windows in LTS2 at RMS spread 4, 8 and 16 (N = 512) with the rule,
+  against 11, 14 and 20 without it. The rest come from crossings on LTS content whose own metric reaches the
+  trigger threshold or from channel taps that keep the metric periodic up to the CP. At N = 128 (G = 32) with
+  L = 16 and DET_CFG.WINDOW 64 about a third of packets at 3 dB still end in LTS2 or NO_LTS, and about 2% with a
+  window of 32.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
   FFT then closes the packet with OVERRUN on valid input (nine of the 55 subset points with the earlier chain rules; on the current RTL five points stop on an
   OVERRUN record, not traced to this cause). The edge search of a span
