@@ -773,9 +773,11 @@ Limitations
 * With TRACK, a crossing on guard or training content is still accepted as a peak while a result of its own
   period is periodic, or while the last 2L results hold no aperiodic one, that is up to about one period plus
   W\ :sub:`det`/2 results plus the channel's memory after the preamble. Each accepted crossing moves the LTS
-  range and clears a held LTS result, and one that comes more than about G − W results after the preamble puts
-  the window in LTS2. On a channel whose taps reach the CP the metric can stay periodic until about CP +
-  W\ :sub:`det`/2 results after the preamble. With the settings for dispersive channels, L = 32, CP = G = 64 and
+  range and clears a held LTS result. With M\ :sub:`sp` = L, one that comes more than about G − W results after
+  the preamble leaves the LTS1 head outside the range, and one more than about G + 8 results after it lets the
+  LTS2 head in. On a channel whose taps reach the CP the metric can stay periodic until about CP +
+  W\ :sub:`det`/2 results after the preamble, and a training sequence whose lag-L metric reaches THRESHOLD on
+  part of the guard or LTS1 admits crossings there. With the settings for dispersive channels, L = 32, CP = G = 64 and
   22 dB, this moves fewer than 1% of windows into LTS2 at RMS delay spreads 4 to 16. The short guard at N = 128
   (G = 32) leaves less room. There, with L = 16 and W\ :sub:`det` = 64, which the LTS rule allows, about a third
   of packets at 3 dB end in LTS2 or NO_LTS, and with W\ :sub:`det` = 32 about 2%.
