@@ -763,13 +763,13 @@ Limitations
   one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
   almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
   LTS_THRESHOLD.
-* With TRACK, a preamble peak whose detector flag is aperiodic, or whose last 2L results hold an aperiodic
-  flag and whose last L results no periodic one, is missed. The second happens near 0 dB with a long detector
-  window. If that happens to the last peaks
+* With TRACK, a preamble peak is missed when its detector flag is aperiodic, or when none of its last L results
+  is periodic and one of its last 2L is aperiodic, which happens near 0 dB. If that happens to the last peaks
   and the LTS test then crosses on preamble content whose flag is not periodic, the window is placed there, or
-  the LTS range ends before LTS1. The flags are noisiest at low SNR with a short detector window. At N = L = 128,
-  G = 32 and 3 dB with W\ :sub:`det` = 64, the longest window that the LTS rule allows there, about 1 packet in
-  1,000 is lost this way.
+  the LTS range ends before LTS1. A single missed peak does the same while an LTS result on preamble content is
+  held, because the gap then counts as quiet. The flags are noisiest at low SNR with a short detector window.
+  At N = L = 128, G = 32 and 3 dB with W\ :sub:`det` = 64, the longest window that the LTS rule allows there,
+  about 1 packet in 1,000 is lost this way.
 * With TRACK, a crossing on guard or training content is still accepted as a peak while a result of its own
   period is periodic, or while the last 2L results hold no aperiodic one, that is up to about one period plus
   W\ :sub:`det`/2 results plus the channel's memory after the preamble. Each accepted crossing moves the LTS
