@@ -1,24 +1,25 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked only from the
-requirements and the plan. They worked concrete cases through it and reported faults they could show. A second
-review of the plan added findings 15 to 20. Later changes of a unit's structure were reviewed the same way
-before their RTL was written: the rebuilt fine timing added findings 21 to 31, pilot tracking 32 and 33, the
-equalizer and channel estimator 34 to 38, and the smaller detector and derotator 39 to 45. The take of a
-trigger while a packet waits for its header result was reviewed after its RTL and added findings 46 to 49, and the
-packet DC estimate taken before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM
-macros 55 to 62, the detector's DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking
-69 to 76. A report against the reset structure, after its RTL, added findings 77 and 78, the mend of a DC
-step in listen and of a gain held through a header wait, before its RTL, findings 79 and 80, the headroom of
-the datapath for packets near the input's full scale, reviewed before its RTL, findings 81 to 84, and the
-coarse sum's waiting segments and restart test, before their RTL, findings 85 and 86. The end of the
-fine-timing preamble chain and the gain-step masks were reviewed in three rounds before their RTL and added
-findings 87 to 98, and the top-level runs of that RTL added finding 99. The hold of the detector's DC blocker
-through a gain step was reviewed before its RTL and added findings 100 to 102. Each row gives
-the failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet
-says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make test-top``, and proofs with
-``make formal``.
+The plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements
+and the plan. They worked concrete cases through it and reported faults they could show. A second review of the
+plan added findings 15 to 20. Later changes of a unit's structure were reviewed the same way before their RTL was
+written: the rebuilt fine timing added findings 21 to 31, pilot tracking 32 and 33, the equalizer and channel
+estimator 34 to 38, and the smaller detector and derotator 39 to 45. The take of a trigger while a packet waits
+for its header result was reviewed after its RTL and added findings 46 to 49, and the packet DC estimate taken
+before the trigger added findings 50 to 54, the egress tone FIFO on two-port SRAM macros 55 to 62, the detector's
+DC blocker settle and loud step 63 to 68, and the fine-timing spans and preamble tracking 69 to 76. A report
+against the reset structure, after its RTL, added findings 77 and 78, the mend of a DC step in listen and of a
+gain held through a header wait, before its RTL, findings 79 and 80, the headroom of the datapath for packets near
+the input's full scale, reviewed before its RTL, findings 81 to 84, and the coarse sum's waiting segments and
+restart test, before their RTL, findings 85 and 86. The end of the fine-timing preamble chain and the gain-step
+masks were reviewed in three rounds before their RTL and added findings 87 to 98, and the top-level runs of that
+RTL added finding 99. The hold of the detector's DC blocker through a gain step was reviewed before its RTL and
+added findings 100 to 102. The confirmation of a preemption candidate on two hits one period apart was reviewed
+before its RTL and added findings 103 to 109, the candidate of a header wait, before its RTL, findings 110 to 115,
+and the coarse restart test on the coherence of the segment and of the sum, before its RTL, findings 116 to 122. Each row gives the failing case, its severity, the fix and the test or run that covers it. A row whose test
+does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
+test-top``, and proofs with ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -791,8 +792,8 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        load the DC from before the step, and that the shift applies from the sample strobed in the cycle after
        the handshake. The Interface specification (Gain steps) states the same in accepted samples.
      - ``detect_gain_step_dc``, ``detect_gain_step_settle0`` and ``detect_gain_step_slow`` compare d after every
-       sample and the flags of every sample with a model that takes both boundaries from the Detector document.
-       The top-level reference model does not follow them yet (listed as a known issue)
+       sample and the flags of every sample with a model that takes both boundaries from the Detector document,
+       and the top-level reference model follows them too
    * - 102
      - The planned unit testbench stepped the input from the handshake, before the removed DC changes, which no
        front end within the interface does. It also dropped ``seq_x_front_en`` in the cycle of the restore, so
@@ -803,3 +804,184 @@ says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``
        restore has settled.
      - ``detect_gain_step_dc`` (input stepped four samples after the removed DC, restore samples held while
        busy), ``detect_hdr_wait`` and ``detect_hdr_wait_12db``
+   * - 103
+     - A candidate still pending when the front packet enters TRACK is dropped, and the second hit comes one
+       period later. For a real packet whose trigger falls uniformly over the front packet's TRAIN with a hit in
+       every period, the share confirmed in time falls from about 66% to 18% at N = 128, L = 64 and from 94.5%
+       to 88% at N = 512, L = 32. The front packet then continues, as with a collision.
+     - medium
+     - Not fixed. Keeping the candidate alive into TRACK needs new sequencer, equalizer and egress rules for a
+       front packet closed in TRACK, so the cost is stated in the fine timing document's Limitations and as a
+       known issue.
+     - None, listed as a known issue
+   * - 104
+     - A gain step inside the candidate's window cuts it into parts that cannot pair across the untested
+       stretch. At CONFIRM_PERIODS 3 with L = M\ :sub:`sp` = 32 and a step 33 to 73 counted results after the
+       pulse, some phases of the period had no pair before the fail.
+     - low
+     - ``ft_seq_candidate_fail`` also waits until 2L + 1 results have passed since the last result whose
+       candidate test was not made.
+     - ``finetime_candidate_step``, checker property ``a_candidate_fail``
+   * - 105
+     - The Preemption candidate section said that untested results do not count towards CONFIRM_PERIODS × L,
+       while the Gain steps rules and the RTL leave out only hidden results, so a checker written from it
+       expects the fail later.
+     - low
+     - The section says that hidden results do not count, that every result moves the hit bits on by one, and
+       that an untested result enters them as no hit.
+     - Checker property ``a_candidate_fail`` in every unit and top-level run, ``finetime_candidate_step``
+   * - 106
+     - The Limitations figures for the candidate did not say that they were taken with a window of 4L results,
+       and left out the worst cases measured: 199, 160 and 102 of 200 real candidates at CONFIRM_PERIODS 3
+       (RMS spreads 4, 8 and 16), and 54.6% and 74.7% of candidates on noise and on training content confirmed
+       at L = M\ :sub:`sp` = 16 with SP_THRESHOLD 0x2000.
+     - low
+     - The figures give their window, the values at CONFIRM_PERIODS 3, the L = 16 figures at 0x2000, and those
+       with SP_TAPS kept at 64.
+     - None, side calculation (not a ``make`` target)
+   * - 107
+     - The interface's rule on coarse products counted from the trigger. A packet started by a preemption
+       starts at the candidate's confirmation, up to 2L + 10 samples after its estimate, so at L = 128 and
+       N = 1,024 it can get no coarse refresh.
+     - low
+     - The Coarse products rule counts such a packet from the confirmation.
+     - ``preempted_acquire`` (B, started by a preemption, ends within 0.5 dB of the model)
+   * - 108
+     - At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a candidate hit on that content
+       has a partner, while the text said that such crossings have none except by chance.
+     - low
+     - Not fixed. The Preemption candidate section, the Limitations and the known issues state it.
+     - None, listed as a known issue
+   * - 109
+     - The Limitations said that no EDGE_FRACTION separates the first path from the results before it in
+       ``span_noise_tail_512``, where 74 or 75 would.
+     - low
+     - The text says that no single EDGE_FRACTION does so across channels and cites the side calculation's
+       figures.
+     - ``span_noise_tail_512`` (known failure, receiver 0 packet 2)
+   * - 110
+     - The header-wait candidate was first planned to be dropped when its packet ended with a result of length
+       H or its last window. A real packet whose result came between its trigger and its confirmation was then
+       started only after the detector clear, or lost at a short preamble. In ``late_header_end`` (seed 56)
+       with the newer preamble cut to 4 or 5 periods it ended NOT_CONFIRMED, where a take at the trigger
+       received it.
+     - high
+     - The candidate outlives its packet. The packet finishes in the back end, the receiver goes to LISTEN with
+       the front end running, and the candidate's confirmation starts it, or its failure ends the front end
+       with the restore and the clear. A confirmation in the cycle of the packet's end starts it as well. The
+       interface states the start delay of such a packet.
+     - ``make test-seq`` (result L = H while the candidate searches, failure and host abort after the end,
+       confirmation with the last window and with the result), checker properties ``a_cand_keep``,
+       ``a_cand_linger`` and ``a_release_no_cand``, ``late_header_end`` and ``track_lag_128``. The review's
+       stimulus, a variant of ``late_header_end`` that is not committed, receives both packets at 5 periods and
+       loses the newer one at 4 periods, because two hits start it 97 samples after its trigger (listed as a
+       known issue)
+   * - 111
+     - An overrun in the header wait while the candidate waited for its estimate, or in its
+       ``seq_ft_candidate`` cycle, closed the packet with HEADER_TIMEOUT or OVERRUN, where the specification
+       takes the newer packet for any pending candidate.
+     - low
+     - Any pending candidate that does not fail in that cycle turns the overrun into the take. The estimate of
+       a candidate taken before it arrives is loaded when it comes.
+     - ``make test-seq`` (overrun before the estimate and while searching), formal property ``f_overrun_take``
+   * - 112
+     - A candidate failure in the cycle of a front abort cause started the failed candidate as a new packet.
+     - low
+     - The failure is applied first in every state, and the interface has a row for it.
+     - ``make test-seq`` (failure with an overrun and with a header error), formal property ``f_fail_first``
+   * - 113
+     - A take in TRACK on an overrun started a window drain, which no window end would finish, so the front
+       gate could stay open in LISTEN for up to 1,282 samples.
+     - low
+     - The take on an overrun starts no drain.
+     - ``make test-seq`` (front gate closed after the packet taken at an overrun ends), formal property
+       ``f_overrun_no_drain``
+   * - 114
+     - The Sequencer document said that ``seq_det_hdr_wait`` stays high while the wait's candidate searches, and
+       that the overrun in the header wait means that symbols H and later hold both buffers. The first is false
+       after an accepted result above H, and the second with the output stalled, where symbol H − 1 still holds
+       one.
+     - low
+     - The texts say that the wait ends with the accepted result, that any overrun in the wait takes the newer
+       packet for both reasons, and that the 5,201-cycle bound holds with the output ready.
+     - None, text only
+   * - 115
+     - The texts of the header-wait candidate assumed a confirmation on one hit, up to one period after the
+       trigger. With the confirmation on two hits one period apart it comes up to 2L + 10 samples after the
+       trigger's estimate.
+     - low
+     - The interface and the Fine timing document give the two-hit figures. No checker property ties a
+       candidate in TRACK to the header wait, so the drop of a candidate at the entry to TRACK (finding 103)
+       can still be changed.
+     - ``late_header_end``, ``late_header_preempted`` and ``agc_held_wait`` on the two-hit RTL
+   * - 116
+     - At L = M\ :sub:`sp` = 16 with the settings for dispersive channels the chain takes crossings on the guard
+       14 samples apart, and Q = 2 holds back only two of them. At 20 and 30 dB a guard segment has κ\ :sub:`S`
+       of 0.5 to 0.7, above half the sum's, and its own low κ widens its bound to about 2 rad, so it is added. In
+       84 of about 1,985 packets at 30 dB a segment at least half guard was added, 14 of them with a refresh
+       inside LTS1, and the model's SNR fell by up to 9.4 dB. The Limitations called the set-aside the usual case.
+     - high
+     - A segment is also set aside when κ\ :sub:`S` < 15κ\ :sub:`A`/16 and κ\ :sub:`S` < κ\ :sub:`A` − 5
+       √((1 − κ\ :sub:`A`\ :sup:`2`)/(2n\ :sub:`S`)). The Limitations give the side calculation's figures,
+       and that a new preamble 15 dB or more weaker than the sum is now set aside and lost.
+     - ``coarse_guard_segments_16`` (L = M\ :sub:`sp` = 16, 30 dB, coarse words against the preamble's own
+       products), ``finetime_coarse_taps`` and every fine-timing unit run (verdicts against the model)
+   * - 117
+     - With AGC_CFG.DC_GAIN clear the packet DC estimate is not scaled with a gain step, so a −27 dB step in
+       mid-preamble leaves a DC error about as large as the signal in every later product. The post-step
+       segments then restart the sum and refresh from it: 8 to 21 of 400 packets at L = 16, 20 and 30 dB,
+       with coarse errors up to 2.6·10\ :sup:`−3` turns per sample, beyond 1/(2N) at N = 256.
+     - high
+     - Every segment carries a flag for products whose result a gain step keeps from the short-preamble test,
+       and the sum the flags of the segments it took or set aside. A departing segment with either flag set is
+       set aside instead of restarting the sum. A level gate was not used, because it loses a second preamble
+       10 dB weaker than the first.
+     - ``finetime_coarse_second_step`` (a departing second preamble after a step is set aside and the sum
+       kept), ``finetime_scale`` and ``finetime_gain_step`` (verdicts against the model), checker
+       ``a_restart_clears`` (the flag clears with the sum). No top-level run sets DC_GAIN clear with a step
+       after the first refreshes
+   * - 118
+     - code() is linear below 1,024, so u = code′(F) − code′(m) is wrong once m is below 1,024 (\|S\| below
+       about 622 in input units squared). At 4 LSB of noise per part a segment of κ 0.2 against a sum of 0.5
+       gave u = 1,422 where 2,378 is exact, and was not set aside.
+     - low
+     - u = code′(2\ :sup:`10` F) − code′(2\ :sup:`10` m), which reuses the code of 2\ :sup:`10` F that Γ
+       needs. The Fine timing document gives the range in which the stated precision holds.
+     - ``finetime_scale`` (a level of 60 LSB, verdicts against the model). No run goes below m = 1,024
+   * - 119
+     - The CORDIC magnitude's truncation and the floor of E\ :sub:`b` move F − m by up to about 4 units
+       where it is only 40 to 240, near κ = 1 where 7σ meets the floor, so the bound can be about 8% low. The
+       document stated 3% and the plan a testbench band of 0.95 to 1.05.
+     - low
+     - The Fine timing document states about 8% from these terms, and the unit testbench accepts either
+       outcome between 0.9 and 1.1 of the bound.
+     - Every fine-timing unit run (verdicts against the model within that band)
+   * - 120
+     - The plan started the head's CORDIC at stage 11, while main's test started at stage 10 before the line had
+       shifted, and did not say when a registered restart acts or that a set-aside still moves the line. Acting
+       on the restart at decision time would drop S\ :sub:`j` and keep S\ :sub:`j+1`, one segment off the model.
+     - low
+     - The head is taken at stage 12, after the line has shifted. A restart acts at the move of e\ :sub:`j`,
+       S\ :sub:`j` enters the line and is cleared with it, and S\ :sub:`j+1` is discarded. A set-aside moves the
+       line. The Fine timing document and the checker state each.
+     - Checker properties ``a_test_after_shift``, ``a_verdict_at_move``, ``a_aside_keeps`` and
+       ``a_restart_clears``, ``finetime_coarse_second`` and ``finetime_coarse_second_two_path`` (refresh count
+       per peak after the restart against the model), ``coarse_second_preamble``
+   * - 121
+     - The range-shift rule compared the energy of the open segment, which exists only at the move, so a 48-bit
+       adder would have stood before the shift that enables every sum. F can reach 2\ :sup:`47` once E\
+       :sub:`S` reaches 2\ :sup:`45` with the carrier near 1/(2L).
+     - low
+     - A range shift also comes when F or E\ :sub:`A` reaches 2\ :sup:`46`, from registered top-bit checks,
+       which keep E\ :sub:`S` below 2\ :sup:`47`. The line entries need no check.
+     - ``coarse_overflow`` and ``coarse_clipped`` (sums through range shifts), ``finetime_scale`` (raw input
+       beyond 16 bits), checker ``a_energy_bounds_line``
+   * - 122
+     - The plan counted about +4,300 generic cells and +8,500 after buffering for the energies and the test, where
+       the squarer, the two constant multiplies and six code instances alone come to about 7,000 generic gates.
+       The 240 new line flops would also have shared the strobes and select of the line's closest path.
+     - low
+     - The line energies have their own shift and halve strobes, the tail place of the line is decoded into one
+       registered copy per part of each entry, and one coherence pipeline serves the head and the sum. The
+       synthesis figures are quoted from ``make synth SYNTH_TOP=mgo_rx_core``.
+     - ``make synth SYNTH_TOP=mgo_rx_core`` (fine-timing cells and slack, see the README)

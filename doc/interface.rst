@@ -301,8 +301,9 @@ sample of the LTS1 window. It is zero for a packet that was closed before data w
        confirming peak, or 2L + 2 samples after the last hidden correlation if that is later
    * - 3
      - PREEMPTED
-     - A new trigger in acquire or train was confirmed by its own short-preamble peak, or a packet that had left
-       the front to wait for its header result (see Header result) got a valid length above H
+     - A new trigger in acquire or train, or during the packet's wait for its header result, was confirmed by two
+       of its own short-preamble peaks one period apart, or a packet that had left the front to wait for its
+       header result (see Header result) got a valid length above H
    * - 4
      - HEADER_ERROR
      - Header result for this packet with ``hdr_ok`` low
@@ -330,24 +331,25 @@ Gain steps
 
 The receiver's AGC asks the RF front end to change its gain by ``gain_step`` dB with a valid/ready handshake. The
 request stays valid with a stable step until ``gain_ready``. Steps are requested only between the trigger and
-AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, with AGC_TIME.SETTLE samples between a
-step's acceptance and the next power measurement. The front end must have applied a step, and settled, within
-AGC_TIME.SETTLE samples of its acceptance. Detector triggers are not taken while a step settles. When a
-packet's last window has been captured, or when a packet ends with an abort, the receiver requests one step equal
-to minus the sum of the steps accepted for that packet, so every packet starts from the same gain. The detector
-sums are cleared and the detector is re-armed at every end of a packet's front end other than a preemption or a
-trigger taken in TRACK, once the restore step has settled, or at once when no restore step is needed. The settle
-time counts accepted input samples, so it ends at once while the input is closed (receiver disabled or in soft
-reset).
+AGC_TIME.SPAN samples after it, at most AGC_CFG.STEP_LIMIT times per packet, with AGC_TIME.SETTLE samples between
+a step's acceptance and the next power measurement. The front end must have applied a step, and settled, within
+AGC_TIME.SETTLE samples of its acceptance. Detector triggers are not taken while a step settles. When a packet's
+last window has been captured, or when a packet ends with an abort, the receiver requests one step equal to minus
+the sum of the steps accepted for that packet, so every packet starts from the same gain. For a packet that ends
+with a candidate of its header wait pending, the step is requested when that candidate fails (see Header result).
+The detector sums are cleared and the detector is re-armed at every end of a packet's front end other than a
+preemption or a packet taken in TRACK, once the restore step has settled, or at once when no restore step is
+needed. The settle time counts accepted input samples, so it ends at once while the input is closed (receiver
+disabled or in soft reset).
 
-A packet that starts without the end of the previous one, a preemption or a trigger taken while the previous packet
+A packet that starts without the end of the previous one, a preemption or a packet taken while the previous packet
 waits for its header result, starts without a restore. Its steps add to the sum, and the restore at the end of the
 newer packet returns the gain of both. While the sum S is not zero, the detector shifts its input by QUANT_SHIFT +
 ⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_SHIFT, so the noise under a held step, for example
 during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. The shift of a step applies from
 the sample accepted in its handshake cycle on. During a header wait the detector's DC filter also holds the DC that
 the ingress removes, scaled by the held steps when AGC_CFG.DC_GAIN is set, because the front end stays open when a
-trigger is taken in TRACK and the filter is not reloaded after the waiting packet. The filter holds the same DC
+packet is taken in TRACK and the filter is not reloaded after the waiting packet. The filter holds the same DC
 through every step, so that a DC offset ahead of the gain does not leave its value from before the step, which the
 detector would find periodic. The first sample held is the one accepted in the cycle before ``gain_valid`` rises,
 or the first accepted after it, and the last is the first sample accepted after the settle time: the (SETTLE +
@@ -365,7 +367,9 @@ bridges the untested results, so a step neither confirms a detection nor moves i
 short-preamble correlation is *hidden*, and left out of the counts of NOT_CONFIRMED and of a preemption
 candidate, only while the step has been busy for fewer than AGC_TIME.SETTLE + M\ :sub:`sp` + W\ :sub:`sp` − 1
 samples. A front end that withholds ``gain_ready`` therefore delays an abort by at most AGC_CFG.STEP_LIMIT ×
-(AGC_TIME.SETTLE + 2(M\ :sub:`sp` + W\ :sub:`sp` − 1) − 1) samples.
+(AGC_TIME.SETTLE + 2(M\ :sub:`sp` + W\ :sub:`sp` − 1) − 1) samples. A preemption candidate is not given up
+before 2L + 1 correlations have passed after the last untested one, so that every phase of the period can still
+give two tested peaks one period apart after a step.
 
 DC offset
 ---------
@@ -406,15 +410,44 @@ HEADER_ERROR, and a length below H or above MAX_LENGTH aborts it with BAD_LENGTH
 follows the header symbols directly.
 
 The receiver captures a packet's windows in TRACK. Once the H header windows of the packet are captured and only
-its header result is missing, a trigger is taken at once, under the same rules as in LISTEN (a free record slot,
-no gain step settling). The packet then leaves the front to wait for its result, the new packet starts in
-ACQUIRE, and no further window of the older packet is captured. Windows of it from symbol H on that were
-captured before the take are dropped without output, so that their FFT buffers are free for the newer packet.
-Its result ends it as follows.
+its header result is missing (the header wait), a trigger that meets the rules of LISTEN (a free record slot, no
+gain step settling) is taken as a preemption candidate, as in acquire and train, and the packet's windows are
+still captured. The newer packet is taken when, with the result still missing, the candidate is confirmed by two
+of its own short-preamble peaks one period apart, or any window of the older packet finds no free FFT buffer while
+the candidate is pending. The older packet cannot capture another window before its result then, because its
+symbols H and later hold the buffers or, with the output stalled, its symbol H − 1 still holds one. The older
+packet then leaves the front to wait for its result, the new packet starts in ACQUIRE, and no further window of
+the older packet is captured. Windows of it from symbol H on that were captured before the take are dropped
+without output, so that their FFT buffers are free for the newer packet. A candidate that fails is dropped, and
+the packet goes on waiting.
 
-A trigger taken during the wait, also a false alarm on noise or on the packet's own data, ends a packet with
-L_pkt above H with PREEMPTED. The exposure is the detector's false-alarm rate over the wait, which lasts from the
-capture of window H − 1 to the result.
+If the result is accepted while the candidate still searches, the candidate goes on searching. While a packet with
+L_pkt above H goes on, a confirmation ends it with PREEMPTED and starts the candidate as a new packet. When the
+packet ends (L_pkt = H, or its last window captured), it finishes its symbols in the back end, and the receiver
+keeps the candidate and its front end running until the candidate answers. STATUS.STATE reads LISTEN meanwhile, no
+trigger is taken and a commit waits. A confirmation starts the candidate as a new packet, and a failure ends the
+front end as at the end of any packet, with the gain restore and the detector clear. An error result or a header
+timeout closes the packet with its cause and starts the candidate as a new packet.
+
+A packet taken from a candidate of the header wait starts at the confirmation, whatever the older packet's result
+does meanwhile. The confirmation needs two peaks one period apart and comes up to 2L + 10 samples after the
+detector's coarse estimate of the trigger, which follows the take by 21 cycles (see Configuration rules, Coarse
+products). Its preamble must therefore be that much longer than for a packet taken in LISTEN. A candidate that
+fails holds the front end after the older packet's end until its failure, which comes CONFIRM_PERIODS × L
+correlation results after the start of its search, plus hidden ones and, after a gain step, no earlier than 2L + 1
+results after the last untested one.
+
+A packet with L_pkt above H is therefore ended with PREEMPTED by a detector trigger during its header wait only
+when the candidate of that trigger confirms, or is still pending when the packet needs a buffer without its
+result, in which case the packet could not have gone on anyway. The wait lasts from the capture of window H − 1
+to the result. A trigger on noise or on the packet's own data confirms as the Fine timing document
+states (section Preemption candidate). With DET_CFG.LAG = N the cyclic prefix of every data symbol is periodic
+at the detector's lag. Over a prefix the metric is about (CP/W)\ :sup:`2` plus the spread of a sum of W
+products, so the detector triggers on a large share of the prefixes when W is 2·CP or less and THRESHOLD is
+0x4000 (0.25), and on few of them from W = 4·CP on. At N = L use W ≥ 4·CP where the rule for the detector window
+with preamble tracking allows it, and M\ :sub:`sp` = 64 with a candidate threshold of at least 0x3000.
+
+A packet that waits behind the front is ended by its result as follows.
 
 .. list-table:: Result of a packet that waits behind the front
    :header-rows: 1
@@ -446,14 +479,14 @@ packet aborted first, no later packet would close the waiting one. A preemption 
 close the waiting packet, because the candidate that takes over reaches its own LTS2 or is aborted in turn. A
 lost or foreign result therefore never leaves a packet open.
 
-At most one packet waits behind the front. A trigger in TRACK is taken only while no packet waits, and a packet
-stops waiting in the cycle after its result is accepted or its close is decided. The waiting packet is closed at
-the latest when the newer packet's LTS2 window has been captured, so a newer packet that reaches its own header
-wait always finds no packet waiting. A packet whose result with L_pkt = H has been accepted before symbol H − 1
-was equalized no longer waits. It finishes like any older packet in the back end, and a trigger can be taken
-over the front packet in the meantime. A trigger in TRACK before the header windows are captured, or after the
-front packet's result has been accepted, is ignored. Records leave in packet order whatever the order of their
-causes, so the waiting packet's record always precedes the newer packet's.
+At most one packet waits behind the front. A candidate is taken in the header wait only while no packet waits,
+and a packet stops waiting in the cycle after its result is accepted or its close is decided. The waiting packet
+is closed at the latest when the newer packet's LTS2 window has been captured, so a newer packet that reaches its
+own header wait always finds no packet waiting. A packet whose result with L_pkt = H has been accepted before
+symbol H − 1 was equalized no longer waits. It finishes like any older packet in the back end, and a candidate
+can be taken over the front packet in the meantime. A trigger in TRACK before the header windows are captured,
+or after the front packet's result has been accepted, is ignored. Records leave in packet order whatever the
+order of their causes, so the waiting packet's record always precedes the newer packet's.
 
 When the result of a packet still at the front arrives after its L_pkt windows have been captured, the packet
 leaves TRACK at once. A window of it that is still in capture is completed and discarded, or dropped when the
@@ -500,9 +533,15 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        inside ±fs/(2N). At 3 dB SNR and N = 1,024 that is roughly 620, 220, 115 and 45 products at L = 16, 32,
        64 and 128. The first peak comes at least 16 + M\ :sub:`sp` − 1 samples after the trigger, so count the
        preamble from there, less Q + 1 periods (2 to 6). With fewer than Q + 2 peaks the detector's estimate at
-       the trigger stays in use. When a segment's angle departs from the sum by more than the bound of the Fine
-       timing document (section Coarse frequency), for example where a second preamble continues the chain of
-       peaks, the sum restarts and the count starts again from the next peak
+       the trigger stays in use. A segment whose lag-L coherence lies well below the sum's (one that holds a
+       gain step, the end of one preamble and the start of another, or guard samples) is left out, and so is a
+       preamble much weaker than the one in the sum. When a segment's angle departs from the sum by more than
+       the bound of the Fine timing document (section Coarse frequency), for example where a second preamble
+       continues the chain of peaks, the sum restarts and the count starts again from the next peak, unless a
+       gain step lies in that segment or in the sum, in which case the segment is left out. A packet started from a preemption
+       candidate, in acquire, train or the header wait, counts from the confirmation of its two peaks one period
+       apart (see cause PREEMPTED) instead of from its trigger, and that confirmation comes up to 2L + 10 samples
+       after the trigger's coarse estimate
    * - Fine-timing taps
      - FT_CFG.SP_TAPS and LTS_TAPS are whole groups of 8, M = 8 to 64
    * - Fine-timing thresholds
@@ -516,7 +555,8 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        multiple of L, and against the guard and the first L samples of LTS1
    * - Confirmation periods
      - CONFIRM_PERIODS · L ≥ M\ :sub:`sp` − 1 + L, so that a whole period of results with a full correlation
-       window falls inside the confirmation window
+       window falls inside the confirmation window, and CONFIRM_PERIODS ≥ 3, so that a preemption candidate, which
+       needs two peaks one period apart, has two whole periods after its taps have been rotated
    * - Fine-timing deadline
      - M\ :sub:`lts` + 16 + D' + TIMING_ADVANCE < N − 16, and with FT_SPAN.TRACK clear ⌊5L/4⌋ + D' +
        TIMING_ADVANCE + 5 ≤ N + G + L − M\ :sub:`sp`, at the configured N. D' is HISTORY_DEPTH when
@@ -542,23 +582,34 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        spread must therefore not exceed CP − 1 for the data windows to stay free of intersymbol interference. At
        the shortest CP of 8 a single-path channel allows D + TIMING_ADVANCE = 7, for example HISTORY_DEPTH 3 and
        TIMING_ADVANCE 4. The reset values (16 and 4) need a CP of at least 21 plus the spread. With an LTS
-       span of W the search reaches D' = W − 1 + D positions, so D' + TIMING_ADVANCE must not exceed CP − 1
+       span of W the search reaches D' = W − 1 + D positions, so D' + TIMING_ADVANCE must not exceed CP − 1.
+       The first path is the earliest one whose LTS correlation magnitude reaches EDGE_FRACTION of the strongest
+       single correlation result. A path that arrives between two samples gives results of about 0.64 of its
+       magnitude, and two paths one sample apart can add in one result to about 1.27 times the larger one. On a
+       dense channel a first path at half the magnitude of the largest path can therefore reach only about a
+       quarter of the strongest result, stay below the limit, and the window then starts after it (see the Fine
+       timing document, section Limitations)
    * - Fine-timing configuration for dispersive channels
      - Program FT_SPAN and the fine-timing registers from the CP. Below a CP of 32 keep the fine-timing reset
        values with D and TIMING_ADVANCE as the window-placement rule gives (TIMING_ADVANCE = min(4, CP/2),
        HISTORY_DEPTH = min(16, CP − TIMING_ADVANCE − 1)) and set TRACK. From a CP of 32 on, W is the largest
-       power of two up to CP/4 (at most 64), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00 and
-       LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`), which is 3.5 standard deviations of a
-       W-result noise mean above the noise floor 1/M\ :sub:`lts`. HISTORY_DEPTH D = max(0, min(CP − W − 4,
-       64 − W, G − W − 16)) and TIMING_ADVANCE = max(4, min(63, CP − D' − 1, G − D' − 13)) with D' = W − 1 + D
-       keep the deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8
-       the LTS threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780, 0x067A and 0x05C0 at W =
-       8, 16, 32 and 64. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at
-       N = 1,024, CP = 256 and G = 256 it gives W = 64, D = 0 and TIMING_ADVANCE 63. Use these settings with L = 16
-       to 64 on every channel, AWGN included. The chain of peaks then ends with the detector's periodicity, not
-       with the level of the short-preamble span. The detection target at 3 dB on AWGN is checked with them by the top-level runs
-       ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128) of ``make test-top``.
-       With L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing document, section
+       power of two up to CP/4 (at most 32), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00 and
+       LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`), which is 3.5 standard deviations of a W-result
+       noise mean above the noise floor 1/M\ :sub:`lts`. HISTORY_DEPTH D = max(0, min(CP − W − 4, 64 − W,
+       G − W − 16)) and TIMING_ADVANCE = max(4, min(63, CP − D' − 1, G − D' − 13)) with D' = W − 1 + D keep the
+       deadline, guard and placement rules for M\ :sub:`sp` = L. For M\ :sub:`lts` = 32 and W = 8 the LTS
+       threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3, 0x0780 and 0x067A at W = 8, 16 and 32. At
+       N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and TIMING_ADVANCE 4, and at N = 1,024, CP = 256 and
+       G = 256 it gives W = 32, D = 32 and TIMING_ADVANCE 63. Do not use a span of 64, although the field allows
+       it. A kept LTS1 span can be replaced by a later, larger span until its window is released, and at 3 dB on
+       AWGN a span of 64 results of noise or LTS1 content then exceeds the kept one too often for the detection
+       target. A span of 64 places more packets only where the RMS delay spread approaches CP/4, where at
+       CP = 256 many packets are not confirmed with either span. Use these settings with L = 16 to 64 on every
+       channel, AWGN included. The chain of peaks then ends with the detector's periodicity, not with the level
+       of the short-preamble span. The detection target at 3 dB on AWGN is checked with them by the top-level
+       runs ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128, W = 32) of
+       ``make test-top``, and at every N with CP = N/8 and N/4 by the detection points of ``make perf``. With
+       L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing document, section
        Limitations)
    * - Level after the trigger
      - Fine timing fixes its scale and the packet's derotator scale from the 16 samples that follow the
@@ -627,8 +678,21 @@ Where requests meet
    * - Trigger while no closing-record slot is free, or while a gain step settles
      - The trigger is not taken and the detector stays armed
    * - Trigger in TRACK
-     - Taken when the front packet only waits for its header result (see Header result), otherwise ignored with
-       the detector armed
+     - Taken as a preemption candidate when the front packet only waits for its header result (see Header
+       result), otherwise ignored with the detector armed
+   * - Confirmation of a candidate of the header wait in the cycle of the front packet's header result, or of
+       its last window
+     - The result or the window is applied first. A packet that then has all its windows (L_pkt = H, or its
+       last window captured) ends normally, one with a valid length above H and windows still to capture is
+       closed with PREEMPTED, and with an error result the lower cause code, PREEMPTED, is reported. The
+       candidate starts as a new packet in every case
+   * - Confirmation of a candidate of the header wait in the cycle in which the front packet's next window finds
+       no free buffer
+     - A confirmation and the buffer both take the newer packet, once
+   * - Failure of a pending candidate in the cycle of an abort cause of the front packet, also a window that
+       finds no free buffer in the header wait
+     - The failure is applied first. The packet closes with its cause (HEADER_TIMEOUT or OVERRUN for the
+       buffer) as without a candidate, and the candidate is not started
    * - Trigger in the cycle of the front packet's header result
      - The result is applied first, and the trigger is handled in the state that follows
    * - Header result of the waiting packet in the cycle of its header timeout

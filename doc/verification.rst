@@ -142,10 +142,10 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    guard block after every busy span, the loud count against the blocker's output, the young, trusted and
    rejected snapshots and the choice at the take, taken two samples after the trigger. The busy spans run from
    the third sample after each earlier trigger to the detection's end, or to the last sample of its data windows
-   with the length of the packet asked for, and on through the busy samples of a gain step whose hold starts
-   within 16 samples of that end, which is where the restore falls. The estimate is removed from every sample
-   from the trigger on, scaled with DC_GAIN by the sum of the accepted gain steps from the first sample the
-   harness feeds after each step.
+   with the length of the packet asked for, and on through a wait for the header result that the run gives and
+   the busy samples of a gain step whose hold starts within 16 samples of that end, which is where the restore
+   falls. The estimate is removed from every sample from the trigger on, scaled with DC_GAIN by the sum of the
+   accepted gain steps from the first sample the harness feeds after each step.
 #. The blocker's hold through a gain step and the quantizer shift per sample as the Detector document gives them,
    from the cycles in which the harness saw each sample accepted, ``gain_valid`` rise and the handshake. A step
    that returns the sum of the steps to zero is taken as a restore.
@@ -177,10 +177,14 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
 
 The model leaves out two parts of the unit. It correlates the derotated samples at full precision instead of
 reducing them to 12 bits per part with the packet's shift, and it has no preemption candidates, so a trigger
-during a detection is never considered. A detection that ends with NOT_CONFIRMED or NO_LTS is skipped, and the
-detector search starts again after the sample that ended it. Of the detector's hold through a gain step it leaves
-out the restore with a sum of zero, which has no handshake to time it. That hold of one or two samples at the
-unchanged DC falls at the end of the busy span, which the model places from its own last sample.
+during a detection is never considered. The reduction adds rounding noise of 1/12 LSB² per part, which on noise
+moves the ratio of an LTS span to its threshold by several percent when the reduced noise is a few LSB rms, as
+after a gain step. Rounding its own samples would not bring the model closer, because its derotation phase differs
+from the block's, so the model cannot decide an LTS test that close to its threshold (see the README's known
+issues). A detection that ends with NOT_CONFIRMED or NO_LTS is skipped, and the detector search starts again after
+the sample that ended it. Of the detector's hold through a gain step it leaves out the restore with a sum of zero,
+which has no handshake to time it. That hold of one or two samples at the unchanged DC falls at the end of the
+busy span, which the model places from its own last sample.
 
 Checks
 ------
@@ -401,6 +405,19 @@ complete the list.
        holds symbol 2 before B triggers, so A must close with HEADER_TIMEOUT (2 symbols) after the first sample of
        that window and before B is taken, with the receiver in LISTEN in between. The later answer is discarded
        and B must end normally
+   * - ``header_race_end_4``, ``header_race_end_5``, ``header_race_end_16``
+     - Receiver 0 alone at N = 128, CP = 32, L = 64, H = 2. Packet A carries only its 2 header symbols, and
+       packet B (4 symbols) keeps the last 4, 5 or all 16 periods of its short preamble and is placed so that its
+       trigger falls in A's data window 3. The decoder answers A with L = 2 in the cycle after COUNT_TRIGGER
+       shows B's trigger. A's result must reach the sequencer after that and before any confirmation of a
+       candidate. A must end with 2 symbols at the model's window, and B must end within 0.5 dB of the model with
+       the model's window and its frequency within 0.02·fs/N of the true offset
+   * - ``header_race_preempted_4``, ``header_race_preempted_5``, ``header_race_preempted_16``
+     - As ``header_race_end_`` with A answered L = 5, so that A goes on if it is still at the front. A must close
+       with PREEMPTED, and B must end as above
+   * - ``header_race_end_16_after_48``, ``header_race_preempted_16_after_48``
+     - As ``header_race_end_16`` and ``header_race_preempted_16`` with A answered 48 samples after COUNT_TRIGGER
+       shows B's trigger, which lies between the first two short-preamble peaks after it
    * - ``false_alarm_128`` to ``false_alarm_1024``
      - The burst of ``false_alarm_then_packet`` ahead of a packet of 4 and one of 3 symbols, all four receivers
        at one FFT size, with carrier offsets of +36.6, −36.6, +25 and −12 kHz. At most one detection without a
@@ -429,11 +446,24 @@ complete the list.
      - N = L = 128 with TRACK at 30 dB in AWGN, four 3-symbol packets per receiver, with the largest detector
        window that the LTS guard and taps allow: 128 with a guard of 64 and 64 LTS taps, and 64 with 32 and 32,
        at CP = 32 and 16. Every packet must end with its window in the ISI-free part of the CP and its frequency
-       within 0.02·fs/N of the true offset, as the model receives it, with no detection without a packet
+       within 0.02·fs/N of the true offset, as the model receives it, with no detection without a packet. A
+       trigger on a packet's own prefixes must have been taken during a header wait at least once, which shows as
+       a preemption candidate answered while the receiver is in TRACK or, after the packet's end, in LISTEN
+   * - ``track_lag_128_20db``, ``track_lag_128_10db``, ``track_lag_128_delay_1000``
+     - ``track_lag_128`` at 20 and 10 dB, and at 30 dB with 6-symbol packets and every header result 1,000 cycles
+       after the header's last tone instead of 40. The header wait then ends about 220 samples after the start
+       of symbol 2 instead of about 100, past the prefix of symbol 3. The same checks
    * - ``agc_dc_step_track``
      - A DC offset of 1,000 + 1,000j LSB ahead of the gain, AGC_CFG.DC_GAIN set, DET_CFG.DC_SHIFT 10, TRACK and
        packets 16 dB above the AGC target (N = 128, CP = 16, L = 32, 12 periods, 30 dB), so that a −16 dB step
        falls inside every short preamble. The same checks as ``track_lag_128``, and the gain must return to 0 dB
+   * - ``coarse_guard_segments_16``
+     - L = M\ :sub:`sp` = 16 (28 periods, N = 256, CP = 32, guard 64) with the settings for dispersive channels
+       at 30 dB in AWGN, eight 3-symbol packets per receiver at four carriers, STATUS read every sample. Every
+       packet that the model receives must be received, and every coarse word must lie within 2\ :sup:`14`/L +
+       1,100 words, plus the spread of peaks two samples early or late, of the angle of the preamble's own
+       lag-L products from a first peak between one period into the preamble and the block's trigger to a last
+       peak up to Q periods before the preamble's end
    * - ``perf_loss_128_cp8_0db``
      - Sweep point (see Performance sweep): N = 128, CP = 8, AWGN, 0 dB, +36.6 kHz and +40 ppm
    * - ``perf_loss_512_cp32_cp4_30db``
@@ -522,7 +552,7 @@ once per line, and a ``check.py`` checks the run's output files after the simula
      - Records in reservation order, credits, abort records behind older end records and random backpressure
    * - ``seq``
      - Sequencer scenarios: start sequence, abort causes and the abort bound, coarse loads, header results and
-       the takes in TRACK while a packet waits for its result, and random packet paths
+       the candidates and takes in TRACK while a packet waits for its result, and random packet paths
    * - ``listen_power``
      - The whole block in listen over 10\ :sup:`6` noise samples per receiver: share of flop bits enabled and
        SRAM enables, at two noise levels
@@ -541,6 +571,14 @@ seed). To repeat one run by hand, start the built simulator with the same plusar
 ``+dump`` writes one CSV file per packet with the sent, block and model value and the reliability of every data
 tone, which helps to tell a channel-estimate error (the same error on a tone in every symbol) from a per-symbol
 one.
+
+To check the LTS correlator of every receiver bit for bit in a top-level run, build the harness with
+``MGO_VERILATOR_ARGS="-f dv/top/ft_trace.f"``, which binds ``tb_ft_probe`` into every ``mgo_finetime_corr`` and
+``tb_ft_event_probe`` into every ``mgo_finetime``, and start the run with ``+ft_trace=<prefix>``. Each probe writes
+the samples, results and search events of its instance to a file named after the prefix and the instance.
+``dv/top/ft_corr_check.py <prefix>`` then recomputes every LTS result from the samples that entered the
+correlator, with the scale, reduction, correlation, window energy, threshold, span sum and tests of the Fine timing
+document, and fails on any result that differs from the block's.
 
 Results
 -------
@@ -618,6 +656,10 @@ Results
    * - ``late_header_overrun``
      - HEADER_TIMEOUT at window 4, B received
      - Pass, A's record 34 cycles after the first sample of its window 4 was accepted
+   * - ``header_race_end_4`` to ``header_race_preempted_16_after_48``
+     - A ends with END or PREEMPTED, B received
+     - Pass on all eight. The sequencer took B at its trigger (STATUS.STATE ACQUIRE), and A's result reached it
+       3 or 4 cycles later, or 383 cycles later in the two ``_after_48`` runs
    * - ``false_alarm_128`` to ``false_alarm_1024``, ``window_position``, ``leading_edge_128``,
        ``leading_edge_1024``, ``lag_32_128``
      - Loss within 0.5 dB, frequency within 0.02·fs/N, window in the ISI-free part of the CP
@@ -1075,7 +1117,7 @@ are from its measurement on the current RTL (above).
      - Evaluated at elaboration for constant tables, never at run time
    * - ``default`` arms: ``mgo_cfg.sv`` 283 and 505, ``mgo_eq_phasor.sv`` 267–269, ``mgo_fft_bufmgr.sv`` 181,
        ``mgo_fft_engine.sv`` 208, ``mgo_finetime_angle.sv`` 105, ``mgo_ingress_agc.sv`` 196, ``mgo_pilot.sv``
-       377, ``mgo_pilot_loop.sv`` 158, ``mgo_recip_seed.sv`` 74, ``mgo_seq.sv`` 414 and 429
+       377, ``mgo_pilot_loop.sv`` 158, ``mgo_recip_seed.sv`` 74, ``mgo_seq.sv`` 447 and 466
      - Cannot be reached. Each case lists every value its selector takes: the constant tables have an entry for
        every index, and the state registers are reset and only loaded with listed states
    * - Clamps of values outside the configuration rules: ``mgo_finetime.sv`` 195–196 (L outside 16 to 128)
@@ -1099,7 +1141,7 @@ are from its measurement on the current RTL (above).
    * - ``mgo_finetime_freq.sv`` 742–743
      - Noise above 2\ :sup:`32` − 1 LSB², which needs an input near full scale with a very low SNR; no run
        reaches it
-   * - ``mgo_seq.sv`` 381–382 and 407–408
+   * - ``mgo_seq.sv`` 414–415 and 440–441
      - A soft reset requested in LISTEN and in ABORT. ``abort_places`` requests one in LISTEN since after
        this measurement; no run requests one in ABORT, which lasts only until the closing records are queued
 
@@ -1391,9 +1433,10 @@ each also makes the numeric checks of the other top-level runs (loss within 0.5 
    * - ``preempted_acquire``
      - Receiver 0 alone at N = 1,024, CP = 128. Packet A is cut after its short preamble, so its search for the
        long training runs on for up to SEARCH_TIMEOUT samples, and packet B follows 350 samples later, which lets
-       the detector re-arm. B's trigger is taken as a candidate and confirmed by its own short-preamble peak, and
-       A's record follows 483 samples after the end of A's short preamble. A must close with PREEMPTED in
-       ACQUIRE with its coarse frequency within fs/(2N), and B must end within 0.5 dB of the model
+       the detector re-arm. B's trigger is taken as a candidate and confirmed by two of its own short-preamble
+       peaks one period apart, and A's record follows 547 samples after the end of A's short preamble. A must
+       close with PREEMPTED in ACQUIRE with its coarse frequency within fs/(2N), and B must end within 0.5 dB of
+       the model
 
 The four runs above are selected by plusargs of ``abort_places`` (``+waiting=error``, ``length`` or ``host``,
 and ``+preempt_acquire``). Each fails when the probes do not report the close at its place.

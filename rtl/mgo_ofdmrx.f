@@ -32,6 +32,7 @@ rtl/mgo_fifo.sv
 rtl/mgo_finetime.sv
 rtl/mgo_finetime_angle.sv
 rtl/mgo_finetime_coarse.sv
+rtl/mgo_finetime_coarse_test.sv
 rtl/mgo_finetime_code.sv
 rtl/mgo_finetime_array.sv
 rtl/mgo_finetime_corr.sv
@@ -41,6 +42,7 @@ rtl/mgo_finetime_chain.sv
 rtl/mgo_finetime_freq.sv
 rtl/mgo_finetime_queue.sv
 rtl/mgo_finetime_taprot.sv
+rtl/mgo_finetime_cand.sv
 rtl/mgo_ingress.sv
 rtl/mgo_ingress_agc.sv
 rtl/mgo_ofdmrx.sv

@@ -22,7 +22,7 @@ holds a sample taken while a gain step settles is not tested at all.
    * - Module
      - Function
    * - ``mgo_finetime``
-     - Peak search, abort causes, window decision, candidate control, array assignment
+     - Peak search, abort causes, window decision, array assignment
    * - ``mgo_finetime_corr``
      - Scale, reduction, delay line, tap energies, window energies and threshold tests
    * - ``mgo_finetime_array``
@@ -40,11 +40,15 @@ holds a sample taken while a gain step settles is not tested at all.
    * - ``mgo_finetime_queue``
      - Shift queue with a count, used for the raw samples and for their gain and flag entries
    * - ``mgo_finetime_coarse``
-     - Line of waiting coarse segments, restart test with its own CORDIC
+     - Line of waiting coarse segments with their energies, the sum's energy, the head's CORDIC and verdict
+   * - ``mgo_finetime_coarse_test``
+     - Coherence of the head and of the sum in the log domain, set-aside and restart decision
    * - ``mgo_finetime_angle``
      - Normalization, iterative vectoring CORDIC, coarse and fine frequency words, noise
    * - ``mgo_finetime_taprot``
      - Rotation of the short-preamble taps for a candidate
+   * - ``mgo_finetime_cand``
+     - Candidate control: hit bits of the last period, confirmation, fail counts and the tap rotation
 
 Correlator
 ----------
@@ -562,67 +566,130 @@ of sample k the unit reads r[k − L] from slot k mod L, writes r[k] there and f
 
    p[k] = r[k]\,\overline{r[k-L]} \quad (k \ge L), \qquad p[k] = 0 \quad (k < L)
 
-at full precision (34-bit parts), which is added to the segment sum S (48-bit parts). At every accepted
-short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, S is closed as the segment S\ :sub:`j` of
-the products from e\ :sub:`j−1` + 1 to e\ :sub:`j` and cleared. The segment before the first peak is discarded.
+at full precision (34-bit parts), which is added to the segment sum S (48-bit parts). The energy of the same
+two samples is added to the segment energy E (48 bits),
+
+.. math::
+
+   E = \sum_k \tfrac{1}{2}\left(|r[k]|^2 + |r[k-L]|^2\right)
+     = \sum_k \left(\mathrm{Re}\, p[k] + \tfrac{1}{2}\,|r[k] - r[k-L]|^2\right)
+
+and the unit forms it in the second way. The two squares of the 18-bit difference are formed on a squarer of its
+own, which leaves the shared multiplier's schedule as it is, shifted as the products are, and summed into F (48
+bits). At every accepted short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, the segment
+S\ :sub:`j` of the products from e\ :sub:`j−1` + 1 to e\ :sub:`j` is closed with its energy E = Re S + ⌊F/2⌋
+(0 if that is negative), its product count and its step flag, and S and F are cleared. The step flag is set when
+the result of any of its products is one that a gain step keeps from the short-preamble test (see Gain steps).
+The segment before the first peak is discarded.
 
 A short-preamble test whose window and span end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the end of
 the preamble still holds part of it, so peaks on the period can follow the last full one, and their segments hold
-products of the guard with the preamble. One period further on, a crossing on the guard's own content can still
-be taken, and its segment's angle lies near that of the sum too often for the restart test below to reject it.
-Closed segments therefore wait in a line of
+products of the guard with the preamble. Closed segments therefore wait in a line of
 
 .. math::
 
    Q = \left\lfloor \frac{M_{sp} + W_{sp} - 2}{L} \right\rfloor + 1
 
-segments (1 to 5), and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line and is added into the
-packet sum A. Segments still in the line when the window is decided are never used, so A holds the products from
-e\ :sub:`1` to the last peak less Q periods (less when peaks were missed). When any part of A, S or a waiting
-segment reaches 2\ :sup:`46` in magnitude, all of them are shifted right by one bit and every later product is
-shifted right by one bit more. The line and the restart test below are placed in ``mgo_finetime_coarse``.
+segments (1 to 5), and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line. After the test below it is
+added into the packet sum A, with its energy into E\ :sub:`A` and its step flag into the sum's, or set aside, or
+it restarts the sum. Segments still in the line when the window is decided are never used, so A holds the
+products from e\ :sub:`1` to the last peak less Q periods (less when peaks were missed or segments set aside).
+When a part of S or A reaches 2\ :sup:`46` in magnitude, or F or E\ :sub:`A` reaches 2\ :sup:`46`, all sums and
+energies are shifted right by one bit and every later product and square is shifted right by one bit more. The
+F and E\ :sub:`A` conditions are registered top-bit checks, so they act one sample late, and E\ :sub:`A` stays
+below 2\ :sup:`48`. An energy bounds both parts of its sum, so the parts of a segment in the line stay below
+2\ :sup:`47`.
 
 **Restart.** One packet has one carrier, so every segment of its preamble has the same expected angle, and a
-new preamble that the chain takes on the same period has the angle of its own carrier. When a segment S\
-:sub:`j−Q` is added into an A that already holds a segment, its angle is compared with the angle of A before the
-addition, which is the angle of the previous refresh:
+new preamble that the chain takes on the same period has the angle of its own carrier. A linear channel keeps a
+periodic input periodic once its memory has passed, so the lag-L products of one preamble are coherent to the
+same degree on any channel. The coherence of a segment or sum
 
 .. math::
 
-   \Delta = \arg S - \arg A \in [-\pi, \pi), \qquad
-   \sigma^2 = \frac{1}{2}\left(\frac{1}{\kappa^2} - 1\right)\left(\frac{1}{n_S} + \frac{1}{n_A}\right), \qquad
-   \kappa = \frac{\mathrm{SP\_THRESHOLD}}{2^{16}}\, 2^{v/1024}
+   \kappa = \frac{|S|}{E} \le 1
 
-where v is the level of the peak e\ :sub:`j`, and n\ :sub:`S` and n\ :sub:`A` count the products in S and A.
-κ is the peak's ρ\ :sup:`2`, limited to 1. It estimates the share of signal in a product and only falls with a
-residual offset or a dispersive channel, so σ errs on the large side. When \|Δ\| > max(7σ, 2π/256), A, the line
-and S are cleared, no refresh is made at e\ :sub:`j`, and the next accepted peak starts a new sum as the first
-peak does (its segment is discarded). The derotator keeps the previous refresh until the new sum makes one. The
-restart does not touch the chain of peaks, the LTS search or the window.
+is about γ/(1 + γ) for a per-sample SNR γ, whatever the channel, the taps or the carrier, and the derotator's
+residual offset does not enter it because the products are taken before the derotator. A segment that holds the
+end of one preamble and the start of another, a gain step, or guard samples against the last period is less
+coherent than the sum. When S\ :sub:`j−Q` leaves the line and A already holds a segment, the segment's κ\
+:sub:`S` and n\ :sub:`S` products and the sum's κ\ :sub:`A` and n\ :sub:`A` products decide as follows:
 
-The test is made without division, as 2 code(\|Δ\|) > B with Δ in turns times 2\ :sup:`20` and
+* The segment is set aside when κ\ :sub:`S` < κ\ :sub:`A`/2, or when κ\ :sub:`S` < 15κ\ :sub:`A`/16 and
+  κ\ :sub:`S` < κ\ :sub:`A` − 5 √((1 − κ\ :sub:`A`\ :sup:`2`)/(2n\ :sub:`S`)). The second rule is five
+  standard deviations of a segment's coherence below the sum's. It catches a guard segment at high SNR, whose κ\
+  :sub:`S` of 0.5 to 0.7 passes the first rule, and the 1/16 keeps it clear of the rounding of the fixed-point
+  test. A segment that is set aside is not added, no refresh is made at e\ :sub:`j`, and A and its energy are
+  kept, but its step flag enters the sum's. The line still moves (S\ :sub:`j` enters it).
+* Otherwise, with
+
+  .. math::
+
+     \Delta = \arg S - \arg A \in [-\pi, \pi), \qquad
+     \sigma^2 = \frac{1}{2}\left(\frac{1/\kappa_S^2 - 1}{n_S} + \frac{1/\kappa_A^2 - 1}{n_A}\right)
+
+  the segment departs when \|Δ\| > max(7σ, 2π/256). A departing segment restarts the sum unless its own step
+  flag or the sum's is set, in which case it is set aside as above. A gain step with the packet DC removed
+  before it leaves a DC error in every later product that can be as large as the signal, so segments after a
+  step are never trusted to start a new sum.
+* Otherwise the segment is added and the refresh of e\ :sub:`j` is made.
+
+A restart acts at the move of e\ :sub:`j`: S\ :sub:`j` enters the line and is cleared with it, A, E\ :sub:`A`,
+the count and the sum's step flag are cleared, no refresh is made at e\ :sub:`j`, and the next accepted peak
+starts a new sum as the first peak does (its segment S\ :sub:`j+1` is discarded), so the first refresh after
+the restart comes at e\ :sub:`j+Q+2`. The derotator keeps the previous refresh until then. A segment that leaves
+into an empty A (the first one, or the first after a restart) is added without a test.
+
+σ is the standard deviation of Δ for two independent sums of products with these coherences. A segment and the
+sum before it share the samples of one period, which makes the true spread of Δ up to 1.22 times σ at high SNR
+when n\ :sub:`A` = n\ :sub:`S`, so the bound is at least 5.7 standard deviations. The set-aside, the restart
+and the refresh leave the chain of peaks, the LTS search and the window alone.
+
+The test is made in the log domain with code′(x) = code(x) + T(x), where code() is the one of the leading-edge
+search in Search and window, 1024 (b + f) − 9·1024 for a value 2\ :sup:`b`\ (1 + f) of 1,024 or more, and T a
+64-entry table of 1024 (log\ :sub:`2`\ (1 + f) − f) at the lower end of each bin of the six leading bits of f.
+For S and for A, the vectoring CORDIC gives the magnitude m = K\|X\|/2\ :sup:`b` of the sum X shifted right by
+its b, with K the CORDIC gain (the integer part of its x register). With E\ :sub:`b` the energy taken in the
+cycle in which the CORDIC takes X and shifted right by the same b (saturated at 2\ :sup:`24` − 1), and
+F = ⌊K E\ :sub:`b`\ ⌋ (K to 2\ :sup:`−18`, on the scale of m),
 
 .. math::
 
-   B = G(u) + \mathrm{code}(2^{10}(n_S + n_A)) - \mathrm{code}(2^{10} n_S) - \mathrm{code}(2^{10} n_A) + 23{,}872,
-   \qquad u = 13{,}312 - c_T - v
+   u = \mathrm{code'}(2^{10} F) - \mathrm{code'}(2^{10} m), \qquad
+   \Gamma = \mathrm{code'}(2^{10}(F - m)) - \mathrm{code'}(2^{10} F) + 2u + P(u), \qquad
+   P(t) = 1024 \log_2\left(1 + 2^{-t/1024}\right)
 
-where u = −1024 log\ :sub:`2` κ is limited to 0 and 8,191, c\ :sub:`T` = code(2\ :sup:`6`·SP_THRESHOLD)
-plus the part of 1024 log\ :sub:`2` that code() leaves out of its mantissa (taken at the lower end of 64 bins,
-so that κ is never overestimated), and G(u) = 1024 log\ :sub:`2`\ ((1/κ\ :sup:`2` − 1)/2), read as 2u − 1024
-plus a table of 1024 log\ :sub:`2`\ (1 − 2\ :sup:`−2u/1024`) with u exact below 16 and eight bins per octave
-above (G = −∞ at u = 0, where only the floor applies). code() is the one of the leading-edge search in Search
-and window, 1024 (b + f) − 9·1024 for a value 2\ :sup:`b`\ (1 + f) of 1,024 or more. The tables are computed at
-elaboration from constant functions in the RTL. These approximations move the compared ratio
-\|Δ\|/max(7σ, 2π/256) by less than about 10%, from the error of code() of at most 0.086 octave per term.
-Larger is the error of κ itself. The level v carries the code() error of both of its terms, so κ can be up to
-about 11% low at a true ρ\ :sup:`2` of 0.996, and σ, which grows as (1 − κ)\ :sup:`1/2` near 1, up to 5.8 times
-larger than with the exact ρ\ :sup:`2`.
+where u = −1024 log\ :sub:`2` κ is limited to 0 and 8,191, Γ = 1024 log\ :sub:`2`\ (1/κ\ :sup:`2` − 1) is
+−∞ when F ≤ m, and P is a table of 128 entries, one for every 64 of t at the lower end of its bin, and 0 from
+8,192. The factor 2\ :sup:`10` keeps every code′ argument in the logarithmic range of code(). With
+d = u\ :sub:`S` − u\ :sub:`A`, a segment is set aside when d > 1,024, or when d > 95 and
 
-Every peak at which A holds at least one segment refreshes the coarse frequency, so the first refresh comes with
-peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is shifted right by the
-smallest b for which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of 20 iterations gives
-its angle θ in turns times 2\ :sup:`20`, and
+.. math::
+
+   2 D(d) > \Gamma_A - \mathrm{code'}(2^{10} n_S) + 4{,}755, \qquad D(d) = 1024 \log_2\left(1 - 2^{-d/1024}\right)
+
+(always when Γ\ :sub:`A` = −∞), with D a table of 128 entries, one for every 8 of d at the lower end of its bin.
+4,755 is 1024 log\ :sub:`2`\ (25/2) plus the code offset of the count. Otherwise the segment departs when
+\|Δ\| > 2\ :sup:`12` (Δ in turns times 2\ :sup:`20`, the floor) and 2 code′(\|Δ\|) > B with
+
+.. math::
+
+   B = \max(x, y) + P(|x - y|) + 22{,}848, \qquad
+   x = \Gamma_S - \mathrm{code'}(2^{10} n_S), \qquad y = \Gamma_A - \mathrm{code'}(2^{10} n_A)
+
+(when x and y are both −∞ only the floor applies, and when one is, B is the other plus 22,848). The tables are
+computed at elaboration from constant functions in the RTL. The code′ and P terms move the compared ratio
+\|Δ\|/max(7σ, 2π/256) by less than 3% and the first set-aside boundary by less than 2%. The CORDIC's magnitude
+is truncated to an integer and E\ :sub:`b` is floored. Near κ = 1, where F − m is only 40 to 240 when 7σ meets
+the floor, that moves σ by up to about 8% (a bound up to 8% low). The codes and the D table put the second
+set-aside boundary between 0.92 and 1.13 times the exact limit on κ\ :sub:`A` − κ\ :sub:`S`. These figures hold
+while m is 1,024 or more, which every sum of magnitude 622 or more in input units squared gives. Below that the
+truncation of m adds up to 1/m to κ.
+
+Every peak at which A holds at least one segment and the segment is added refreshes the coarse frequency, so the
+first refresh comes with peak Q + 2, counting the first peak, or the first peak after a restart, as peak 1. A is
+shifted right by the smallest b for which both parts lie in [−2\ :sup:`18`, 2\ :sup:`18`), a vectoring CORDIC of
+20 iterations gives its angle θ in turns times 2\ :sup:`20`, and
 
 .. math::
 
@@ -637,10 +704,17 @@ estimate.
 
 The refresh of peak e\ :sub:`j` pulses 58 to 62 cycles after the derotated strobe of e\ :sub:`j` (38 to 42
 after its result), the spread coming from the multiplier that the coarse products of later samples also use. At
-the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. A second CORDIC starts
-on the added segment one cycle before the refresh's own, and the restart decision is registered three cycles
-after its angle, one cycle before the refresh word can reach the output. A restart therefore withholds the pulse
-without moving it.
+the full input rate the first sample derotated with it is e\ :sub:`j` + R with R = 11. The test needs nothing of
+e\ :sub:`j`, because the segment that leaves at e\ :sub:`j` has headed the line since the move of e\ :sub:`j−1`,
+and A, its angle and its κ are those of the last refresh made. The move of e\ :sub:`j−1` shifts the line at
+coarse stages 9 and 10 of its result. At stage 11 the refresh CORDIC takes A with E\ :sub:`A`, and one cycle
+later, at stage 12, a second CORDIC takes the new head with its energy, so both read the line and the sums after
+the move. The two sides then share one pipeline of seven stages for κ, one cycle apart, and the decision follows
+in four more, about 45 cycles after the result of e\ :sub:`j−1`. The verdict is registered and held until the
+move of e\ :sub:`j`, which comes at least 70 cycles later because the next peak lies at least L − 2 samples
+later. A set-aside or a restart therefore starts no refresh, and a refresh that is made pulses at the same time
+as without the test. When e\ :sub:`j−1` made no refresh, κ\ :sub:`A` and the angle of A are those of the last
+refresh, which A has not changed since.
 
 Fine frequency and noise
 ------------------------
@@ -687,22 +761,64 @@ part, and sat limits each part to −8 and 7. One tap is rotated per cycle from 
 energy of the first M\ :sub:`sp` rotated taps is summed alongside. ``cand_load`` follows the last tap, and the
 candidate search starts when ``cand_ready`` rises, about 80 cycles after the pulse.
 
-The candidate shares the two arrays with the packet in flight. Before the confirmation array B forms it, because
-no LTS result is needed yet. After the confirmation array A forms the short-preamble correlation at every sample
-whose r mod L lies from L − 2 to ⌊L/8⌋ + 2 around the last peak's period, and the candidate at every other
-sample. The window reaches past the period so that the later paths of the current preamble are not taken for a
-candidate. Once the window is decided, array A forms the candidate at every sample. LTS results that array B did
-not form enter the edge history as zero. The assignment of a sample is made at its strobe from the peaks
-decided by then.
+The sequencer starts a candidate in ACQUIRE and TRAIN, and in TRACK while its packet waits for the header result.
+A candidate of the header wait runs on after its packet has left TRACK, until it answers, because the sequencer
+holds ``seq_ft_stop`` back meanwhile. The candidate shares the two arrays with the packet in flight. Before the
+confirmation array B forms it, because no LTS result is needed yet. After the confirmation array A forms the
+short-preamble correlation at every sample whose r mod L lies from L − 2 to ⌊L/8⌋ + 2 around the last peak's
+period, and the candidate at every other sample. The window reaches past the period so that the later paths of the
+current preamble are not taken for a candidate. Once the window is decided, array A forms the candidate at every
+sample, in TRACK as well. LTS results that array B did not form enter the edge history as zero. The assignment of
+a sample is made at its strobe from the peaks decided by then.
 
-The first candidate result above T\ :sub:`cand` pulses ``ft_seq_candidate_confirm``, unless the short-preamble
-result of the same sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current
-packet, whose search takes it, so a trigger that repeats the current packet's own preamble is not confirmed.
-After the confirmation a candidate result exists only where the current search cannot take a peak. If
-CONFIRM_PERIODS × L results pass after the candidate pulse without a confirmation, ``ft_seq_candidate_fail``
-pulses. ``seq_ft_start`` and ``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse
-restarts it. Results whose short-preamble test is not made (see Gain steps) do not count towards CONFIRM_PERIODS
-× L.
+A candidate result is a *hit* when it is above T\ :sub:`cand`, unless the short-preamble result of the same
+sample is also above T\ :sub:`sp` before the confirmation. Such a peak belongs to the current packet, whose search
+takes it, so a trigger that repeats the current packet's own preamble is not confirmed. After the confirmation a
+candidate result exists only where the current search cannot take a peak. A result that does not exist, or whose
+candidate test is not made, is no hit.
+
+The candidate is confirmed by two hits exactly L results apart. The unit keeps one bit per result for the last L
+results since the candidate pulse, and the first hit whose result L results earlier was also a hit pulses
+``ft_seq_candidate_confirm``. Every result moves the bits on by one, and a result whose candidate test is not
+made enters them as no hit. A short preamble repeats every L samples through any channel, so its candidate
+results cross at the same position in consecutive periods. A crossing on training content, data or noise has no
+such partner, except by chance or at N = L, where the LTS and the cyclic prefixes of the data repeat at lag L.
+
+``ft_seq_candidate_fail`` pulses at the first result without a confirmation at which both of these hold:
+
+* CONFIRM_PERIODS × L results that are not hidden (see Gain steps) have passed since the candidate pulse.
+* At least 2L + 1 results have passed since the last result after the pulse whose candidate test was not made.
+
+A gain step splits the window into two parts whose results cannot pair across the untested stretch, and the
+second condition leaves every phase of the period a pair of tested results after it. ``seq_ft_start`` and
+``seq_ft_stop`` cancel a candidate without an answer, and a new candidate pulse clears the bits and restarts it.
+Nothing else cancels it, so a candidate that the sequencer has dropped still answers.
+
+A single hit is not enough, because a trigger during the front packet's training field or data is taken as a
+candidate, and T\ :sub:`cand` lies only a few noise means of ρ² above the floor (six at L = M\ :sub:`sp` = 32
+with the settings for dispersive channels). A hit on that content would close a packet that is being received
+with PREEMPTED. The second hit costs the candidate one period, so it confirms after at least two periods of its
+own preamble have passed the correlator. The confirmation window of CONFIRM_PERIODS × L results must therefore
+hold at least 2L results after the taps are rotated (see the interface specification, section Configuration
+rules).
+
+On content that does not repeat the short preamble, such as noise, data symbols or a training field, one
+result crosses T\ :sub:`cand` with about the probability that ρ\ :sup:`2` of M\ :sub:`sp` independent
+complex Gaussian samples exceeds it,
+
+.. math::
+
+   P(\rho^2 \ge T) = (1 - T)^{M_{sp} - 1}, \qquad T = T_{cand}/2^{16}
+
+and with up to a few times that on band-limited content. With M\ :sub:`sp` = 64 and T\ :sub:`cand` = 0x3000
+(SP_THRESHOLD 0x0C00 with SP_SPAN 2) the tail is 2·10\ :sup:`−6` per result, and with M\ :sub:`sp` = 32 it is
+1.6·10\ :sup:`−3`. At N = L the detector triggers on a packet's own training field and on the cyclic prefixes of
+its data symbols, and a hit on a correlation window that holds a prefix finds its partner one period later on
+the same samples. In a side calculation on data at N = L = 128, CP 32 and 30 dB (not a ``make`` target),
+candidates confirmed in none of 18,740 windows of 512 results with M\ :sub:`sp` = 64 and T\ :sub:`cand` =
+0x3000, in 7.5·10\ :sup:`−4` of them with T\ :sub:`cand` = 0x2000, and in 10% with M\ :sub:`sp` = 32 and
+T\ :sub:`cand` = 0x3000. Such a trigger therefore costs the packet nothing only when M\ :sub:`sp` is large and
+T\ :sub:`cand` well above 65,536/M\ :sub:`sp`.
 
 Timing rules
 ------------
@@ -731,6 +847,32 @@ Limitations
 * A candidate whose own short-preamble peaks fall from two samples before to L/8 + 2 samples after the current
   packet's period is not seen while the current packet searches its LTS, because array A forms the current
   packet's short-preamble result there.
+* A preemption candidate needs two hits one period apart, and each is a single result. On channels whose energy
+  is spread over many paths a real preamble's single results are weak, and a candidate then fails where one hit
+  would have confirmed it. A side calculation with the specified rotation and test on the test air interface
+  (N = 512, L = M\ :sub:`sp` = 32, settings for dispersive channels, 22 dB, 200 packets per channel, not a
+  ``make`` target) searched 4L results from 12 samples after the trigger, which is CONFIRM_PERIODS 4 after the
+  rotation. It confirmed candidates on a real preamble in 200, 163 and 112 packets at RMS delay spreads of 4, 8
+  and 16 (200, 169 and 119 with one hit), and in every packet on AWGN at 3 dB with L = 16, 32 and 64. With
+  CONFIRM_PERIODS 3, whose window is 3L − 10 results after the rotation, it confirmed 199, 160 and 102 (200, 166
+  and 117 with one hit).
+* Candidates on the training field or data of a packet confirm at most 0.32% of the time at L = 32 in the same
+  calculation (38% to 52% with one hit) and never at L = 64. T\ :sub:`cand` scales with SP_THRESHOLD, so the
+  exposure grows at L = M\ :sub:`sp` = 16. On AWGN at 3 dB (N = 256) with the settings for dispersive channels,
+  where T\ :sub:`cand` is three noise means of ρ², 8.5% of candidates on noise and 18% to 20% on training
+  content or data still confirm. With SP_THRESHOLD 0x2000 and SP_SPAN 0 at L = M\ :sub:`sp` = 16 it is 54.6% on
+  noise and 74.7% on training content or data, the worst case measured, and at L = M\ :sub:`sp` = 32 it is
+  2.5% and 7.4% to 7.8%. The exposure is therefore a host that sets SP_TAPS = L = 16. Kept at 64 with L = 16
+  and SP_THRESHOLD 0x2000, as the configuration for dispersive channels below a CP of 32 does, the taps give
+  0.06% on noise and 0.7% on training content (CONFIRM_PERIODS 5, 100 packets).
+* A candidate that is still pending when the front packet enters TRACK is dropped (see the Sequencer document,
+  section Preemption). The front packet then continues, as with a collision, and the new packet is lost. The
+  second hit comes one period later than a single one, so more candidates are still pending there. For a real
+  packet whose trigger falls uniformly over the front packet's TRAIN and whose candidate has a hit in every
+  period, the share confirmed in time falls from about 66% to 18% at N = 128, L = 64 and from 94.5% to 88% at
+  N = 512, L = 32 (arithmetic on the state timing, not a ``make`` target).
+* At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a candidate hit on that content has a
+  partner one period later, and the second hit does not keep such a candidate from closing the front packet.
 * Before the confirmation, a new preamble whose residual offset is small enough for the unrotated taps to cross
   their threshold confirms the current detection instead of the candidate. The current search then receives
   that packet. The segment before its first peak is discarded, so the coarse sum holds only that packet's
@@ -739,26 +881,41 @@ Limitations
   peak if its level is within two octaves of the previous peak, or with TRACK if it reaches F within two periods
   of the last peak. The coarse sum restarts when a segment of the new preamble departs from it by more than
   max(7σ, 2π/256) (see Coarse frequency). A new preamble whose carrier differs by less is blended into the sum,
-  with an error of at most that bound divided by 2πL. Because κ from the level can be well below the peak's true
-  ρ\ :sup:`2`, that is up to about 2.4·10\ :sup:`−3` turns per sample at L = 32 and 24 dB, and about 0.014 at
-  L = 16 and 3 dB. A channel whose energy is spread over paths lowers κ in the same way. On the unit
-  testbench's two-path channel (gains 0.8 and 1.0, 24 dB) κ is about 0.5 on a clean preamble and 0.35 on a new
-  one 0.01 turns per sample off, so a second preamble at +0.008 after one at −0.002 departs by 2.0 rad against a
-  bound of 2.5 rad, is blended, and leaves the coarse term 2.2 bins off at N = 512
-  (``finetime_coarse_second_two_path``). A carrier difference of a whole multiple of 1/L turns per sample is not
-  seen at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so
-  it must continue for Q + 2 more peaks.
-* The line holds back Q segments, so more than Q crossings on the guard after the last full peak put a guard
-  segment into the coarse sum. Its restart test uses κ from the level of the later, weaker crossing, whose bound
-  is wide. In the top-level run ``coarse_second_preamble`` (N = 512, L = M\ :sub:`sp` = 32, 24 dB, one path)
-  receiver 0 took crossings 64 and 95 samples after the preamble (levels 1,202 and 275, Q = 1). The segment up to
-  the first departed by 2.6 rad, passed with κ at 0.15, and left the coarse term 8.4·10\ :sup:`−5` turns per
-  sample off and the tones 2.1 dB below the model.
+  with an error of at most that bound divided by 2πL. With 32-product segments and a sum of 300 products that is
+  about 4.1·10\ :sup:`−4` turns per sample at 24 dB and 2.1·10\ :sup:`−3` at 10 dB (L = 32), and with
+  16-product segments 0.014 at L = 16 and 3 dB, on any channel. A carrier difference of a whole multiple of 1/L turns per sample is not seen
+  at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so it
+  must continue for Q + 2 more peaks. Until then the derotator holds the old frequency, and a new preamble whose
+  residual offset keeps its results below SP_THRESHOLD loses peaks, so the restart can come too late for a
+  refresh.
+* A new preamble much weaker than the one in the sum is less coherent than the sum by more than the five
+  standard deviations of the set-aside rule, so its segments are set aside one by one and never restart the sum.
+  The packet is then received with the old packet's frequency. In a side calculation with the reference model
+  (N = 512, L = M\ :sub:`sp` = 32, the cut packet at 24 dB and −0.002 turns per sample, the new one at +0.008,
+  100 packets per row, not a ``make`` target) the sum restarted on the new preamble in 100 packets when it was
+  10 dB weaker, in 4 at 15 dB weaker, and in none at 20 and 24 dB weaker.
+* More than Q crossings on the guard after the last full peak bring segments of guard samples against the last
+  period to the test. Their coherence is well below the sum's, so they are set aside by one of the two rules,
+  except at low SNR, where κ\ :sub:`A` lies near 0.5 and the five-sigma rule is weaker than the half rule. In a
+  side calculation with the reference model (L = M\ :sub:`sp` = 16, N = 256, CP 32, guard 64, settings for
+  dispersive channels, AWGN, 2,000 to 3,000 packets per point, not a ``make`` target) no packet added a
+  segment that is at least half guard at 20 and 30 dB. At 10 dB 62 of 1,988 packets did, 6 of them with the
+  refresh reaching LTS1, with coarse errors of at most 3.1·10\ :sup:`−4` turns per sample. At 3 and 0 dB it was
+  134 and 120 of about 2,970 packets (21 and 26 with the refresh reaching LTS1). At L = 16 and M\ :sub:`sp` =
+  32 it was 4 of 1,998 at 10 dB and none at 20 and 30 dB.
 * The coarse sum weights each product by the gain at its two samples. After a falling gain step of x dB between
   the first and the last peak, the products before the step count 10\ :sup:`x/10` times more than those after it,
   so the accuracy is that of the products on the louder side of the step. A falling step a few samples after the
   first peak leaves only those few products in charge, and at low SNR the coarse estimate can then fall outside
   ±1/(2N) turns per sample.
+* A segment that holds or follows a gain step accepted since the sum's first product never restarts the sum, so
+  a new preamble that arrives after such a step is set aside or blended as a segment of the same packet would
+  be. With AGC_CFG.DC_GAIN clear, the packet DC estimate is not scaled with the step and leaves a DC error in
+  every later product. In the same side calculation at L = M\ :sub:`sp` = 16 with a −27 dB step 128 or 192
+  samples into the preamble (20 and 30 dB, 400 packets per point) no packet restarted, and the coarse error
+  stayed within 1.1·10\ :sup:`−3` turns per sample in one packet at 30 dB and within 2.6·10\ :sup:`−4` in the
+  others. Without the step flag 8 to 21 packets per point restarted on the post-step products, and up to 15
+  ended with errors beyond 1/(4N), up to 2.6·10\ :sup:`−3`.
 * With L = M\ :sub:`sp` = 32 and the settings for dispersive channels, SP_THRESHOLD 0x0C00 is 1.5/M\ :sub:`sp`,
   one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
   almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
@@ -798,14 +955,28 @@ Limitations
 * On a channel whose delay spread is several periods L long, a short-preamble result carries a small part of
   the energy even with a span, so the chain of peaks can stop inside the preamble and the LTS range end before
   LTS1.
+* On a dense channel the first path can stay below the edge limit, because the strongest single result can hold
+  two paths (see the interface specification, section Configuration rules, Fine-timing window placement). In the
+  top-level run ``span_noise_tail_512`` (receiver 0, packet 2, taps 0 to 12 with path 2 at 0.28 and paths 11 and
+  12 at 0.45 and 0.55 of the channel's magnitude) the strongest result held paths 11 and 12, path 2 reached
+  0.088 of its \|c\|\ :sup:`2` against a limit of 0.25, two results 18 and 22 positions before the first tap
+  reached 0.079 and 0.070, and the first data window started 6.8 samples after the first tap and 4.8 after path
+  2, block and model alike. EDGE_FRACTION 74 or 75 would separate path 2 from the guard results of this packet,
+  but no single EDGE_FRACTION separates such paths from the results before them across channels. In a side
+  calculation with the reference model (settings for dispersive channels, N = 512, 22 dB, 500 packets per
+  channel, not a ``make`` target) EDGE_FRACTION 0.5
+  placed 8, 4 and 12 windows after the first path that reaches half the magnitude of the largest path, at RMS
+  delay spreads of 4, 8 and 16, most of them by 0.1 to 2 samples, with the median window 4 samples before the
+  first tap at RMS 4 and 8. At 0.3 and 0.25, 1, 1 and 4 windows stayed late, but the median window moved to 32
+  to 35 samples before the first tap, and on the channel of RMS 8 with taps to 32, 292 and 367 windows started before the part of
+  the CP that is free of intersymbol interference, against 47 at 0.5.
 * The edge search of a span reaches D' positions back from n\ :sub:`p`, which can lie W − 1 positions after the
   strongest result, so a first path more than D' − W + 1 samples before a stronger one can be missed. At N = 128
   with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, which is 8 samples.
-* In the synthesis of ``make synth SYNTH_TOP=mgo_rx_core`` the unit maps to about 161,000 cells and 8,649
-  flops with the registered LTS decisions and before the coarse segment line (129,000 cells before the spans, of
-  which about 69,000 were buffers), against a budget of 40,000, and meets 12.5 ns with 1.88 ns of setup slack.
-  With the coarse segment line and restart test, before the registered LTS decisions, it was about 175,000
-  cells. Its logic area puts it in the largest wire-load class that abc selects, which buffers almost every net
+* In the synthesis of ``make synth SYNTH_TOP=mgo_rx_core`` the unit maps to 204,925 cells and 11,262 flops,
+  against a budget of 40,000, and meets 12.5 ns with 2.02 ns of setup slack. The energies and the coherence test
+  of the coarse sum take 21,629 cells and 1,139 flops of that (183,296 cells before them in the same run, 129,000
+  before the spans, of which about 69,000 were buffers). Its logic area puts it in the largest wire-load class that abc selects, which buffers almost every net
   with more than three loads. With each submodule mapped on its own it is about 79,500 cells, and without
   buffers about 60,000. The two correlator arrays are about 9,100 cells each, and the correlator's own line, tap
   selection, multiplier and squares about 29,000.
@@ -825,11 +996,15 @@ Every window must start at the first path's LTS1 position minus the advance and 
 With an LTS span the window must start no earlier than the first path minus the CP and no later than the first
 path whose magnitude reaches half that of the strongest.
 A double-precision model of the coarse sum follows the observed peaks: it discards the segment before the first
-peak, keeps Q segments waiting, and makes the restart test with κ from the level of each peak as the unit
-registered it. Every peak at which the model adds a segment must bring exactly one refresh, within 2\ :sup:`14`/L
-+ 1,100 words of angle(A)/(2πL), and a peak at which it restarts must bring none. A test whose \|Δ\| lies between
-0.75 and 1.33 times its bound is within the precision of the unit's arithmetic, and the model then follows the
-unit's choice and reports it. The coarse term must end within a quarter bin of the true
+peak, keeps Q segments waiting with their energies and step flags (a product whose result the testbench's own
+gain-step stretches keep from the short-preamble test), and makes the set-aside and restart decisions of Coarse
+frequency. The unit's registered verdict for the head is read at each peak and must be the model's. Every peak
+at which the model adds a segment must bring exactly one refresh, within 2\ :sup:`14`/L + 1,100 words of
+angle(A)/(2πL), and a peak at which it sets aside or restarts must bring none. A decision whose \|Δ\| lies
+between 0.9 and 1.1 times its bound, whose κ\ :sub:`S` lies between 0.95 and 1.05 times κ\ :sub:`A`/2, or
+whose κ\ :sub:`A` − κ\ :sub:`S` lies between 0.8 and 1.2 times the five-sigma rule's limit is within the
+precision of the unit's arithmetic, and the model then takes the unit's verdict if one side of the boundary
+gives it, and reports it. The coarse term must end within a quarter bin of the true
 offset, the derotator frequency must be the same over LTS1 and LTS2, and the fine frequency and noise are compared
 with a double-precision model of the sums over the decided window, taken on the samples that the modelled
 derotator delivers at the packet's scale (8·2\ :sup:`12`/N words, and 2% plus 3·10\ :sup:`−5` of the mean power).
@@ -869,8 +1044,8 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
        paths, a path 6 samples before a stronger one, exponential profiles of RMS CP/8 at 10 dB and CP/4 at 20
        and 10 dB (+0.2 bin), and TRACK alone on the two-path channel with the exact window check
    * - ``finetime_span1024``
-     - The N = 1,024, CP = 256 setting (W = 64, D = 0, TIMING_ADVANCE 63): two and three paths, a path 48
-       samples before a stronger one, and RMS CP/8 at 20 dB
+     - The largest span at N = 1,024, CP = 256 (W = 64, D = 0, TIMING_ADVANCE 63): two and three paths, a
+       path 48 samples before a stronger one, and RMS CP/8 at 20 dB
    * - ``finetime_span1024_cp4``
      - The same setting with RMS CP/4 (64 samples) at 20 dB
    * - ``finetime_coarse_taps``
@@ -882,8 +1057,12 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
        its end, and 6 samples later a packet on its period at c = +0.008, −0.008, +0.004 and −0.011. The sum
        must restart and the window and coarse term must be the new packet's
    * - ``finetime_coarse_second_two_path``
-     - The same at c = +0.008, N = 512 on the two-path channel. Fails, and is listed as a known failure: the
-       new preamble is blended (see Limitations)
+     - The same at c = +0.008, N = 512 on the two-path channel, where the junction of the two preambles is set
+       aside and the next segment restarts the sum
+   * - ``finetime_coarse_second_step``
+     - A carrier step from −0.001 to +0.002 turns per sample at N = 512 with a gain step held busy for 35
+       samples after the first refreshes. The second preamble's segments must be set aside, the sum must not
+       restart, and the coarse term must end within a quarter bin of the first preamble's carrier
    * - ``finetime_chain_end``
      - TRACK with detector flags that turn aperiodic W\ :sub:`det`/2 samples after the preamble (W\ :sub:`det`
        32 and 64), and a short-preamble period copied into a 192-sample guard on the period. No peak may come
@@ -905,11 +1084,18 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
      - An LTS span (W = 8, N = 256, 128-sample guard) first kept on a half-amplitude copy of the LTS head early
        in the guard, then replaced by the LTS1 span before the release
    * - ``finetime_candidate``
-     - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm within
-       70 samples of the preamble. A candidate on noise, one whose Δ is forced to zero at +0.012, and one on the
-       current packet's own preamble fail, and a candidate on a second preamble after the window confirms
+     - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm after the
+       new preamble's second period, within 3L samples of its start. A candidate on noise, one whose Δ is forced
+       to zero at +0.012, and one on the current packet's own preamble fail. After the window, second preambles
+       of 16 and 2 periods confirm after their second period, and a single period fails after CONFIRM_PERIODS ×
+       L results
+   * - ``finetime_candidate_step``
+     - CONFIRM_PERIODS 3, N = 1,024 and L = 64 with the front packet searching its LTS, and a gain step held
+       busy for 201 samples from 24 results after the candidate pulse, so that the count ends inside the
+       untested stretch. A second preamble half a period off the front packet's peaks must confirm between L
+       and 2L + 6 samples after the last untested result, and on noise the fail must come 2L + 1 results after it
 
-In every timing run except the known failure the window lay at its expected position, the refreshes were within
+In every timing run the window lay at its expected position, the refreshes were within
 677 words of the model at L = 16, 372 at L = 32, 173 at L = 64 and 78 at L = 128, and pulsed at most 62 cycles
 after the derotated strobe of their peak, and the fine result came 42 cycles after the last LTS2 sample. The fine
 frequency stayed within 42 words of the model.
@@ -919,13 +1105,21 @@ property attempt outlives a reset on the gated clock, whether ``test_en`` is hig
 rates, one result per sample, that a raw sample waits for every result of the coarse line and that its queue never
 fills, one confirm, window and fine result per packet in that order, exactly N delay reads before the fine
 result, refreshes only after two peaks and before the window, a segment line that fills without gaps up to Q
-places, a sum that holds segments only behind a full line, refreshes only from a non-empty sum after their
-restart test has passed, no segment move while a test is open, a restart that empties the sum and the line,
+places, a sum that holds segments only behind a full line, refreshes only from a non-empty sum, no segment
+move while a test is open, a restart that empties the sum and the line,
 abort causes that match the phase of the search, one-cycle pulses, and candidate answers only for an open
-candidate. With TRACK it asserts that no later peak comes with the chain closed or SEARCH_TIMEOUT results after the confirmation, and that the chain is closed by
+candidate. From its own history of candidate hits, one bit per slot of the period, it gives the exact cycle of
+every confirmation (a hit whose result L results earlier was a hit, at least L + 1 results after the pulse) and
+of every fail (CONFIRM_PERIODS × L results that are not hidden and 2L + 1 results after the last untested one). With TRACK it asserts that no later peak comes with the chain closed or SEARCH_TIMEOUT results after the confirmation, and that the chain is closed by
 then. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
 within the search bound. Hidden results advance no count, the kept LTS result and the window start do not change
 after the window, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
 its result. Each of the three queues carries its own checker (``mgo_finetime_queue_chk``), which asserts that no
 entry is pushed into a full queue or popped from an empty one, that the count stays within the depth, and that
-the head is the oldest entry pushed since the last flush.
+the head is the oldest entry pushed since the last flush. The coarse line carries its own checker
+(``mgo_finetime_coarse_chk``), which asserts that every energy in the line and the sum's energy bound both parts
+of their sums within the floor of four scaled products per product, that no line energy reaches 2\ :sup:`47`,
+that the head's CORDIC starts only after the line has shifted, that every move of a head into a non-empty sum
+finds a registered verdict and no open test, that a set-aside keeps the sum, its energy, its count and the full
+line and makes no refresh, that a restart clears the sum, its energy, its count, its step flag and the line at
+the move and makes no refresh, and that every refresh follows an added segment.

@@ -1310,6 +1310,7 @@ int main(int argc, char** argv) {
   if (test == "late_header_end") return test_late_header_end(seed);
   if (test == "late_header_preempted") return test_late_header_preempted(seed);
   if (test == "late_header_overrun") return test_late_header_overrun(seed);
+  if (test == "header_race") return test_header_race(seed);
   if (test == "coarse_overflow") return test_coarse_overflow(seed);
   if (test == "coarse_single_peak") return test_coarse_single_peak(seed);
   if (test == "guard_minimum") return test_guard_minimum(seed);
@@ -1333,6 +1334,7 @@ int main(int argc, char** argv) {
   if (test == "span_bpsk_period_256") return test_chain_bpsk_period(seed);
   if (test == "lts_span_kept_peak_512") return test_chain_kept_lts(seed);
   if (test == "coarse_sp_taps_above_lag") return test_chain_taps_above_period(seed);
+  if (test == "coarse_guard_segments_16") return test_chain_guard_products(seed);
   if (test == "coarse_second_preamble") return test_chain_second_preamble(seed);
   if (test == "agc_step_in_preamble") return test_chain_agc_step(seed);
   if (test == "track_lag_128") return test_chain_lag_128(seed);

@@ -551,6 +551,117 @@ double chain_products_coarse(const RxAgent& a, int first, int last) {
   return turns(sum) / double(a.air.lag);
 }
 
+// Run the packets that the setup placed and check every coarse word against the preamble's own products, from the
+// first peak to the last peak whose window lies in the preamble
+int chain_own_products(Bench& bench, const std::string& name, int packets, std::vector<ChainRegisters>& regs) {
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (ft_model_only(bench, config_of)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+
+  // Read STATUS every sample to bound the trigger of each packet
+  std::vector<ChainPoll> polls[NumRx];
+  if (!chain_run_polled(bench, polls, 1)) {
+    ft_trace_all(bench, config_of);
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+  ChainScore total;
+  int wrong = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    const int lag = a.air.lag;
+    const ModelConfig config = config_of(a);
+    const ChainScore score = chain_score(bench, r, config, true);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+
+    // Coarse word against the preamble's own products from the first peak to a last peak inside the preamble,
+    // which may lie up to Q = (M_sp + W_sp - 2)/L + 1 periods before its end. The first peak is the first crossing
+    // after the block's own trigger, 16 scale samples and M_sp - 1 line samples after the first sample after it.
+    // The trigger came before the first STATUS read in ACQUIRE, so the first peak may be any period of the model's
+    // chain from one period into the preamble up to the first period past that bound. Each reference allows a first
+    // peak within the on-period tolerance and a last peak up to two samples early, and the limit adds the coarse
+    // refresh's stated precision of 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that
+    // no sample mixes preamble and guard.
+    const std::vector<int> owner = ft_match(bench, r);
+    const double truth = a.channel.carrier_hz / SampleRate;
+    const int line_length = (model_tap_count(a.air.sp_tap_count) + (1 << regs[r].fine.sp_span) - 2) / lag + 1;
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      if (owner[j] < 0) continue;
+      bool receives = false;
+      const ModelPacket model = ft_model_packet(a, j, a.fed, config, &receives);
+      if (model.sp_peaks.empty()) continue;
+      const double coarse = double(a.scoreboard.results[owner[j]].record.coarse) / TurnScale;
+      const double preamble_end = a.starts[j] + a.air.sp_length();
+      const int preamble_first = int(std::lround(a.starts[j]));
+      const int preamble_last = preamble_first + a.air.sp_length() - 1;
+      const std::string where = "rx" + std::to_string(r) + " packet " + std::to_string(j);
+
+      // Latest first peak from the first read in ACQUIRE
+      int acquire = -1;
+      for (const ChainPoll& poll : polls[r])
+        if (double(poll.sample) >= a.starts[j] - 200.0 && poll.state == MGO_STATE_ACQUIRE) {
+          acquire = int(poll.sample);
+          break;
+        }
+      if (acquire < 0 || acquire > preamble_last) {
+        ++wrong;
+        bench.fail(where + ": STATUS never read ACQUIRE in the short preamble");
+        continue;
+      }
+      const int crossing_bound = acquire + ModelScaleSamples + model_tap_count(a.air.sp_tap_count) - 1;
+      int latest = model.sp_peaks[0];
+      while (latest < crossing_bound) latest += lag;
+      int first = model.sp_peaks[0];
+      while (first - lag >= preamble_first + lag) first -= lag;
+      double best_error = 1.0, best_limit = 0.0, best_reference = 0.0;
+      int best_first = 0, best_last = 0;
+      for (; first <= latest && first + lag <= preamble_last; first += lag) {
+        for (int held = 0; held <= line_length; ++held) {
+          const int last = first + lag * ((preamble_last - first) / lag - held);
+          if (last <= first) continue;
+          const double reference = chain_products_coarse(a, first, last);
+          double spread = 0.0;
+          for (int early = -2; early <= 2; ++early)
+            for (int late = -2; late <= 0; ++late)
+              spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
+          const double limit = spread + (16384.0 / lag + 1100.0) / TurnScale;
+          if (std::abs(coarse - reference) * best_limit < best_error * limit) {
+            best_error = std::abs(coarse - reference);
+            best_limit = limit;
+            best_reference = reference;
+            best_first = first;
+            best_last = last;
+          }
+        }
+      }
+      std::printf("%s: STATUS in ACQUIRE from %+.0f, model trigger %+.0f, first peak at most %+.0f from the "
+                  "preamble end\n",
+                  where.c_str(), acquire - preamble_end, model.trigger - preamble_end, latest - preamble_end);
+      std::printf("%s: coarse %+.3e turns per sample from the truth, the preamble's own products %+.3e (first peak "
+                  "%+.0f, %+d periods from the model's, last %+.0f from the preamble end), the model %+.3e; block "
+                  "minus preamble %+.3e, limit %.3e\n",
+                  where.c_str(), coarse - truth, best_reference - truth, best_first - preamble_end,
+                  (best_first - model.sp_peaks[0]) / lag, best_last - preamble_end, model.coarse - truth,
+                  coarse - best_reference, best_limit);
+      if (best_error > best_limit) {
+        ++wrong;
+        bench.fail(where + ": coarse word " + std::to_string((coarse - best_reference) * SampleRate) +
+                   " Hz from the estimate over the preamble's own periods");
+      }
+    }
+  }
+  std::printf("%s: %d coarse words off the estimate over the preamble's own periods\n", name.c_str(), wrong);
+  chain_check_lost(bench, name, total, NumRx * packets, true);
+  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
+  check_counters(bench);
+  return finish(bench, name);
+}
+
+
 // Short-preamble taps over more than one period: the coarse word must come from the preamble's own products,
 // from the first peak to the last peak whose window lies in the preamble
 int test_chain_taps_above_period(uint64_t seed) {
@@ -574,78 +685,30 @@ int test_chain_taps_above_period(uint64_t seed) {
                   air, {}, seed, 0.0);
     bench.rx[r].scoreboard.max_extra_records = 1000;
   }
-  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
-  if (ft_model_only(bench, config_of)) return finish(bench, name);
-  bench.reset(10);
-  for (int i = 0; i < 16; ++i) bench.tick();
-  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
-  if (!ft_run_to_end(bench)) {
-    ft_trace_all(bench, config_of);
-    return finish(bench, name);
-  }
-  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
-  ChainScore total;
-  int wrong = 0;
-  for (int r = 0; r < NumRx; ++r) {
-    RxAgent& a = bench.rx[r];
-    const ModelConfig config = config_of(a);
-    const ChainScore score = chain_score(bench, r, config, true);
-    total.lost += score.lost;
-    total.missed += score.missed;
-    total.attempts += score.attempts;
+  return chain_own_products(bench, name, Packets, regs);
+}
 
-    // Coarse word against the preamble's own products from the first peak to a last peak inside the preamble,
-    // which may lie up to Q = (M_sp + W_sp - 2)/L + 1 periods before its end. Each reference allows a first peak within the
-    // on-period tolerance and a last peak up to two samples early, and the limit adds the coarse refresh's stated
-    // precision of 2^14/L + 1,100 words to that spread. Packets start on whole samples, so that no sample mixes
-    // preamble and guard.
-    const std::vector<int> owner = ft_match(bench, r);
-    const double truth = a.channel.carrier_hz / SampleRate;
-    const int line_length = (model_tap_count(a.air.sp_tap_count) + (1 << regs[r].fine.sp_span) - 2) / Lag + 1;
-    for (size_t j = 0; j < a.starts.size(); ++j) {
-      if (owner[j] < 0) continue;
-      bool receives = false;
-      const ModelPacket model = ft_model_packet(a, j, a.fed, config, &receives);
-      if (model.sp_peaks.empty()) continue;
-      const double coarse = double(a.scoreboard.results[owner[j]].record.coarse) / TurnScale;
-      const double preamble_end = a.starts[j] + a.air.sp_length();
-      const int first = model.sp_peaks[0];
-      const int preamble_last = int(std::lround(a.starts[j])) + a.air.sp_length() - 1;
-      double best_error = 1.0, best_limit = 0.0, best_reference = 0.0;
-      int best_last = 0;
-      for (int held = 0; held <= line_length; ++held) {
-        const int last = first + Lag * ((preamble_last - first) / Lag - held);
-        const double reference = chain_products_coarse(a, first, last);
-        double spread = 0.0;
-        for (int early = -2; early <= 2; ++early)
-          for (int late = -2; late <= 0; ++late)
-            spread = std::max(spread, std::abs(chain_products_coarse(a, first + early, last + late) - reference));
-        const double limit = spread + (16384.0 / Lag + 1100.0) / TurnScale;
-        if (std::abs(coarse - reference) - limit < best_error - best_limit) {
-          best_error = std::abs(coarse - reference);
-          best_limit = limit;
-          best_reference = reference;
-          best_last = last;
-        }
-      }
-      std::printf("rx%d packet %zu: coarse %+.3e turns per sample from the truth, the preamble's own products "
-                  "%+.3e (first peak %+.0f, last %+.0f from the preamble end), the model %+.3e; block minus "
-                  "preamble %+.3e, limit %.3e\n",
-                  r, j, coarse - truth, best_reference - truth, first - preamble_end, best_last - preamble_end,
-                  model.coarse - truth, coarse - best_reference, best_limit);
-      if (best_error > best_limit) {
-        ++wrong;
-        bench.fail("rx" + std::to_string(r) + " packet " + std::to_string(j) + ": coarse word " +
-                   std::to_string((coarse - best_reference) * SampleRate) +
-                   " Hz from the estimate over the preamble's own periods");
-      }
-    }
+// L = M_sp = 16 with the settings for dispersive channels at 30 dB on AWGN, where the chain takes crossings on the
+// guard after the preamble: no segment of guard samples may reach the coarse word
+int test_chain_guard_products(uint64_t seed) {
+  const std::string name = "coarse_guard_segments_16";
+  constexpr int Packets = 8, Lag = 16;
+  Bench bench(seed);
+  bench.watchdog = 3000000;
+  const double carriers[NumRx] = {0.002 * SampleRate, -0.003 * SampleRate, 0.0037 * SampleRate, -0.0011 * SampleRate};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    const AirInterface air = chain_air(256, 32, 64, Lag, 28, "", 16, seed * 7 + r);
+    regs[r].fine = ft_dispersive(air);
+    chain_prepare(bench, r,
+                  {.n = 256, .cp = 32, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 30.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 9.0 * r, .gap = 500, .drift = false},
+                  air, {}, seed, 0.0);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+    std::printf("rx%d: %s\n", r, ft_dispersive_text(regs[r].fine).c_str());
   }
-  std::printf("%s: %d coarse words off the estimate over the preamble's own periods\n", name.c_str(), wrong);
-  chain_check_lost(bench, name, total, NumRx * Packets, true);
-  for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
-  check_counters(bench);
-  return finish(bench, name);
+  return chain_own_products(bench, name, Packets, regs);
 }
 
 // A packet cut 40 samples before its preamble ends, followed 6 samples later, near its period, by a full packet
@@ -783,9 +846,16 @@ int test_chain_agc_step(uint64_t seed) {
 // N = L = 128 with TRACK at 30 dB and the largest detector window that the LTS guard and taps allow, where LTS2
 // and the end of LTS1 are periodic at lag L: a window of 128 with a guard of 64 and 64 LTS taps on rx0 and rx1, and
 // of 64 with a guard of 32 and 32 taps on rx2 and rx3. Every packet ends with its window in the CP and no detection
-// without a packet.
+// without a packet. +snr sets another SNR, +length the data symbols per packet, and +decoder_delay holds every
+// header result for that many cycles after the header's last tone, which lengthens the header wait.
 int test_chain_lag_128(uint64_t seed) {
-  const std::string name = "track_lag_128";
+  const std::string snr_text = plusarg("snr"), delay_text = plusarg("decoder_delay"), length_text = plusarg("length");
+  const double snr = snr_text.empty() ? 30.0 : std::stod(snr_text);
+  const int decoder_delay = delay_text.empty() ? RxPlan{}.decoder_delay : std::stoi(delay_text);
+  const int length = length_text.empty() ? 3 : std::stoi(length_text);
+  std::string name = "track_lag_128";
+  if (!snr_text.empty()) name += "_" + snr_text + "db";
+  if (!delay_text.empty()) name += "_delay_" + delay_text;
   constexpr int Packets = 4, Lag = 128, Periods = 8;
   Bench bench(seed);
   bench.watchdog = 2000000;
@@ -800,9 +870,9 @@ int test_chain_lag_128(uint64_t seed) {
     regs[r].fine = ft_dispersive(air);
     regs[r].det_window = guards[r] + air.lts_tap_count;
     chain_prepare(bench, r,
-                  {.n = 128, .cp = cps[r], .smooth = 1, .carrier_hz = carriers[r], .snr_db = 30.0,
-                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
-                   .lead_in = 700.0 + 11.3 * r, .gap = 600},
+                  {.n = 128, .cp = cps[r], .smooth = 1, .carrier_hz = carriers[r], .snr_db = snr,
+                   .ready_probability = 0.8, .stall_max = 6, .decoder_delay = decoder_delay,
+                   .lengths = std::vector<int>(Packets, length), .lead_in = 700.0 + 11.3 * r, .gap = 600},
                   air, {}, seed);
     bench.rx[r].scoreboard.max_extra_records = 1000;
     std::printf("rx%d: LTS_TAPS %d, DET_CFG.WINDOW %d, %s\n", r, air.lts_tap_count, regs[r].det_window,
@@ -810,14 +880,51 @@ int test_chain_lag_128(uint64_t seed) {
   }
   auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
   if (chain_model_only(bench, config_of, regs)) return finish(bench, name);
+
+  // Count candidate answers in TRACK, and in LISTEN after the packet has ended, from the sequencer probe
+  constexpr int StateListen = 1;
+  int state[NumRx] = {}, track_answers[NumRx] = {}, listen_answers[NumRx] = {}, confirms[NumRx] = {};
+  fcov::coverage().listener = [&](int rx, int kind, int value, int) {
+    if (rx < 0 || rx >= NumRx) return;
+    if (kind == fcov::EvState) state[rx] = value;
+    if (kind != fcov::EvCandidate || (state[rx] != fcov::StateTrack && state[rx] != StateListen)) return;
+    ++(state[rx] == fcov::StateTrack ? track_answers : listen_answers)[rx];
+    confirms[rx] += value;
+  };
+
+  // Note the sample count at each header's last tone
+  std::vector<size_t> header_out[NumRx];
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    const auto decoder = a.scoreboard.on_header_done;
+    a.scoreboard.on_header_done = [&a, &out = header_out[r], decoder](int pkt) {
+      decoder(pkt);
+      out.push_back(a.accept_cycle.size());
+    };
+  }
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
   if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
-  if (!ft_run_to_end(bench)) {
+  const bool ended = ft_run_to_end(bench);
+  fcov::coverage().listener = nullptr;
+  if (!ended) {
     ft_trace_all(bench, config_of);
     return finish(bench, name);
   }
   std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+
+  // Print each header wait's end against the prefixes of the symbols after the header
+  for (int r = 0; r < NumRx; ++r) {
+    const RxAgent& a = bench.rx[r];
+    for (size_t j = 0; j < header_out[r].size() && j < a.starts.size(); ++j) {
+      const double data = a.starts[j] + double(a.packets[j].data_start);
+      const double result = double(header_out[r][j]) + double(decoder_delay) / SamplePeriod;
+      std::printf("rx%d header %zu: result near sample %+.0f from the start of data symbol %d, whose prefix is "
+                  "%d samples long; symbols are %d samples\n",
+                  r, j, result - data - HeaderSymbols * a.air.symbol_length(), HeaderSymbols, a.air.cp,
+                  a.air.symbol_length());
+    }
+  }
   ChainScore total;
   for (int r = 0; r < NumRx; ++r) {
     const ChainScore score = chain_score(bench, r, config_of(bench.rx[r]), true);
@@ -827,6 +934,15 @@ int test_chain_lag_128(uint64_t seed) {
   }
   chain_check_lost(bench, name, total, NumRx * Packets, true);
   for (int r = 0; r < NumRx; ++r) chain_check_extra(bench, r, 0, {});
+
+  // Every candidate answered in TRACK or LISTEN was taken in a header wait
+  int answered = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    std::printf("rx%d: candidates answered in TRACK %d, in LISTEN %d, confirmed %d\n", r, track_answers[r],
+                listen_answers[r], confirms[r]);
+    answered += track_answers[r] + listen_answers[r];
+  }
+  if (answered == 0) bench.fail("no header-wait candidate answered, so the case was not reached");
   check_counters(bench);
   return finish(bench, name);
 }

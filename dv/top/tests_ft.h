@@ -2,8 +2,8 @@
 
 // Fine-timing registers for dispersive channels at one CP, as the interface specification gives them
 // Below a CP of 32 the reset values with the window-placement D and TIMING_ADVANCE, and TRACK. From 32 on a span of
-// W results, the largest power of two up to CP/4, with D and TIMING_ADVANCE from the deadline, guard and placement
-// rules.
+// W results, the largest power of two up to CP/4 and 32, with D and TIMING_ADVANCE from the deadline, guard and
+// placement rules.
 struct FtDispersive {
   int sp_threshold = SpThreshold;
   int lts_threshold = LtsThreshold;
@@ -22,7 +22,7 @@ FtDispersive ft_dispersive(int cp, int guard, int lts_count) {
     return regs;
   }
   int span = 1;
-  while (span * 2 <= std::min(cp / 4, 64)) span *= 2;
+  while (span * 2 <= std::min(cp / 4, 32)) span *= 2;
   while ((1 << regs.lts_span) < span) ++regs.lts_span;
   regs.sp_span = 2;
   regs.sp_threshold = 0x0C00;
@@ -202,6 +202,11 @@ bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
   if (!model.coarse_restarts.empty()) {
     std::printf("coarse sum restarted at");
     for (int peak : model.coarse_restarts) std::printf(" %+.1f", peak - preamble_end);
+    std::printf("; ");
+  }
+  if (!model.coarse_aside.empty()) {
+    std::printf("coarse segment set aside at");
+    for (int peak : model.coarse_aside) std::printf(" %+.1f", peak - preamble_end);
     std::printf("; ");
   }
   if (!model.lts_periodic.empty())

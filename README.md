@@ -61,7 +61,8 @@ map and pilots) is loaded by the host at run time.
   cycle with a table phasor, saturated once after the phase correction.
 - Egress with credit-based issue and a closing record of six beats (end or abort, with cause, measurements and the
   start of the first data window) for every detection. Packets are numbered, so an abort cancels only its own
-  packet's work, and a trigger is taken while an older packet only waits for its header result. Its 32-tone FIFO
+  packet's work, and a trigger during an older packet's wait for its header result is taken as a preemption
+  candidate, whose confirmation starts the newer packet. Its 32-tone FIFO
   sits in two SG13G2 two-port SRAM macros behind the two-port wrapper.
 - A read-only ID register with the block identifier and its version.
 
@@ -129,7 +130,7 @@ customer's.
 | Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun. With the 17-bit DC removal and the detector's fresh reload (RTL before the chain end on the detector's flags), 130 of 132 pass: `dc_256_30db_-9150` (15.6 dB: one packet missed, one window 522 samples late) and `dc_512_30db_-18300` (2.95 dB, one window 876 samples late) fail, where the model is within 0.02 dB of ideal DC removal | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, packets scaled 6, 10, 14 and 24 times before rounding to 16 bits (up to 1,815 railed samples), model on the same samples | within 0.5 dB | 0.00 dB worst | `make test-top`, `full_scale_input` |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
-| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without. With the chain end on the detector's flags, the model alone (`+model_only`) places 1,022 of 1,024 at N = 128, CP = 16 and 1,010 of 1,024 (98.63%, below the target) at N = 1,024, CP = 256, where the RTL places the model's 249 and 253 of 256 at the points `detect_1024_cp256_0` and `_2` | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
+| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without. With the chain end on the detector's flags and the dispersive configuration of the interface specification (a span of at most 32), the model alone (`+model_only`, 1,024 packets per size and CP at the detection points of `dv/perf.py`) places 1,022 at N = 128, CP = 16, every packet at N = 128, CP = 32, at N = 256 and at N = 512, and 1,023 at N = 1,024, CP = 128; at N = 1,024, CP = 256 it places 1,021 of 1,024 (99.71%), where a span of 64 places 1,010 (98.63%). The RTL places the model's counts there, 255, 256, 256 and 254 of 256 at the points `detect_1024_cp256_0` to `_3`, 1,021 of 1,024 (99.71%, lower bound 99.24%) | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
 | Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.706% of 101,974 bits (flop table from `make synth` of `35fd4cf`), no SRAM enabled, the egress macros included | `make test-listen_power` |
@@ -197,33 +198,42 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - Runs in `dv/known_fail.txt` fail, each with its reason there: `perf_loss_256_cp64_cp4_30db`,
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
-  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `track_lag_128`,
-  `coarse_second_preamble`, `coarse_sp_taps_above_lag` (the preamble chain and coarse sum, below) and the
-  fine-timing unit run `finetime_coarse_second_two_path`.
-- The coarse sum's restart test takes κ from the peak's level, which understates ρ² on dispersive channels and,
-  through the code() terms of the level, by up to 11% near ρ² = 1. A second preamble that continues the chain
-  on the current period is then blended into the sum when its angle lies inside the widened bound: up to about
-  2.4·10⁻³ turns per sample at L = 32 and 24 dB in AWGN, and on the unit testbench's two-path channel a carrier
-  step of 0.01 turns per sample (`finetime_coarse_second_two_path`, known failure, coarse term 2.2 bins off at
-  N = 512). Segments of guard crossings at M_sp = L are now held back, but no unit run provokes such a crossing.
-- More than Q short-preamble crossings on the guard after the last full peak would put a guard segment into the
-  coarse sum, and the restart test would pass it when κ comes from the later, weaker crossing (found on
-  `coarse_second_preamble` before the chain ended on the detector's flags; no run provokes it now).
+  fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
+  `coarse_second_preamble` (the preamble chain and coarse sum, below).
+- The coarse sum sets a segment aside when its coherence is below half the sum's or five standard deviations and
+  1/16 below it. A new preamble 15 dB or more weaker than the one in the sum is therefore set aside segment by
+  segment and never restarts the sum, and its packet keeps the old frequency (side calculation with the reference
+  model, N = 512, L = 32, 24 dB and a carrier step of 0.01 turns per sample: caught in 100 of 100 packets 10 dB
+  weaker, 4 of 100 at 15 dB weaker and none at 20 and 24 dB weaker; with the half rule alone 97 to 100 of 100).
+  A variant in which a segment that only the five-sigma rule sets aside still restarts the sum when it departs
+  caught 96 to 100 of 100 in the same rows and kept the guard results below, but was not reviewed or built.
+- A segment that holds or follows a gain step accepted since the coarse sum's first product never restarts the
+  sum, so a new preamble after such a step is set aside or blended. A new preamble whose carrier lies within
+  max(7σ, 2π/256)/(2πL) of the sum's is blended: about 4.1·10⁻⁴ turns per sample at 24 dB and 2.1·10⁻³ at 10 dB
+  (L = 32), and 0.014 at L = 16 and 3 dB.
+- At low SNR, where the sum's coherence is near 0.5, segments of guard samples against the last period are still
+  added now and then: at L = M_sp = 16 with the settings for dispersive channels, 62 of 1,988 packets at 10 dB
+  and about 4% at 0 and 3 dB add a segment that is at least half guard (none at 20 and 30 dB), with coarse errors
+  up to 3.1·10⁻⁴ turns per sample at 10 dB (side calculation, Fine timing document, section Limitations).
 - With FT_SPAN.TRACK a later short-preamble peak is refused where the detector's flags are known and
   aperiodic, so that the preamble's metric at 0 dB, (S/(S+N))² ≈ 0.25 against the reset THRESHOLD 0x4000,
   keeps its peaks. The model, which follows the specification, places 71 of 72 packets at the three 0 dB
   points of N = 128, CP = 8 in the sweep subset and 119 of 216 at its nine 0 dB points (99 with the earlier
   rules of a noise floor and one missed period). The six 0 dB points on the CP/4 profile stay out of reach, 3 to
   13 of 24 packets each, where a point needs 20.
-- At 3 dB on AWGN the model places 8,174 of 8,192 packets over the 32 detection points of `dv/perf.py` (run
-  with `+model_only` before the refusal was limited to aperiodic flags), at least 99.71% per size and CP except
-  at N = 1,024, CP = 256: 1,010 of 1,024 (98.63%, below the target). Rerun with the current rule, N = 128,
-  CP = 16 gives 1,022 of 1,024 and N = 1,024, CP = 256 again 1,010. There the LTS span of 64 lets a later span
-  of noise or LTS content with a larger sum replace the kept LTS1 span, as the current rule allows until the
-  window is released, and the window lands 200 to 700 samples late. With the earlier rule, which needed a single
-  result 2.25 times the kept span's strongest, the model placed 512 of 512 at two of those four points, against
-  502 now, and the RTL with the current span rule, before the refusal was limited to aperiodic flags, places the
-  same 249 and 253 of 256 there (`dv/perf.py` points `detect_1024_cp256_0` and `_2`).
+- A kept LTS1 span can be replaced by a later, larger span of noise or LTS1 content until its window is released,
+  and the window then lands 200 to 700 samples late. At 3 dB on AWGN, N = 1,024, CP = 256, the model alone
+  misses 3 of 1,024 packets this way with the span of 32 that the interface specification gives there, and
+  14 (98.63%, below the target) with a span of 64. No replacement rule built on a quantity that
+  the channel preserves, such as the noise floor of a W-result mean, was tried. Over the 42 loss points of
+  `dv/perf.py` at that CP the span of 32 costs 12 of 504 packets on the CP/4 profile (RMS spread 64, model alone)
+  and gains 17 of 504 on the CP/8 profile. The model places the 20 packets that a point needs at 10 of the 21
+  CP/8 points and 1 of the 21 CP/4 points with the span of 32, and at 8 and none with 64.
+- With the interface's CP = 256 setting (W = 32, D = 32, TIMING_ADVANCE 63) the three-path packet of the fine-timing
+  unit case `span1024` takes a short-preamble crossing 191 samples after the preamble's end as a peak, because the
+  unit bench gives no detector flags and the chain stays open until SEARCH_TIMEOUT. Its coarse refresh then lands
+  9 samples inside the training pair, which the case refuses, so `finetime_span1024` keeps the span of 64. Not
+  traced, and the same channel was not run at top level.
 - With the blocker held through a gain step, a packet whose DC estimate is stale (the offset changed while the
   receiver listened, too recently for a new trusted block) leaves the same residue in the detector after the step
   as in the ingress, scaled by the step, where the blocker used to follow the new offset with its own time
@@ -236,21 +246,74 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   model, as where an earlier packet is followed with the length of the packet asked for (292 samples after the span
   in `agc_held_wait`, two symbols short) or where the RTL places a window late (42 to 61 samples in
   `agc_dc_step_track`).
-- `track_lag_128`: at N = L = 128, CP = 32, a guard of 32 and DET_CFG.WINDOW 64, receiver 2 closes its first
-  packet with PREEMPTED while it waits for its header result, after 2 of 3 symbols (RTL with the period flags),
-  while the model, which has no header wait, places all 16 packets in the CP. At N = L the cyclic prefixes are
-  periodic at the detector's lag, and with 2·CP = W they give a metric of about (CP/W)² = 0.25, at THRESHOLD, so
-  the detector triggers on the packet's own data. A probe of the same run with every symbol a header symbol
-  (not committed) ended all 16 packets at the model's windows, also with the window of 128, and receiver 2 then
-  closed 4 detections without a packet (PREEMPTED, NO_LTS and NOT_CONFIRMED twice).
-- `coarse_second_preamble`: a second preamble at +0.004 turns per sample after one at −0.001 (N = 1,024, L = 32,
-  24 dB) is blended into the coarse sum, as the restart rule allows when κ comes from a peak level of about 1,860,
-  and its window lands in LTS2, block and model alike. `coarse_sp_taps_above_lag`: one coarse word (L = 16,
-  SP_TAPS 48) lies 4.7·10⁻⁶ turns per sample from the preamble's own products against a limit of 4.6·10⁻⁶,
-  where the model is within 2.4·10⁻⁸, not traced. `span_noise_tail_512`: one window 6.8 samples after the
-  first path, where the taps allow 2, block and model alike, and one packet that the model receives is lost
-  because the block closes its detection with PREEMPTED for a second trigger that then ends in NO_LTS (not
-  traced, the model has no candidates).
+- At N = L the cyclic prefixes of the data are periodic at the detector's lag, and with W ≤ 2·CP the detector
+  triggers on a large share of them (receiver 2 of `track_lag_128`: CP 32, DET_CFG.WINDOW 64). Each such trigger
+  in a header wait is a preemption candidate, which ends the packet only if it confirms on two hits one period
+  apart, and `track_lag_128` passes. A candidate on a prefix still holds the front end for up to
+  CONFIRM_PERIODS × L results after its packet. In a side calculation on data (N = L = 128, CP 32, 30 dB, windows
+  of 512 results, not a `make` target) two hits confirmed none of 18,740 candidates with M_sp = 64 and T_cand
+  0x3000, but 10% with M_sp = 32, because a hit on a window that holds a prefix has its partner one period later.
+  That is about 0.05 lost packets per packet at receiver 2's trigger rate with M_sp = 32 (estimate, not a run).
+- A packet taken from a candidate of a header wait starts at its confirmation, up to 2L + 10 samples after the
+  trigger's estimate, so its preamble must be that much longer than for a packet taken in LISTEN. A scratch
+  variant of `late_header_end` (seed 56, receiver 0 at N = 128, L = 64, not committed) with the newer packet's
+  preamble cut to 4 periods loses that packet whatever the time of the older packet's result: its candidate
+  confirms 97 samples after the trigger, 58 samples before the preamble ends, and the packet closes
+  NOT_CONFIRMED. The same sequencer with a confirmation on one hit, and the earlier RTL, which took the trigger
+  at once, receive both packets. At 5 periods both packets are received with the result at any of 8 times from
+  1,740 to 1,880 samples. The committed runs `header_race_end_4` and `header_race_preempted_4` (older packet
+  answered with L = H or above while the newer packet's candidate searches, 4 periods of L = 64) fail this way
+  and are listed in `dv/known_fail.txt`. Their 5- and 16-period versions pass.
+- A false alarm in a header wait (noise or a prefix) that is still pending when a real packet arrives keeps that
+  packet's trigger from being taken until the candidate answers, up to CONFIRM_PERIODS × L results. If the
+  candidate fails on the real preamble, the packet starts up to that much later or is lost. Found by reasoning,
+  not simulated.
+- `coarse_second_preamble`: receiver 2 (N = 1,024, +0.004 turns per sample after −0.001) restarts the coarse sum
+  on the new preamble and ends with its carrier (+39,973 Hz against +40,000 Hz), but its window lands in LTS2,
+  block and model alike, because the chain takes crossings on the training field 255 to 349 samples after the
+  preamble (non-TRACK level rule) and the kept LTS result is replaced by LTS2.
+- `span_noise_tail_512`: one window 6.8 samples after the
+  first path, where the taps allow 2, block and model alike, because the strongest LTS result holds two paths
+  and the first path stays below the edge limit (a limit of the edge search, see the Fine timing document,
+  section Limitations). A trigger on the LTS2 of receiver 0's first packet gives a preemption candidate with
+  one rotated result above its threshold and no second hit one period later, so the candidate fails and the
+  packet is received. The same run on seeds 1 to 40 (only seed 81 is listed), before triggers in a header wait
+  were taken as candidates, passed 21 times, and eight runs stopped when a packet that waited for its header
+  result was closed with PREEMPTED by a trigger taken during the wait. In that sweep no packet was lost to a
+  candidate, 10 windows landed in LTS2, and 4 lay 0.4 to 49 samples after the edge path. Runs that stop early
+  check fewer packets, so these counts are lower bounds. With the candidate, six of the eight seeds that stopped
+  pass, and seeds 15 and 26 fail with receiver 0's first window in LTS2 (+509 and +508 samples). The other 32
+  seeds were not rerun.
+- `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 7 of 64 first data windows lie outside the range of
+  the taps. Six of them (+1.56 to +488.15 samples) are placed the same way by the model, after a kept LTS span
+  was replaced by a later larger one or after peaks on guard and LTS1 content. Receiver 2's packet 4 starts at
+  +165.29 where the model's window is at −32.71, not traced. No packet is lost where the model receives it.
+- `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 6 of 7 seeds
+  (all but 93). In 6 detections on noise after the short preamble (rx1 after its gain step, rx2 and rx3) the block
+  and the model disagree whether an LTS span reaches LTS_THRESHOLD, and in a seventh (seed 92, rx3 preamble 5) both
+  take a span on noise but the block keeps a later one, so it is still busy where the run expects LISTEN after the
+  model's header. The block follows the Fine timing document: `dv/top/ft_corr_check.py` finds all 473,800 LTS
+  results of the eight seeds equal to the document's arithmetic on the samples that entered the correlator, and in
+  all 256 detections the largest span ratio S/(W T) of that arithmetic over the eligible range lies on the side of
+  1 that the block chose (0.09% to 1.4% from it in the 6 detections). The model correlates the derotated samples at
+  full precision, without the reduction to 12 bits with the packet's shift. On noise that reduction moves a span
+  ratio by about 1.5 sqrt(1/12)/(sigma sqrt(W)) rms, sigma being the noise RMS per part of the reduced samples:
+  0.3% to 1.6% at rx2 and rx3 (sigma 6.5 to 15) and 1.7% to 5.7% at rx1, where the gain step leaves sigma at 2 to
+  6, and single span ratios lie up to 15.7% off. A model that applies the reduction to its own samples decides
+  little better (it disagrees with the block in 4 of the 256 detections, 2 of them detections that the model
+  decides as the block does), because its derotation differs in phase from the block's by 0.002 to 0.12 turns and
+  so rounds differently. No double-precision model can decide spans within about four times that rms of
+  LTS_THRESHOLD, while the run accepts only the 2^-10 of the span codes.
+- The fine-timing unit runs with seeds 1 to 8 instead of their own (probes, not in the run list; 15 cases of
+  `dv/unit/finetime` per seed) fail in 17 case-seed pairs: windows late or missing and NO_LTS in `taps` (seeds 3,
+  4, 8), `span128` (1, 2, 3, 6, 8), `span1024` (1, 2, 3, 7, 8), `coarse_taps` (6) and `candidate` (2), and in
+  `coarse_second_two_path` (4, 7), where the new preamble's peaks stay below SP_THRESHOLD at the old frequency
+  and no restart comes. The RTL before the coarse coherence test fails in the same pairs and in
+  `coarse_second_two_path` on seeds 1, 2, 3 and 5 as well. Not traced.
+- `coarse_sp_taps_above_lag` bounds the block's first short-preamble peak by the first STATUS read in ACQUIRE,
+  which limits only how late the trigger came, because the interface gives no latency from a trigger to
+  STATUS.STATE. Earlier first peaks are accepted from one period into the preamble on, so a coarse sum that began
+  a few periods before the block's own first peak would still pass. Found by reasoning.
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
@@ -282,12 +345,17 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   1 LSB after the shift can cost one more false detection after a close pair of packets.
 - The quantizer shift that follows a held gain keeps the noise at 1 to 4 LSB after the shift only while
   QUANT_SHIFT + ⌊S/6.02⌋ ≥ 0. Detection at 3 dB under a held gain is not measured (`perf_detect` holds no step).
-- The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` (RTL of `480fc9d`) meets
-  12.5 ns with 1.59 ns of setup slack in fine timing, whose LTS decisions are now registered, and 2.81 ns or more
-  in every other unit, short of the 1.9 ns per unit that the timing budget asks for in fine timing. The last quad
-  run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
-- Fine timing is 182,062 cells in `make synth SYNTH_TOP=mgo_rx_core` against its budget of 40,000 (130,066 before
-  the spans), and about 148,000 in the layout flow's synthesis before the spans.
+- The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` on the current RTL meets
+  12.5 ns with 2.02 ns of setup slack in fine timing (on the candidate count) and 2.80 ns or more in every other
+  unit, and 1.32 ns on paths to the output ports. The coarse line's tail select, 0.88 ns with 200 loads before
+  layout on the RTL before the coherence test, is decoded into one registered copy per part of each entry. The
+  last quad run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
+- Fine timing is 204,925 cells and 11,262 flops in `make synth SYNTH_TOP=mgo_rx_core` with the coarse coherence
+  test, against its budget of 40,000 (183,296 cells and 10,123 flops for the RTL before it in the same run, 130,066
+  cells before the spans), and about 148,000 in the layout flow's synthesis before the spans. The energies, the
+  squarer, the second coherence path and the line's decoded selects add 21,629 cells and 1,139 flops. The same
+  run gives fine timing 2.02 ns of setup slack (worst on the candidate count, 2.16 ns on the energy squarer),
+  against 0.88 ns on the coarse line's tail select for the RTL before it, and the receiver 371,178 cells.
 - One receiver is 348,502 cells against an aim of 150,000 (egress 5,833 with its tone FIFO in two-port macros).
   The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173 cells).
 - Layout (`make pnr`, unit by unit): the sequencer (RTL of `2a58467`), the ingress and the egress (RTL of
@@ -355,7 +423,19 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   LTS is lost. With HDR_TIMEOUT nonzero, a waiting packet whose newer packet fails before its LTS2 waits for its
   timer (up to 3.3 ms at the reset value), and later records and COMMIT_PENDING wait behind it. Only one packet can
   wait at a time. The FFT transforms a waiting packet's windows beyond the header before the equalizer drops them.
-- A preemption candidate still pending when the front packet reaches track is dropped, and that packet is lost.
+- A preemption candidate still pending when the front packet reaches track is dropped, and that packet is lost
+  while the front packet continues. The candidate's second peak one period after the first leaves more
+  candidates pending there: for a real packet whose trigger falls uniformly over the front packet's TRAIN, the
+  share confirmed in time falls from about 66% with one peak to 18% at N = 128, L = 64, and from 94.5% to 88% at
+  N = 512, L = 32 (arithmetic on the state timing, not a `make` target).
+- A preemption candidate is confirmed on two single short-preamble results one period apart. In a side
+  calculation (not a `make` target, see the Fine timing document, section Limitations) candidates on a real
+  preamble at N = 512, L = 32 and 22 dB confirmed in 163 and 112 of 200 packets at RMS spreads 8 and 16 (160 and
+  102 with CONFIRM_PERIODS 3), and with SP_TAPS = L = 16 and the reset SP_THRESHOLD 54.6% of candidates on noise
+  and 74.7% on training content or data still confirmed at 3 dB, each closing the packet being received.
+- At N = L the LTS and the cyclic prefixes of the data repeat at lag L, so a preemption candidate on that
+  content finds its second peak one period later, and the rule of two peaks does not keep it from closing the
+  packet being received with PREEMPTED (found by reasoning, no run).
 - The FFT proof covers buffer ownership, not transform data.
 - Mutant M33 (reset value of a correlator array's product flag) is waived as invisible at the correlator outputs.
   This was argued by reading the RTL; the eqy run reported it equivalent but also passed a check it should not
