@@ -509,9 +509,12 @@ is open, its flags are not known to be aperiodic, and:
 * no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below).
 
 The period that a true peak ends lies in the preamble, so its detector windows hold preamble products, and at
-3 dB and above the metric of at least one of its results reaches DET_THRESH.THRESHOLD. Once the window of products
-has left the preamble by more than half, which takes about W\ :sub:`det`/2 results plus the channel's memory, no
-result is periodic, and a crossing one period later is refused. At 0 dB the preamble's metric, about (S/(S +
+3 dB and above the metric of at least one of its results reaches DET_THRESH.THRESHOLD. After the preamble the
+results stay periodic for about W\ :sub:`det`/2 results plus the channel's memory, and the first aperiodic result
+comes about 3W\ :sub:`det`/4 results plus that memory after it, sooner at low SNR. A crossing on the period is
+therefore accepted up to about max(L + W\ :sub:`det`/2, 3W\ :sub:`det`/4) results plus the channel's memory after
+the preamble and refused after that. With W\ :sub:`det` ≤ 2L, which the interface specification requires with
+TRACK, the reach is about L + W\ :sub:`det`/2 results plus the memory. At 0 dB the preamble's metric, about (S/(S +
 N))\ :sup:`2` = 0.25, lies at DET_THRESH.THRESHOLD, so a period can pass without a periodic result. The metric
 then seldom falls below DET_THRESH.REARM_THRESHOLD, and the second term keeps those peaks, while after the
 preamble aperiodic results come within a few results of each other. A result whose own metric lies between the
@@ -936,8 +939,15 @@ Limitations
   W\ :sub:`det`/2 results after the preamble, and a training sequence whose lag-L metric reaches THRESHOLD on
   part of the guard or LTS1 admits crossings there. With the settings for dispersive channels, L = 32, CP = G = 64 and
   22 dB, this moves fewer than 1% of windows into LTS2 at RMS delay spreads 4 to 16. The short guard at N = 128
-  (G = 32) leaves less room. There, with L = 16 and W\ :sub:`det` = 64, which the LTS rule allows, about a third
-  of packets at 3 dB end in LTS2 or NO_LTS, and with W\ :sub:`det` = 32 about 2%.
+  (CP = G = 32, W = 8) leaves less room. A crossing more than G − W + 1 = 25 results after the preamble moves the
+  range past the LTS1 head, and with L = M\ :sub:`sp` = 16 or 32 SP_THRESHOLD 0x0C00 lies within about one
+  standard deviation of a span mean of noise, so such crossings are frequent. At 3 dB on AWGN 11 of 500
+  windows miss the CP with L = 16 (W\ :sub:`det` = 32), and 7 and 25 of 500 with L = 32 (W\ :sub:`det` = 32
+  and 64), all but two of them in LTS2 or NO_LTS, against 1 of 500 with L = 64 (side calculation with the
+  reference model, not a ``make`` target).
+* The refusal relies on the detector's metric falling below DET_THRESH.REARM_THRESHOLD after the preamble, which
+  a DC residue at the detector's input of a third or more of the content's power prevents, so crossings are
+  then accepted until SEARCH_TIMEOUT closes the chain.
 * With TRACK, peaks whose first crossing wanders more than two samples off the period, which happens on channels
   longer than L, are missed, and a confirmation on a crossing off the period leaves the chain with one peak.
 * On a channel whose energy spreads well beyond the LTS span, a span of LTS1 content can hold more than the
@@ -1070,6 +1080,16 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
        has flags that are neither periodic nor aperiodic in the preamble, with 12 aperiodic results over one
        peak: no later peak may lie on an aperiodic result, the chain must reach the last period, and the
        window must be exact
+   * - ``finetime_chain_near``
+     - TRACK at N = 512, L = 64, W\ :sub:`det` 32, a short-preamble period copied into a 256-sample guard
+       two periods after the preamble, and flags between the thresholds after the preamble except for single
+       marked results. With the newest periodic flag L − 1 results before the copy's peak and an aperiodic one
+       40 results before it the copy must be taken, and with that periodic flag L results before it refused.
+       Every later peak must meet the rule of the chain, and the window must be exact
+   * - ``finetime_chain_clear``
+     - The same copy without a periodic flag after the preamble: taken with an aperiodic flag 2L results before
+       its peak, refused with one 2L − 1 results before it, and taken with a flag that is not full (unknown)
+       40 results before it
    * - ``finetime_track_no_lts``
      - TRACK without a training field, with flags periodic throughout (the chain ends at SEARCH_TIMEOUT 1,300)
        and with flags that end with the preamble. NO_LTS must come at the result that the chain and search
@@ -1111,7 +1131,10 @@ abort causes that match the phase of the search, one-cycle pulses, and candidate
 candidate. From its own history of candidate hits, one bit per slot of the period, it gives the exact cycle of
 every confirmation (a hit whose result L results earlier was a hit, at least L + 1 results after the pulse) and
 of every fail (CONFIRM_PERIODS × L results that are not hidden and 2L + 1 results after the last untested one). With TRACK it asserts that no later peak comes with the chain closed or SEARCH_TIMEOUT results after the confirmation, and that the chain is closed by
-then. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
+then. From its own counts of results since the newest known periodic and aperiodic flags it asserts that every
+later peak has a periodic result among its last L or no aperiodic one among its last 2L. It also asserts that the
+unit's own counts stay within L and 2L, are full at the first result after a start, and that the registered
+gate agrees with them and the result's flags whenever a result of the open chain arrives. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
 within the search bound. Hidden results advance no count, the kept LTS result and the window start do not change
 after the window, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
 its result. Each of the three queues carries its own checker (``mgo_finetime_queue_chk``), which asserts that no

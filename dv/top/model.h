@@ -322,6 +322,15 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       ++segment.products;
       if (k - last_unsettled < sp_reach) segment.step = true;
     }
+
+    // Detector flags of the result, known when the detector's sums hold no unsettled sample. Every result from
+    // the start counts for the newest periodic and aperiodic ones, scale samples included.
+    const char flag = flags && k < int(flags->size()) ? (*flags)[k] : 0;
+    const bool known = (flag & ModelFlagFull) && k - last_unsettled >= flag_reach;
+    const bool periodic = known && (flag & ModelFlagPeriodic);
+    const bool aperiodic = known && (flag & ModelFlagAperiodic);
+    if (periodic) last_periodic = k;
+    if (aperiodic) last_aperiodic = k;
     if (k < line_first) continue;
 
     // Results of sample k, counted from the first line sample, and the tests that no unsettled sample holds back
@@ -331,15 +340,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     const bool hidden = !sp_tested && last_unsettled - stretch[last_unsettled] + 1 < hide_limit;
     if (hidden) last_hidden = k;
     counted_results += !hidden;
-
-    // Detector flags of the result, known when the detector's sums hold no unsettled sample
-    const char flag = flags && k < int(flags->size()) ? (*flags)[k] : 0;
-    const bool known = (flag & ModelFlagFull) && k - last_unsettled >= flag_reach;
-    const bool periodic = known && (flag & ModelFlagPeriodic);
-    const bool aperiodic = known && (flag & ModelFlagAperiodic);
     if (known) aperiodic_run = flag & ModelFlagAperiodic ? aperiodic_run + 1 : 0;
-    if (periodic) last_periodic = k;
-    if (aperiodic) last_aperiodic = k;
     ModelCorrelation sp, lts;
     if (fill >= sp_count) sp = model_correlate(d, k, air.sp_taps, sp_count);
     if (fill >= lts_count) {
