@@ -202,6 +202,7 @@ module mgo_finetime
   logic                              flag_write;
   logic          [              3:0] flag_count_q;
   logic                              chain_gate;
+  logic                              periodic_near_q;
 
   // Strobe-side period phase that assigns the arrays
   logic          [     LagWidth-1:0] strobe_phase_q;
@@ -407,9 +408,11 @@ module mgo_finetime
        (state_q == FtSearch && since_next >= blank_len_q && on_period && level_kept &&
         !(best_kept_q && peak_quiet) && chain_gate));
 
-  // With tracking, a later peak needs the open chain and a detector flag that is not aperiodic.
-  // The preamble's metric sits at THRESHOLD at 0 dB, so periodic alone would refuse true peaks.
-  assign chain_gate = !track_q || (chain_open_q && !(flags_known_q && flags_aperiodic_q));
+  // With tracking, a later peak needs the open chain, a detector flag that is not aperiodic, and a
+  // periodic result near it or no aperiodic one for two periods. The preamble's metric sits at
+  // THRESHOLD at 0 dB, so periodic alone would refuse true peaks.
+  assign chain_gate = !track_q ||
+      (chain_open_q && !(flags_known_q && flags_aperiodic_q) && periodic_near_q);
 
   // An LTS position counts from the start of the last peak's period
   assign lts_dist = dist_t'(since_next) + tap_skew_q;
@@ -781,6 +784,7 @@ module mgo_finetime
       .flags_aperiodic_q(flags_aperiodic_q),
       .chain_open_q     (chain_open_q),
       .chain_age_q      (chain_age_q),
+      .periodic_near_q  (periodic_near_q),
       .flag_write       (flag_write),
       .flag_count_q     (flag_count_q)
   );

@@ -34,6 +34,7 @@ module mgo_finetime_chain
     output logic              flags_aperiodic_q,
     output logic              chain_open_q,
     output logic       [15:0] chain_age_q,
+    output logic              periodic_near_q,
     output logic              flag_write,
     output logic       [ 3:0] flag_count_q
 );
@@ -47,6 +48,8 @@ module mgo_finetime_chain
   localparam int AgeWidth = 13;
   localparam int SinceWidth = 9;
   localparam int RunWidth = 7;
+  localparam int NearWidth = 8;
+  localparam int ClearWidth = 9;
 
   typedef struct packed {
     logic busy;
@@ -65,6 +68,8 @@ module mgo_finetime_chain
   logic        [    AgeWidth-1:0] overdue_len_q;
   logic        [  SinceWidth-1:0] hold_len_q;
   logic        [    RunWidth-1:0] close_len_q;
+  logic        [   NearWidth-1:0] near_len_q;
+  logic        [  ClearWidth-1:0] clear_len_q;
   logic        [             7:0] lag_clamped;
   logic        [             7:0] window_clamped;
 
@@ -88,7 +93,10 @@ module mgo_finetime_chain
   logic                           decide_due;
   logic                           sp_tested_d;
   logic                           hidden_d;
+  logic                           flags_known_d;
   logic                           chain_end;
+  logic        [   NearWidth-1:0] periodic_since_q;
+  logic        [  ClearWidth-1:0] aperiodic_since_q;
 
   assign lag_clamped = (lag < 8'(LagMin)) ? 8'(LagMin) : (lag > 8'(LagMax)) ? 8'(LagMax) : lag;
   assign window_clamped = (det_window == '0) ? 8'd1 :
@@ -103,6 +111,8 @@ module mgo_finetime_chain
       overdue_len_q <= '0;
       hold_len_q    <= '0;
       close_len_q   <= '0;
+      near_len_q    <= '0;
+      clear_len_q   <= '0;
     end else if (config_due) begin
       sp_reach_q <= SettledWidth'({sp_groups, 3'b000}) + (SettledWidth'(1) << sp_span_log2) -
           SettledWidth'(1);
@@ -113,6 +123,8 @@ module mgo_finetime_chain
           (AgeWidth'(1) << sp_span_log2) - AgeWidth'(1);
       hold_len_q <= {lag_clamped, 1'b0} + SinceWidth'(2);
       close_len_q <= RunWidth'((window_clamped + 8'd1) >> 1);
+      near_len_q <= lag_clamped;
+      clear_len_q <= {lag_clamped, 1'b0};
     end
   end
 
@@ -200,6 +212,8 @@ module mgo_finetime_chain
   assign sp_tested_d = !gain_head.busy && settled_q >= sp_reach_q - 1'b1;
   assign hidden_d = !sp_tested_d && !(gain_head.busy ? gain_head.overdue : tail_overdue_q);
   assign decide_due = head_valid || !sp_tested_q || !lts_tested_q || hidden_q || flags_known_q;
+  assign flags_known_d = head_valid && flag_head.seen && flag_head.flags.full && !gain_head.busy &&
+      settled_q >= det_reach_q - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,8 +227,7 @@ module mgo_finetime_chain
       sp_tested_q <= !head_valid || sp_tested_d;
       lts_tested_q <= !head_valid || (!gain_head.busy && settled_q >= lts_reach_q - 1'b1);
       hidden_q <= head_valid && hidden_d;
-      flags_known_q <= head_valid && flag_head.seen && flag_head.flags.full && !gain_head.busy &&
-          settled_q >= det_reach_q - 1'b1;
+      flags_known_q <= flags_known_d;
       flags_periodic_q <= flag_head.flags.periodic;
       flags_aperiodic_q <= flag_head.flags.aperiodic;
     end
@@ -236,6 +249,37 @@ module mgo_finetime_chain
       if (decide_due || mask_hold_q) begin
         mask_hold_q <= hidden_q || {1'b0, hidden_since_q} + 1'b1 < {1'b0, hold_len_q};
       end
+    end
+  end
+
+  // Count results since the newest known periodic and aperiodic flags
+  // Both load saturated in the cycle that latches L, as if no flags had been seen. The start itself
+  // cannot load them because L is latched one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      periodic_since_q  <= '0;
+      aperiodic_since_q <= '0;
+    end else if (config_due) begin
+      periodic_since_q  <= lag_clamped;
+      aperiodic_since_q <= {lag_clamped, 1'b0};
+    end else if (res_valid) begin
+      periodic_since_q <= (flags_known_q && flags_periodic_q) ? '0 :
+          (periodic_since_q >= near_len_q) ? periodic_since_q : periodic_since_q + 1'b1;
+      aperiodic_since_q <= (flags_known_q && flags_aperiodic_q) ? '0 :
+          (aperiodic_since_q >= clear_len_q) ? aperiodic_since_q : aperiodic_since_q + 1'b1;
+    end
+  end
+
+  // A later peak needs a periodic result among its last L or no aperiodic one among its last 2L
+  // The gate is formed from the head of the next result, whose own flags are not yet counted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      periodic_near_q <= 1'b1;
+    end else if (decide_due) begin
+      periodic_near_q <= (flags_known_d && flag_head.flags.periodic) ||
+          {1'b0, periodic_since_q} + 1'b1 < {1'b0, near_len_q} ||
+          (!(flags_known_d && flag_head.flags.aperiodic) &&
+           {1'b0, aperiodic_since_q} + 1'b1 >= {1'b0, clear_len_q});
     end
   end
 

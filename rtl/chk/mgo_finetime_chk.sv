@@ -68,6 +68,12 @@ module mgo_finetime_chk
     input logic          [      Log2NMax:0]                  size_latched,
     input logic                                              chain_open,
     input logic                                              flags_aperiodic,
+    input logic                                              flags_periodic,
+    input logic                                              periodic_near,
+    input logic          [             7:0]                  near_since,
+    input logic          [             8:0]                  clear_since,
+    input logic          [             7:0]                  near_len,
+    input logic          [             8:0]                  clear_len,
     input logic                                              hidden,
     input logic          [            15:0]                  line_count,
     input logic          [            15:0]                  cand_count,
@@ -119,6 +125,9 @@ module mgo_finetime_chk
   sample_index_t              best_index_q;
   sample_index_t              window_start_q;
   logic          [      17:0] search_bound;
+  logic          [       7:0] periodic_age_q;
+  logic          [       8:0] aperiodic_age_q;
+  logic                       no_result_q;
   logic signed   [      18:0] lts_range;
 
   assign size_n = (Log2NMax + 1)'(128) << cfg_ft_size;
@@ -234,6 +243,26 @@ module mgo_finetime_chk
           since_hidden_q <= since_hidden_q + 1'b1;
         end
       end
+    end
+  end
+
+  // Results since the newest known periodic and aperiodic flags, own flags included, saturating at
+  // the largest L and 2L
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      periodic_age_q  <= 8'(LagMax);
+      aperiodic_age_q <= 9'(2 * LagMax);
+      no_result_q     <= 1'b1;
+    end else if (seq_ft_start) begin
+      periodic_age_q  <= 8'(LagMax);
+      aperiodic_age_q <= 9'(2 * LagMax);
+      no_result_q     <= 1'b1;
+    end else if (res_valid) begin
+      periodic_age_q <= flags_periodic ? '0 :
+          (periodic_age_q == 8'(LagMax)) ? periodic_age_q : periodic_age_q + 1'b1;
+      aperiodic_age_q <= flags_aperiodic ? '0 :
+          (aperiodic_age_q == 9'(2 * LagMax)) ? aperiodic_age_q : aperiodic_age_q + 1'b1;
+      no_result_q <= 1'b0;
     end
   end
 
@@ -440,6 +469,38 @@ module mgo_finetime_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ft_x_sp_peak && track && !ft_seq_confirm |-> !flags_aperiodic_q)
   else $error("mgo_finetime_chk: later peak on a result flagged aperiodic");
+
+  // Tracked chain: a later peak has a periodic result among its last L or no aperiodic one among its
+  // last 2L
+  a_chain_peak_near :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ft_x_sp_peak && track && !ft_seq_confirm |->
+      {1'b0, periodic_age_q} < {1'b0, lag} || aperiodic_age_q >= {lag, 1'b0})
+  else
+    $error(
+        "mgo_finetime_chk: later peak %0d results after a periodic and %0d after an aperiodic flag",
+        periodic_age_q,
+        aperiodic_age_q
+    );
+
+  // Flag counters of the chain stay within their limits and are full at the first result
+  a_chain_near_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    near_since <= near_len && clear_since <= clear_len)
+  else $error("mgo_finetime_chk: flag counter beyond its limit");
+
+  a_chain_near_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && no_result_q |-> near_since == near_len && clear_since == clear_len)
+  else $error("mgo_finetime_chk: flag counters not full at the first result");
+
+  // The registered gate matches the counters and the result's own flags when a result of the open
+  // chain arrives. After the window the queues are flushed and results no longer meet their entries.
+  a_chain_near_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && track && chain_open && !window_seen_q |-> periodic_near == (flags_periodic || {1'b0, near_since} + 1'b1 < {1'b0, near_len} ||
+        (!flags_aperiodic && {1'b0, clear_since} + 1'b1 >= {1'b0, clear_len})))
+  else $error("mgo_finetime_chk: chain gate stale at a result");
 
   a_chain_timeout :
   assert property (@(posedge clk) disable iff (!rst_n)
