@@ -14,6 +14,7 @@ module tb_finetime;
   localparam int ScaleSamples = 16;
   localparam int RefreshSamples = 11;
   localparam int MaxPaths = 257;
+  localparam int CopyPeak = 191;
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
@@ -682,7 +683,8 @@ module tb_finetime;
     FlagsNone,
     FlagsPreamble,
     FlagsPeriodic,
-    FlagsMarginal
+    FlagsMarginal,
+    FlagsMarked
   } flag_mode_e;
 
   // One packet of a case
@@ -740,6 +742,10 @@ module tb_finetime;
     int        second_periods;
     bit        expect_no_lts;
     bit        expect_kept_sum;
+    int        mark_periodic;
+    int        mark_aperiodic;
+    int        mark_unknown;
+    int        expect_copy;
     string     label;
   } job_t;
 
@@ -752,6 +758,9 @@ module tb_finetime;
   int   job_second_sp;
   int   job_preamble_end;
   int   job_new_start;
+  int   job_mark_periodic;
+  int   job_mark_aperiodic;
+  int   job_mark_unknown;
 
   function automatic job_t new_job(job_kind_e kind, fft_size_e size, string label);
     job_t job;
@@ -798,6 +807,10 @@ module tb_finetime;
     job.second_periods = -1;
     job.expect_no_lts = 1'b0;
     job.expect_kept_sum = 1'b0;
+    job.mark_periodic = -1;
+    job.mark_aperiodic = -1;
+    job.mark_unknown  = -1;
+    job.expect_copy   = -1;
     job.label         = label;
     return job;
   endfunction
@@ -833,6 +846,9 @@ module tb_finetime;
     cfg_ft_agc_settle = 12'(job.settle);
     job_flags = job.flag_mode;
     job_window = job.det_window;
+    job_mark_periodic = job.mark_periodic;
+    job_mark_aperiodic = job.mark_aperiodic;
+    job_mark_unknown = job.mark_unknown;
     job_busy_from = job.busy_from;
     job_busy_to = job.busy_to;
     cfg_ft.sp_threshold = 16'(job.sp_threshold);
@@ -1061,6 +1077,14 @@ module tb_finetime;
       hole = index >= job_preamble_end - 3 * lag - 4 && index < job_preamble_end - 3 * lag + 8;
       flags.periodic = 1'b0;
       flags.aperiodic = !periodic || hole;
+    end
+
+    // Between the thresholds after the preamble, with single marked results counted from its end
+    if (job_flags == FlagsMarked && !periodic) begin
+      flags.aperiodic = index == job_preamble_end + job_mark_aperiodic ||
+          index == job_preamble_end + job_mark_unknown;
+      flags.periodic = index == job_preamble_end + job_mark_periodic;
+      flags.full = index != job_preamble_end + job_mark_unknown;
     end
     return flags;
   endfunction
@@ -1355,6 +1379,37 @@ module tb_finetime;
                 "%s: peak at %0d on a result flagged aperiodic", job.label, peak_index[index]));
         end
       end
+      // Check that every later peak has a known periodic result among its last L, or no known
+      // aperiodic one among its last 2L, counted from the first sample
+      for (int index = 1; index < peak_index.size(); index++) begin
+        bit periodic_near;
+        bit aperiodic_near;
+        periodic_near  = 1'b0;
+        aperiodic_near = 1'b0;
+        for (int result = peak_index[index] - 2 * lag + 1; result <= peak_index[index]; result++) begin
+          if (job_flags != FlagsNone && result >= 0 && tested(result, lag + job_window - 1) &&
+              flags_of(result).full) begin
+            if (flags_of(result).periodic && result > peak_index[index] - lag) periodic_near = 1'b1;
+            if (flags_of(result).aperiodic) aperiodic_near = 1'b1;
+          end
+        end
+        check(periodic_near || !aperiodic_near, $sformatf(
+              "%s: peak at %0d without a periodic result in its last %0d and with an aperiodic one in its last %0d",
+              job.label, peak_index[index], lag, 2 * lag));
+      end
+
+      // Check the crossing on the period copied into the guard against the flags around it
+      if (job.expect_copy >= 0) begin
+        bit copy_taken;
+        copy_taken = 1'b0;
+        foreach (peak_index[index]) begin
+          if (peak_index[index] >= job_preamble_end + job.false_after) copy_taken = 1'b1;
+        end
+        $display("finetime: %s copy in the guard %s", job.label, copy_taken ? "taken" : "refused");
+        check(copy_taken == (job.expect_copy == 1), $sformatf(
+              "%s: copy in the guard %s, expected %s", job.label, copy_taken ? "taken" : "refused",
+              (job.expect_copy == 1) ? "taken" : "refused"));
+      end
       if (job_flags == FlagsMarginal) begin
         check(peak_index[peak_index.size()-1] >= job_preamble_end - 3, $sformatf(
               "%s: last peak at %0d, preamble ends at %0d", job.label,
@@ -1437,7 +1492,7 @@ module tb_finetime;
           check(absolute(derot_freq_now - job.offset) * size_n < 0.25, $sformatf(
                 "%s: coarse left %0.3f bins", job.label, (derot_freq_now - job.offset) * size_n));
         end
-        if (job.false_after >= 0) begin
+        if (job.false_after >= 0 && job.expect_copy != 1) begin
           foreach (peak_index[index]) begin
             check(peak_index[index] < job_preamble_end + 8, $sformatf(
                   "%s: peak at %0d after the preamble", job.label, peak_index[index]));
@@ -1856,6 +1911,46 @@ module tb_finetime;
         job = new_job(JobTiming, Fft256, "chain on marginal flags");
         job.track = 1'b1;
         job.flag_mode = FlagsMarginal;
+        jobs.push_back(job);
+      end
+      "chain_near": begin
+        // A period copied into the guard two periods after the preamble and one before LTS1, on flags
+        // between the thresholds, with the newest periodic flag L - 1 or L results before its peak
+        job = new_job(JobTiming, Fft512, "copy with a periodic flag L - 1 results before it");
+        job.track = 1'b1;
+        job.guard = 256;
+        job.false_after = 128;
+        job.flag_mode = FlagsMarked;
+        job.search_timeout = 1300;
+        job.mark_periodic = CopyPeak - 63;
+        job.mark_aperiodic = CopyPeak - 40;
+        job.expect_copy = 1;
+        jobs.push_back(job);
+        job.label = "copy with a periodic flag L results before it";
+        job.mark_periodic = CopyPeak - 64;
+        job.expect_copy = 0;
+        jobs.push_back(job);
+      end
+      "chain_clear": begin
+        // The same copy without a periodic flag near it, taken only while no aperiodic flag lies
+        // within 2L of its peak; a flag that is not full counts as neither
+        job = new_job(JobTiming, Fft512, "copy with an aperiodic flag 2L results before it");
+        job.track = 1'b1;
+        job.guard = 256;
+        job.false_after = 128;
+        job.flag_mode = FlagsMarked;
+        job.search_timeout = 1300;
+        job.mark_aperiodic = CopyPeak - 128;
+        job.expect_copy = 1;
+        jobs.push_back(job);
+        job.label = "copy with an aperiodic flag 2L - 1 results before it";
+        job.mark_aperiodic = CopyPeak - 127;
+        job.expect_copy = 0;
+        jobs.push_back(job);
+        job.label = "copy with an unknown flag near it";
+        job.mark_aperiodic = -1;
+        job.mark_unknown = CopyPeak - 40;
+        job.expect_copy = 1;
         jobs.push_back(job);
       end
       "track_no_lts": begin
