@@ -17,7 +17,9 @@ masks were reviewed in three rounds before their RTL and added findings 87 to 98
 RTL added finding 99. The hold of the detector's DC blocker through a gain step was reviewed before its RTL and
 added findings 100 to 102. The confirmation of a preemption candidate on two hits one period apart was reviewed
 before its RTL and added findings 103 to 109, the candidate of a header wait, before its RTL, findings 110 to 115,
-and the coarse restart test on the coherence of the segment and of the sum, before its RTL, findings 116 to 122. Each row gives the failing case, its severity, the fix and the test or run that covers it. A row whose test
+and the coarse restart test on the coherence of the segment and of the sum, before its RTL, findings 116 to 122.
+The refusal of later short-preamble peaks without a periodic detector result near them was reviewed before its
+RTL and added findings 123 to 128. Each row gives the failing case, its severity, the fix and the test or run that covers it. A row whose test
 does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
 test-top``, and proofs with ``make formal``.
 
@@ -985,3 +987,52 @@ test-top``, and proofs with ``make formal``.
        registered copy per part of each entry, and one coherence pipeline serves the head and the sum. The
        synthesis figures are quoted from ``make synth SYNTH_TOP=mgo_rx_core``.
      - ``make synth SYNTH_TOP=mgo_rx_core`` (fine-timing cells and slack, see the README)
+   * - 123
+     - With TRACK, a later peak passes when none of its last 2L results is aperiodic. After the preamble the
+       detector's first aperiodic result comes about 3W\ :sub:`det`/4 results plus the channel's memory later,
+       so with DET_CFG.WINDOW above 2L (allowed up to G + M\ :sub:`lts`) crossings on guard and LTS1 content
+       still pass. At N = 512, L = 32, RMS spread 4 and W\ :sub:`det` 128, 92 of 300 windows landed in LTS2 with
+       the rule as without it.
+     - high
+     - With TRACK the interface specification requires DET_CFG.WINDOW ≤ min(2L, G + M\ :sub:`lts`), and the
+       Fine timing document gives the reach of later peaks as about max(L + W\ :sub:`det`/2,
+       3W\ :sub:`det`/4) plus the channel's memory.
+     - A configuration rule. No run uses a window above 2L with the rule in force, and the top-level runs that
+       still set TRACK with L = 16 and the reset window of 64 are listed in the README
+   * - 124
+     - At N = 128 with CP = G = 32 and W = 8, a crossing one period after the preamble is admitted with L = 32,
+       and it moves the LTS range past the LTS1 head: 493 and 475 of 500 packets at 3 dB with W\ :sub:`det` 32
+       and 64. The known issues named only L = 16.
+     - medium
+     - The dispersive-settings row of the interface specification says that only L = 64 meets the detection
+       target at N = 128, CP = G = 32, with the figures for L = 16, 32 and 64, and the Fine timing document's
+       Limitations list them. A rule of the form L ≤ G − W + 1 is not stated, because L = 16 meets it and
+       misses the target.
+     - No run (reference-model side calculation, not a ``make`` target)
+   * - 125
+     - The counters of results since the newest periodic and aperiodic flags were to load at the start from
+       lengths latched one cycle later, so the first detection after reset saw both flags at the start, and a
+       change from L = 128 to 16 let an equality saturation count on and wrap.
+     - medium
+     - Both counters load saturated from the clamped L in the cycle that latches it, and saturate with ≥.
+     - Checker ``a_chain_near_fresh`` (both counts full at the first result after every start),
+       ``a_chain_near_limit`` and ``a_chain_near_gate`` in every fine-timing unit and top-level run
+   * - 126
+     - The Fine timing document counts detector flags from ``seq_ft_start``, while the model skipped the 16
+       scale-sample results, so block and model could disagree on a peak within 2L of the start.
+     - low
+     - The model counts every result from the start, scale samples included.
+     - ``span_rms8_256``, ``span_rms16_512`` and ``span_bpsk_period_256`` (block against model)
+   * - 127
+     - A DC residue at the detector's input of a third or more of the content's power keeps the lag-L metric
+       above REARM_THRESHOLD after the preamble, so the refusal never acts and crossings pass until
+       SEARCH_TIMEOUT.
+     - low
+     - Listed in the Fine timing document's Limitations.
+     - No run (by reasoning). ``agc_dc_step_track`` holds such a residue for other reasons
+   * - 128
+     - The plan was written against an older base, and its documents no longer merged with the current fine
+       timing (candidate module, header-wait candidate, coarse restart test).
+     - low
+     - The branch was merged with those changes before the RTL was written, keeping both sides' text.
+     - ``make test-finetime`` and the top-level runs of the fine-timing chain

@@ -529,8 +529,8 @@ both. A later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ 
 An LTS result whose flags are known and periodic is not eligible, because its window lies on periodic input,
 which LTS1 never is. The detector's flag of a result covers the products of the last W\ :sub:`det` samples, so at
 the LTS1 head it still holds W\ :sub:`det` − G − M\ :sub:`lts` products of the preamble when that is positive,
-and the head can then be refused. With TRACK the detector window must therefore not exceed G + M\ :sub:`lts`
-(see the interface specification, section Configuration rules). Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
+and the head can then be refused. With TRACK the detector window must therefore not exceed G + M\ :sub:`lts`,
+nor 2L, which bounds the reach of later peaks (see the interface specification, section Configuration rules). Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
 window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a crossing
 after the preamble never holds it past its deadline.
 

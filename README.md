@@ -284,10 +284,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   check fewer packets, so these counts are lower bounds. With the candidate, six of the eight seeds that stopped
   pass, and seeds 15 and 26 fail with receiver 0's first window in LTS2 (+509 and +508 samples). The other 32
   seeds were not rerun.
-- `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 7 of 64 first data windows lie outside the range of
-  the taps. Six of them (+1.56 to +488.15 samples) are placed the same way by the model, after a kept LTS span
-  was replaced by a later larger one or after peaks on guard and LTS1 content. Receiver 2's packet 4 starts at
-  +165.29 where the model's window is at −32.71, not traced. No packet is lost where the model receives it.
+- `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 4 of 64 first data windows lie outside the range of
+  the taps. Three of them (+1.56, +59.15 and +107.52 samples) are placed the same way by the model, after a kept
+  LTS span was replaced by a later larger one or at the edge limit. Receiver 2's packet 4 starts at +165.29 where
+  the model's window is at −32.71, not traced. No packet is lost where the model receives it.
 - `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 6 of 7 seeds
   (all but 93). In 6 detections on noise after the short preamble (rx1 after its gain step, rx2 and rx3) the block
   and the model disagree whether an LTS span reaches LTS_THRESHOLD, and in a seventh (seed 92, rx3 preamble 5) both
@@ -322,17 +322,17 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   delay spread is several short-preamble periods long (N = 1,024, CP = 256, RMS spread 64: the short-preamble
   span stays near ρ² = 0.11, so packets are not confirmed, model alike), and at 0 dB on the CP/8 profile an LTS
   span inside the short preamble can be kept.
-- With preamble tracking, the Fine timing document refuses a later short-preamble peak unless one of the L
-  results that end at it has periodic detector flags or none of the last 2L has aperiodic ones. The reference
-  model follows that rule; the RTL does not yet, so a crossing on guard or LTS content whose detector metric lies
-  between the re-arm and trigger thresholds still extends the block's chain while it is open, and
-  `span_rms8_256` and `span_rms16_512` fail on windows that the block places in LTS2 and the model in the CP. A
-  side calculation with the reference model (settings of the issue's case 1, L = 32, 22 dB, 500 packets per
-  row, not a `make` target) puts 3 of 500 windows in LTS2 at RMS spread 4, 8 and 16 (N = 512) with the rule,
-  against 11, 14 and 20 without it. The rest come from crossings on LTS content whose own metric reaches the
-  trigger threshold or from channel taps that keep the metric periodic up to the CP. At N = 128 (G = 32) with
-  L = 16 and DET_CFG.WINDOW 64 about a third of packets at 3 dB still end in LTS2 or NO_LTS, and about 2% with a
-  window of 32.
+- With preamble tracking, a later short-preamble peak is refused unless one of the L results that end at it has
+  periodic detector flags or none of the last 2L has aperiodic ones. Crossings on guard or LTS content are still
+  taken up to about L + W/2 results plus the channel's memory after the preamble (W = DET_CFG.WINDOW, at most 2L
+  with tracking), and where the training content's own lag-L metric reaches the trigger threshold. A side
+  calculation with the reference model (settings for dispersive channels, L = 32, CP = G = 64, 22 dB, 500
+  packets per row, not a `make` target) puts 3 of 500 windows in LTS2 at RMS spread 4, 8 and 16 (N = 512),
+  against 11, 14 and 20 without the rule. At N = 128 with CP = G = 32 the short guard leaves less room: at 3 dB
+  on AWGN 11 of 500 windows miss the CP with L = 16 (window 32), and 7 and 25 of 500 with L = 32 (windows 32 and
+  64), against 1 of 500 with L = 64, which the interface specification therefore names for that configuration.
+  No top-level run covers N = 128 with L = 16 or 32 and these settings. A DC residue at the detector's input of a
+  third or more of the content's power switches the refusal off (found by reasoning).
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
   FFT then closes the packet with OVERRUN on valid input (nine of the 55 subset points with the earlier chain rules; on the current RTL five points stop on an
   OVERRUN record, not traced to this cause). The edge search of a span
