@@ -569,9 +569,9 @@ outside them is undefined, with one guarantee: every detection still ends in exa
    * - Detector window with preamble tracking
      - With FT_SPAN.TRACK set, DET_CFG.WINDOW ≤ min(2L, G + M\ :sub:`lts`). A window longer than G +
        M\ :sub:`lts` still holds preamble products at the LTS1 head, so fine timing can find that head periodic
-       and refuse it. A window longer than 2L keeps the detector's metric above DET_THRESH.REARM_THRESHOLD for
-       more than 2L samples after the preamble, and fine timing then takes crossings on guard and training
-       content as short-preamble peaks (see the Fine timing document, section Spans and preamble tracking). The
+       and refuse it. A window longer than 2L keeps the detector's metric periodic for more than L samples after
+       the preamble, and fine timing then takes crossings on guard and training content two periods after the
+       preamble and later as short-preamble peaks (see the Fine timing document, section Spans and preamble tracking). The
        reset value 64 is therefore too long for L = 16. At N = L = 128 and G = 32 with M\ :sub:`lts` = 32 the
        largest window is 64
    * - Fine-timing guard
@@ -608,11 +608,11 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        AWGN a span of 64 results of noise or LTS1 content then exceeds the kept one too often for the detection
        target. A span of 64 places more packets only where the RMS delay spread approaches CP/4, where at
        CP = 256 many packets are not confirmed with either span. Use these settings with L = 16 to 64 on every
-       channel, AWGN included, except at N = 128 with CP = G = 32, where only L = 64 meets the detection target
-       at 3 dB on AWGN. A side calculation with the reference model there (500 packets per point, not a
-       ``make`` target) places 489 of 500 windows in the CP with L = 16 (DET_CFG.WINDOW 32), 493 and 475 with
-       L = 32 (windows 32 and 64) and 499 with L = 64 (both windows). The chain of peaks then ends with the detector's periodicity, not with the level
-       of the short-preamble span. The detection target at 3 dB on AWGN is checked with them by the top-level
+       channel, AWGN included. The chain of peaks then ends with the detector's periodicity, not with the level
+       of the short-preamble span. At N = 128 with CP = G = 32 only L = 64 meets the detection target at 3 dB
+       on AWGN. A side calculation with the reference model there (500 packets per point, not a ``make``
+       target) places 489 of 500 windows in the CP with L = 16 (DET_CFG.WINDOW 32), 493 and 475 with L = 32
+       (windows 32 and 64) and 499 with L = 64 (both windows). The detection target at 3 dB on AWGN is checked with them by the top-level
        runs ``perf_detect_128`` (N = 128, CP 16) and ``perf_detect_1024`` (N = 1,024, CP 128, W = 32) of
        ``make test-top``, and at every N with CP = N/8 and N/4 by the detection points of ``make perf``. With
        L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing document, section
