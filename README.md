@@ -333,6 +333,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   64), against 1 of 500 with L = 64, which the interface specification therefore names for that configuration.
   No top-level run covers N = 128 with L = 16 or 32 and these settings. A DC residue at the detector's input of a
   third or more of the content's power switches the refusal off (found by reasoning).
+- `coarse_guard_segments_16` sets FT_SPAN.TRACK on all four receivers with L = 16 and the reset DET_CFG.WINDOW
+  of 64, above the 2L = 32 that the interface specification allows with tracking, so it passes on a
+  configuration outside the interface. A probe of the register writes of every run in `dv/top/runs.txt` found no
+  other run with tracking and a window above 2L.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
   FFT then closes the packet with OVERRUN on valid input (nine of the 55 subset points with the earlier chain rules; on the current RTL five points stop on an
   OVERRUN record, not traced to this cause). The edge search of a span
