@@ -1015,7 +1015,8 @@ test-top``, and proofs with ``make formal``.
        change from L = 128 to 16 let an equality saturation count on and wrap.
      - medium
      - Both counters load saturated from the clamped L in the cycle that latches it, and saturate with ≥.
-     - Checker ``a_chain_near_fresh`` (both counts full at the first result after every start),
+     - Checker ``a_chain_near_fresh`` (both counts full at the first result after every start; it fails in
+       ``finetime_chain_near`` when the counts load at the start from the latched lengths),
        ``a_chain_near_limit`` and ``a_chain_near_gate`` in every fine-timing unit and top-level run
    * - 126
      - The Fine timing document counts detector flags from ``seq_ft_start``, while the model skipped the 16
