@@ -498,8 +498,9 @@ module mgo_finetime_chk
   // chain arrives. After the window the queues are flushed and results no longer meet their entries.
   a_chain_near_gate :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_valid && track && chain_open && !window_seen_q |-> periodic_near == (flags_periodic || {1'b0, near_since} + 1'b1 < {1'b0, near_len} ||
-        (!flags_aperiodic && {1'b0, clear_since} + 1'b1 >= {1'b0, clear_len})))
+    res_valid && track && chain_open && !window_seen_q |->
+      periodic_near == (flags_periodic || {1'b0, near_since} + 1'b1 < {1'b0, near_len} ||
+                        (!flags_aperiodic && {1'b0, clear_since} + 1'b1 >= {1'b0, clear_len})))
   else $error("mgo_finetime_chk: chain gate stale at a result");
 
   a_chain_timeout :

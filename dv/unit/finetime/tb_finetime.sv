@@ -1394,7 +1394,7 @@ module tb_finetime;
           end
         end
         check(periodic_near || !aperiodic_near, $sformatf(
-              "%s: peak at %0d without a periodic result in its last %0d and with an aperiodic one in its last %0d",
+              "%s: peak at %0d with no periodic result in its last %0d and an aperiodic one in its last %0d",
               job.label, peak_index[index], lag, 2 * lag));
       end
 
