@@ -350,8 +350,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - The quantizer shift that follows a held gain keeps the noise at 1 to 4 LSB after the shift only while
   QUANT_SHIFT + ⌊S/6.02⌋ ≥ 0. Detection at 3 dB under a held gain is not measured (`perf_detect` holds no step).
 - The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` on the current RTL meets
-  12.5 ns with 2.02 ns of setup slack in fine timing (on the candidate count) and 2.80 ns or more in every other
-  unit, and 1.32 ns on paths to the output ports. The coarse line's tail select, 0.88 ns with 200 loads before
+  12.5 ns with 1.68 ns of setup slack in fine timing (on the edge search's group maximum) and 2.80 ns or more in
+  every other unit, and 1.32 ns on paths to the output ports. Fine timing is then 204,762 cells and 11,281 flops,
+  19 flops more than before the chain's flag counters. The coarse line's tail select, 0.88 ns with 200 loads before
   layout on the RTL before the coherence test, is decoded into one registered copy per part of each entry. The
   last quad run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
 - Fine timing is 204,925 cells and 11,262 flops in `make synth SYNTH_TOP=mgo_rx_core` with the coarse coherence
