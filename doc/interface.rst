@@ -567,9 +567,12 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        periods of 64. The chain ends earlier, with the preamble, when the detector's lag-L metric stays below
        DET_THRESH.REARM_THRESHOLD for ⌈W/2⌉ samples, W being DET_CFG.WINDOW
    * - Detector window with preamble tracking
-     - With FT_SPAN.TRACK set, DET_CFG.WINDOW ≤ G + M\ :sub:`lts`. A longer window still holds preamble
-       products at the LTS1 head, so fine timing can find that head periodic and refuse it (see the Fine timing
-       document, section Spans and preamble tracking). At N = L = 128 and G = 32 with M\ :sub:`lts` = 32 the
+     - With FT_SPAN.TRACK set, DET_CFG.WINDOW ≤ min(2L, G + M\ :sub:`lts`). A window longer than G +
+       M\ :sub:`lts` still holds preamble products at the LTS1 head, so fine timing can find that head periodic
+       and refuse it. A window longer than 2L keeps the detector's metric periodic for more than L samples after
+       the preamble, and fine timing then takes crossings on guard and training content two periods after the
+       preamble and later as short-preamble peaks (see the Fine timing document, section Spans and preamble tracking). The
+       reset value 64 is therefore too long for L = 16. At N = L = 128 and G = 32 with M\ :sub:`lts` = 32 the
        largest window is 64
    * - Fine-timing guard
      - G ≥ 11 + D' + TIMING_ADVANCE + M\ :sub:`sp` + W\ :sub:`sp` − 1 − L − 1, so that the last coarse refresh

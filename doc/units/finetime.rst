@@ -498,17 +498,27 @@ The chain is *open* from the confirmation until the first result at which either
   count nor break the run),
 * SEARCH_TIMEOUT results have passed since the confirming result e\ :sub:`1`, every result counted.
 
-It then stays closed until ``seq_ft_start``. A later short-preamble result is accepted as a peak when the chain
+It then stays closed until ``seq_ft_start``. A later short-preamble result k is accepted as a peak when the chain
 is open, its flags are not known to be aperiodic, and:
 
+* one of the results k − L + 1 to k has known periodic flags, or none of the results k − 2L + 1 to k has known
+  aperiodic flags, counting every result since ``seq_ft_start``,
 * it is above T\ :sub:`sp`, r ≥ ⌊L/2⌋ and it lies on the period, as without TRACK,
 * v ≥ v\ :sub:`max` − 1536, where v\ :sub:`max` is the largest level of the confirming result and of the peaks
   accepted since, in place of v ≥ v\ :sub:`prev` − 2048,
 * no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below).
 
-A result whose metric lies between the two thresholds does not refuse its peak. At 0 dB the preamble's metric,
-about (S/(S + N))\ :sup:`2` = 0.25, lies at DET_THRESH.THRESHOLD, so a test on the periodic flag would refuse
-true peaks there. Any number of peaks may be missed while the chain is open.
+The period that a true peak ends lies in the preamble, so its detector windows hold preamble products, and at
+3 dB and above the metric of at least one of its results reaches DET_THRESH.THRESHOLD. After the preamble the
+results stay periodic for about W\ :sub:`det`/2 results plus the channel's memory, and the first aperiodic result
+comes about 3W\ :sub:`det`/4 results plus that memory after it, sooner at low SNR. A crossing on the period is
+therefore accepted up to about max(L + W\ :sub:`det`/2, 3W\ :sub:`det`/4) results plus the channel's memory after
+the preamble and refused after that. With W\ :sub:`det` ≤ 2L, which the interface specification requires with
+TRACK, the reach is about L + W\ :sub:`det`/2 results plus the memory. At 0 dB the preamble's metric, about (S/(S +
+N))\ :sup:`2` = 0.25, lies at DET_THRESH.THRESHOLD, so a period can pass without a periodic result. The metric
+then seldom falls below DET_THRESH.REARM_THRESHOLD, and the second term keeps those peaks, while after the
+preamble aperiodic results come within a few results of each other. A result whose own metric lies between the
+two thresholds does not refuse its peak. Any number of peaks may be missed while the chain is open.
 
 A result counts for q when it is above and r mod L lies from L − 2 to ⌊L/8⌋ + 2, r counted from the last
 accepted peak. The unit keeps k\ :sub:`1`, the last such result, and k\ :sub:`0`. The confirming result sets
@@ -519,8 +529,8 @@ both. A later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ 
 An LTS result whose flags are known and periodic is not eligible, because its window lies on periodic input,
 which LTS1 never is. The detector's flag of a result covers the products of the last W\ :sub:`det` samples, so at
 the LTS1 head it still holds W\ :sub:`det` − G − M\ :sub:`lts` products of the preamble when that is positive,
-and the head can then be refused. With TRACK the detector window must therefore not exceed G + M\ :sub:`lts`
-(see the interface specification, section Configuration rules). Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
+and the head can then be refused. With TRACK the detector window must therefore not exceed G + M\ :sub:`lts`,
+nor 2L, which bounds the reach of later peaks (see the interface specification, section Configuration rules). Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
 window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a crossing
 after the preamble never holds it past its deadline.
 
@@ -913,19 +923,31 @@ Limitations
   one standard deviation of a span mean of noise above its mean. A detector false alarm is then confirmed
   almost always and ends in NO_LTS within the search bound, or in a window on a span of noise that crosses
   LTS_THRESHOLD.
-* With TRACK, a preamble peak whose detector flag is aperiodic is missed. If that happens to the last peaks
+* With TRACK, a preamble peak is missed when its detector flag is aperiodic, or when none of its last L results
+  is periodic and one of its last 2L is aperiodic, which happens near 0 dB. If that happens to the last peaks
   and the LTS test then crosses on preamble content whose flag is not periodic, the window is placed there, or
-  the LTS range ends before LTS1. The flags are noisiest at low SNR with a short detector window. At N = L = 128,
-  G = 32 and 3 dB with W\ :sub:`det` = 64, the longest window that the LTS rule allows there, about 1 packet in
-  1,000 is lost this way.
-* With TRACK, a crossing on noise or training content whose metric lies between DET_THRESH.REARM_THRESHOLD and
-  DET_THRESH.THRESHOLD is accepted as a peak while the chain is open. On long channels the metric stays in that
-  band for a while after the preamble. With the settings for dispersive channels, L = 32, N = 256 or 512 and
-  22 dB, up to about 7% of packets are lost at RMS delay spread 16 and up to about 4% at RMS delay spread 8,
-  part of them this way. Such a peak on LTS1 content moves the eligible range past the LTS1 head and onto the
-  LTS2 head, so the window lands one symbol late. In the side calculation of the edge item below, at N = 512,
-  11, 15 and 24 of 500 windows landed in LTS2 at RMS delay spreads of 4, 8 and 16, all but 1 and 3 of them
-  after a crossing 85 to 222 samples after the end of the preamble had been taken as the last peak.
+  the LTS range ends before LTS1. A single missed peak does the same while an LTS result on preamble content is
+  held, because the gap then counts as quiet. The flags are noisiest at low SNR with a short detector window.
+  At N = L = 128, G = 32 and 3 dB with W\ :sub:`det` = 64, the longest window that the LTS rule allows there,
+  about 1 packet in 1,000 is lost this way.
+* With TRACK, a crossing on guard or training content is still accepted as a peak while a result of its own
+  period is periodic, or while the last 2L results hold no aperiodic one, that is up to about one period plus
+  W\ :sub:`det`/2 results plus the channel's memory after the preamble. Each accepted crossing moves the LTS
+  range and clears a held LTS result. With M\ :sub:`sp` = L, one that comes more than about G − W results after
+  the preamble leaves the LTS1 head outside the range, and one more than about G + 8 results after it lets the
+  LTS2 head in. On a channel whose taps reach the CP the metric can stay periodic until about CP +
+  W\ :sub:`det`/2 results after the preamble, and a training sequence whose lag-L metric reaches THRESHOLD on
+  part of the guard or LTS1 admits crossings there. With the settings for dispersive channels, L = 32, CP = G = 64 and
+  22 dB, this moves fewer than 1% of windows into LTS2 at RMS delay spreads 4 to 16. The short guard at N = 128
+  (CP = G = 32, W = 8) leaves less room. A crossing more than G − W + 1 = 25 results after the preamble moves the
+  range past the LTS1 head, and with L = M\ :sub:`sp` = 16 or 32 SP_THRESHOLD 0x0C00 lies within about one
+  standard deviation of a span mean of noise, so such crossings are frequent. At 3 dB on AWGN 11 of 500
+  windows miss the CP with L = 16 (W\ :sub:`det` = 32), and 7 and 25 of 500 with L = 32 (W\ :sub:`det` = 32
+  and 64), all but two of them in LTS2 or NO_LTS, against 1 of 500 with L = 64 (side calculation with the
+  reference model, not a ``make`` target).
+* The refusal relies on the detector's metric falling below DET_THRESH.REARM_THRESHOLD after the preamble, which
+  a DC residue at the detector's input of a third or more of the content's power prevents, so crossings are
+  then accepted until SEARCH_TIMEOUT closes the chain.
 * With TRACK, peaks whose first crossing wanders more than two samples off the period, which happens on channels
   longer than L, are missed, and a confirmation on a crossing off the period leaves the chain with one peak.
 * On a channel whose energy spreads well beyond the LTS span, a span of LTS1 content can hold more than the
@@ -1058,6 +1080,16 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
        has flags that are neither periodic nor aperiodic in the preamble, with 12 aperiodic results over one
        peak: no later peak may lie on an aperiodic result, the chain must reach the last period, and the
        window must be exact
+   * - ``finetime_chain_near``
+     - TRACK at N = 512, L = 64, W\ :sub:`det` 32, a short-preamble period copied into a 256-sample guard
+       two periods after the preamble, and flags between the thresholds after the preamble except for single
+       marked results. With the newest periodic flag L − 1 results before the copy's peak and an aperiodic one
+       40 results before it the copy must be taken, and with that periodic flag L results before it refused.
+       Every later peak must meet the rule of the chain, and the window must be exact
+   * - ``finetime_chain_clear``
+     - The same copy without a periodic flag after the preamble: taken with an aperiodic flag 2L results before
+       its peak, refused with one 2L − 1 results before it, and taken with a flag that is not full (unknown)
+       40 results before it
    * - ``finetime_track_no_lts``
      - TRACK without a training field, with flags periodic throughout (the chain ends at SEARCH_TIMEOUT 1,300)
        and with flags that end with the preamble. NO_LTS must come at the result that the chain and search
@@ -1099,7 +1131,10 @@ abort causes that match the phase of the search, one-cycle pulses, and candidate
 candidate. From its own history of candidate hits, one bit per slot of the period, it gives the exact cycle of
 every confirmation (a hit whose result L results earlier was a hit, at least L + 1 results after the pulse) and
 of every fail (CONFIRM_PERIODS × L results that are not hidden and 2L + 1 results after the last untested one). With TRACK it asserts that no later peak comes with the chain closed or SEARCH_TIMEOUT results after the confirmation, and that the chain is closed by
-then. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
+then. From its own counts of results since the newest known periodic and aperiodic flags it asserts that every
+later peak has a periodic result among its last L or no aperiodic one among its last 2L. It also asserts that the
+unit's own counts stay within L and 2L, are full at the first result after a start, and that the registered
+gate agrees with them and the result's flags whenever a result of the open chain arrives. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
 within the search bound. Hidden results advance no count, the kept LTS result and the window start do not change
 after the window, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
 its result. Each of the three queues carries its own checker (``mgo_finetime_queue_chk``), which asserts that no

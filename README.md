@@ -287,10 +287,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   check fewer packets, so these counts are lower bounds. With the candidate, six of the eight seeds that stopped
   pass, and seeds 15 and 26 fail with receiver 0's first window in LTS2 (+509 and +508 samples). The other 32
   seeds were not rerun.
-- `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 7 of 64 first data windows lie outside the range of
-  the taps. Six of them (+1.56 to +488.15 samples) are placed the same way by the model, after a kept LTS span
-  was replaced by a later larger one or after peaks on guard and LTS1 content. Receiver 2's packet 4 starts at
-  +165.29 where the model's window is at −32.71, not traced. No packet is lost where the model receives it.
+- `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 4 of 64 first data windows lie outside the range of
+  the taps. Three of them (+1.56, +59.15 and +107.52 samples) are placed the same way by the model, after a kept
+  LTS span was replaced by a later larger one or at the edge limit. Receiver 2's packet 4 starts at +165.29 where
+  the model's window is at −32.71, not traced. No packet is lost where the model receives it.
 - `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 6 of 7 seeds
   (all but 93). In 6 detections on noise after the short preamble (rx1 after its gain step, rx2 and rx3) the block
   and the model disagree whether an LTS span reaches LTS_THRESHOLD, and in a seventh (seed 92, rx3 preamble 5) both
@@ -325,14 +325,21 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   delay spread is several short-preamble periods long (N = 1,024, CP = 256, RMS spread 64: the short-preamble
   span stays near ρ² = 0.11, so packets are not confirmed, model alike), and at 0 dB on the CP/8 profile an LTS
   span inside the short preamble can be kept.
-- With preamble tracking, a crossing on noise or LTS content whose detector metric lies between the re-arm and
-  trigger thresholds extends the chain while it is open. A side calculation with the reference model's search and
-  a 4-bit model of the detector (settings for dispersive channels, L = 32, 22 dB, 200 packets per row, not a
-  `make` target) loses 9 and 15 of 200 packets at RMS spread 16 (N = 512 and 256, one of them NO_LTS, the rest
-  windows outside the CP) and 6 and 8 of 200 at RMS spread 8 (N = 256 and 512), part of them through such
-  crossings, and 1 of 300 on AWGN at 3 dB with L = 16. A second side calculation with the model's whole
-  acquisition (N = 512, 500 packets per channel) found 11, 15 and 24 windows in LTS2 at RMS spreads 4, 8 and 16,
-  all but 1 and 3 of them after a crossing on LTS1 content taken as the last peak. No top-level run covers these channels yet.
+- With preamble tracking, a later short-preamble peak is refused unless one of the L results that end at it has
+  periodic detector flags or none of the last 2L has aperiodic ones. Crossings on guard or LTS content are still
+  taken up to about L + W/2 results plus the channel's memory after the preamble (W = DET_CFG.WINDOW, at most 2L
+  with tracking), and where the training content's own lag-L metric reaches the trigger threshold. A side
+  calculation with the reference model (settings for dispersive channels, L = 32, CP = G = 64, 22 dB, 500
+  packets per row, not a `make` target) puts 3 of 500 windows in LTS2 at RMS spread 4, 8 and 16 (N = 512),
+  against 11, 14 and 20 without the rule. At N = 128 with CP = G = 32 the short guard leaves less room: at 3 dB
+  on AWGN 11 of 500 windows miss the CP with L = 16 (window 32), and 7 and 25 of 500 with L = 32 (windows 32 and
+  64), against 1 of 500 with L = 64, which the interface specification therefore names for that configuration.
+  No top-level run covers N = 128 with L = 16 or 32 and these settings. A DC residue at the detector's input of a
+  third or more of the content's power switches the refusal off (found by reasoning).
+- `coarse_guard_segments_16` sets FT_SPAN.TRACK on all four receivers with L = 16 and the reset DET_CFG.WINDOW
+  of 64, above the 2L = 32 that the interface specification allows with tracking, so it passes on a
+  configuration outside the interface. A probe of the register writes of every run in `dv/top/runs.txt` found no
+  other run with tracking and a window above 2L.
 - With the dispersive configuration and L = 32, detection at 3 dB on AWGN misses the target at N = 128, CP = 32:
   the RTL places 934 and 950 of 1,024 with DET_CFG.WINDOW 64 and 32 (`perf_detect +n=128 +cp=32 +lag=32
   +packets=1024 +seed=67`, not in the run list; at window 64 receivers 0 and 1 place 222 and 210 of 256, 2 and 3
@@ -361,8 +368,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - The quantizer shift that follows a held gain keeps the noise at 1 to 4 LSB after the shift only while
   QUANT_SHIFT + ⌊S/6.02⌋ ≥ 0. Detection at 3 dB under a held gain is not measured (`perf_detect` holds no step).
 - The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` on the current RTL meets
-  12.5 ns with 2.02 ns of setup slack in fine timing (on the candidate count) and 2.80 ns or more in every other
-  unit, and 1.32 ns on paths to the output ports. The coarse line's tail select, 0.88 ns with 200 loads before
+  12.5 ns with 1.68 ns of setup slack in fine timing (on the edge search's group maximum) and 2.80 ns or more in
+  every other unit, and 1.32 ns on paths to the output ports. Fine timing is then 204,762 cells and 11,281 flops,
+  19 flops more than before the chain's flag counters. The coarse line's tail select, 0.88 ns with 200 loads before
   layout on the RTL before the coherence test, is decoded into one registered copy per part of each entry. The
   last quad run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
 - Fine timing is 204,925 cells and 11,262 flops in `make synth SYNTH_TOP=mgo_rx_core` with the coarse coherence
