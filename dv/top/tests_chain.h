@@ -700,6 +700,11 @@ int test_chain_guard_products(uint64_t seed) {
   for (int r = 0; r < NumRx; ++r) {
     const AirInterface air = chain_air(256, 32, 64, Lag, 28, "", 16, seed * 7 + r);
     regs[r].fine = ft_dispersive(air);
+
+    // Keep SP_THRESHOLD at 0x0C00, below the noise mean of one result at L = 16, so that the chain takes
+    // crossings on the guard, and the detector window at the 2L that tracking allows
+    regs[r].fine.sp_threshold = 0x0C00;
+    regs[r].det_window = 2 * Lag;
     chain_prepare(bench, r,
                   {.n = 256, .cp = 32, .smooth = 1, .carrier_hz = carriers[r], .snr_db = 30.0,
                    .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),

@@ -199,7 +199,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
-  `coarse_second_preamble` (the preamble chain and coarse sum, below).
+  `coarse_second_preamble` (the preamble chain and coarse sum, below), `header_race_end_4` and
+  `header_race_preempted_4` (a packet taken from a header-wait candidate, below).
 - The coarse sum sets a segment aside when its coherence is below half the sum's or five standard deviations and
   1/16 below it. A new preamble 15 dB or more weaker than the one in the sum is therefore set aside segment by
   segment and never restarts the sum, and its packet keeps the old frequency (side calculation with the reference
