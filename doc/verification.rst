@@ -574,13 +574,24 @@ seed). To repeat one run by hand, start the built simulator with the same plusar
 tone, which helps to tell a channel-estimate error (the same error on a tone in every symbol) from a per-symbol
 one.
 
-To check the LTS correlator of every receiver bit for bit in a top-level run, build the harness with
+To check the fine-timing correlator of every receiver bit for bit in a top-level run, build the harness with
 ``MGO_VERILATOR_ARGS="-f dv/top/ft_trace.f"``, which binds ``tb_ft_probe`` into every ``mgo_finetime_corr`` and
 ``tb_ft_event_probe`` into every ``mgo_finetime``, and start the run with ``+ft_trace=<prefix>``. Each probe writes
-the samples, results and search events of its instance to a file named after the prefix and the instance.
-``dv/top/ft_corr_check.py <prefix>`` then recomputes every LTS result from the samples that entered the
-correlator, with the scale, reduction, correlation, window energy, threshold, span sum and tests of the Fine timing
-document, and fails on any result that differs from the block's.
+the samples, tables, results and search events of its instance to a file named after the prefix and the instance,
+with the raw sample strobes and the detector's period flags as the unit receives them. The probes run on the
+unit's clock, so nothing is written while the receiver listens. ``dv/top/ft_corr_check.py <prefix>`` then
+recomputes every LTS and short-preamble result from the samples that entered the correlator, with the scale,
+reduction, correlation, window energy, threshold, span sum, level and tests of the Fine timing document, and fails
+on any result that differs from the block's.
+
+``dv/top/ft_search_check.py <prefix>`` replays the search of every detection from the same samples and the
+detector flags, by the rules of the Fine timing document for TRACK with spans: confirmation, later peaks, the
+chain's close, the largest eligible span, its replacement, the leading edge and the window. You give it the
+registers of the run (for example ``--lag 32 --n 512 --det-window 64 --search-timeout 1024 --confirm-periods 4
+--edge-fraction 128 --depth 32 --advance 4`` for ``span_rms16_512``). It fails on a detection whose peaks or window
+differ from the block's, and on one that it cannot replay: a result that a gain step keeps from its test, a
+detection that is not confirmed, or one without a window. With ``--verbose`` it prints every kept and replaced
+span.
 
 Results
 -------

@@ -24,14 +24,80 @@ def load(path):
         kind = fields[1]
         if kind == "S":
             packets.append({"cycle": int(fields[2]), "threshold": int(fields[3]), "span_log2": int(fields[4]), "taps_field": int(fields[5]),
-                            "taps": int(fields[6], 16), "samples": [], "results": []})
+                            "taps": int(fields[6], 16), "samples": [], "results": [], "sp": None, "sp_results": []})
+        elif kind == "T" and packets:
+            packets[-1]["sp"] = {"threshold": int(fields[3]), "span_log2": int(fields[4]), "taps_field": int(fields[5]),
+                                 "taps": int(fields[6], 16)}
         elif kind == "I" and packets:
             packets[-1]["samples"].append(int(fields[3], 16))
-        elif kind == "R" and packets:
+        elif kind in "RP" and packets:
             # A result written in the cycle of a start belongs to the packet before
             late = int(fields[2]) == packets[-1]["cycle"] and len(packets) > 1
-            packets[-2 if late else -1]["results"].append([int(x) for x in fields[3:]])
+            packets[-2 if late else -1]["results" if kind == "R" else "sp_results"].append([int(x) for x in fields[3:]])
     return packets
+
+
+def table(field, taps_field):
+    count = 8 * min(8, max(1, taps_field // 8))
+    taps = []
+    for i in range(count):
+        byte = field >> (8 * i) & 0xFF
+        taps.append((signed(byte & 0xF, 4), signed(byte >> 4, 4)))
+    return taps
+
+
+# Value of code(v) as a level code
+def code(value):
+    if value < 1024:
+        return value
+    top = value.bit_length() - 1
+    return 1024 * (top - 9) + (value >> (top - 10) & 1023)
+
+
+# Line samples of one packet after the scale and reduction of the document
+def line_samples(packet):
+    values = [(signed(s & 0xFFFF, 16), signed(s >> 16 & 0xFFFF, 16)) for s in packet["samples"]]
+    energy = sum(re * re + im * im for re, im in values[:16])
+    top = energy.bit_length() - 1
+    scale = 0 if energy < 1 << 18 else max(0, (top - 18) // 2)
+    shift = scale - (1 if scale >= 2 else 0)
+
+    def reduce(x):
+        q = x if shift == 0 else (x + (1 << (shift - 1))) >> shift
+        return min(2047, max(-2047, q))
+
+    return [(reduce(re), reduce(im)) for re, im in values[16:]]
+
+
+# Short-preamble results of one packet, with array A's assignment of every sample as the block received it
+def expected_sp(packet, config, span_log2):
+    taps = table(config["taps"], config["taps_field"])
+    count = len(taps)
+    threshold_product = config["threshold"] * sum(re * re + im * im for re, im in taps)
+    span = 1 << span_log2
+    line = line_samples(packet)
+    candidate = {r[0]: r[2] for r in packet["sp_results"]}
+    terms, out = [], []
+    for k in range(len(packet["samples"])):
+        power, limit = None, 0
+        if k >= 16:
+            window = line[max(0, k - 16 - count + 1):k - 15]
+            if len(window) >= count and not candidate.get(k, 0):
+                c_re = sum(a * tr + b * ti for (a, b), (tr, ti) in zip(window, taps))
+                c_im = sum(b * tr - a * ti for (a, b), (tr, ti) in zip(window, taps))
+                power = c_re * c_re + c_im * c_im
+                limit = threshold_product * sum(a * a + b * b for a, b in window) >> 16
+        terms.append(term(power or 0))
+        total = sum(terms[-span:])
+        valid = power is not None
+        single = valid and power > 0 and power >= limit
+        above = (valid and total > 0 and total >= span * limit) if span > 1 else single
+        level = 0
+        if valid:
+            level = code(total) - code(span * limit) if span > 1 else code(power) - code(limit)
+        out.append({"valid": valid, "power": power or 0, "limit": limit, "sum": total, "level": level,
+                    "single": single, "above": above})
+    return out
 
 
 # Results of one packet as the Fine timing document defines them
@@ -91,7 +157,7 @@ def main():
     if not paths:
         print(f"FAIL no correlator trace at {args.prefix}")
         return 1
-    compared = failed = 0
+    compared = failed = sp_compared = sp_failed = 0
     for path in paths:
         packets = load(path)
         span_log2 = packets[-1]["span_log2"] if packets else 0
@@ -115,8 +181,36 @@ def main():
                               f"{int(want['single'])} {int(want['above'] and tested == 1)}")
             failed += errors
             print(f"{path.split('.', 1)[1]} packet {number}: {len(packet['results'])} results, {errors} differ")
-    print(f"{'PASS' if failed == 0 and compared else 'FAIL'} {compared} LTS results compared, {failed} differ")
-    return 0 if failed == 0 and compared else 1
+
+            # Short-preamble results, where the trace holds them
+            if packet["sp"] is None:
+                sp_failed += 1
+                print(f"  no short-preamble configuration in the trace, so its results cannot be checked")
+                continue
+            sp_span_log2 = packets[-1]["sp"]["span_log2"]
+            want_sp = expected_sp(packet, packet["sp"], sp_span_log2)
+            errors = 0
+            for got in packet["sp_results"]:
+                index, tested, a_cand, _, power, limit, total, level, above, test_above = got
+                want = want_sp[index]
+                sp_compared += 1
+                same = (power == want["power"] and limit == want["limit"] and total == want["sum"] and
+                        level == want["level"] and above == want["single"] and
+                        test_above == (want["above"] and tested == 1))
+                if not same:
+                    errors += 1
+                    if errors <= 3:
+                        print(f"  short-preamble result {index}: block |c|^2 {power} T {limit} S {total} level {level} "
+                              f"above {above} test {test_above}, expected {want['power']} {want['limit']} "
+                              f"{want['sum']} {want['level']} {int(want['single'])} "
+                              f"{int(want['above'] and tested == 1)}")
+            sp_failed += errors
+            print(f"{path.split('.', 1)[1]} packet {number}: {len(packet['sp_results'])} short-preamble results, "
+                  f"{errors} differ")
+    passed = failed == 0 and compared and sp_failed == 0
+    print(f"{'PASS' if passed else 'FAIL'} {compared} LTS results compared, {failed} differ; {sp_compared} "
+          f"short-preamble results compared, {sp_failed} differ")
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

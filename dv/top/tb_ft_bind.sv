@@ -23,15 +23,29 @@ bind mgo_finetime_corr tb_ft_probe u_ft_probe (
     .a_cand        (a_cand),
     .b_cand        (b_cand),
     .lts_count     (lts_count),
-    .lts_taps      (lts_taps)
+    .lts_taps      (lts_taps),
+    .sp_count      (sp_count),
+    .sp_threshold  (sp_threshold),
+    .sp_span_log2  (sp_span_log2),
+    .sp_taps       (sp_taps),
+    .sp_tested     (sp_tested),
+    .sp_above      (sp_above),
+    .sp_power      (sp_power),
+    .sp_limit      (sp_limit),
+    .sp_span_sum   (sp_span_sum),
+    .sp_test_level (sp_test_level)
 );
 
 bind mgo_finetime tb_ft_event_probe u_ft_event_probe (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .seq_ft_start     (seq_ft_start),
-    .ft_seq_confirm   (ft_seq_confirm),
-    .ft_x_sp_peak     (ft_x_sp_peak),
-    .ft_x_window_valid(ft_x_window_valid),
-    .ft_seq_abort     (ft_seq_abort)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .seq_ft_start       (seq_ft_start),
+    .ft_seq_confirm     (ft_seq_confirm),
+    .ft_x_sp_peak       (ft_x_sp_peak),
+    .ft_x_window_valid  (ft_x_window_valid),
+    .ft_seq_abort       (ft_seq_abort),
+    .ing_ft_sample_valid(ing_ft_sample_valid),
+    .det_ft_flags_valid (det_ft_flags_valid),
+    .det_ft_flags       (det_ft_flags),
+    .ft_x_window_start  (ft_x_window_start)
 );

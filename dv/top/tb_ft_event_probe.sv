@@ -7,7 +7,11 @@ module tb_ft_event_probe (
     input logic ft_seq_confirm,
     input logic ft_x_sp_peak,
     input logic ft_x_window_valid,
-    input logic ft_seq_abort
+    input logic ft_seq_abort,
+    input logic ing_ft_sample_valid,
+    input logic det_ft_flags_valid,
+    input logic [2:0] det_ft_flags,
+    input logic [19:0] ft_x_window_start
 );
 
   int fd = 0;
@@ -26,7 +30,9 @@ module tb_ft_event_probe (
       if (seq_ft_start) $fwrite(fd, "%m E %0d start\n", cycle);
       if (ft_seq_confirm) $fwrite(fd, "%m E %0d confirm\n", cycle);
       if (ft_x_sp_peak) $fwrite(fd, "%m E %0d peak\n", cycle);
-      if (ft_x_window_valid) $fwrite(fd, "%m E %0d window\n", cycle);
+      if (ft_x_window_valid) $fwrite(fd, "%m E %0d window %0d\n", cycle, ft_x_window_start);
+      if (ing_ft_sample_valid) $fwrite(fd, "%m W %0d\n", cycle);
+      if (det_ft_flags_valid) $fwrite(fd, "%m F %0d %0d\n", cycle, det_ft_flags);
       if (ft_seq_abort) $fwrite(fd, "%m E %0d abort\n", cycle);
     end
   end
