@@ -290,7 +290,16 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 7 of 64 first data windows lie outside the range of
   the taps. Six of them (+1.56 to +488.15 samples) are placed the same way by the model, after a kept LTS span
   was replaced by a later larger one or after peaks on guard and LTS1 content. Receiver 2's packet 4 starts at
-  +165.29 where the model's window is at −32.71, not traced. No packet is lost where the model receives it.
+  +165.29 where the model's window is at −32.71. The model triggers on samples that are not quantized, and its
+  trigger comes 10 samples before the block's there (13 and 19 in receiver 2's packets 5 and 3, whose windows
+  agree). The block's peaks therefore fall on another phase of the channel, and its last one lies 72.3 samples
+  after the preamble end. LTS spans are then eligible only from 24.3 samples after the first path's LTS1, so the
+  kept span (LTS1 + 9.3 to + 24.3) leaves out the paths of delay 0 to 9, and a span on LTS1 content 188 samples
+  later with 1.008 times its sum replaces it. Started at the block's trigger, the model places the window at +165.29
+  too. The block's short-preamble and LTS results, its peaks and its window in all 64 detections of the run equal
+  a replay of the Fine timing document on the samples and detector flags it received (`dv/top/ft_corr_check.py`,
+  `dv/top/ft_search_check.py`), so the placement is the document's. No packet is lost where the model receives
+  it.
 - `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 6 of 7 seeds
   (all but 93). In 6 detections on noise after the short preamble (rx1 after its gain step, rx2 and rx3) the block
   and the model disagree whether an LTS span reaches LTS_THRESHOLD, and in a seventh (seed 92, rx3 preamble 5) both
