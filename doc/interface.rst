@@ -597,10 +597,10 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        values with D and TIMING_ADVANCE as the window-placement rule gives (TIMING_ADVANCE = min(4, CP/2),
        HISTORY_DEPTH = min(16, CP − TIMING_ADVANCE − 1)) and set TRACK. From a CP of 32 on, W is the largest
        power of two up to CP/4 (at most 32), LTS_SPAN = log2 W, SP_SPAN 2, TRACK 1, SP_THRESHOLD 0x0C00
-       (0x3000 at L = 16), DET_CFG.WINDOW = min(64, 2L, G + M\ :sub:`lts`) and LTS_THRESHOLD = round(65,536 (1 + 3.5/√W)/M\ :sub:`lts`), which is 3.5 standard
-       deviations of a W-result noise mean above the noise floor 1/M\ :sub:`lts`. HISTORY_DEPTH
-       D = max(0, min(CP − W − 4, 64 − W, G − W − 16)) and TIMING_ADVANCE = max(4, min(63, CP − D' − 1,
-       G − D' − 13)) with D' = W − 1 + D keep the deadline, guard and placement rules for M\ :sub:`sp` = L.
+       (0x3000 at L = 16), DET_CFG.WINDOW = min(64, 2L, G + M\ :sub:`lts`) and LTS_THRESHOLD = round(65,536
+       (1 + 3.5/√W)/M\ :sub:`lts`), which is 3.5 standard deviations of a W-result noise mean above the noise
+       floor 1/M\ :sub:`lts`. HISTORY_DEPTH D = max(0, min(CP − W − 4, 64 − W, G − W − 16)) and
+       TIMING_ADVANCE = max(4, min(63, CP − D' − 1, G − D' − 13)) with D' = W − 1 + D keep the deadline, guard and placement rules for M\ :sub:`sp` = L.
        For M\ :sub:`lts` = 32 and W = 8 the LTS threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3,
        0x0780 and 0x067A at W = 8, 16 and 32. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and
        TIMING_ADVANCE 4, and at N = 1,024, CP = 256 and G = 256 it gives W = 32, D = 32 and TIMING_ADVANCE 63.
@@ -614,15 +614,17 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        The chain of peaks then ends with the detector's periodicity, not with the level of the short-preamble span.
        With L = 32 they miss the detection target on AWGN at N = 128 (CP = G = 32) for the same reason at a lower
        rate. At 3 dB the RTL places 981 and 950 of 1,024 packets there with DET_CFG.WINDOW 32 and 64
-       (``perf_detect`` with ``+lag`` and ``+det_window``, not a ``make`` target). On AWGN and on channels whose RMS delay spread stays within 4 samples (CP/8), use
-       SP_THRESHOLD 0x1800 there, with which the model places 1,020 and 1,022 of 1,024 with windows 64 and 32. Keep
-       0x0C00 at longer spreads, because 0x1800 confirms fewer packets there (at an RMS spread of 8 samples a side
-       calculation with the reference model, not a ``make`` target, placed 20 to 90 fewer of 500 packets at 3, 10 and
-       22 dB). The detection target at 3 dB on AWGN is checked with these settings by the top-level runs
-       ``perf_detect_128`` (N = 128, CP 16), ``perf_detect_1024`` (N = 1,024, CP 128, W = 32) and
-       ``perf_detect_128_l16`` (N = 128, CP 32, L = 16, DET_CFG.WINDOW 32) of ``make test-top``, and at every N with CP = N/8 and N/4
-       with L = 64 by the detection points of ``make perf``. With L = 32 a false alarm of the detector is nearly
-       always confirmed (see the Fine timing document, section Limitations)
+       (``perf_detect`` with ``+lag`` and ``+det_window``, not a ``make`` target). On AWGN and on channels whose
+       RMS delay spread stays within 4 samples (CP/8), use SP_THRESHOLD 0x1800 there, with which the RTL places
+       1,022 of 1,024 with either window. Keep 0x0C00 at longer spreads, because 0x1800 confirms fewer packets
+       there (at an RMS spread of 8 samples a side calculation with the reference model, not a ``make`` target,
+       placed 20 to 90 fewer of 500 packets at 3, 10 and 22 dB). The detection target at 3 dB on AWGN is checked
+       with these settings by the top-level runs ``perf_detect_128`` (N = 128, CP 16), ``perf_detect_1024``
+       (N = 1,024, CP 128, W = 32), ``perf_detect_128_l16`` (N = 128, CP 32, L = 16, DET_CFG.WINDOW 32) and
+       ``perf_detect_128_l32`` (N = 128, CP 32, L = 32, SP_THRESHOLD 0x1800, DET_CFG.WINDOW 32) of ``make
+       test-top``, and at every N with CP = N/8 and N/4 with L = 64 by the detection points of ``make perf``.
+       With L = 32 a false alarm of the detector is nearly always confirmed (see the Fine timing document,
+       section Limitations)
    * - Level after the trigger
      - Fine timing fixes its scale and the packet's derotator scale from the 16 samples that follow the
        trigger. A later rise of the input level by more than about 21 dB clips the correlator input. A packet

@@ -481,7 +481,11 @@ complete the list.
    * - ``perf_detect_128``, ``perf_detect_1024``
      - Detection points: 200 packets at N = 128, CP = 16 and 100 packets at N = 1,024, CP = 128
    * - ``perf_detect_128_l16``
-     - Detection point at a short-preamble period of 16: 1,024 packets at N = 128, CP = 32, L = 16
+     - Detection point at a short-preamble period of 16: 1,024 packets at N = 128, CP = 32, L = 16,
+       DET_CFG.WINDOW 32
+   * - ``perf_detect_128_l32``
+     - Detection point at a short-preamble period of 32: 1,024 packets at N = 128, CP = 32, L = 32,
+       SP_THRESHOLD 0x1800 (the interface's value for short spreads there), DET_CFG.WINDOW 32
    * - ``perf_false_alarm``
      - False-alarm point: QUANT_SHIFT 9, 250,000 noise samples per receiver
    * - ``dc_tone_256``, ``dc_tone_1024``

@@ -343,29 +343,24 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   calculation with the reference model (settings for dispersive channels, L = 32, CP = G = 64, 22 dB, 500
   packets per row, not a `make` target) puts 3 of 500 windows in LTS2 at RMS spread 4, 8 and 16 (N = 512),
   against 11, 14 and 20 without the rule. At N = 128 with CP = G = 32 the short guard leaves less room: at 3 dB
-  on AWGN 11 of 500 windows miss the CP with L = 16 (window 32), and 7 and 25 of 500 with L = 32 (windows 32 and
-  64), against 1 of 500 with L = 64, which the interface specification therefore names for that configuration.
-  No top-level run covers N = 128 with L = 16 or 32 and these settings. A DC residue at the detector's input of a
-  third or more of the content's power switches the refusal off (found by reasoning).
-- `coarse_guard_segments_16` sets FT_SPAN.TRACK on all four receivers with L = 16 and the reset DET_CFG.WINDOW
-  of 64, above the 2L = 32 that the interface specification allows with tracking, so it passes on a
-  configuration outside the interface. A probe of the register writes of every run in `dv/top/runs.txt` found no
-  other run with tracking and a window above 2L.
+  on AWGN, with SP_THRESHOLD 0x0C00 at every L, 11 of 500 windows miss the CP with L = 16 (window 32), and 7 and
+  25 of 500 with L = 32 (windows 32 and 64), against 1 of 500 with L = 64. A DC residue at the detector's input
+  of a third or more of the content's power switches the refusal off (found by reasoning).
 - With the dispersive configuration and L = 32, detection at 3 dB on AWGN misses the target at N = 128, CP = 32:
-  the RTL places 934 and 950 of 1,024 with DET_CFG.WINDOW 64 and 32 (`perf_detect +n=128 +cp=32 +lag=32
-  +packets=1024 +seed=67`, not in the run list; at window 64 receivers 0 and 1 place 222 and 210 of 256, 2 and 3
-  place 254 and 248, so the preamble sequence matters, and the model's window equals the RTL's for every packet
-  placed outside), and the model alone 989, 1,008 and 1,000 with windows 64, 32 and 16.
-  With TRACK a span crossing of SP_THRESHOLD 0x0C00 (1.5 noise means at M_sp = 32) on guard or LTS1 content on
-  the period is taken as a later peak while the detector's flags are not yet aperiodic, and moves the LTS search
-  onto LTS2 or past its bound. SP_THRESHOLD 0x1800 places 1,020 and 1,022 (model, windows 64 and 32) but loses
-  packets on channels with an RMS delay spread of 8 samples or more, so the interface specification gives it
-  only for short spreads at N = 128. A mend that keeps 0x0C00 needs an RTL rule that refuses such peaks. At
-  N = 256 the model places 1,015 to 1,021 of 1,024 with L = 32, whose lower bounds lie below 99%.
-- With SP_THRESHOLD 0x3000 at L = 16 the RTL places 1,018 of 1,024 at N = 128, CP = 32 with the reset detector
-  window of 64 (`perf_detect_128_l16`), above 99% but with a lower bound of 98.85%. Windows of 32 and 16 give
-  1,023 and 1,019, but no false-alarm count was taken with a detector window below 64. The candidate figures at
-  L = 16 in the Fine timing document (section Limitations) were taken with 0x0C00 and were not remeasured.
+  with SP_THRESHOLD 0x0C00 the RTL places 981 and 950 of 1,024 with DET_CFG.WINDOW 32 and 64 (`perf_detect
+  +n=128 +cp=32 +lag=32 +det_window=32 +packets=1024 +seed=67`, not in the run list; 950 and 934 before the
+  refusal of later peaks above). A span crossing of 0x0C00 (1.5 noise means at M_sp = 32) on guard or LTS1
+  content on the period is still taken as a later peak there while the detector's flags allow it, and moves the
+  LTS search onto LTS2 or past its bound. With SP_THRESHOLD 0x1800 the RTL places 1,022 of 1,024 with either
+  window (same command with `+sp_threshold=6144`), but a side calculation with the reference model lost 20 to 90
+  of 500 packets at an RMS spread of 8 samples with it, so the interface specification gives 0x1800 only for
+  spreads up to 4 samples at N = 128. At N = 256 the model placed 1,015 to 1,021 of 1,024 with L = 32 before the
+  refusal, whose lower bounds lie below 99%; not rerun.
+- At L = 16 the dispersive configuration takes SP_THRESHOLD 0x3000 and, with tracking, DET_CFG.WINDOW 32. The RTL
+  places 1,024 of 1,024 at N = 128, CP = 32 and 3 dB (`perf_detect_128_l16`, lower bound 99.71%). No false-alarm
+  count was taken with a detector window below 64. The candidate figures at L = 16 in the Fine timing document
+  (section Limitations) were taken with 0x0C00 and were not remeasured. `coarse_guard_segments_16` keeps 0x0C00 at
+  L = 16 on purpose, so that the chain takes crossings on the guard.
 - With spans, a confirmation that comes late (inside LTS1) can put the window start before capture began, and the
   FFT then closes the packet with OVERRUN on valid input (nine of the 55 subset points with the earlier chain rules; on the current RTL five points stop on an
   OVERRUN record, not traced to this cause). The edge search of a span
