@@ -19,8 +19,9 @@ added findings 100 to 102. The confirmation of a preemption candidate on two hit
 before its RTL and added findings 103 to 109, the candidate of a header wait, before its RTL, findings 110 to 115,
 and the coarse restart test on the coherence of the segment and of the sum, before its RTL, findings 116 to 122.
 The refusal of later short-preamble peaks without a periodic detector result near them was reviewed before its
-RTL and added findings 123 to 128. Each row gives the failing case, its severity, the fix and the test or run that covers it. A row whose test
-does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
+RTL and added findings 123 to 128, and a restart of the coarse sum past the five-sigma set-aside, which was then
+not built, finding 129. Each row gives the failing case, its severity, the fix and the test or run that covers
+it. A row whose test does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
 test-top``, and proofs with ``make formal``.
 
 .. list-table::
@@ -1037,3 +1038,14 @@ test-top``, and proofs with ``make formal``.
      - low
      - The branch was merged with those changes before the RTL was written, keeping both sides' text.
      - ``make test-finetime`` and the top-level runs of the fine-timing chain
+   * - 129
+     - A departing segment that only the five-sigma rule sets aside was planned to restart the coarse sum, so
+       that a new preamble 15 dB or more weaker than the current one is caught. At L = M\ :sub:`sp` = 16 with the
+       settings for dispersive channels a guard segment then restarts the sum, later guard segments enter the
+       empty sum untested and refresh the coarse word before the window is decided: N = 1,024, CP 128, guard
+       256, RMS spread 8, 22 dB, the word ended 1.94·10\ :sup:`−2` turns per sample off and the window moved
+       from +196 to +628 samples (1 to 4 of 1,000 packets per row in a side calculation with the reference model).
+     - high
+     - The change was not adopted. The five-sigma set-aside stays, and the loss of a much weaker new preamble is
+       listed as a known issue.
+     - None, the rule was not built
