@@ -1512,7 +1512,10 @@ deliberate one-line bug, given as the file, the line, its old text and its new t
 catch it. ``make mutants`` copies the repository (without ``build/`` and ``.git``) once per row into
 ``build/mutants/<row>/repo``, applies the row to the copy's ``rtl/``, and runs the named test with the copy's own
 ``dv/run_tests.sh``. No switch or define in the design selects a mutant. A row is found by its old text, with the
-line number as a hint, so that the table survives edits elsewhere in the file.
+line number as a hint, so that the table survives edits elsewhere in the file. Where the old text stands on more
+than one line of the file, the line number must name the row's line exactly, and ``make mutants`` fails the row
+otherwise, because a drifted hint would move the fault to another occurrence. Rows M01, M03, M05, M07, M35 and
+M90 had drifted that way (M05 and M07 onto the same line) and now name their lines of the draw again.
 
 A run kills its mutant when a run log holds a ``FAIL`` line (a failed check, the NumPy check or the testbench's
 cycle watchdog) or a failed assertion. A build error, a wall-clock time-out (300 s per run) or a crash is not a

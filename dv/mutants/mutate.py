@@ -208,14 +208,18 @@ def main():
         text = sys.stdin.read().rstrip("\n")
         print(apply(sys.argv[2], text).strip())
     elif command == "patch":
-        # Replace the line whose text matches old, nearest to the hint line
+        # Replace the line whose text matches old. The hint must name the line exactly where the text
+        # stands more than once, because a hint that has drifted would pick another occurrence.
         path, hint, old, new = sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
         lines = open(path, encoding="utf-8").read().split("\n")
         hits = [i for i, text in enumerate(lines) if text.strip() == old]
         if not hits:
             print(f"line gone: {old}")
             sys.exit(2)
-        index = min(hits, key=lambda i: abs(i + 1 - hint))
+        if len(hits) > 1 and hint - 1 not in hits:
+            print(f"line hint off: the text stands on lines {', '.join(str(i + 1) for i in hits)}, not on {hint}")
+            sys.exit(3)
+        index = hits[0] if len(hits) == 1 else hint - 1
         indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + new
         open(path, "w", encoding="utf-8").write("\n".join(lines))

@@ -38,7 +38,7 @@ run_row() {
 
   # Apply the fault by its old text, the line number being a hint
   if ! python3 "$mutate" patch "$copy/$file" "$line" "$old" "$new" >"$out/$id/patch.log" 2>&1; then
-    echo "gone" >"$out/$id/verdict"
+    head -n 1 "$out/$id/patch.log" >"$out/$id/verdict"
     return 0
   fi
   if ! diff -q "$root/$file" "$copy/$file" >/dev/null; then
@@ -257,7 +257,7 @@ done
 
 # Summary
 echo "${#ids[@]} mutants: $killed killed, $survived survived, $proved proved equivalent, $waived waived," \
-  "$broken not built or line gone"
+  "$broken not built, line gone or hint off"
 status=0
 if [[ $unproved -gt 0 ]]; then
   echo "FAIL mutants: $unproved equivalence proof(s) failed or did not run"
@@ -268,7 +268,7 @@ if [[ $survived -gt 0 ]]; then
   status=1
 fi
 if [[ $broken -gt 0 ]]; then
-  echo "FAIL mutants: $broken row(s) did not build or lost their line, and must leave the table"
+  echo "FAIL mutants: $broken row(s) did not build, lost their line or have a line hint that has drifted"
   status=1
 fi
 # Count every waiver of the table, except those whose proof passed in this call
