@@ -130,7 +130,7 @@ customer's.
 | Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun. With the 17-bit DC removal and the detector's fresh reload (RTL before the chain end on the detector's flags), 130 of 132 pass: `dc_256_30db_-9150` (15.6 dB: one packet missed, one window 522 samples late) and `dc_512_30db_-18300` (2.95 dB, one window 876 samples late) fail, where the model is within 0.02 dB of ideal DC removal | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, packets scaled 6, 10, 14 and 24 times before rounding to 16 bits (up to 1,815 railed samples), model on the same samples | within 0.5 dB | 0.00 dB worst | `make test-top`, `full_scale_input` |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
-| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`); sweep at CP = N/8 and N/4, 1,024 packets per size and CP: 99.12% (lower bound 98.47%) at N = 128, CP = 16, 99.80% (99.55%) at N = 256, 100% (99.85%) at N = 512; measured on the RTL before the packet DC estimate; N = 128, CP = 32 and N = 1,024 not rerun. N = 128, CP = 16 on the current RTL: 1,022 of 1,024 (99.80%, lower bound 99.39%) with FT_SPAN.TRACK set as the interface specification gives it, 1,013 of 1,024 (98.93%, below the target) without. With the chain end on the detector's flags and the dispersive configuration of the interface specification (a span of at most 32), the model alone (`+model_only`, 1,024 packets per size and CP at the detection points of `dv/perf.py`) places 1,022 at N = 128, CP = 16, every packet at N = 128, CP = 32, at N = 256 and at N = 512, and 1,023 at N = 1,024, CP = 128; at N = 1,024, CP = 256 it places 1,021 of 1,024 (99.71%), where a span of 64 places 1,010 (98.63%). The RTL places the model's counts there, 255, 256, 256 and 254 of 256 at the points `detect_1024_cp256_0` to `_3`, 1,021 of 1,024 (99.71%, lower bound 99.24%). These points use L = 64. At N = 128, CP = 32 and L = 16 the RTL places 1,018 of 1,024 (99.41%, lower bound 98.85%, `perf_detect_128_l16`) with the dispersive configuration, whose SP_THRESHOLD is now 0x3000 at L = 16, and 641 with the earlier 0x0C00. Sweeps of `perf_detect` with `+lag` and `+det_window` (not a `make` target; RTL on one seed of 1,024 packets, model alone on 16 seeds of 64): L = 16, N = 128, CP = 32 with DET_CFG.WINDOW 64, 32 and 16, RTL 1,018, 1,023 and 1,019 (0x0C00: 641 and 954 at 64 and 32), model 1,014, 1,022 and 1,023 (0x0C00: 731, 947 and 937); L = 16 at N = 256 to 1,024, CP = N/8 and N/4 from 32, model 1,021 to 1,024 (0x0C00: 1,003 to 1,015 at N = 256); L = 32, N = 128, CP = 32, RTL 934 and 950 with windows 64 and 32, model 989, 1,008 and 1,000, below the target (see Known issues); L = 32 at N = 256 to 1,024, model 1,015 to 1,024 | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
+| Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`). With the dispersive configuration of the interface specification on the current RTL, 1,024 packets per point: 1,024 at N = 128, CP = 32, L = 16 (lower bound 99.71%, `perf_detect_128_l16`) and 1,023 at L = 32 with SP_THRESHOLD 0x1800 (99.54%, `perf_detect_128_l32`); with 0x0C00 at L = 32 there 981 and 950 with DET_CFG.WINDOW 32 and 64, below the target (see Known issues). At L = 64, the sweep's detection points (CP = N/8 and N/4): 1,022 of 1,024 at N = 128, CP = 16 (99.80%, lower bound 99.39%) and 1,021 of 1,024 at N = 1,024, CP = 256 (99.71%, lower bound 99.24%, where a span of 64 placed 1,010) on the RTL before the header-wait candidate and the later-peak refusal; the model alone (`+model_only`) places at least 1,021 of 1,024 at every point. The other points were last run on the RTL before the packet DC estimate (99.12% to 100%) | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
 | Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.706% of 101,974 bits (flop table from `make synth` of `35fd4cf`), no SRAM enabled, the egress macros included | `make test-listen_power` |
@@ -219,12 +219,12 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   added now and then: at L = M_sp = 16 with the settings for dispersive channels, 62 of 1,988 packets at 10 dB
   and about 4% at 0 and 3 dB add a segment that is at least half guard (none at 20 and 30 dB), with coarse errors
   up to 3.1·10⁻⁴ turns per sample at 10 dB (side calculation, Fine timing document, section Limitations).
-- With FT_SPAN.TRACK a later short-preamble peak is refused where the detector's flags are known and
-  aperiodic, so that the preamble's metric at 0 dB, (S/(S+N))² ≈ 0.25 against the reset THRESHOLD 0x4000,
-  keeps its peaks. The model, which follows the specification, places 71 of 72 packets at the three 0 dB
-  points of N = 128, CP = 8 in the sweep subset and 119 of 216 at its nine 0 dB points (99 with the earlier
-  rules of a noise floor and one missed period). The six 0 dB points on the CP/4 profile stay out of reach, 3 to
-  13 of 24 packets each, where a point needs 20.
+- With FT_SPAN.TRACK the preamble's later peaks must be kept at 0 dB, where its metric (S/(S+N))² ≈ 0.25 lies at
+  the reset THRESHOLD 0x4000. With the earlier refusal of a peak whose own flags were aperiodic, the model placed
+  71 of 72 packets at the three 0 dB points of N = 128, CP = 8 in the sweep subset and 119 of 216 at its nine
+  0 dB points (99 with the still earlier rules of a noise floor and one missed period). The six 0 dB points on the
+  CP/4 profile stayed out of reach, 3 to 13 of 24 packets each, where a point needs 20. These points were not
+  rerun with the current refusal (no periodic flags within L and aperiodic flags within 2L of the peak).
 - A kept LTS1 span can be replaced by a later, larger span of noise or LTS1 content until its window is released,
   and the window then lands 200 to 700 samples late. At 3 dB on AWGN, N = 1,024, CP = 256, the model alone
   misses 3 of 1,024 packets this way with the span of 32 that the interface specification gives there, and
@@ -331,8 +331,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
-  sweep subset of `dv/perf.py` passes 29 of 55 points on the current RTL (22 with the earlier chain rules, 6 on
-  the single-result search), and `acq_overrun_128_0db` and `acq_false_crossing_128` pass. Still out of reach: channels whose
+  sweep subset of `dv/perf.py` passed 29 of 55 points on the RTL of `9bf2849` (22 with the earlier chain rules, 6
+  on the single-result search), and `acq_overrun_128_0db` and `acq_false_crossing_128` pass. Still out of reach: channels whose
   delay spread is several short-preamble periods long (N = 1,024, CP = 256, RMS spread 64: the short-preamble
   span stays near ρ² = 0.11, so packets are not confirmed, model alike), and at 0 dB on the CP/8 profile an LTS
   span inside the short preamble can be kept.
