@@ -126,14 +126,14 @@ customer's.
 | Post-equalization SNR against the double-precision model, AWGN 20 dB, N = 128 to 1,024, four receivers at once | within 0.5 dB | 0.00 dB worst | `make test-top`, `e2e_quad` |
 | Same, two exponential multipath profiles (CP = 32) | within 0.5 dB | 0.00 dB worst | `make test-top`, `multipath_quad` |
 | Same, 200 symbols at ±40 ppm with a slip or insert in mid-packet, N = 1,024, per symbol | within 0.5 dB | 0.00 dB worst symbol | `make test-top`, `drift_slip_1024` |
-| Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point; a point's loss is the SNR of the data tones of all its scored packets taken together against the model's, not its worst packet | within 0.5 dB | RTL of `db723e9`, before the packet DC estimate: 960 of 1,266 loss points pass; worst 4.12 dB (AWGN, DC), 14.3 and 15.8 dB (CP/4 spread). Not rerun in full on the current RTL. A 55-point subset (CP/4 at N = 128, CP = 32 and N = 256, CP = 64, every SNR and carrier; N = 1,024, CP = 256 at 20 and 30 dB; N = 128, CP = 8 at 0 dB; detection at N = 128, CP = 16) with the dispersive configuration on the RTL with fine-timing spans: 22 of 55 pass, against 6 of 55 on the single-result search. On the RTL of `9bf2849` (chain end on the detector's flags): 29 of 55 pass, the 4 detection points (1,022 of 1,024) and 25 of 51 loss points; the others fail on windows up to 17.75 samples after the first path, on fewer than 20 scored packets, or (five points) on an OVERRUN record, and no scored point is more than 0.01 dB below the model | `make perf` (subset: `dv/perf.py --only loss_128_cp32_p2,loss_256_cp64_p2,loss_1024_cp256_p2_20db,loss_1024_cp256_p2_30db,loss_128_cp8_p0_0db,detect_128_cp16`) |
+| Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point; a point's loss is the SNR of the data tones of all its scored packets taken together against the model's, not its worst packet | within 0.5 dB | RTL of `db723e9`, before the packet DC estimate: 960 of 1,266 loss points pass; worst 4.12 dB (AWGN, DC), 14.3 and 15.8 dB (CP/4 spread). Not rerun in full on the current RTL. A 55-point subset (CP/4 at N = 128, CP = 32 and N = 256, CP = 64, every SNR and carrier; N = 1,024, CP = 256 at 20 and 30 dB; N = 128, CP = 8 at 0 dB; detection at N = 128, CP = 16) with the dispersive configuration on the RTL with fine-timing spans: 22 of 55 pass, against 6 of 55 on the single-result search. On the RTL of `9bf2849` (chain end on the detector's flags): 29 of 55 pass. On the RTL of `9e7c20e`: again 29 of 55, the 4 detection points (1,022 of 1,024) and 25 of 51 loss points; of the others 11 fail on a window outside the range of the taps (up to 17.75 samples after the first path, or 354 before it at N = 1,024), 10 on fewer than 20 scored packets and 5 on an OVERRUN record (not traced), and no scored point is more than 0.14 dB below the model | `make perf` (subset: `dv/perf.py --only loss_128_cp32_p2,loss_256_cp64_p2,loss_1024_cp256_p2_20db,loss_1024_cp256_p2_30db,loss_128_cp8_p0_0db,detect_128_cp16`) |
 | Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun. With the 17-bit DC removal and the detector's fresh reload (RTL before the chain end on the detector's flags), 130 of 132 pass: `dc_256_30db_-9150` (15.6 dB: one packet missed, one window 522 samples late) and `dc_512_30db_-18300` (2.95 dB, one window 876 samples late) fail, where the model is within 0.02 dB of ideal DC removal | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, packets scaled 6, 10, 14 and 24 times before rounding to 16 bits (up to 1,815 railed samples), model on the same samples | within 0.5 dB | 0.00 dB worst | `make test-top`, `full_scale_input` |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
 | Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`). With the dispersive configuration of the interface specification on the current RTL, 1,024 packets per point: 1,024 at N = 128, CP = 32, L = 16 (lower bound 99.71%, `perf_detect_128_l16`) and 1,023 at L = 32 with SP_THRESHOLD 0x1800 (99.54%, `perf_detect_128_l32`); with 0x0C00 at L = 32 there 981 and 950 with DET_CFG.WINDOW 32 and 64, below the target (see Known issues). At L = 64, the sweep's detection points (CP = N/8 and N/4): 1,022 of 1,024 at N = 128, CP = 16 (99.80%, lower bound 99.39%) and 1,021 of 1,024 at N = 1,024, CP = 256 (99.71%, lower bound 99.24%, where a span of 64 placed 1,010) on the RTL before the header-wait candidate and the later-peak refusal; the model alone (`+model_only`) places at least 1,021 of 1,024 at every point. The other points were last run on the RTL before the packet DC estimate (99.12% to 100%) | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
-| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.706% of 101,974 bits (flop table from `make synth` of `35fd4cf`), no SRAM enabled, the egress macros included | `make test-listen_power` |
+| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.623% of 107,170 bits (flop table from `make synth` of `9e7c20e`), no SRAM enabled, the egress macros included | `make test-listen_power` |
 | Equalized tones beyond the output range, saturated after the phase correction | as the model | every railed part at the model's rail, in-range parts within 0.05 dB | `make test-top`, `eq_saturation` |
 | Mean square error of coarse plus fine frequency at 10 dB, AWGN, 200 packets per N, as a multiple of the variance bound 1/(4π²N³ρ) | at most 2 | 1.10, 1.19, 0.91, 1.14 at N = 128 to 1,024 | `make test-top`, `fine_freq_128` to `fine_freq_1024` |
 | Coarse frequency error at ±36.6 kHz, L = 128 | | 94.5 Hz worst | `make test-top`, `coarse_edge` |
@@ -141,8 +141,8 @@ customer's.
 | FFT output against NumPy after the exponent | within the stated bound | 0.55 of the bound worst | `make test-fft` |
 | Slope phase error at the band edge, N = 1,024, 128 pilots, 10 dB | | 0.042 rad (neighbour differences: 0.43 rad) | `make test-pilot`, `pilot_accuracy` |
 | Abort cause to listen | 64 cycles | 9 cycles worst, proved | `make formal` |
-| Mutants killed by their named test, five draws, at least four rows per unit of the receiver | all, at most two waived | met: 85 killed, M76, M80, M83 and M91 proved equivalent by eqy or a SymbiYosys miter on every run, M33 waived; M65 and M69 left the table with their lines; the whole table ran in two calls, because the disk filled during the first | `make mutants` |
-| Setup slack at 12.5 ns, slow corner, before layout, one receiver, RTL of `480fc9d` | no negative slack, 1.9 ns per unit | 1.59 ns in fine timing, every other unit 2.81 ns or more, 1.32 ns at the ports; the quad not rerun (−1.34 ns on the RTL of `091d8b8`) | `make synth SYNTH_TOP=mgo_rx_core` |
+| Mutants killed by their named test, five draws, at least four rows per unit of the receiver | all, at most two waived | met: 84 killed, M76, M80, M83 and M91 proved equivalent by eqy or a SymbiYosys miter on every run, M33 waived; M12, M65 and M69 left the table with their lines | `make mutants` |
+| Setup slack at 12.5 ns, slow corner, before layout, quad, RTL of `9e7c20e` | no negative slack, 1.9 ns per unit | met at 12.5 ns: 1.06 ns worst (output ports), fine timing 1.68 ns (short of the 1.9 ns per unit), every other unit 2.80 ns or more | `make synth` |
 | Line and branch coverage per unit of `rtl/`, checkers left out, RTL before the packet DC estimate | at least 90% each | lines 96.3 to 100%; branches 96.2 to 100%, detector 89.3%. Detector on the RTL with the packet DC estimate: 98.5% lines, 98.1% branches. Not remeasured in full since | `make coverage`; detector: `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 | Functional bins at the top level | every bin hit or listed | 52 of 54 hit (RTL before the fine-timing spans); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
 
@@ -152,27 +152,26 @@ reordered, tones behind older records, one record per packet) is proved for ever
 32-entry tone FIFO, with the induction step split into five tasks, and `make formal-faults` shows that the proof
 fails on three deliberate test bugs. Every formal property also runs as a concurrent assertion in `make test`.
 
-Cells, flops and worst setup slack per unit from `make synth SYNTH_TOP=mgo_rx_core` (one receiver, RTL of
-`480fc9d`, slow corner, 12.5 ns, before layout, no wire load beyond the Liberty default), and cells from the
-layout flow's own synthesis (`make pnr PNR_STAGE=synth`, RTL of `8bd7680`, buffers in brackets; the flow removes
-most of them in placement). The quad was last synthesized on the RTL of `091d8b8` (1,266,075 cells, 95,090
-flops, 36 macros, ports 1.10 ns) and not since:
+Cells, flops and worst setup slack per unit of one receiver from `make synth` of the quad (RTL of `9e7c20e`, slow
+corner, 12.5 ns, before layout, no wire load beyond the Liberty default; the quad holds 1,485,228 cells, 107,170
+flops and 36 macros, worst slack 1.06 ns at the output ports), and cells from the layout flow's own synthesis
+(`make pnr PNR_STAGE=synth`, RTL of `8bd7680`, buffers in brackets; the flow removes most of them in placement):
 
 | Unit | Cells | Flops | Macros | Worst setup slack (ns) | Flow synthesis cells |
 |---|---|---|---|---|---|
-| `u_cfg` | 13,619 | 3,358 | 1 | 4.98 | 12,341 (1,445) |
-| `u_seq` | 6,511 | 988 | 0 | 3.44 | 6,680 (840) |
-| `u_ingress` | 10,717 | 435 | 0 | 3.07 | 9,467 (1,336) |
-| `u_detect` | 29,667 | 2,925 | 0 | 3.26 | 28,341 (8,518) |
-| `u_derot` | 16,118 | 1,129 | 0 | 5.91 | 19,127 (2,696) |
-| `u_finetime` | 182,062 | 9,982 | 1 | 1.59 | 147,715 (78,225) before the spans |
-| `u_fft` | 17,722 | 1,225 | 4 | 2.81 | 27,405 (7,727) |
-| `u_chanest` | 11,870 | 1,208 | 0 | 4.73 | 15,888 (2,186) |
-| `u_store` | 3 | 0 | 1 | 10.12 | |
-| `u_pilot` | 15,913 | 1,036 | 0 | 4.31 | 20,774 (3,013) |
-| `u_eq` | 38,400 | 1,966 | 0 | 3.47 | 72,173 (37,906) |
+| `u_cfg` | 13,619 | 3,358 | 1 | 4.47 | 12,341 (1,445) |
+| `u_seq` | 6,563 | 988 | 0 | 3.19 | 6,680 (840) |
+| `u_ingress` | 10,764 | 435 | 0 | 3.06 | 9,467 (1,336) |
+| `u_detect` | 29,803 | 2,926 | 0 | 3.53 | 28,341 (8,518) |
+| `u_derot` | 16,118 | 1,129 | 0 | 5.75 | 19,127 (2,696) |
+| `u_finetime` | 204,762 | 11,281 | 1 | 1.68 | 147,715 (78,225) before the spans |
+| `u_fft` | 17,800 | 1,225 | 4 | 2.80 | 27,405 (7,727) |
+| `u_chanest` | 11,805 | 1,208 | 0 | 4.87 | 15,888 (2,186) |
+| `u_store` | 3 | 0 | 1 | 10.15 | |
+| `u_pilot` | 15,616 | 1,036 | 0 | 4.04 | 20,774 (3,013) |
+| `u_eq` | 38,541 | 1,966 | 0 | 3.47 | 72,173 (37,906) |
 | `u_egress` | 5,833 | 1,238 | 2 | 4.41 | 10,115 (1,435) before the two-port macros |
-| One receiver | 348,502 | 25,492 | 9 | 1.59 (ports 1.32) | |
+| One receiver | 371,294 | 26,792 | 9 | 1.68 | |
 
 Layout with `make pnr` (stock OpenROAD flow, IHP SG13G2, 12.5 ns, setup at the slow corner, hold at the fast
 corner with a 0.2 ns margin after a repair to 0.3 ns, unit by unit from one config and SDC). The sequencer,
@@ -331,8 +330,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - With FT_SPAN at reset, fine timing takes the LTS peak from one correlation result, which carries one path, and
   a false short-preamble crossing after the preamble can move the LTS search by one period. With the
   configuration that the interface specification gives for dispersive channels (spans and preamble tracking) the
-  sweep subset of `dv/perf.py` passed 29 of 55 points on the RTL of `9bf2849` (22 with the earlier chain rules, 6
-  on the single-result search), and `acq_overrun_128_0db` and `acq_false_crossing_128` pass. Still out of reach: channels whose
+  sweep subset of `dv/perf.py` passes 29 of 55 points on the RTL of `9e7c20e`, as on that of `9bf2849` (22 with
+  the earlier chain rules, 6 on the single-result search), and `acq_overrun_128_0db` and `acq_false_crossing_128` pass. Still out of reach: channels whose
   delay spread is several short-preamble periods long (N = 1,024, CP = 256, RMS spread 64: the short-preamble
   span stays near ρ² = 0.11, so packets are not confirmed, model alike), and at 0 dB on the CP/8 profile an LTS
   span inside the short preamble can be kept.
@@ -373,20 +372,15 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   1 LSB after the shift can cost one more false detection after a close pair of packets.
 - The quantizer shift that follows a held gain keeps the noise at 1 to 4 LSB after the shift only while
   QUANT_SHIFT + ⌊S/6.02⌋ ≥ 0. Detection at 3 dB under a held gain is not measured (`perf_detect` holds no step).
-- The quad was not synthesized on the current RTL. `make synth SYNTH_TOP=mgo_rx_core` on the current RTL meets
-  12.5 ns with 1.68 ns of setup slack in fine timing (on the edge search's group maximum) and 2.80 ns or more in
-  every other unit, and 1.32 ns on paths to the output ports. Fine timing is then 204,762 cells and 11,281 flops,
-  19 flops more than before the chain's flag counters. The coarse line's tail select, 0.88 ns with 200 loads before
-  layout on the RTL before the coherence test, is decoded into one registered copy per part of each entry. The
-  last quad run (RTL of `091d8b8`) failed with −1.34 ns in fine timing.
-- Fine timing is 204,925 cells and 11,262 flops in `make synth SYNTH_TOP=mgo_rx_core` with the coarse coherence
-  test, against its budget of 40,000 (183,296 cells and 10,123 flops for the RTL before it in the same run, 130,066
-  cells before the spans), and about 148,000 in the layout flow's synthesis before the spans. The energies, the
-  squarer, the second coherence path and the line's decoded selects add 21,629 cells and 1,139 flops. The same
-  run gives fine timing 2.02 ns of setup slack (worst on the candidate count, 2.16 ns on the energy squarer),
-  against 0.88 ns on the coarse line's tail select for the RTL before it, and the receiver 371,178 cells.
-- One receiver is 348,502 cells against an aim of 150,000 (egress 5,833 with its tone FIFO in two-port macros).
-  The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173 cells).
+- Fine timing misses its per-unit timing budget: `make synth` of the quad (RTL of `9e7c20e`) meets 12.5 ns with
+  1.06 ns at the output ports, but fine timing has 1.68 ns of setup slack (on the edge search's group maximum)
+  against the 1.9 ns per unit. Every other unit has 2.80 ns or more.
+- Fine timing is 204,762 cells and 11,281 flops in that run against its budget of 40,000 (130,066 cells before the
+  spans, 183,084 before the coarse coherence test, whose energies, squarer, second coherence path and decoded
+  line selects add about 21,600 cells and 1,140 flops), and about 148,000 in the layout flow's synthesis before
+  the spans. One receiver is 371,294 cells against an aim of 150,000 (egress 5,833 with its tone FIFO in
+  two-port macros). The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173
+  cells).
 - Layout (`make pnr`, unit by unit): the sequencer (RTL of `2a58467`), the ingress and the egress (RTL of
   `36a6549`) have run the whole flow, and they pass with no DRC or antenna violation. The egress needs 1,277 hold
   buffers for the 0.3 ns repair target, more than the resizer's default limit, and skips the repair on global
