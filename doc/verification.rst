@@ -1724,7 +1724,7 @@ does not tell the two apart, most likely because none of its samples is loud in 
 not been checked. A detector case with such samples, checked against the model, is still to be written.
 
 The first run of the fifth draw counted every finetime row as killed, because the runner still read the run
-``finetime_coarse_second_two_path``, which is a known failure. With that run left out, M93 survived the detector
+``finetime_coarse_second_two_path``, which was then a known failure. With that run left out, M93 survived the detector
 test. It marks the fresh mean as stored at every reload, so a take in an open reload window before a fresh mean
 is latched, or after the halves check has rejected it, reloads a stale mean. No detector run had a take in an open
 window without a stored fresh mean, so ``detect_reload_window`` was added, whose packets follow each other closely
