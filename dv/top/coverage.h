@@ -46,7 +46,7 @@ inline const std::vector<AbortBin>& abort_bins() {
   static const std::vector<AbortBin> bins = {
       {1, "NOT_CONFIRMED", {2}},
       {2, "NO_LTS", {2}},
-      {3, "PREEMPTED", {2, 3, PlaceWaiting}},
+      {3, "PREEMPTED", {2, 3, 4, PlaceWaiting}},
       {4, "HEADER_ERROR", {4, PlaceWaiting}},
       {5, "HEADER_TIMEOUT", {4, PlaceWaiting}},
       {6, "BAD_LENGTH", {4, PlaceWaiting}},
