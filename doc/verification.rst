@@ -981,13 +981,12 @@ unit has no points. For example, the detector with its unit runs and every top-l
 
    make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect COVERAGE_BUILD=build/coverage_detect
 
-You run it with ``make coverage``. The measurement below was taken on the RTL of this release before the rebuilt
-fine timing landed, with MGO_BUILD_JOBS=2 and MGO_TEST_JOBS=3 on 8 cores that other jobs loaded to a load
-average of about 20. It took 2,774 s (46 minutes). Runs built with coverage take about twice as long as in
-``make test``, so the target raises the runner's wall-clock limit to 2,400 s unless MGO_TEST_TIMEOUT is set. Every
-run passed except the three listed in ``dv/known_fail.txt``, which failed as they do in ``make test``, and
-``coarse_clipped`` (see below). Verilator gives a package function points only in a build that never calls it,
-so packages are printed apart and not held to the target.
+You run it with ``make coverage``. The measurement below was taken on the RTL of ``9e7c20e`` with
+MGO_BUILD_JOBS=8 and MGO_TEST_JOBS=8 on 8 otherwise idle cores and took 576 s. Runs built with coverage take about
+twice as long as in ``make test``, so the target raises the runner's wall-clock limit to 2,400 s unless
+MGO_TEST_TIMEOUT is set. Every run passed except those listed in ``dv/known_fail.txt``, which failed as they do in
+``make test``. Verilator gives a package function points only in a build that never calls it, so packages are
+printed apart and not held to the target.
 
 .. list-table:: Line and branch coverage per unit (``make coverage``)
    :header-rows: 1
@@ -999,64 +998,64 @@ so packages are printed apart and not held to the target.
      - Toggles (unit runs)
      - Target
    * - Configuration
-     - 99.1 % (229/231)
+     - 98.3 % (235/239)
      - 100.0 % (76/76)
-     - 83.1 % of 1,964
+     - 81.8 % of 2,002
      - Met
    * - Sequencer
-     - 98.3 % (344/350)
+     - 98.9 % (347/351)
      - 100.0 % (128/128)
-     - 73.1 % of 2,862
+     - 73.4 % of 2,952
      - Met
    * - Ingress
-     - 97.3 % (178/183)
-     - 98.5 % (65/66)
-     - 81.5 % of 1,792
+     - 97.5 % (199/204)
+     - 98.6 % (71/72)
+     - 84.7 % of 1,880
      - Met
    * - Detector
-     - 97.6 % (285/292)
-     - 89.3 % (100/112)
-     - 96.0 % of 7,134
-     - Missed (branches)
+     - 98.0 % (483/493)
+     - 97.6 % (203/208)
+     - 95.8 % of 8,702
+     - Met
    * - Derotator
-     - 96.3 % (155/161)
-     - 98.6 % (71/72)
-     - 88.7 % of 2,344
+     - 96.8 % (183/189)
+     - 98.7 % (75/76)
+     - 89.0 % of 2,394
      - Met
    * - Fine timing
-     - 98.1 % (1,263/1,288)
-     - 98.4 % (433/440)
-     - 93.2 % of 14,706
+     - 98.2 % (2,219/2,259)
+     - 97.7 % (797/816)
+     - 92.7 % of 24,956
      - Met
    * - FFT
-     - 98.1 % (721/735)
+     - 98.2 % (765/779)
      - 96.2 % (202/210)
-     - 95.6 % of 9,120
+     - 95.5 % of 9,120
      - Met
    * - Channel estimator
-     - 98.9 % (449/454)
-     - 99.4 % (153/154)
-     - 93.5 % of 4,300
+     - 99.1 % (535/540)
+     - 99.4 % (157/158)
+     - 93.9 % of 4,310
      - Met
    * - Pilot tracking
-     - 99.0 % (405/409)
+     - 99.1 % (421/425)
      - 96.6 % (143/148)
      - 96.4 % of 8,112
      - Met
    * - Equalizer
-     - 98.0 % (553/564)
-     - 97.4 % (111/114)
-     - 86.0 % of 13,180
+     - 98.8 % (579/586)
+     - 98.2 % (112/114)
+     - 86.1 % of 13,330
      - Met
    * - Egress
-     - 100.0 % (123/123)
-     - 100.0 % (30/30)
-     - 87.8 % of 2,310
+     - 100.0 % (133/133)
+     - 100.0 % (34/34)
+     - 86.7 % of 2,420
      - Met
    * - FIFO, SRAM wrapper, clock gate, reset synchronizer
-     - 100.0 % (51/51)
-     - 100.0 % (28/28)
-     - 99.5 % of 1,418
+     - 100.0 % (50/50)
+     - 100.0 % (30/30)
+     - 100.0 % of 1,358
      - Met
    * - Top level (``mgo_ofdmrx``)
      - 100.0 % (9/9)
@@ -1064,18 +1063,18 @@ so packages are printed apart and not held to the target.
      - None
      - Met
 
-In that measurement the detector missed the branch target by one branch. Toggle coverage has no target and is
-printed for the unit runs only.
+Every unit meets the target. Toggle coverage has no target and is printed for the unit runs only. The detector
+was measured on its own before, when it missed the branch target by one branch, as the next section describes.
 
-Detector on the current RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Detector with the packet DC estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The detector gained the packet DC estimate (``mgo_detect_dc.sv``) after the measurement above. It was measured
-again on the current RTL, first with the runs of ``dv/unit/detect`` alone and then together with every run of
+The detector gained the packet DC estimate (``mgo_detect_dc.sv``) after an earlier full measurement, in which it
+missed the branch target by one branch. It was then measured first with the runs of ``dv/unit/detect`` alone and then together with every run of
 ``dv/top``, each with MGO_BUILD_JOBS=2 and MGO_TEST_JOBS=2. Before the three unit runs of the next section were
 added, the unit runs reached 133 of 156 branches (85.3 %).
 
-.. list-table:: Detector coverage on the current RTL
+.. list-table:: Detector coverage with the packet DC estimate
    :header-rows: 1
    :widths: 22 17 17 17 27
 
@@ -1105,11 +1104,14 @@ listed in the next section.
 Points not reached
 ~~~~~~~~~~~~~~~~~~
 
-85 lines and 38 branches were not reached. Verilator 5.052 does not count an ``if`` arm whose body is a
+The list below was made from the earlier full measurement, and its line numbers are of that RTL. In the
+measurement above 99 lines and 42 branches were not reached; ``make coverage`` writes them to
+``build/coverage/merged/uncovered.txt``, and they were not sorted into this list again. Verilator 5.052 does not
+count an ``if`` arm whose body is a
 ``return`` inside a function: ``magnitude()`` of ``mgo_fft_capture.sv`` ran 7.0 million times, its ``else`` arm
 3.5 million times and its ``if`` arm, which must have taken the rest, zero times. Arms of that form are therefore
 listed as not measured, and whether a run reaches them is not known from these figures. The detector's entries
-are from its measurement on the current RTL (above).
+are from its own measurement (above).
 
 .. list-table::
    :header-rows: 1
@@ -1207,9 +1209,8 @@ adds them up and prints every bin with its count.
        the front
 
 Every run of ``make test-top`` and ``make test-top_macros`` counts these bins. The counts of the measurement above
-are in the table below, with the runs that fill each bin. Four of the five bins that were empty then, apart from
-the one that must stay empty, are filled by runs added since. For those five, the count in parentheses is from
-every run of ``dv/top`` on the current RTL (``make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect``).
+are in the table below, with the runs that fill each bin: 53 of the 55 bins are hit, and the two empty ones are
+the one that cannot be reached and the one that must stay empty.
 
 .. list-table:: Functional bins (``make coverage``)
    :header-rows: 1
@@ -1219,53 +1220,56 @@ every run of ``dv/top`` on the current RTL (``make coverage COVERAGE_TESTS="dete
      - Count
      - Runs or reason
    * - End record, N = 128, CP = 8
-     - 32
-     - ``cp_minimum``, ``perf_loss_128_cp8_0db``, ``window_position``
+     - 34
+     - ``cp_minimum``, ``output_rate``, ``output_stall``, ``perf_loss_128_cp8_0db`` and 1 more
    * - End record, N = 128, 8 < CP < N/4
-     - 406
-     - ``abort_places``, ``agc_levels``, ``drift_slip``, ``fine_freq_128`` and 2 more
+     - 561
+     - ``abort_places``, ``abort_sweep_last_symbol_128``, ``acq_false_crossing_128``, ``agc_dc_step_track`` and 13 more
    * - End record, N = 128, CP = N/4
-     - 518
-     - ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes``, ``detect_3db`` and 22 more
+     - 2650
+     - ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes``, ``acq_overrun_128_0db`` and 47 more
    * - End record, N = 256, CP = 8
-     - 2
-     - ``cp_minimum``
+     - 4
+     - ``cp_minimum``, ``output_rate``, ``output_stall``
    * - End record, N = 256, 8 < CP < N/4
-     - 229
-     - ``abort_places``, ``agc_levels``, ``drift_slip``, ``fine_freq_256`` and 8 more
+     - 291
+     - ``abort_places``, ``agc_levels``, ``coarse_guard_segments_16``, ``coarse_sp_taps_above_lag`` and 15 more
    * - End record, N = 256, CP = N/4
-     - 94
-     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 20 more
+     - 208
+     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 25 more
    * - End record, N = 512, CP = 8
-     - 2
-     - ``cp_minimum``
+     - 4
+     - ``cp_minimum``, ``output_rate``, ``output_stall``
    * - End record, N = 512, 8 < CP < N/4
-     - 283
-     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 22 more
+     - 377
+     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 30 more
    * - End record, N = 512, CP = N/4
-     - 12
-     - ``false_alarm_512``, ``false_alarm_then_packet``, ``mode_change_isolation``
+     - 14
+     - ``false_alarm_512``, ``false_alarm_then_packet``, ``mode_change_isolation``, ``span_no_lts_bound``
    * - End record, N = 1024, CP = 8
-     - 2
-     - ``cp_minimum``
+     - 4
+     - ``cp_minimum``, ``output_rate``, ``output_stall``
    * - End record, N = 1024, 8 < CP < N/4
-     - 411
-     - ``abort_records``, ``abort_records_stalled``, ``agc_levels``, ``coarse_edge`` and 23 more
+     - 464
+     - ``abort_records``, ``abort_records_stalled``, ``agc_levels``, ``coarse_edge`` and 31 more
    * - End record, N = 1024, CP = N/4
-     - 35
-     - ``abort_while_older_finishes``, ``coarse_edge``, ``e2e_quad``, ``latency_1024`` and 2 more
+     - 55
+     - ``abort_while_older_finishes``, ``acq_cp4_1024_0db``, ``acq_cp4_1024_20db``, ``coarse_edge`` and 7 more
    * - Abort NOT_CONFIRMED in ACQUIRE
-     - 71
-     - ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes``, ``false_alarm_1024`` and 8 more
+     - 63
+     - ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes``, ``acq_cp4_1024_0db`` and 13 more
    * - Abort NO_LTS in ACQUIRE
-     - 6
-     - ``abort_records``, ``abort_records_stalled``, ``false_alarm_then_packet``, ``multipath_cp4_0db`` and 2 more
+     - 33
+     - ``abort_records``, ``abort_records_stalled``, ``acq_cp4_1024_0db``, ``false_alarm_then_packet`` and 4 more
    * - Abort PREEMPTED in ACQUIRE
-     - 0 (1)
+     - 1
      - ``preempted_acquire``
    * - Abort PREEMPTED in TRAIN
      - 2
      - ``abort_records``, ``abort_records_stalled``
+   * - Abort PREEMPTED in TRACK
+     - 4
+     - ``header_race_preempted_16``, ``header_race_preempted_16_after_48``, ``header_race_preempted_4``, ``header_race_preempted_5``
    * - Abort PREEMPTED in waiting behind the front
      - 3
      - ``abort_records``, ``abort_records_stalled``, ``late_header_preempted``
@@ -1273,7 +1277,7 @@ every run of ``dv/top`` on the current RTL (``make coverage COVERAGE_TESTS="dete
      - 3
      - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``
    * - Abort HEADER_ERROR in waiting behind the front
-     - 0 (1)
+     - 1
      - ``waiting_header_error``
    * - Abort HEADER_TIMEOUT in TRACK
      - 6
@@ -1285,15 +1289,14 @@ every run of ``dv/top`` on the current RTL (``make coverage COVERAGE_TESTS="dete
      - 8
      - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``
    * - Abort BAD_LENGTH in waiting behind the front
-     - 0 (1)
+     - 1
      - ``waiting_bad_length``
    * - Abort OVERRUN in ACQUIRE
-     - 0 (0)
+     - 0
      - Cannot be reached (see below)
    * - Abort OVERRUN in TRAIN
-     - 1 (2)
-     - ``overrun_train`` (see below). In the measurement above ``perf_loss_128_cp32_cp8_0db`` hit it by chance,
-       and it no longer does on the current RTL
+     - 2
+     - ``overrun_train``
    * - Abort OVERRUN in TRACK
      - 2
      - ``abort_records``, ``abort_records_stalled``
@@ -1307,8 +1310,8 @@ every run of ``dv/top`` on the current RTL (``make coverage COVERAGE_TESTS="dete
      - 2
      - ``abort_records``, ``abort_records_stalled``
    * - Abort HOST_ABORT in ACQUIRE
-     - 2
-     - ``abort_records``, ``abort_records_stalled``
+     - 3
+     - ``abort_records``, ``abort_records_stalled``, ``waiting_host_abort``
    * - Abort HOST_ABORT in TRAIN
      - 1
      - ``abort_places``
@@ -1316,44 +1319,44 @@ every run of ``dv/top`` on the current RTL (``make coverage COVERAGE_TESTS="dete
      - 7
      - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``, ``soft_reset_isolation`` and 1 more
    * - Abort HOST_ABORT in waiting behind the front
-     - 0 (1)
+     - 1
      - ``waiting_host_abort``
    * - Abort HOST_ABORT in back end after the front
-     - 1
-     - ``abort_places``
+     - 53
+     - ``abort_places``, ``abort_sweep_last_symbol_128``
    * - Abort outside the specified causes and places
      - 0
      - Must stay empty: a pair that the interface specification does not allow
    * - Window adjust late (slip)
-     - 14
-     - ``drift_slip``, ``drift_slip_1024``, ``perf_loss_128_cp32_cp8_0db``, ``perf_loss_128_cp8_0db``
+     - 12
+     - ``acq_cp4_1024_0db``, ``drift_slip``, ``drift_slip_1024``, ``perf_loss_256_cp64_cp4_30db``
    * - Window adjust early (insert)
-     - 11
-     - ``drift_slip``, ``drift_slip_1024``, ``perf_loss_128_cp32_cp8_0db``
+     - 14
+     - ``acq_cp4_1024_0db``, ``drift_slip``, ``drift_slip_1024``, ``perf_loss_128_cp8_0db`` and 1 more
    * - Output stall during a tone
-     - 1,963,795
-     - ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes``, ``agc_levels`` and 44 more
+     - 2711929
+     - ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes``, ``acq_cp4_1024_0db`` and 93 more
    * - Output stall during a closing record
-     - 172,477
-     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 45 more
+     - 186868
+     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 93 more
    * - Gain step up
-     - 18
-     - ``agc_levels``, ``rst_n_mid_packet``, ``saturation``, ``soft_reset_isolation`` and 1 more
+     - 90
+     - ``agc_dc_step_track``, ``agc_held_wait``, ``agc_levels``, ``agc_step_in_preamble`` and 5 more
    * - Gain step down
-     - 21
-     - ``agc_levels``, ``rst_n_mid_packet``, ``saturation``, ``soft_reset_isolation`` and 1 more
+     - 93
+     - ``agc_dc_step_track``, ``agc_held_wait``, ``agc_levels``, ``agc_step_in_preamble`` and 5 more
    * - Saturated input sample
-     - 10,303
-     - ``coarse_clipped``, ``coarse_overflow``, ``saturation``, ``weak_after_strong``
+     - 12801
+     - ``coarse_clipped``, ``coarse_overflow``, ``full_scale_input``, ``saturation`` and 1 more
    * - Header result early (before the last header symbol)
      - 2
      - ``abort_places``
    * - Header result late (equalizer waiting)
-     - 1,745
-     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_while_older_finishes`` and 49 more
+     - 4416
+     - ``abort_places``, ``abort_records``, ``abort_records_stalled``, ``abort_sweep_last_symbol_128`` and 102 more
    * - Header result of a packet waiting behind a newer one
-     - 308
-     - ``abort_records``, ``abort_records_stalled``, ``fine_freq_1024``, ``host_abort_and_header`` and 4 more
+     - 335
+     - ``abort_records``, ``abort_records_stalled``, ``agc_held_wait``, ``fine_freq_1024`` and 7 more
    * - Header result lost (HEADER_TIMEOUT)
      - 7
      - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``, ``late_header_lost`` and 1 more
@@ -1361,24 +1364,24 @@ every run of ``dv/top`` on the current RTL (``make coverage COVERAGE_TESTS="dete
      - 6
      - ``abort_records``, ``abort_records_stalled``, ``host_abort_and_header``, ``late_header_lost`` and 1 more
    * - Preemption confirmed
-     - 2
-     - ``abort_records``, ``abort_records_stalled``
+     - 356
+     - ``abort_records``, ``abort_records_stalled``, ``agc_held_wait``, ``fine_freq_1024`` and 18 more
    * - Preemption failed
-     - 9
-     - ``false_alarm_1024``, ``false_alarm_128``, ``false_alarm_256``, ``false_alarm_512`` and 1 more
+     - 22
+     - ``false_alarm_1024``, ``false_alarm_128``, ``false_alarm_256``, ``false_alarm_512`` and 7 more
    * - Commit on one receiver while another has a packet at the front
      - 11
-     - ``abort_records``, ``abort_records_stalled``, ``late_header_end``, ``late_header_lost`` and 4 more
+     - ``abort_records``, ``abort_records_stalled``, ``late_header_end``, ``late_header_lost`` and 5 more
    * - Commit changing N or CP while another receiver has a packet at the front
      - 3
-     - ``mode_change``, ``mode_change_isolation``
+     - ``mode_change``, ``mode_change_isolation``, ``mode_change_macros``
    * - Soft reset with a packet open
      - 2
      - ``soft_reset_isolation``, ``soft_reset_traffic``
    * - Soft reset with no packet open
-     - 1
-     - ``abort_places``
-   * - ``rst_n`` with a packet at the front of a receiver
+     - 6
+     - ``abort_places``, ``scan_reset``
+   * - Rst_n with a packet at the front of a receiver
      - 2
      - ``reset_first_cycle``, ``rst_n_mid_packet``
 

@@ -143,8 +143,8 @@ customer's.
 | Abort cause to listen | 64 cycles | 9 cycles worst, proved | `make formal` |
 | Mutants killed by their named test, five draws, at least four rows per unit of the receiver | all, at most two waived | met: 84 killed, M76, M80, M83 and M91 proved equivalent by eqy or a SymbiYosys miter on every run, M33 waived; M12, M65 and M69 left the table with their lines | `make mutants` |
 | Setup slack at 12.5 ns, slow corner, before layout, quad, RTL of `9e7c20e` | no negative slack, 1.9 ns per unit | met at 12.5 ns: 1.06 ns worst (output ports), fine timing 1.68 ns (short of the 1.9 ns per unit), every other unit 2.80 ns or more | `make synth` |
-| Line and branch coverage per unit of `rtl/`, checkers left out, RTL before the packet DC estimate | at least 90% each | lines 96.3 to 100%; branches 96.2 to 100%, detector 89.3%. Detector on the RTL with the packet DC estimate: 98.5% lines, 98.1% branches. Not remeasured in full since | `make coverage`; detector: `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
-| Functional bins at the top level | every bin hit or listed | 52 of 54 hit (RTL before the fine-timing spans); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect` |
+| Line and branch coverage per unit of `rtl/`, checkers left out, RTL of `9e7c20e` | at least 90% each | met in every unit: lines 96.8 to 100%, branches 96.2 to 100% | `make coverage` |
+| Functional bins at the top level | every bin hit or listed | 53 of 55 hit (RTL of `9e7c20e`); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage` |
 
 `make formal` proves at N = 128, with abc pdr and no depth limit, that no FFT buffer is written while a reader owns
 it and that every abort returns to listen within the bound. The egress property (nothing lost, duplicated or
@@ -417,12 +417,11 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - The output rate that avoids OVERRUN is given for the test air interface only (interface specification,
   section Output rate). It was measured at the figures given, not searched for the limit, and a sink below it
   ends a packet with OVERRUN (in a probe run at CP = 8 and N = 1,024, a sink ready 26% of the cycles did).
-- `make coverage` was not run in full on the current RTL. The last full run is from the RTL before the packet DC
-  estimate, where the detector's branches were 89.3%. On the RTL with the packet DC estimate and before the
-  fine-timing spans, the detector reaches 98.5% of lines and 98.1% of branches (`make coverage
-  COVERAGE_TESTS="detect top" COVERAGE_UNITS=detect`); Verilator 5.052 does not count arms that end in a
-  `return` inside a function. The bin OVERRUN in ACQUIRE stays empty because an overrun comes at the earliest one
-  cycle after the decision that moves the sequencer to TRAIN (read from the RTL, not proved).
+- `make coverage` (RTL of `9e7c20e`) leaves 99 lines and 42 branches unreached. The Verification document sorts
+  the unreached points by reason from an earlier measurement, and its line numbers are of that RTL; the current
+  ones were not sorted again. Verilator 5.052 does not count arms that end in a `return` inside a function. The
+  bin OVERRUN in ACQUIRE stays empty because an overrun comes at the earliest one cycle after the decision that
+  moves the sequencer to TRAIN (read from the RTL, not proved).
 - With L = 32, SP_TAPS = 32 and the reset SP_THRESHOLD (ρ² = 0.125), noise crossings on the period extend the
   peak chain into the training field and clear the LTS search; `lag_32_128` programs 0x4000.
 - A later path 10 dB above the first needs EDGE_FRACTION below 81; at 128 the window starts after the first path.
