@@ -36,7 +36,7 @@ map and pilots) is loaded by the host at run time.
   and a coarse frequency at the trigger from an iterative CORDIC. It also keeps the means of 512-sample blocks of
   quiet input, so that each packet's DC estimate is taken from noise before the packet. The blocker starts as a
   running mean after reset, takes limited steps on loud input during a packet and its guard, is held at the
-  ingress's estimate while a packet waits for its header result, and is reloaded with the packet's estimate
+  ingress's estimate through a gain step and while a packet waits for its header result, and is reloaded with the packet's estimate
   afterwards, or with the mean of the quiet input since the last reload when the DC has changed, so that
   neither its start, loud data nor a DC change makes the detector trigger again and again.
 - Ingress that removes the packet's DC estimate exactly at 17 bits, held through the packet and scaled by the
@@ -48,11 +48,14 @@ map and pilots) is loaded by the host at run time.
 - Fine timing on a 12-bit line whose scale is fixed 16 samples after the trigger, two time-shared correlator
   arrays with thresholds normalized by the correlated energy, a leading-edge search, a coarse frequency refreshed at
   short-preamble peaks from the lag-L autocorrelation of the raw input at full precision (a 64 × 64 SRAM
-  line), with the segments of the last peaks held back and a restart when a segment's angle departs from the sum,
-  and the fine frequency from the LTS pair. On dispersive channels FT_SPAN sums the correlation magnitudes
+  line), with the segments of the last peaks held back, segments of low lag-L coherence left out and a restart
+  when a segment's angle departs from the sum by more than its coherence allows, and the fine frequency from the
+  LTS pair. On dispersive channels FT_SPAN sums the correlation magnitudes
   of up to 8 short-preamble and 64 LTS results, so that the tests and the kept LTS peak see the energy of every
   path, and its preamble tracking keeps the short-preamble chain on the period when single peaks wander or a
-  false crossing follows the preamble. At reset the search is the single-result one.
+  false crossing follows the preamble, and ends it where the detector finds the input no longer periodic. A
+  preemption candidate confirms on two short-preamble hits one period apart. At reset the search is the
+  single-result one.
 - Memory-based FFT of 128 to 1,024 points with one pipelined radix-2 butterfly, two buffers of two single-port
   banks each, conflict-free addressing and block floating point.
 - Channel estimator at two cycles per bin with frequency smoothing and noise variance, an estimate store of
