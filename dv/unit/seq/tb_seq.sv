@@ -6,6 +6,14 @@
   @(negedge clk); \
   signal = 1'b0;
 
+// Drive two one-cycle pulses in the same cycle
+`define PULSE2(first, second) \
+  first = 1'b1; \
+  second = 1'b1; \
+  @(negedge clk); \
+  first = 1'b0; \
+  second = 1'b0;
+
 module tb_seq;
   import mgo_pkg::*;
 
@@ -309,13 +317,7 @@ module tb_seq;
 
   // Take a trigger in listen and check the start sequence
   task automatic take_packet(input freq_t coarse);
-    int guard = 0;
-    det_seq_trigger = 1'b1;
-    while (!seq_det_take && guard < 50) begin
-      @(negedge clk);
-      guard++;
-    end
-    det_seq_trigger = 1'b0;
+    hold_trigger(50);
     if (!seq_det_take) begin
       fail("trigger not taken");
       return;
@@ -329,8 +331,7 @@ module tb_seq;
       fail("initial eq limit");
     expect_state(StAcquire, "after take");
     next_pkt++;
-    det_seq_coarse_freq = coarse;
-    `PULSE(det_seq_coarse_valid)
+    detector_coarse(coarse);
     wait_cycles(3);
   endtask
 
@@ -379,10 +380,15 @@ module tb_seq;
     `PULSE(eq_seq_symbol_done)
   endtask
 
-  task automatic header(input logic ok, input int length, input pkt_id_t pkt);
+  // Set the header result without its valid
+  task automatic header_fields(input logic ok, input int length, input pkt_id_t pkt);
     hdr_ok = ok;
     hdr_length = SymCountWidth'(length);
     hdr_packet = pkt;
+  endtask
+
+  task automatic header(input logic ok, input int length, input pkt_id_t pkt);
+    header_fields(ok, length, pkt);
     `PULSE(hdr_valid)
   endtask
 
@@ -396,6 +402,46 @@ module tb_seq;
     window_done(2);
     symbol_done(pkt, 0);
     symbol_done(pkt, 1);
+  endtask
+
+  // Answer the header, expect a normal close and finish window 3
+  task automatic end_at_header(input pkt_id_t pkt, input int length, input string where);
+    header(1'b1, length, pkt);
+    expect_close(pkt, CauseEnd, where);
+    window_done(3);
+    settle_restore();
+  endtask
+
+  // Drive the detector's coarse frequency with its valid
+  task automatic detector_coarse(input freq_t coarse);
+    det_seq_coarse_freq = coarse;
+    `PULSE(det_seq_coarse_valid)
+  endtask
+
+  // Hold the trigger until it is taken, for at most limit cycles unless limit is 0
+  task automatic hold_trigger(input int limit);
+    int guard = 0;
+    det_seq_trigger = 1'b1;
+    while (!seq_det_take && (limit == 0 || guard < limit)) begin
+      @(negedge clk);
+      guard++;
+    end
+    det_seq_trigger = 1'b0;
+  endtask
+
+  // Raise the trigger for two cycles, then wait two more
+  task automatic brief_trigger();
+    det_seq_trigger = 1'b1;
+    wait_cycles(2);
+    det_seq_trigger = 1'b0;
+    wait_cycles(2);
+  endtask
+
+  // End the front packet by a host abort and wait out the restore
+  task automatic host_abort_close(input pkt_id_t pkt, input string where);
+    `PULSE(cfg_seq_host_abort)
+    expect_close(pkt, CauseHostAbort, where);
+    settle_restore();
   endtask
 
   task automatic settle_restore();
@@ -531,9 +577,7 @@ module tb_seq;
     if (u_seq.drain_q) fail("window drain outlived the circular capture start");
     symbol_done(pkt, 1);
     expect_close(pkt, CauseEnd, "header-only packet behind a new packet");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(pkt + 2'd1, CauseHostAbort, "packet after a header-only packet");
-    settle_restore();
+    host_abort_close(pkt + 2'd1, "packet after a header-only packet");
 
     $display("header-only packet, result before the last header symbol");
     pkt = next_pkt;
@@ -882,8 +926,7 @@ module tb_seq;
     if (takes != takes_before + 1) fail("candidate not taken");
     if (seq_egr_reserve) fail("candidate reserved at the take");
     wait_cycles(3);
-    det_seq_coarse_freq = 32'h2222;
-    `PULSE(det_seq_coarse_valid)
+    detector_coarse(32'h2222);
     if (!seq_ft_candidate) fail("no candidate search after the coarse");
     loads_before = loads;
     wait_cycles(5);
@@ -902,20 +945,14 @@ module tb_seq;
     window_done(2);
     symbol_done(new_pkt, 0);
     symbol_done(new_pkt, 1);
-    header(1'b1, 2, new_pkt);
-    expect_close(new_pkt, CauseEnd, "preempting packet ends");
-    window_done(3);
-    settle_restore();
+    end_at_header(new_pkt, 2, "preempting packet ends");
 
     $display("preemption confirmed in train");
     old_pkt = next_pkt;
     take_packet(32'h6666);
     confirm_packet();
     `PULSE(ft_seq_window_valid)
-    det_seq_trigger = 1'b1;
-    wait_cycles(2);
-    det_seq_trigger = 1'b0;
-    wait_cycles(2);
+    brief_trigger();
     `PULSE(det_seq_coarse_valid)
     new_pkt = next_pkt;
     wait_cycles(1);
@@ -924,19 +961,14 @@ module tb_seq;
     next_pkt++;
     wait_cycles(4);
     expect_state(StAcquire, "preempting packet in acquire");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(new_pkt, CauseHostAbort, "cleanup after preemption in train");
-    settle_restore();
+    host_abort_close(new_pkt, "cleanup after preemption in train");
 
     $display("preemption candidate fails in train");
     old_pkt = next_pkt;
     take_packet(32'h3333);
     confirm_packet();
     `PULSE(ft_seq_window_valid)
-    det_seq_trigger = 1'b1;
-    wait_cycles(2);
-    det_seq_trigger = 1'b0;
-    wait_cycles(2);
+    brief_trigger();
     `PULSE(det_seq_coarse_valid)
     wait_cycles(3);
     `PULSE(ft_seq_candidate_fail)
@@ -949,25 +981,16 @@ module tb_seq;
     window_done(2);
     symbol_done(old_pkt, 0);
     symbol_done(old_pkt, 1);
-    header(1'b1, 2, old_pkt);
-    expect_close(old_pkt, CauseEnd, "front ends after a failed candidate");
-    window_done(3);
-    settle_restore();
+    end_at_header(old_pkt, 2, "front ends after a failed candidate");
     take_packet(1);
     if (seq_x_front_pkt != next_pkt - 1'b1) fail("packet id skipped after a failed candidate");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(next_pkt - 1'b1, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(next_pkt - 1'b1, "cleanup");
 
     $display("front fails while a candidate is pending: the candidate starts");
     old_pkt = next_pkt;
     take_packet(32'h4444);
-    det_seq_trigger = 1'b1;
-    wait_cycles(2);
-    det_seq_trigger = 1'b0;
-    wait_cycles(2);
-    det_seq_coarse_freq = 32'h5555;
-    `PULSE(det_seq_coarse_valid)
+    brief_trigger();
+    detector_coarse(32'h5555);
     wait_cycles(2);
     new_pkt = next_pkt;
     ft_seq_abort_cause = CauseNotConfirmed;
@@ -1017,9 +1040,7 @@ module tb_seq;
     if (!seq_det_clear) fail("no detector clear after soft reset");
     take_packet(9);
     if (seq_x_front_pkt != 0) fail("packet ids do not restart after a soft reset");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(0, CauseHostAbort, "after soft reset");
-    settle_restore();
+    host_abort_close(0, "after soft reset");
   endtask
 
   // Coarse frequency sources and the value in the record
@@ -1033,8 +1054,7 @@ module tb_seq;
     if (load_values.size() != 1 || load_values[0] != 32'h0ABC_0001)
       fail("detector estimate of the take not loaded");
     loads_before = loads;
-    det_seq_coarse_freq = 32'h0BAD_0002;
-    `PULSE(det_seq_coarse_valid)
+    detector_coarse(32'h0BAD_0002);
     wait_cycles(3);
     if (loads != loads_before) fail("detector refresh loaded after the take estimate");
     ft_seq_coarse_freq = 32'h0123_4567;
@@ -1048,12 +1068,8 @@ module tb_seq;
     if (load_values[$] != 32'h0765_4321) fail("second fine-timing refresh not loaded");
 
     $display("coarse frequency: refreshes during a candidate still belong to the front packet");
-    det_seq_trigger = 1'b1;
-    wait_cycles(2);
-    det_seq_trigger = 1'b0;
-    wait_cycles(2);
-    det_seq_coarse_freq = 32'h0000_CAFE;
-    `PULSE(det_seq_coarse_valid)
+    brief_trigger();
+    detector_coarse(32'h0000_CAFE);
     ft_seq_coarse_freq = 32'h0246_8ACE;
     `PULSE(ft_seq_coarse_valid)
     @(negedge clk);
@@ -1075,9 +1091,7 @@ module tb_seq;
 
     $display("coarse frequency: refresh in the start cycles is not the new packet's");
     pkt = next_pkt;
-    det_seq_trigger = 1'b1;
-    while (!seq_det_take) @(negedge clk);
-    det_seq_trigger = 1'b0;
+    hold_trigger(0);
     loads_before = loads;
     ft_seq_coarse_freq = 32'h0111_0000;
     `PULSE(ft_seq_coarse_valid)
@@ -1087,33 +1101,23 @@ module tb_seq;
     next_pkt++;
     wait_cycles(3);
     if (loads != loads_before) fail("refresh of the start cycles loaded");
-    det_seq_coarse_freq = 32'h0222_0000;
-    `PULSE(det_seq_coarse_valid)
+    detector_coarse(32'h0222_0000);
     wait_cycles(2);
     if (loads != loads_before + 1 || load_values[$] != 32'h0222_0000)
       fail("take estimate not loaded after a refresh in the start cycles");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(pkt, CauseHostAbort, "start-cycle refresh test");
-    settle_restore();
+    host_abort_close(pkt, "start-cycle refresh test");
   endtask
 
   // Trigger in the header wait: a candidate without a reserve, then its search
   task automatic wait_candidate(input freq_t coarse, input string where);
-    int guard = 0;
-    det_seq_trigger = 1'b1;
-    while (!seq_det_take && guard < 50) begin
-      @(negedge clk);
-      guard++;
-    end
-    det_seq_trigger = 1'b0;
+    hold_trigger(50);
     if (!seq_det_take) begin
       fail({where, ": trigger in the header wait not taken"});
       return;
     end
     if (seq_egr_reserve) fail({where, ": trigger in the header wait taken as a packet"});
     wait_cycles(3);
-    det_seq_coarse_freq = coarse;
-    `PULSE(det_seq_coarse_valid)
+    detector_coarse(coarse);
     if (!seq_ft_candidate) fail({where, ": no candidate search after the coarse"});
     wait_cycles(2);
   endtask
@@ -1167,10 +1171,7 @@ module tb_seq;
     expect_no_close("failed wait candidate");
     expect_state(StTrack, "packet waits after a failed candidate");
     if (seq_x_front_pkt != first) fail("front id changed by a failed wait candidate");
-    header(1'b1, HeaderSymbols, first);
-    expect_close(first, CauseEnd, "packet after a failed wait candidate");
-    window_done(3);
-    settle_restore();
+    end_at_header(first, HeaderSymbols, "packet after a failed wait candidate");
 
     $display("header wait: result L = H while the candidate searches, confirmation after the end");
     first = next_pkt;
@@ -1204,9 +1205,7 @@ module tb_seq;
     expect_cand_start(32'h0A00_0002, "candidate confirmed after its packet's end");
     if (restores != restores_before || stops != stops_before)
       fail("restore or stop at the start of a kept candidate");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(next_pkt - 2'd1, "cleanup");
 
     $display("header wait: a candidate that fails after its packet's end ends the front end then");
     packet_to_header(first);
@@ -1251,19 +1250,13 @@ module tb_seq;
     expect_state(StTrack, "longer packet goes on with its candidate");
     window_done(3);
     fft_seq_window_count = SymCountWidth'(HeaderSymbols + 2);
-    fft_seq_window_done = 1'b1;
-    ft_seq_candidate_confirm = 1'b1;
-    @(negedge clk);
-    fft_seq_window_done = 1'b0;
-    ft_seq_candidate_confirm = 1'b0;
+    `PULSE2(fft_seq_window_done, ft_seq_candidate_confirm)
     expect_cand_start(32'h0A00_0005, "confirmation at the last window");
     symbol_done(first, 2);
     expect_no_close("longer packet before its last symbol");
     symbol_done(first, 3);
     expect_close(first, CauseEnd, "longer packet ends after its candidate started");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(next_pkt - 2'd1, "cleanup");
 
     $display("header wait: confirmation after a longer result preempts the packet in track");
     packet_to_header(first);
@@ -1273,32 +1266,20 @@ module tb_seq;
     `PULSE(ft_seq_candidate_confirm)
     expect_cand_start(32'h0A00_0006, "candidate after a preemption in track");
     expect_close(first, CausePreempted, "longer packet preempted in track");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(next_pkt - 2'd1, "cleanup");
 
     $display("header wait: result L = H and confirmation in one cycle");
     packet_to_header(first);
     wait_candidate(32'h0A00_0007, "confirmation with the result");
-    hdr_ok = 1'b1;
-    hdr_length = SymCountWidth'(HeaderSymbols);
-    hdr_packet = first;
-    hdr_valid = 1'b1;
-    ft_seq_candidate_confirm = 1'b1;
-    @(negedge clk);
-    hdr_valid = 1'b0;
-    ft_seq_candidate_confirm = 1'b0;
+    header_fields(1'b1, HeaderSymbols, first);
+    `PULSE2(hdr_valid, ft_seq_candidate_confirm)
     expect_cand_start(32'h0A00_0007, "confirmation with the result");
     expect_close(first, CauseEnd, "header-only packet with a confirmation in its result cycle");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(next_pkt - 2'd1, "cleanup");
 
     $display("header wait: an overrun before the candidate's estimate takes the newer packet");
     packet_to_header(first);
-    det_seq_trigger = 1'b1;
-    while (!seq_det_take) @(negedge clk);
-    det_seq_trigger = 1'b0;
+    hold_trigger(0);
     `PULSE(fft_seq_overrun)
     if (!seq_egr_reserve || seq_egr_reserve_pkt != next_pkt)
       fail("overrun with a candidate before its estimate took no packet");
@@ -1307,8 +1288,7 @@ module tb_seq;
     next_pkt++;
     expect_no_close("waiting packet at the overrun take");
     if (!u_seq.back_valid_q || u_seq.back_pkt_q != first) fail("older packet not waiting after the overrun take");
-    det_seq_coarse_freq = 32'h0A00_0008;
-    `PULSE(det_seq_coarse_valid)
+    detector_coarse(32'h0A00_0008);
     wait_cycles(3);
     if (load_values[$] != 32'h0A00_0008) fail("estimate of a packet taken at an overrun not loaded");
     header(1'b1, HeaderSymbols, first);
@@ -1328,19 +1308,13 @@ module tb_seq;
     expect_cand_start(32'h0A00_0009, "overrun while searching");
     header(1'b1, HeaderSymbols + 1, first);
     expect_close(first, CausePreempted, "longer waiting packet after the overrun take");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(next_pkt - 2'd1, "cleanup");
 
     $display("header wait: a failure in the cycle of an overrun is applied first");
     packet_to_header(first);
     wait_candidate(32'h0A00_000A, "failure with an overrun");
     reserves_before = reserves;
-    fft_seq_overrun = 1'b1;
-    ft_seq_candidate_fail = 1'b1;
-    @(negedge clk);
-    fft_seq_overrun = 1'b0;
-    ft_seq_candidate_fail = 1'b0;
+    `PULSE2(fft_seq_overrun, ft_seq_candidate_fail)
     expect_close(first, CauseHeaderTimeout, "overrun with a failing candidate");
     expect_return("overrun with a failing candidate");
     expect_state(StListen, "no packet after a failing candidate");
@@ -1351,14 +1325,8 @@ module tb_seq;
     packet_to_header(first);
     wait_candidate(32'h0A00_000B, "failure with a header error");
     reserves_before = reserves;
-    hdr_ok = 1'b0;
-    hdr_length = SymCountWidth'(HeaderSymbols);
-    hdr_packet = first;
-    hdr_valid = 1'b1;
-    ft_seq_candidate_fail = 1'b1;
-    @(negedge clk);
-    hdr_valid = 1'b0;
-    ft_seq_candidate_fail = 1'b0;
+    header_fields(1'b0, HeaderSymbols, first);
+    `PULSE2(hdr_valid, ft_seq_candidate_fail)
     expect_close(first, CauseHeaderError, "header error with a failing candidate");
     expect_return("header error with a failing candidate");
     if (reserves != reserves_before) fail("failed candidate started at a header error");
@@ -1370,19 +1338,13 @@ module tb_seq;
     header(1'b0, HeaderSymbols, first);
     expect_cand_start(32'h0A00_000C, "candidate after a header error");
     expect_close(first, CauseHeaderError, "header error with a candidate searching");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(next_pkt - 2'd1, "cleanup");
 
     $display("stale candidate answer in the cycle of seq_ft_candidate");
     first = next_pkt;
     take_packet(32'h0100_0001);
-    det_seq_trigger = 1'b1;
-    wait_cycles(2);
-    det_seq_trigger = 1'b0;
-    wait_cycles(2);
-    det_seq_coarse_freq = 32'h0A00_000D;
-    `PULSE(det_seq_coarse_valid)
+    brief_trigger();
+    detector_coarse(32'h0A00_000D);
     if (!seq_ft_candidate) fail("no candidate search after the coarse");
     `PULSE(ft_seq_candidate_confirm)
     wait_cycles(3);
@@ -1392,9 +1354,7 @@ module tb_seq;
     `PULSE(ft_seq_candidate_confirm)
     expect_cand_start(32'h0A00_000D, "candidate after the stale answer");
     expect_close(first, CausePreempted, "confirmation after the stale answer");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(next_pkt - 2'd1, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(next_pkt - 2'd1, "cleanup");
   endtask
 
   // A result with L = H accepted before symbol H - 1 is done: the newer packet may be taken over in TRACK
@@ -1465,9 +1425,7 @@ module tb_seq;
     `PULSE(fft_seq_lts_done)
     expect_state(StTrack, "newer packet after the slow result");
     expect_no_close("newer packet in track");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(second, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(second, "cleanup");
 
     $display("take in track: slow decoder, symbol H - 1 equalized only after the take");
     first = next_pkt;
@@ -1483,9 +1441,7 @@ module tb_seq;
     expect_no_close("last header symbol of the waiting packet without its result");
     header(1'b1, HeaderSymbols, first);
     expect_close(first, CauseEnd, "slow result after the last header symbol");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(second, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(second, "cleanup");
   endtask
 
   // HDR_TIMEOUT = 0 and the waiting packet's result lost or sent with another packet number
@@ -1544,9 +1500,7 @@ module tb_seq;
     header(1'b1, HeaderSymbols, first);
     expect_close(first, CauseEnd, "header-only packet behind the front");
     confirm_packet();
-    `PULSE(cfg_seq_host_abort)
-    expect_close(second, CauseHostAbort, "packet taken in track");
-    settle_restore();
+    host_abort_close(second, "packet taken in track");
 
     $display("take in track: result before the last header symbol is equalized");
     first = next_pkt;
@@ -1564,9 +1518,7 @@ module tb_seq;
     if (!seq_eq_limit_final[first]) fail("older packet limit not final");
     symbol_done(first, 1);
     expect_close(first, CauseEnd, "older packet at its last header symbol");
-    `PULSE(cfg_seq_host_abort)
-    expect_close(second, CauseHostAbort, "cleanup");
-    settle_restore();
+    host_abort_close(second, "cleanup");
 
     $display("take in track: longer length, error, bad length and timeout abort the older packet");
     for (int outcome = 0; outcome < 4; outcome++) begin
@@ -1602,9 +1554,7 @@ module tb_seq;
       header(1'b1, HeaderSymbols, first);
       wait_cycles(3);
       expect_no_close("second result for the older packet");
-      `PULSE(cfg_seq_host_abort)
-      expect_close(second, CauseHostAbort, "cleanup");
-      settle_restore();
+      host_abort_close(second, "cleanup");
     end
 
     $display("take in track: newer packet aborted first, records of both");
