@@ -1850,6 +1850,47 @@ int test_rst_n_mid_packet(uint64_t seed) {
 // Receiver 0 (N = 128, CP = 32, H = 2) carries the case, the other three ordinary traffic.
 enum class LateHeader { Lost, End, Preempted, Overrun };
 
+// Move the second event so that its trigger falls in the middle of the first packet's data window 3 on receiver 0,
+// and return the model's reception of the first packet
+ModelPacket aim_at_window3(Bench& bench, const RxPlan& plan, std::vector<Event>& e, uint64_t seed, bool report) {
+  RxAgent& a = bench.rx[0];
+  const int n = plan.n, symbol = plan.n + plan.cp;
+  const ModelPacket first = model_receive(front_end_samples(a.received.samples), std::max(0, int(e[0].start) - 150),
+                                          e[0].length, a.air, model_config(a));
+  const int aim = first.data_start + 3 * symbol + n / 2;
+  e[1].gap += aim - e[1].trigger;
+  if (report)
+    std::printf("rx0: data window 0 of A at %d, window 3 from %d to %d, B moved to a gap of %.0f samples to trigger "
+                "near %d\n",
+                first.data_start, first.data_start + 3 * symbol, first.data_start + 3 * symbol + n - 1, e[1].gap, aim);
+  prepare_events(bench, 0, plan, e, seed);
+  return first;
+}
+
+// Note the first packet whose header leaves receiver 0 before any result, and its cycle
+void watch_first_header(Bench& bench, int& first_id, uint64_t& header_done,
+                        std::function<void(int)> then = nullptr) {
+  RxAgent& a = bench.rx[0];
+  const auto decoder = a.scoreboard.on_header_done;
+  a.scoreboard.on_header_done = [&bench, &a, &first_id, &header_done, decoder, then](int pkt) {
+    decoder(pkt);
+    if (a.scoreboard.results.size() != 0 || first_id >= 0) return;
+    first_id = pkt;
+    header_done = bench.cycle;
+    if (then) then(pkt);
+  };
+}
+
+// Check the record of packet A on receiver 0 against the model's reception of it
+void check_record_a(Bench& bench, const SeenRecord& record, const ModelPacket& model, const RxPlan& plan, int cause) {
+  RecordExpect want{.cause = cause, .n = plan.n, .carrier_hz = plan.carrier_hz, .fine = true};
+  want.model_noise = model.noise;
+  want.power_low = model.power_low;
+  want.power_high = model.power_high;
+  want.window = model.window_start + 2 * plan.n + plan.cp;
+  check_record(bench, 0, record, want, "A");
+}
+
 int run_late_header(uint64_t seed, LateHeader kind, const char* name) {
   Bench bench(seed);
   bench.watchdog = 1500000;
@@ -1865,7 +1906,7 @@ int run_late_header(uint64_t seed, LateHeader kind, const char* name) {
   for (int r = 1; r < NumRx; ++r) prepare_packets(bench, r, others[r - 1], events[r], seed);
   const RxPlan plan{.n = 128, .cp = 32, .carrier_hz = -18000.0, .ready_probability = 0.8, .stall_max = 6,
                     .lead_in = 610.2};
-  const int h = HeaderSymbols, n = plan.n, symbol = plan.n + plan.cp;
+  const int h = HeaderSymbols, symbol = plan.n + plan.cp;
   const int announced = kind == LateHeader::Preempted ? 5 : h;
   RxAgent& a = bench.rx[0];
   std::vector<Event>& e = events[0];
@@ -1883,29 +1924,16 @@ int run_late_header(uint64_t seed, LateHeader kind, const char* name) {
           .answer = {Answer::None}},
          {.length = 4, .gap = 200.0}};
     prepare_events(bench, 0, plan, e, seed);
-    const ModelPacket first =
-        model_receive(front_end_samples(a.received.samples), std::max(0, int(e[0].start) - 150), h, a.air,
-                      model_config(a));
-    const int aim = first.data_start + 3 * symbol + n / 2;
-    e[1].gap += aim - e[1].trigger;
-    std::printf("rx0: data window 0 of A at %d, window 3 from %d to %d, B moved to a gap of %.0f samples to trigger "
-                "near %d\n",
-                first.data_start, first.data_start + 3 * symbol, first.data_start + 3 * symbol + n - 1, e[1].gap, aim);
-    prepare_events(bench, 0, plan, e, seed);
+    aim_at_window3(bench, plan, e, seed, true);
   }
   if (!bench.error.empty()) return finish(bench, name);
 
   // A foreign result ahead of the lost one, two ids away so that it never names B
   int first_id = -1;
   uint64_t header_done = 0;
-  const auto decoder = a.scoreboard.on_header_done;
-  a.scoreboard.on_header_done = [&, decoder](int pkt) {
-    decoder(pkt);
-    if (a.scoreboard.results.size() != 0 || first_id >= 0) return;
-    first_id = pkt;
-    header_done = bench.cycle;
+  watch_first_header(bench, first_id, header_done, [&](int pkt) {
     if (kind == LateHeader::Lost) a.replies.push_back({bench.cycle + uint64_t(a.decoder_delay), (pkt + 2) & 3, 4});
-  };
+  });
 
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
@@ -1997,12 +2025,7 @@ int run_late_header(uint64_t seed, LateHeader kind, const char* name) {
       check_packet_numerics(bench, 0, 0, e[0].packet, std::max(0, int(e[0].start) - 150), plan.carrier_hz, 0.5,
                             false)
           .model;
-  RecordExpect want{.cause = e[0].cause, .n = n, .carrier_hz = plan.carrier_hz, .fine = true};
-  want.model_noise = model.noise;
-  want.power_low = model.power_low;
-  want.power_high = model.power_high;
-  want.window = model.window_start + 2 * n + plan.cp;
-  check_record(bench, 0, records[0], want, "A");
+  check_record_a(bench, records[0], model, plan, e[0].cause);
   for (int r = 0; r < NumRx; ++r) check_events(bench, r, events[r]);
 
   // The commit made while A waited is applied

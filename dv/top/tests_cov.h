@@ -316,7 +316,7 @@ int run_waiting_close(uint64_t seed, WaitingClose kind, const char* name) {
   watch_closes(closes, bench);
   const RxPlan plan{.n = 128, .cp = 32, .carrier_hz = -18000.0, .ready_probability = 0.8, .stall_max = 6,
                     .lead_in = 610.2};
-  const int h = HeaderSymbols, n = plan.n, symbol = plan.n + plan.cp;
+  const int h = HeaderSymbols, n = plan.n;
   const int cause = kind == WaitingClose::Error    ? MGO_CAUSE_HEADER_ERROR
                     : kind == WaitingClose::Length ? MGO_CAUSE_BAD_LENGTH
                                                    : MGO_CAUSE_HOST_ABORT;
@@ -329,25 +329,12 @@ int run_waiting_close(uint64_t seed, WaitingClose kind, const char* name) {
   }
   prepare_events(bench, 0, plan, e, seed);
   if (!bench.error.empty()) return finish(bench, name);
-  const ModelPacket first = model_receive(front_end_samples(a.received.samples), std::max(0, int(e[0].start) - 150),
-                                          h, a.air, model_config(a));
-  const int aim = first.data_start + 3 * symbol + n / 2;
-  e[1].gap += aim - e[1].trigger;
-  std::printf("rx0: data window 0 of A at %d, window 3 from %d to %d, B moved to a gap of %.0f samples to trigger "
-              "near %d\n",
-              first.data_start, first.data_start + 3 * symbol, first.data_start + 3 * symbol + n - 1, e[1].gap, aim);
-  prepare_events(bench, 0, plan, e, seed);
+  aim_at_window3(bench, plan, e, seed, true);
   if (!bench.error.empty()) return finish(bench, name);
 
   int first_id = -1;
   uint64_t header_done = 0;
-  const auto decoder = a.scoreboard.on_header_done;
-  a.scoreboard.on_header_done = [&, decoder](int pkt) {
-    decoder(pkt);
-    if (a.scoreboard.results.size() != 0 || first_id >= 0) return;
-    first_id = pkt;
-    header_done = bench.cycle;
-  };
+  watch_first_header(bench, first_id, header_done);
 
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
@@ -392,12 +379,7 @@ int run_waiting_close(uint64_t seed, WaitingClose kind, const char* name) {
   const ModelPacket model = check_packet_numerics(bench, 0, 0, e[0].packet, std::max(0, int(e[0].start) - 150),
                                                   plan.carrier_hz, 0.5, false)
                                 .model;
-  RecordExpect want{.cause = cause, .n = n, .carrier_hz = plan.carrier_hz, .fine = true};
-  want.model_noise = model.noise;
-  want.power_low = model.power_low;
-  want.power_high = model.power_high;
-  want.window = model.window_start + 2 * n + plan.cp;
-  check_record(bench, 0, records[0], want, "A");
+  check_record_a(bench, records[0], model, plan, cause);
   if (kind == WaitingClose::Host) {
     RecordExpect aborted{.cause = MGO_CAUSE_HOST_ABORT, .n = n, .carrier_hz = plan.carrier_hz};
     window_power_range(a.fed, e[1].trigger, int(samples_before(a, records[1].cycle)), aborted.power_low,
@@ -671,11 +653,7 @@ int run_header_race(uint64_t seed, bool above, int periods, int delay, const std
                           {.length = 4, .skip = (full - periods) * DetLag, .gap = 200.0}};
   prepare_events(bench, 0, plan, e, seed);
   if (!bench.error.empty()) return finish(bench, name);
-  const ModelPacket first = model_receive(front_end_samples(a.received.samples), std::max(0, int(e[0].start) - 150),
-                                          h, a.air, model_config(a));
-  const int aim = first.data_start + 3 * symbol + n / 2;
-  e[1].gap += aim - e[1].trigger;
-  prepare_events(bench, 0, plan, e, seed);
+  const ModelPacket first = aim_at_window3(bench, plan, e, seed, false);
   if (!bench.error.empty()) return finish(bench, name);
   std::printf("rx0: B keeps %d of %d short-preamble periods, from sample %.0f, triggers near %d (window 3 of A from "
               "%d to %d); its first full short-preamble correlation ends at %.0f\n",
@@ -698,13 +676,7 @@ int run_header_race(uint64_t seed, bool above, int periods, int delay, const std
 
   int first_id = -1;
   uint64_t header_done = 0;
-  const auto decoder = a.scoreboard.on_header_done;
-  a.scoreboard.on_header_done = [&, decoder](int pkt) {
-    decoder(pkt);
-    if (a.scoreboard.results.size() != 0 || first_id >= 0) return;
-    first_id = pkt;
-    header_done = bench.cycle;
-  };
+  watch_first_header(bench, first_id, header_done);
 
   bench.reset(10);
   for (int i = 0; i < 16; ++i) bench.tick();
@@ -786,12 +758,7 @@ int run_header_race(uint64_t seed, bool above, int periods, int delay, const std
   const ModelPacket model = check_packet_numerics(bench, 0, 0, e[0].packet, std::max(0, int(e[0].start) - 150),
                                                   plan.carrier_hz, 0.5, false, beyond)
                                 .model;
-  RecordExpect want{.cause = e[0].cause, .n = n, .carrier_hz = plan.carrier_hz, .fine = true};
-  want.model_noise = model.noise;
-  want.power_low = model.power_low;
-  want.power_high = model.power_high;
-  want.window = model.window_start + 2 * n + plan.cp;
-  check_record(bench, 0, records[0], want, "A");
+  check_record_a(bench, records[0], model, plan, e[0].cause);
   check_events(bench, 0, e);
   check_extra(bench);
   check_record_counters(bench);
