@@ -192,6 +192,7 @@ module mgo_seq
   logic hdr_accept;
   logic hdr_good;
   logic hdr_wait;
+  logic wait_open;
   logic length_bad;
   logic [SymCountWidth-1:0] header_symbols;
   logic header_limit_reached;
@@ -279,6 +280,9 @@ module mgo_seq
   assign hdr_wait = (state_q == StTrack) && front_live && !final_q[front_pkt_q] &&
       (captured_q >= header_symbols);
 
+  // A header wait that can hand the front to a newer packet: none waits behind it and no result is taken now
+  assign wait_open = hdr_wait && !back_valid_q && !hdr_accept;
+
   // Timers
   assign hdr_expired = hdr_done_q && !final_q[front_pkt_q] && (cfg_seq.header_timeout != '0) &&
       (hdr_timer_q == cfg_seq.header_timeout);
@@ -303,7 +307,7 @@ module mgo_seq
   // window comes in the same cycle, and any overrun in the wait takes the newer packet.
   assign track_preempt = cand_confirm && (state_q == StTrack) && !front_done &&
       (final_q[front_pkt_q] || (hdr_accept && !(hdr_good && (hdr_length == header_symbols))));
-  assign wait_overrun_take = hdr_wait && !back_valid_q && !hdr_accept && !host_abort &&
+  assign wait_overrun_take = wait_open && !host_abort &&
       (cand_q != CandNone) && !cand_fail && front_overrun;
 
   // Front abort cause, lowest code first
@@ -377,9 +381,9 @@ module mgo_seq
   assign promote = front_cause_valid && !host_abort && (cand_q != CandNone) && !cand_fail &&
       ((state_q == StAcquire) || (state_q == StTrain) || (state_q == StTrack));
   assign take_cand = ((((state_q == StAcquire) || (state_q == StTrain)) && front_live) ||
-                      (hdr_wait && !back_valid_q && !hdr_accept)) &&
+                      wait_open) &&
       (cand_q == CandNone) && !front_cause_valid && !host_abort && trigger_ok;
-  assign take_track = hdr_wait && !back_valid_q && !hdr_accept && !front_cause_valid && !host_abort &&
+  assign take_track = wait_open && !front_cause_valid && !host_abort &&
       (cand_confirm || wait_overrun_take);
 
   // Last needed window captured
