@@ -186,6 +186,8 @@ module mgo_finetime_coarse_test
   logic                          spread_aside_q;
   logic                          half_aside3_q;
   bound_t                        apart_d;
+  logic                          departs;
+  bound_t                        gamma_d;
 
   // Load a side: the magnitude, the energy at the same shift and the product count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -323,6 +325,9 @@ module mgo_finetime_coarse_test
     end
   end
 
+  // 1024 log2(1 / kappa^2 - 1) of the side in the last stage
+  assign gamma_d = ratio6_q + bound_t'({loss6_q, 1'b0}) + bound_t'(sum_term(loss6_q[LogWidth-1:6]));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_loss_q        <= '0;
@@ -335,13 +340,13 @@ module mgo_finetime_coarse_test
       total_count_code_q <= '0;
     end else if (stage_q[6]) begin
       if (side_total_q[6]) begin
-        total_loss_q <= loss6_q;
-        total_gamma_q <= ratio6_q + bound_t'({loss6_q, 1'b0}) + bound_t'(sum_term(loss6_q[LogWidth-1:6]));
-        total_finite_q <= above6_q;
+        total_loss_q       <= loss6_q;
+        total_gamma_q      <= gamma_d;
+        total_finite_q     <= above6_q;
         total_count_code_q <= count_code6_q;
       end else begin
         head_loss_q       <= loss6_q;
-        head_gamma_q      <= ratio6_q + bound_t'({loss6_q, 1'b0}) + bound_t'(sum_term(loss6_q[LogWidth-1:6]));
+        head_gamma_q      <= gamma_d;
         head_finite_q     <= above6_q;
         head_count_code_q <= count_code6_q;
       end
@@ -472,6 +477,8 @@ module mgo_finetime_coarse_test
   end
 
   // A departing head restarts the sum unless a gain step lies in it or in the sum
+  assign departs = beyond_floor_q && (!bound_any_q || bound_t'({distance_code_q, 1'b0}) > bound_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide  <= 1'b0;
@@ -484,10 +491,8 @@ module mgo_finetime_coarse_test
     end else if (decide_q[4] || decide) begin
       decide <= decide_q[4];
       if (decide_q[4]) begin
-        aside <= half_aside3_q || spread_aside_q || (beyond_floor_q && (!bound_any_q ||
-            bound_t'({distance_code_q, 1'b0}) > bound_q) && (head_step_q || total_step));
-        restart <= !half_aside3_q && !spread_aside_q && beyond_floor_q && (!bound_any_q ||
-            bound_t'({distance_code_q, 1'b0}) > bound_q) && !head_step_q && !total_step;
+        aside   <= half_aside3_q || spread_aside_q || (departs && (head_step_q || total_step));
+        restart <= !half_aside3_q && !spread_aside_q && departs && !head_step_q && !total_step;
       end
     end
   end
