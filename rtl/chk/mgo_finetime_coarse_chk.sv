@@ -52,17 +52,21 @@ module mgo_finetime_coarse_chk #(
     return value < 0 ? -(SumWidth + 1)'(signed'(value)) : (SumWidth + 1)'(value);
   endfunction
 
-  // An energy bounds both parts of its sum, within the floor of each scaled product and square
+  // Check that an energy bounds both parts of its sum, within the floor of each scaled product and square
+  function automatic logic covers(logic [SumWidth-1:0] energy, logic [15:0] count,
+                                  logic signed [SumWidth-1:0] re, logic signed [SumWidth-1:0] im);
+    return (SumWidth + 1)'(energy) + slack(count) >= magnitude(re) &&
+        (SumWidth + 1)'(energy) + slack(count) >= magnitude(im);
+  endfunction
+
   always_comb begin
     for (int index = 0; index < LineDepth; index++) begin
       entry_of[index] = line[index*EntryWidth+:EntryWidth];
       bounded[index] = !line_valid[index] ||
-          ((SumWidth + 1)'(entry_of[index].energy) + slack(16'(entry_of[index].count)) >= magnitude(
-           entry_of[index].re) && (SumWidth + 1)'(entry_of[index].energy) + slack(16'(entry_of[index].count))
-           >= magnitude(entry_of[index].im) && !entry_of[index].energy[SumWidth-1]);
+          (covers(entry_of[index].energy, 16'(entry_of[index].count), entry_of[index].re,
+                  entry_of[index].im) && !entry_of[index].energy[SumWidth-1]);
     end
-    total_bounded = !sum_have || ((SumWidth + 1)'(total_energy) + slack(total_count) >= magnitude(total_re) &&
-                                  (SumWidth + 1)'(total_energy) + slack(total_count) >= magnitude(total_im));
+    total_bounded = !sum_have || covers(total_energy, total_count, total_re, total_im);
   end
 
   a_energy_bounds_line :
