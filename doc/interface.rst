@@ -548,11 +548,11 @@ outside them is undefined, with one guarantee: every detection still ends in exa
      - FT_THRESH fields are the squared normalized correlation ρ² in UQ0.16 of the M samples and taps that are
        correlated. Noise gives about 1/M on average, so the field must lie well above 65,536/M. With a span
        above one (FT_SPAN) the field is the mean ρ² over the span, whose noise spread is 1/√W of that of a
-       single result, so it can lie closer to 65,536/M. LTS_THRESHOLD must exceed the largest ρ² of the LTS
-       taps against the guard and LTS1 at every position other than the start of LTS1, because a larger sidelobe
-       is taken as an earlier path. With the single-result search, SP_THRESHOLD must exceed the largest ρ² of
-       the short-preamble taps against the short preamble at every position more than two samples off a
-       multiple of L, and against the guard and the first L samples of LTS1
+       single result, so it can lie closer to 65,536/M. With the single-result search (LTS_SPAN 0), LTS_THRESHOLD
+       must exceed the largest ρ² of the LTS taps against the guard and LTS1 at every position other than the
+       start of LTS1, because a larger sidelobe is taken as an earlier path. With the single-result search,
+       SP_THRESHOLD must exceed the largest ρ² of the short-preamble taps against the short preamble at every
+       position more than two samples off a multiple of L, and against the guard and the first L samples of LTS1
    * - Confirmation periods
      - CONFIRM_PERIODS · L ≥ M\ :sub:`sp` − 1 + L, so that a whole period of results with a full correlation
        window falls inside the confirmation window, and CONFIRM_PERIODS ≥ 3, so that a preemption candidate, which
