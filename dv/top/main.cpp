@@ -1342,6 +1342,7 @@ int main(int argc, char** argv) {
   if (test == "span_rms8_256") return test_span_rms8_256(seed);
   if (test == "span_rms16_512") return test_span_rms16_512(seed);
   if (test == "span_no_lts_bound") return test_span_no_lts_bound(seed);
+  if (test == "lts_span_late_replace_sizes") return test_lts_span_late_replace_sizes(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }

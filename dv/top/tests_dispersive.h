@@ -310,3 +310,118 @@ int test_span_no_lts_bound(uint64_t seed) {
   check_counters(bench);
   return finish(bench, name);
 }
+
+// LTS spans at N = 256, 1,024 and 128 with the settings for dispersive channels, L = M_sp = 32 and M_lts = 64, on
+// exponential channels of RMS spread W/8 whose taps lie inside the span. Every packet must end with its first data
+// window between D' + TIMING_ADVANCE + 1 samples before the first tap and the first tap that reaches EDGE_FRACTION
+// of the strongest one, or with an abort record. The tones of every end record are scored against the model, and
+// a receiver may close at most one detection without a packet per planned packet.
+int test_lts_span_late_replace_sizes(uint64_t seed) {
+  const std::string name = "lts_span_late_replace_sizes";
+  constexpr int Packets = 12, Lag = 32, Periods = 14, LtsTaps = 64, Gap = 500;
+  Bench bench(seed);
+  const int sizes[NumRx] = {256, 1024, 128, 1024};
+  const double carriers[NumRx] = {-36600.0, 15000.0, 30000.0, -24000.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  size_t samples = 0;
+  for (int r = 0; r < NumRx; ++r) {
+    const int n = sizes[r];
+    AirInterface air = chain_air(n, n / 4, n / 4, Lag, Periods, "", 0, seed * 7 + r);
+    air.lts_tap_count = LtsTaps;
+    air.lts_taps = quantize_taps(air.lts, LtsTaps);
+    regs[r].fine = ft_dispersive(air);
+    regs[r].det_window = std::min({64, 2 * Lag, air.guard + LtsTaps});
+
+    // Raise SP_THRESHOLD at N = 128, CP = G = 32 with L = 32 for spreads within CP/8
+    if (n == 128) regs[r].fine.sp_threshold = 0x1800;
+
+    // Draw an RMS spread of W/8 with taps up to 3W/8
+    const int span = 1 << regs[r].fine.lts_span;
+    chain_prepare(bench, r,
+                  {.n = n, .cp = n / 4, .smooth = 2, .carrier_hz = carriers[r], .snr_db = 22.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 7.7 * r, .gap = Gap, .loop_gain = 64},
+                  air, chain_paths(span / 8.0, 3 * span / 8, Packets, seed * 23 + r), seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+    samples = std::max(samples, bench.rx[r].received.samples.size());
+    std::printf("rx%d: LTS_TAPS %d, W %d, RMS delay spread %.0f samples, taps 0 to %d, DET_CFG.WINDOW %d, %s\n", r,
+                LtsTaps, span, span / 8.0, 3 * span / 8, regs[r].det_window,
+                ft_dispersive_text(regs[r].fine).c_str());
+  }
+  bench.watchdog = uint64_t(samples) * SamplePeriod + 400000;
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (ft_model_only(bench, config_of)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, config_of);
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+
+  int ended = 0, aborted = 0, late = 0, early = 0;
+  ChainScore total;
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    const ModelConfig config = config_of(a);
+    const FtDispersive& fine = regs[r].fine;
+    const int reach = std::min(63, (1 << fine.lts_span) - 1 + fine.history_depth) + fine.timing_advance;
+    const double ratio = 1.0 + a.channel.sample_ppm * 1e-6;
+    const std::vector<int> owner = ft_match(bench, r);
+    const std::vector<SpanRecord> records = span_records(a);
+
+    // Check each packet's closing: an end record in the range, or an abort record before the next packet
+    for (size_t j = 0; j < a.starts.size(); ++j) {
+      const std::string where = "rx" + std::to_string(r) + " packet " + std::to_string(j);
+      const double symbol = a.starts[j] + double(a.packets[j].data_start + a.air.cp) / ratio;
+      const WindowRange range = window_range(a.received.burst_taps.at(j), config.edge_fraction, a.air.cp);
+      const double earliest = range.first_path / ratio - double(reach + 1);
+      const double latest = range.edge_path / ratio;
+      if (owner[j] >= 0) {
+        ++ended;
+        const double window = ft_record_window(a.scoreboard.results[owner[j]].record) - symbol;
+        const bool after = window > latest, before = window < earliest;
+        std::printf("%s: end record, first data window %+.2f samples from the first path's symbol start, allowed "
+                    "%+.2f to %+.2f (D' + TIMING_ADVANCE %d, edge path %d)%s\n",
+                    where.c_str(), window, earliest, latest, reach, range.edge_path,
+                    after ? ", after the first path" : before ? ", too early" : "");
+        late += after;
+        early += before;
+        if (after || before)
+          span_fail(bench, where + " ends with its first data window " + std::to_string(window) +
+                               " samples from the first path's symbol start, allowed " + std::to_string(earliest) +
+                               " to " + std::to_string(latest));
+        continue;
+      }
+      const double next = j + 1 < a.starts.size() ? a.starts[j + 1] : 1e18;
+      int cause = -1;
+      for (const SpanRecord& record : records) {
+        const double sample = double(samples_before(a, record.cycle));
+        if (!record.end && sample >= a.starts[j] && sample < next) {
+          cause = record.cause;
+          break;
+        }
+      }
+      if (cause < 0) {
+        span_fail(bench, where + " closed with neither an end record nor an abort record");
+        continue;
+      }
+      ++aborted;
+      std::printf("%s: abort record, cause %d\n", where.c_str(), cause);
+    }
+
+    // Score the tones of the end records against the model
+    const ChainScore score = chain_score(bench, r, config, false);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+    chain_check_extra(bench, r, Packets, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS, MGO_CAUSE_PREEMPTED});
+  }
+  std::printf("%s: %d planned packets, %d end records (%d after the first path, %d too early), %d abort records; "
+              "%d packets closed by the block without an end record where the model places a window, %d missed or "
+              "misplaced by the model\n",
+              name.c_str(), NumRx * Packets, ended, late, early, aborted, total.lost, total.missed);
+  check_counters(bench);
+  return finish(bench, name);
+}
