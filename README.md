@@ -320,6 +320,27 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   decides as the block does), because its derotation differs in phase from the block's by 0.002 to 0.12 turns and
   so rounds differently. No double-precision model can decide spans within about four times that rms of
   LTS_THRESHOLD, while the run accepts only the 2^-10 of the span codes.
+- `lts_span_late_replace_sizes` with seeds 104 to 131 instead of its own (probes, not in the run list) fails on 3 of
+  28 seeds, and none of the three failures comes from a kept LTS span replaced by a later one. In the 1,392 packets
+  of seeds 103 to 131 the model replaced kept spans only by spans whose newest result lies at most 2.6 samples
+  (N = 256) and 31.8 samples (N = 1,024, W = 32) after the first path's LTS1, and never at N = 128. On the three
+  failing seeds the largest span on LTS1 content after the kept one (sharing no position with it) reached 0.41 of
+  the kept span's sum at N = 256 and 0.75 at N = 1,024, and none reached LTS_THRESHOLD at N = 128 (side calculation
+  with the replay of `dv/top/ft_search_check.py`, not a `make` target). In all three failures the block's peaks and
+  window equal that replay of the Fine timing document.
+  - Seed 107, receiver 0 (N = 256), packet 2: the first data window starts 252.68 samples after the first path,
+    in LTS2, block and model alike. The short-preamble chain takes crossings 29.7, 60.7 and 93.7 samples after
+    the preamble end on guard and LTS1 content, with DET_CFG.WINDOW 64 (2L), so only spans that start 30.7
+    samples or more after the first path's LTS1 are eligible, and the LTS2 span is kept.
+  - Seed 118, receiver 0, packet 3: the window starts 0.55 samples after the first path (tap magnitudes 0.47,
+    0.15, 0.22, 0.09, 0.14, 0.75 and 0.35), block and model alike. Path 0's largest single LTS result is 0.13 of
+    the strongest one, which holds paths 5 and 6, against the edge limit of 0.25 (see the Fine timing document,
+    section Limitations).
+  - Seed 128, receiver 3 (N = 1,024), packet 7: the post-equalization SNR is 1.00 dB below the model's. A guard
+    result 20 samples before the first path lies at 0.250 of the strongest single result, on the edge limit.
+    The block takes it as the edge, where the double-precision model takes a result 5 samples before the first
+    path, so the block's window starts 15 samples earlier (−83.14 against −68.14 samples, both in the range that
+    the run allows).
 - The fine-timing unit runs with seeds 1 to 8 instead of their own (probes, not in the run list; 15 cases of
   `dv/unit/finetime` per seed) fail in 17 case-seed pairs: windows late or missing and NO_LTS in `taps` (seeds 3,
   4, 8), `span128` (1, 2, 3, 6, 8), `span1024` (1, 2, 3, 7, 8), `coarse_taps` (6) and `candidate` (2), and in
