@@ -39,6 +39,7 @@ struct ModelConfig {
   int lts_span = 0;    // FT_SPAN.LTS_SPAN, W = 2^min(6, LTS_SPAN) results in the LTS test
   int sp_span = 0;     // FT_SPAN.SP_SPAN, 2^SP_SPAN results in the short-preamble test
   bool track = false;  // FT_SPAN.TRACK
+  bool coarse_restart = true;  // let a departing segment restart the coarse sum, or add it as one of the same packet
   int confirm_periods = 4;
   int search_timeout = 4096;
   int power_window = 32;
@@ -437,7 +438,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
                 kappa_s > 0.0 ? std::sqrt(0.5 * ((1.0 / (kappa_s * kappa_s) - 1.0) / n_s +
                                                  (1.0 / (kappa_a * kappa_a) - 1.0) / accumulated.products))
                               : INFINITY;
-            restart = !aside && std::abs(departure) > std::max(7.0 * sigma, 2.0 * M_PI / 256.0);
+            restart = !aside && config.coarse_restart &&
+                      std::abs(departure) > std::max(7.0 * sigma, 2.0 * M_PI / 256.0);
             if (restart && (accumulated.step || leaving.step)) {
               restart = false;
               aside = true;
