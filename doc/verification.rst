@@ -495,6 +495,14 @@ complete the list.
        36.6 kHz puts it 0.94 spacings off, nearest tone −1. Every packet must be received, with the
        post-equalization SNR within 0.5 dB of the model and within 0.5 dB of the model with an ideal DC removal.
        The SNR on the struck tone is printed for the block, the model and the ideal DC removal
+   * - ``full_scale_clip_24``
+     - Every receiver at N = 256, CP 32, guard 32, L = M\ :sub:`sp` = 32, 14 periods, AGC off, QUANT_SHIFT 6,
+       two packets of two symbols at 24 dB with noise of 90 LSB rms per part, every packet sample multiplied by
+       24 before the front end rounds and clips it to 16 bits. Carriers from 0.002 to 0.003 turns per sample in
+       magnitude. Every packet and every symbol is scored against the model on the same samples with the restart
+       of its coarse sum turned off, so that its coarse frequency comes from every product from the first peak to
+       the last peak less Q, less the segments set aside (see the Fine timing document, section Coarse frequency).
+       A packet more than 0.5 dB below that model fails
    * - ``eq_saturation``
      - Data symbols 20 times (26 dB) louder than the training field and turned by a common phase of 0.11 to
        −0.46 turns, which the pilots carry, so that the equalized tone is 20·X. The data values have one part of

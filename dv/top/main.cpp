@@ -1285,6 +1285,7 @@ int main(int argc, char** argv) {
   if (test == "abort_records_stalled") return test_abort_records_stalled(seed);
   if (test == "saturation") return test_saturation(seed);
   if (test == "full_scale") return test_full_scale(seed);
+  if (test == "full_scale_clip_24") return test_full_scale_clip_24(seed);
   if (test == "soft_reset_isolation") return test_soft_reset_isolation(seed);
   if (test == "rst_n_mid_packet") return test_rst_n_mid_packet(seed);
   if (test == "scan_reset") return test_scan_reset(seed);
