@@ -495,6 +495,15 @@ complete the list.
        36.6 kHz puts it 0.94 spacings off, nearest tone −1. Every packet must be received, with the
        post-equalization SNR within 0.5 dB of the model and within 0.5 dB of the model with an ideal DC removal.
        The SNR on the struck tone is printed for the block, the model and the ideal DC removal
+   * - ``dc_first_packet_soft_reset``
+     - Three rounds on four receivers (N = 128 and 256, CP = N/8, guard 32, L = M\ :sub:`sp` = 32, 14 periods,
+       DET_CFG.WINDOW 32, QUANT_SHIFT 6, AGC off), each started by CTRL.SOFT_RESET with ENABLE set, the first
+       right after ``rst_n`` and the enable. Noise of 90 LSB rms per part and no DC offset, and a short-preamble
+       period with 20 of its 32 chips +1, so that the preamble carries DC. One packet of two symbols at 24 dB
+       arrives 150 to 270 samples after the soft reset, before the first trusted DC block, with a carrier within
+       ±0.003 turns per sample, and its header result (ok, length 2) comes 1 to 40 cycles after its last header
+       tone. 3,000 samples of noise follow. Every packet must close with its end record, and no other record may
+       appear
    * - ``full_scale_clip_24``
      - Every receiver at N = 256, CP 32, guard 32, L = M\ :sub:`sp` = 32, 14 periods, AGC off, QUANT_SHIFT 6,
        two packets of two symbols at 24 dB with noise of 90 LSB rms per part, every packet sample multiplied by

@@ -1243,13 +1243,13 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_ft.h"
 #include "tests_gls.h"
 #include "tests_perf.h"
-#include "tests_dc.h"
 #include "tests_agc.h"
 #include "tests_scale.h"
 #include "tests_listen.h"
 #include "tests_acq.h"
 #include "tests_cov.h"
 #include "tests_scan.h"
+#include "tests_dc.h"
 #include "tests_output.h"
 #include "tests_abort.h"
 #include "tests_chain.h"
@@ -1323,6 +1323,7 @@ int main(int argc, char** argv) {
   if (test == "dc_tone_256") return test_dc_tone(seed, 256);
   if (test == "dc_tone_1024") return test_dc_tone(seed, 1024);
   if (test == "dc_step_listen") return test_dc_step_listen(seed);
+  if (test == "dc_first_packet_soft_reset") return test_dc_first_packet_soft_reset(seed);
   if (test == "eq_saturation") return test_eq_saturation(seed);
   if (test == "gls_packet") return test_gls_packet(seed);
   if (test == "acq_cp4_1024_0db") return test_acq_spread(seed, 1024, 256, 0.0, 3, 4);

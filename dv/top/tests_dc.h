@@ -197,3 +197,134 @@ int test_eq_saturation(uint64_t seed) {
     bench.fail("parts inside the output range more than 0.5 dB below the model");
   return finish(bench, "eq_saturation");
 }
+
+// Packets taken before the first trusted DC block, each after a soft reset, with the blocker's estimate handed over
+// N = 128 and 256, CP = N/8, guard 32, L = M_sp = 32, 14 periods, DET_CFG.WINDOW 32, AGC off, noise 90 LSB rms per
+// part and no DC. The period has 20 of its 32 chips at +1, so the preamble carries DC. Every round soft resets
+// each receiver with ENABLE set, starts its stream when the reset ends, and sends one packet of H = 2 symbols 150
+// to 270 samples later, followed by 3,000 samples of noise. Each packet must close with its end record, and
+// nothing else may close.
+int test_dc_first_packet_soft_reset(uint64_t seed) {
+  constexpr int Lag = 32, Window = 32, Periods = 14, Guard = 32, Ones = 20, Rounds = 3, Length = 2, Tail = 3000;
+  constexpr int QuantShift = 6, LatestReply = 40;
+  constexpr double NoisePerPart = 90.0, Snr = 24.0, CarrierLimit = 0.003;
+  const int sizes[NumRx] = {128, 256, 128, 256};
+  const double amplitude = NoisePerPart * std::sqrt(2.0) * std::pow(10.0, Snr / 20.0);
+  Bench bench(seed);
+  bench.watchdog = 800000;
+  std::mt19937_64 rng(seed * 13 + 7);
+  FtThresholds thresholds[NumRx];
+
+  // Give every receiver a short-preamble period with a DC component
+  for (int r = 0; r < NumRx; ++r) {
+    RxAgent& a = bench.rx[r];
+    a.active = true;
+    a.air = make_air_interface(sizes[r], sizes[r] / 8, Guard, seed * 7 + r, Lag);
+    a.air.periods = Periods;
+    std::vector<double> chips(Lag, -1.0);
+    std::fill(chips.begin(), chips.begin() + Ones, 1.0);
+    std::shuffle(chips.begin(), chips.end(), rng);
+    a.air.sp_period.assign(chips.begin(), chips.end());
+    a.air.sp_taps = quantize_taps(a.air.sp_period, a.air.sp_tap_count);
+    thresholds[r] = ft_thresholds(a.air);
+    a.quant_shift = QuantShift;
+    a.scoreboard.air = &a.air;
+    std::printf("rx%d: N %d, CP %d, guard %d, L %d, %d periods, chips", r, a.air.n, a.air.cp, Guard, Lag, Periods);
+    for (double chip : chips) std::printf("%c", chip > 0.0 ? '+' : '-');
+    std::printf(", FT_THRESH 0x%04x and 0x%04x\n", thresholds[r].sp, thresholds[r].lts);
+  }
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  const bool up = bring_up_with(bench, {0, 1, 2, 3}, [&](int r) {
+    bench.write(r, MGO_DET_CFG,
+                MGO_FIELD_SET(MGO_DET_CFG_LAG, Lag) | MGO_FIELD_SET(MGO_DET_CFG_WINDOW, Window) |
+                    MGO_FIELD_SET(MGO_DET_CFG_HOLD_COUNT, DetHold) | MGO_FIELD_SET(MGO_DET_CFG_DC_SHIFT, DetDcShift) |
+                    MGO_FIELD_SET(MGO_DET_CFG_QUANT_SHIFT, QuantShift));
+    ft_threshold_writes(bench, r, thresholds[r]);
+  });
+  if (!up) return finish(bench, "dc_first_packet_soft_reset");
+
+  int packets = 0, ended = 0, extra = 0;
+  size_t records_before[NumRx] = {};
+  for (int round = 0; round < Rounds && bench.error.empty(); ++round) {
+    // Plan one packet per receiver and check that the model receives it
+    for (int r = 0; r < NumRx; ++r) {
+      RxAgent& a = bench.rx[r];
+      const double start = std::uniform_real_distribution<double>(150.0, 270.0)(rng);
+      const double carrier = std::uniform_real_distribution<double>(-CarrierLimit, CarrierLimit)(rng) * SampleRate;
+      const RxPlan plan{.n = a.air.n, .cp = a.air.cp, .carrier_hz = carrier, .snr_db = Snr,
+                        .ready_probability = 0.8, .stall_max = 6,
+                        .decoder_delay = std::uniform_int_distribution<int>(1, LatestReply)(rng),
+                        .lengths = {Length}, .lead_in = start, .amplitude = amplitude};
+      a.restart();
+      apply_plan(a, plan);
+      a.lengths = plan.lengths;
+      a.packets = {make_packet(a.air, Length, seed * 1000 + round * 100 + r)};
+      a.starts = {start};
+      const int length = int(start) + int(a.packets[0].wave.size()) + Tail;
+      render_and_arm(bench, r, {{&a.packets[0].wave, start}}, length, seed * 5 + round);
+      a.scoreboard.max_extra_records = 1000000;
+      records_before[r] = seen_records(a).size();
+      if (a.quant_shift != QuantShift) bench.fail("rx" + std::to_string(r) + " noise does not give QUANT_SHIFT 6");
+      ModelConfig config = with_thresholds(model_config(a), thresholds[r]);
+      config.window = Window;
+      const std::vector<cplx> samples = front_end_samples(a.received.samples);
+      const ModelPacket model = model_receive(samples, 0, Length, a.air, config);
+
+      // Count the model's detections on the noise after the packet, with no header wait given to it
+      const ModelPacket tail = model.found ? model_receive(samples, model.end + 1, Length, a.air, config) : model;
+      std::printf("round %d rx%d: packet of %d symbols at sample %.2f to %.0f, carrier %+.0f Hz (%+.5f turns per "
+                  "sample), %.0f dB, header result %d cycles after its last tone, %d samples; model trigger %d, SNR "
+                  "%.2f dB, %zu detections after the packet\n",
+                  round, r, Length, start, start + a.packets[0].wave.size(), carrier, carrier / SampleRate, Snr,
+                  a.decoder_delay, length, model.trigger, model.found ? snr_db(model.tones, a.packets[0].data) : -99.0,
+                  tail.attempts.size() + (tail.found ? 1 : 0));
+      if (!model.found)
+        bench.fail("round " + std::to_string(round) + " rx" + std::to_string(r) + ": the model finds no packet (" +
+                   std::to_string(model.unconfirmed) + " detections not confirmed, " + std::to_string(model.no_lts) +
+                   " without an LTS peak)");
+    }
+    if (!bench.error.empty()) break;
+
+    // Soft reset each receiver and start its stream as the reset ends
+    for (int r = 0; r < NumRx && bench.error.empty(); ++r) {
+      if (!soft_reset(bench, r, MGO_CTRL_ENABLE_MASK)) break;
+      bench.start_stream(r);
+      std::printf("[%10llu] round %d rx%d: soft reset over, stream started\n", (unsigned long long)bench.cycle, round,
+                  r);
+    }
+    if (!bench.error.empty()) break;
+    perf_run_to_end(bench);
+
+    // Check that each packet closed with its end record and nothing else closed, also after a failed check
+    for (int r = 0; r < NumRx; ++r) {
+      const RxAgent& a = bench.rx[r];
+      const std::vector<SeenRecord> records = seen_records(a);
+      const double packet_end = a.starts[0] + double(a.packets[0].wave.size());
+      ++packets;
+      for (size_t k = records_before[r]; k < records.size(); ++k) {
+        const SeenRecord& rec = records[k];
+        const int sample = int(samples_before(a, rec.cycle));
+        if (rec.end && rec.symbols == uint32_t(Length) && rec.window > a.starts[0] && rec.window < packet_end) {
+          ++ended;
+          std::printf("round %d rx%d: end record, %u symbols, coarse %+.0f Hz, first data window at sample %u\n",
+                      round, r, rec.symbols, rec.coarse * HzPerWord, rec.window);
+          continue;
+        }
+        ++extra;
+        std::printf("round %d rx%d: %s record cause %d at input sample %d, %+.0f samples from the packet's last "
+                    "sample, %u tones\n",
+                    round, r, rec.end ? "end" : "abort", rec.cause, sample, sample - packet_end, rec.tones_seen);
+      }
+    }
+  }
+  std::printf("dc first packet: %d packets, %d end records, %d other records\n", packets, ended, extra);
+  if (packets != Rounds * NumRx)
+    bench.fail(std::to_string(packets) + " of " + std::to_string(Rounds * NumRx) + " packets sent");
+  if (ended != packets)
+    bench.fail(std::to_string(packets - ended) + " of " + std::to_string(packets) +
+               " packets without their end record");
+  if (extra)
+    bench.fail(std::to_string(extra) + " records besides the end records of " + std::to_string(packets) + " packets");
+  return finish(bench, "dc_first_packet_soft_reset");
+}

@@ -203,7 +203,19 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
   `coarse_second_preamble` (the preamble chain and coarse sum, below), `header_race_end_4` and
-  `header_race_preempted_4` (a packet taken from a header-wait candidate, below).
+  `header_race_preempted_4` (a packet taken from a header-wait candidate, below), `dc_first_packet_soft_reset`
+  (a packet taken with the blocker's own DC estimate, below).
+- `dc_first_packet_soft_reset`: a packet that triggers before the first trusted DC block after a soft reset is
+  handed the blocker's own estimate, which holds part of its preamble. With a short-preamble period that carries
+  DC (20 of 32 chips +1, N = 128 and 256, L = 32, DET_CFG.WINDOW 32, 24 dB, no DC offset), 10 of 12 such packets
+  are followed by a detection on the noise after them, 8 closing NOT_CONFIRMED and 2 NO_LTS. The model, run on the
+  same samples without a header wait, detects nothing there. This fits the hold of the detector's DC filter at
+  the DC that the ingress removes during the header wait, which no reload follows when that DC is the blocker's
+  own estimate (not traced in the RTL).
+- At the full-scale levels some packets are lost with NO_LTS, block and model alike, mostly both packets of one
+  receiver: `full_scale` (×6 to ×24) on 9 of seeds 1 to 200, at ×10, ×14 and ×24, and `full_scale_clip_24` (×24,
+  N = 256, guard 32) on 22 of seeds 1 to 240 (seed scans, not `make` targets). The committed seeds receive every
+  packet. Not traced.
 - The coarse sum sets a segment aside when its coherence is below half the sum's or five standard deviations and
   1/16 below it. A new preamble 15 dB or more weaker than the one in the sum is therefore set aside segment by
   segment and never restarts the sum, and its packet keeps the old frequency (side calculation with the reference
