@@ -544,6 +544,10 @@ int run_kept_lts(uint64_t seed, const std::string& name, int gap) {
 
 int test_chain_kept_lts(uint64_t seed) { return run_kept_lts(seed, "lts_span_kept_peak_512", 500); }
 
+// The same packets 400 samples apart, where a span of LTS1 content after the first path can outgrow the kept span
+// of the first paths and move the window onto it
+int test_chain_late_replace(uint64_t seed) { return run_kept_lts(seed, "lts_span_late_replace_512", 400); }
+
 // Angle of the lag-L products of the samples fed from first + 1 to last, in turns per sample
 double chain_products_coarse(const RxAgent& a, int first, int last) {
   cplx sum = 0.0;

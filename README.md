@@ -201,8 +201,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
-  `coarse_second_preamble` (the preamble chain and coarse sum, below), `header_race_end_4` and
-  `header_race_preempted_4` (a packet taken from a header-wait candidate, below).
+  `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512` (a kept LTS
+  span replaced on LTS1 content, below), `header_race_end_4` and `header_race_preempted_4` (a packet taken from a
+  header-wait candidate, below).
 - The coarse sum sets a segment aside when its coherence is below half the sum's or five standard deviations and
   1/16 below it. A new preamble 15 dB or more weaker than the one in the sum is therefore set aside segment by
   segment and never restarts the sum, and its packet keeps the old frequency (side calculation with the reference
@@ -235,6 +236,14 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `dv/perf.py` at that CP the span of 32 costs 12 of 504 packets on the CP/4 profile (RMS spread 64, model alone)
   and gains 17 of 504 on the CP/8 profile. The model places the 20 packets that a point needs at 10 of the 21
   CP/8 points and 1 of the 21 CP/4 points with the span of 32, and at 8 and none with 64.
+- The same replacement acts on channels whose taps lie inside the span, where W sidelobes of LTS1 against its own
+  later samples can add up to more than the few true paths. In `lts_span_late_replace_512` (N = 512, W = 16,
+  LTS_THRESHOLD 0x0780, RMS spread 2 with taps 0 to 6, 22 dB, packets 400 samples apart) the kept span of
+  receiver 0's second packet at LTS1 + 13.8 is replaced by one at LTS1 + 247.8, block and model alike, and the
+  packet ends with an end record whose first data window starts 198.8 samples after the first path. Only the
+  record's noise field (1,440,169 against 25,693 for the packet before) shows it. With the same input the model
+  alone placed 44 of the 240,000 packets of seeds 1 to 20,000 between 50 and 600 samples late after such a
+  replacement (a `+model_only` scan that counted replacements 100 or more samples into LTS1, not a `make` target).
 - With the interface's CP = 256 setting (W = 32, D = 32, TIMING_ADVANCE 63) the three-path packet of the fine-timing
   unit case `span1024` takes a short-preamble crossing 191 samples after the preamble's end as a peak, because the
   unit bench gives no detector flags and the chain stays open until SEARCH_TIMEOUT. Its coarse refresh then lands
