@@ -244,6 +244,14 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   record's noise field (1,440,169 against 25,693 for the packet before) shows it. With the same input the model
   alone placed 44 of the 240,000 packets of seeds 1 to 20,000 between 50 and 600 samples late after such a
   replacement (a `+model_only` scan that counted replacements 100 or more samples into LTS1, not a `make` target).
+  The same run on the RTL with seeds 1 to 300 placed no window late after a replaced span, but 21 of those runs fail
+  other checks, none of which was traced. Ten place one first data window 0.19 to 1.05 samples after a first tap
+  that reaches half the strongest tap, model alike, because the edge search takes a path 4 to 5 samples later (the
+  limit of the edge search on dense channels, as in `span_noise_tail_512` below). Eight end one packet with a
+  post-equalization SNR 0.68 to 4.62 dB below the model's, six of them (seeds 12, 15, 175, 179, 217 and 295) with
+  the model's window, frequency and noise field and two (seeds 2 and 285) with a window 24 samples earlier than the
+  model's. Seed 12 fails the same way in `lts_span_kept_peak_512`. Three (seeds 67, 184 and 198) close one more
+  detection without a packet than the model skips.
 - With the interface's CP = 256 setting (W = 32, D = 32, TIMING_ADVANCE 63) the three-path packet of the fine-timing
   unit case `span1024` takes a short-preamble crossing 191 samples after the preamble's end as a peak, because the
   unit bench gives no detector flags and the chain stays open until SEARCH_TIMEOUT. Its coarse refresh then lands
