@@ -560,8 +560,9 @@ constexpr int ModelDcBlock = 512;
 constexpr int ModelRestoreReach = 16;
 
 // Input samples of one detection during which the front end is open, first to last
-// The take before the span hands dc to the ingress, and the detector's blocker reloads it after the span when it
-// came from a block.
+// The take before the span hands dc to the ingress. When dc came from a block, the detector's blocker holds it in
+// header waits and gain steps and reloads it after the span. The blocker's own estimate gets neither, because it
+// holds part of the preamble.
 struct ModelSpan {
   int first;
   int last;
@@ -705,7 +706,7 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
       else
         d += ((x << 16) - d) >> shift;
     };
-    if (is_busy && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
+    if (is_busy && reload && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
       const cplx held = model_removed_dc(config, reload_value, i);
       blocker_re = std::llround(held.real()) << 16;
       blocker_im = std::llround(held.imag()) << 16;
@@ -825,8 +826,9 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
       }
 
       // Hold in a header wait or a gain step, reload after a span, loud step in a span and its guard, running mean
-      // from the first sample
-      if (is_busy && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
+      // from the first sample. Without a packet estimate the input is taken as free of DC, so zero is held.
+      const bool holds = reload || !config.packet_dc;
+      if (is_busy && holds && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
         dc = model_removed_dc(config, reload_value, i);
         continue;
       }
@@ -873,7 +875,8 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
 
   // Period flags of a detection whose sums were cleared at origin, for TRACK
   // From the take on the samples are busy, so the blocker moves only by the loud step on loud parts, and holds the
-  // DC that the ingress removes while a gain step is busy. Flags past the longest search are left unknown.
+  // DC that the ingress removes while a gain step is busy when that DC is a block mean. Flags past the longest
+  // search are left unknown.
   std::vector<char> flags;
   std::vector<cplx> held;
   std::vector<ModelSpan> busy;
@@ -885,11 +888,12 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     held.assign(r.begin(), r.begin() + last + 1);
     const double loud = std::ldexp(8.0, config.quant_shift);
     const double loud_step = std::ldexp(loud, -config.dc_shift);
-    const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config) : 0.0;
+    bool from_block = false;
+    const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config, &from_block) : 0.0;
     cplx dc = input[take] - r[take];
     for (int i = take; i <= last; ++i) {
       held[i] = input[i] - dc;
-      if (model_in_gain_step(config, i)) {
+      if ((from_block || !config.packet_dc) && model_in_gain_step(config, i)) {
         dc = model_removed_dc(config, taken, i);
         continue;
       }

@@ -255,7 +255,11 @@ def main():
     fresh_length = 1 << fresh_log2
     window_open, fresh_valid, fresh, half, reload_fresh = False, False, (0, 0), [0, 0], False
     fresh_reloads, windows_opened, fresh_rejected = 0, 0, 0
-    wait_samples, waiting = 0, set()
+    wait_samples, waiting, waiting_own = 0, set(), set()
+
+    # Holds act only for a packet whose take handed over a block mean. The flag changes at the end of the
+    # take's cycle, so a sample strobed in that cycle still sees the previous take's source.
+    take_block, source_block, own_unheld = False, False, 0
 
     # Blocker estimate at a take: it includes every sample strobed two or more cycles earlier
     def iir_at_take(c, done):
@@ -282,6 +286,7 @@ def main():
                 expect_dcs.append((cycle, iir_at_take(cycle, len(dc_at)), "detector filter"))
             reload_fresh = window_open and fresh_valid
             packet_dc = expect_dcs[-1][1]
+            source_block = expect_dcs[-1][2] != "detector filter"
             reload_pending = expect_dcs[-1][2] != "detector filter" or reload_fresh
             last_take = cycle
         elif kind == "dc_shift":
@@ -304,11 +309,14 @@ def main():
             q[n] = quantize(y, shift_now)
             sample_loud = any(loud_part(v, quant_shift) for v in y)
             quiet = not clear and not busy
-            wait_dc = removed_level.at(cycle) if wait_level.at(cycle) else None
-            wait_samples += wait_dc is not None
-            if wait_dc is not None:
-                waiting.add(n)
-            step_dc = removed_level.at(cycle) if n in step_held and busy else None
+            wait_now = bool(wait_level.at(cycle))
+            step_now = n in step_held and busy
+            wait_samples += wait_now
+            if wait_now:
+                (waiting if take_block else waiting_own).add(n)
+            own_unheld += (wait_now or step_now) and not take_block
+            wait_dc = removed_level.at(cycle) if wait_now and take_block else None
+            step_dc = removed_level.at(cycle) if step_now and take_block else None
             if step_dc is not None:
                 in_busy = any(rise <= cycle < fall for rise, fall in busy_spec)
                 held_busy += in_busy
@@ -403,6 +411,7 @@ def main():
             model_trig[n] = trig_state
             model_flags[n] = (int(ready), int(above), int(below))
         elif kind == "take":
+            take_block = source_block
             armed, run, trig_state = False, 0, 0
         elif kind == "clear":
             armed, run, trig_state = True, 0, 0
@@ -442,6 +451,8 @@ def main():
         fail(f"DC filter {filter_dc[n]} after sample {n} (cycle {strobe[n]}), model {dc_after[n]}")
     if extra["steps"]:
         print(f"model: {held_busy} samples held while a step was busy, {held_after} after it")
+    if extra["steps"] or extra["waits"]:
+        print(f"model: {own_unheld} samples of header waits and steps not held, their take being the detector filter")
     got_flags = extra["flags"]
     if set(got_flags) != set(model_flags):
         only = sorted(set(got_flags) ^ set(model_flags))[:5]
@@ -457,7 +468,9 @@ def main():
           f"{fresh_rejected} fresh means rejected by the halves check")
     if extra["waits"]:
         in_wait = sum(1 for n in waiting if trig.get(n, 0) and not trig.get(n - 1, 0))
-        print(f"model: {wait_samples} samples in header waits, {in_wait} trigger events in them")
+        in_wait_own = sum(1 for n in waiting_own if trig.get(n, 0) and not trig.get(n - 1, 0))
+        print(f"model: {wait_samples} samples in header waits, {in_wait} trigger events in the waits of packets "
+              f"taken with a block mean, {in_wait_own} in those taken with the detector filter")
         if in_wait:
             fail(f"{in_wait} trigger events in header waits")
 
