@@ -184,6 +184,7 @@ module mgo_detect
   logic block_guard;
   logic block_reload;
   logic block_reload_fresh;
+  logic block_taken;
   logic block_step_hold;
   cplx16_t block_fresh;
   cplx16_t reload_dc;
@@ -263,7 +264,9 @@ module mgo_detect
     // Hold the DC that the ingress removes while a packet waits for its header result. The front end
     // stays open for a take in TRACK, so the loud steps of the packet's data are never reloaded away.
     // The same hold through a gain step keeps the DC from before the step out of the metric.
-    if (seq_det_hdr_wait || block_step_hold) begin
+    // A packet that took the blocker's own estimate is not held, because that estimate holds part of
+    // the preamble.
+    if ((seq_det_hdr_wait || block_step_hold) && block_taken) begin
       dc_step_re = (dc_t'(ing_det_removed_dc.re) <<< DcFracWidth) - dc_re_q;
       dc_step_im = (dc_t'(ing_det_removed_dc.im) <<< DcFracWidth) - dc_im_q;
     end
@@ -323,6 +326,7 @@ module mgo_detect
       .guard         (block_guard),
       .reload        (block_reload),
       .reload_fresh  (block_reload_fresh),
+      .taken_block   (block_taken),
       .step_hold     (block_step_hold),
       .fresh         (block_fresh),
       .estimate_valid(block_dc_valid),

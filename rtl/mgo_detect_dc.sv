@@ -21,6 +21,7 @@ module mgo_detect_dc
     output logic                  guard,
     output logic                  reload,
     output logic                  reload_fresh,
+    output logic                  taken_block,
     output logic                  step_hold,
     output cplx16_t               fresh,
     output logic                  estimate_valid,
@@ -151,8 +152,10 @@ module mgo_detect_dc
   assign guard  = guard_q;
   assign reload = quiet && reload_q;
 
-  // Pick the reload source at the take, so that a later fresh mean cannot change it
+  // Pick the reload source at the take, so that a later fresh mean cannot change it. Note also whether the
+  // ingress got a block mean, because only a block mean may be held through a header wait or gain step.
   logic take_clk;
+  logic taken_block_q;
 
   mgo_clock_gate u_take_gate (
       .clk    (clk),
@@ -164,12 +167,15 @@ module mgo_detect_dc
   always_ff @(posedge take_clk or negedge rst_n) begin
     if (!rst_n) begin
       reload_fresh_q <= 1'b0;
+      taken_block_q  <= 1'b0;
     end else if (take) begin
       reload_fresh_q <= fresh_ready;
+      taken_block_q  <= estimate_valid;
     end
   end
 
   assign reload_fresh = reload_fresh_q;
+  assign taken_block  = taken_block_q;
 
   // Remember a gain step that was busy since the last strobe
   // Set in every busy cycle rather than at a busy strobe: at AGC_TIME.SETTLE 0 the busy time can fall

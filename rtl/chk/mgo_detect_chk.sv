@@ -171,7 +171,39 @@ module mgo_detect_chk
       ing_det_gain_sum >= -StepSumWidth'(StepSumMax) && ing_det_gain_sum <= StepSumWidth'(StepSumMax))
   else $error("mgo_detect_chk: gain sum %0d out of range", ing_det_gain_sum);
 
-  // A sample in a header wait leaves the DC filter at the ingress's estimate two cycles later
+  // Record whether the last take handed a block mean to the ingress, and whether a quiet sample, the
+  // only kind that can store a block, has been strobed since
+  logic take_seen_q;
+  logic seen_block_q;
+  logic quiet_since_q;
+  logic quiet_strobe;
+
+  assign quiet_strobe = ing_det_sample_valid && !seq_det_clear && !seq_x_front_en && !det_seq_trigger &&
+      !seq_det_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_seen_q   <= 1'b0;
+      seen_block_q  <= 1'b0;
+      quiet_since_q <= 1'b0;
+    end else if (seq_det_take) begin
+      take_seen_q   <= 1'b1;
+      seen_block_q  <= block_dc_valid;
+      quiet_since_q <= 1'b0;
+    end else if (quiet_strobe) begin
+      quiet_since_q <= 1'b1;
+    end
+  end
+
+  // The ingress keeps the removed DC of the first take of a busy span, so a second take in it must
+  // find the same source for the one detector flag to describe that DC
+  a_take_source_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_det_take && take_seen_q && !quiet_since_q |-> block_dc_valid == seen_block_q)
+  else $error("mgo_detect_chk: DC source changed between takes of one busy span");
+
+  // A sample in a header wait leaves the DC filter at the ingress's estimate two cycles later, when the
+  // packet's take handed over a block mean
   logic    hold_q1;
   logic    hold_q2;
   cplx16_t hold_dc_q1;
@@ -184,7 +216,7 @@ module mgo_detect_chk
       hold_dc_q1 <= '0;
       hold_dc_q2 <= '0;
     end else begin
-      hold_q1 <= ing_det_sample_valid && seq_det_hdr_wait && !seq_det_clear;
+      hold_q1 <= ing_det_sample_valid && seq_det_hdr_wait && !seq_det_clear && seen_block_q;
       hold_q2 <= hold_q1;
       hold_dc_q1 <= ing_det_removed_dc;
       hold_dc_q2 <= hold_dc_q1;
@@ -197,7 +229,7 @@ module mgo_detect_chk
   else $error("mgo_detect_chk: DC filter not held at the ingress estimate in a header wait");
 
   // A busy sample strobed while a gain step is busy, or the first one after it, leaves the DC filter at
-  // the ingress's estimate two cycles later
+  // the ingress's estimate two cycles later, when the packet's take handed over a block mean
   logic step_seen_q;
   logic step_hold_q1;
   logic step_hold_q2;
@@ -217,7 +249,7 @@ module mgo_detect_chk
       end else if (ing_det_sample_valid) begin
         step_seen_q <= 1'b0;
       end
-      step_hold_q1 <= step_strobe;
+      step_hold_q1 <= step_strobe && seen_block_q;
       step_hold_q2 <= step_hold_q1;
     end
   end
@@ -226,6 +258,14 @@ module mgo_detect_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       step_hold_q2 |-> dc_re_q == {hold_dc_q2.re, 16'h0000} && dc_im_q == {hold_dc_q2.im, 16'h0000})
   else $error("mgo_detect_chk: DC filter not held at the ingress estimate through a gain step");
+
+  // Header-wait and step samples of a packet taken with the blocker's own estimate, which are not held
+  c_wait_own :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_det_sample_valid && seq_det_hdr_wait && !seq_det_clear && take_seen_q && !seen_block_q);
+
+  c_step_own :
+  cover property (@(posedge clk) disable iff (!rst_n) step_strobe && take_seen_q && !seen_block_q);
 
   a_outputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -9,6 +9,7 @@ module mgo_detect_dc_chk
     input logic                    rst_n,
     input logic                    sample_valid,
     input logic                    busy,
+    input logic                    take,
     input logic                    gain_busy,
     input logic                    step_hold_q,
     input logic                    step_en,
@@ -16,6 +17,9 @@ module mgo_detect_dc_chk
     input logic                    quiet,
     input logic                    reload,
     input logic                    reload_fresh,
+    input logic                    taken_block,
+    input logic                    estimate_valid,
+    input logic                    fresh_ready,
     input logic                    window_open_q,
     input logic                    fresh_valid_q,
     input logic                    fresh_latch,
@@ -43,6 +47,34 @@ module mgo_detect_dc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       reload && reload_fresh |-> window_open_q && fresh_valid_q)
   else $error("mgo_detect_dc_chk: reload from a fresh mean that is not stored in an open window");
+
+  // No block store falls inside an open reload window, so a stored fresh mean implies a valid block
+  // estimate at every take, and the held source agrees with the reload source
+  a_fresh_take_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) take && fresh_ready |-> estimate_valid)
+  else $error("mgo_detect_dc_chk: take with a fresh mean stored but no block estimate");
+
+  a_reload_taken_block :
+  assert property (@(posedge clk) disable iff (!rst_n) reload |-> taken_block)
+  else $error("mgo_detect_dc_chk: reload after a take of the blocker's own estimate");
+
+  // Remember the take flag and whether a take may have changed it
+  logic taken_seen_q;
+  logic take_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_seen_q <= 1'b0;
+      take_seen_q  <= 1'b0;
+    end else begin
+      taken_seen_q <= taken_block;
+      take_seen_q  <= take;
+    end
+  end
+
+  a_taken_block_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_block != taken_seen_q |-> take_seen_q)
+  else $error("mgo_detect_dc_chk: block take flag changed without a take");
 
   a_fresh_changes_at_latch :
   assert property (@(posedge clk) disable iff (!rst_n) fresh_q != fresh_seen_q |-> latch_seen_q)
