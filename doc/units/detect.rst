@@ -46,7 +46,9 @@ guard flag and the loud test of the packet DC estimate below.
   the settle count counting the sample as usual). The blocker thus leaves the packet with the estimate of listen
   from before it, which also undoes the effect of a gain step on a DC that enters ahead of the gain, because the
   restore returns to the gain of listen before the front end closes. When the take hands over the blocker's own
-  estimate, which holds part of the preamble, nothing is loaded.
+  estimate (choice 4), which holds part of the preamble, nothing is loaded. The header wait and gain step below
+  do not hold d for such a packet either, so its data and restore move d only by the loud and plain steps, and a
+  DC that enters ahead of the gain is not followed across its steps.
 * *Fresh reload.* If the DC offset has changed since the block was taken, a reload from it puts the change back
   into y as a step, and the metric can trigger on that step again and again before a new block is stored. Every
   reload therefore opens a *reload window*, which closes at the quiet sample at which min(2D, 512) quiet
@@ -65,17 +67,19 @@ guard flag and the loud test of the packet DC estimate below.
   on the reload step, after which d holds the fresh mean. A trigger later than the window loads the block mean
   once more. A changed offset gives both halves the same mean within the noise, while the tail of the previous
   packet or the start of the next preamble falls mostly into one half, and such a fresh mean is not stored.
-* *Header wait.* While the front packet waits for its header result (``seq_det_hdr_wait``), every sample sets
-  d = 2\ :sup:`16`·e in place of its step, with e the DC estimate that the ingress removes at that moment
-  (``ing_det_removed_dc``, the packet's estimate scaled by the accepted gain steps when AGC_CFG.DC_GAIN is set).
+* *Header wait.* While the front packet waits for its header result (``seq_det_hdr_wait``) and its take handed
+  over a block mean, every sample sets d = 2\ :sup:`16`·e in place of its step, with e the DC estimate that the
+  ingress removes at that moment (``ing_det_removed_dc``, the packet's estimate scaled by the accepted gain steps
+  when AGC_CFG.DC_GAIN is set).
   A packet taken in this state, once its candidate is confirmed, keeps the front end open, so no quiet sample
   and no reload come after the packet. Without the hold, the loud steps of the packet's data would leave d up to
   a few 2\ :sup:`QUANT_SHIFT` away from the DC, and the plain filter would decay that offset in view of the metric,
   which triggers on it about L + W + K samples after the packet. The hold ends with the wait, so a packet taken
   meanwhile starts its loud steps from e.
-* *Gain step.* A gain step or restore holds d = 2\ :sup:`16`·e in place of its step, with e as in a header
-  wait, on every sample strobed while ``ing_det_gain_busy`` is high and on the first sample strobed after it
-  falls, the latter only if that sample is busy. A quiet sample is never held, so the reload after a packet keeps
+* *Gain step.* For a packet whose take handed over a block mean, a gain step or restore holds
+  d = 2\ :sup:`16`·e in place of its step, with e as in a header wait, on every sample strobed while
+  ``ing_det_gain_busy`` is high and on the first sample strobed after it falls, the latter only if that sample is
+  busy. A quiet sample is never held, so the reload after a packet keeps
   its place. The held samples are, with H the cycle of the gain handshake and N = AGC_TIME.SETTLE:
 
   - The first is the first sample strobed in or after the request cycle (``gain_valid`` rising), and for a
@@ -98,7 +102,7 @@ guard flag and the loud test of the packet DC estimate below.
   REARM_THRESHOLD after the preamble, at times above THRESHOLD. For example, a −16 dB step on a DC of
   (1,000, 1,000) leaves a residue of about 1,000 LSB in magnitude that falls by about 0.7 LSB per sample at
   DC_SHIFT 10, and fine timing can then find the head of the first long training symbol periodic. With DC_GAIN
-  clear, e is the packet estimate, and the hold replaces what d took from the preamble before the step with the
+  clear, e is the block mean, and the hold replaces what d took from the preamble before the step with the
   estimate from noise.
 
 A loud step never carries the rounded d past x, so d stays within its 32 bits. The settle count and d are kept
@@ -264,8 +268,9 @@ offset. A later DC step of 8·2\ :sup:`QUANT_SHIFT` or more keeps the samples lo
 the loud step, so the blocks of that time are loud (one or two at DC_SHIFT = 6 for a step of 1,000 LSB at
 QUANT_SHIFT = 5). A packet that triggers before the first trusted block gets a
 young or rejected block, which holds fewer than 8 loud samples of its preamble, or, when there is none, the
-blocker's estimate, which holds part of the preamble. ``seq_det_clear`` keeps the snapshots, because they were
-taken at the gain of listen, to which every packet's restore returns.
+blocker's estimate, which holds part of the preamble and is therefore neither reloaded nor held.
+``seq_det_clear`` keeps the snapshots, because they were taken at the gain of listen, to which every packet's
+restore returns.
 
 The error of a trusted snapshot is the mean of 512 noise samples, with variance σ²/512 for a complex noise
 variance σ², plus at most half an LSB of rounding per part. After a packet, a fresh snapshot needs 1,024 + D quiet
@@ -343,13 +348,14 @@ Ports
      - Sum of the gain steps accepted since the gain of listen, sets the quantizer shift
    * - ``ing_det_removed_dc``
      - in
-     - DC estimate that the ingress removes, held in d during a header wait and a gain step
+     - DC estimate that the ingress removes, held in d during a header wait and a gain step when the take handed
+       over a block mean
    * - ``seq_det_hdr_wait``
      - in
      - The front packet waits for its header result
    * - ``ing_det_gain_busy``
      - in
-     - A gain step or restore is requested or settling, holds d at the removed DC
+     - A gain step or restore is requested or settling, holds d at the removed DC after a block-mean take
    * - ``det_seq_trigger``
      - out
      - Trigger level
@@ -366,7 +372,7 @@ Ports
 Flops and listen power
 ----------------------
 
-The detector holds 2,928 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
+The detector holds 2,929 flop bits. A flop bit counts as enabled in every cycle in which its gate is open.
 
 .. list-table::
    :header-rows: 1
@@ -425,7 +431,7 @@ The detector holds 2,928 flop bits. A flop bit counts as enabled in every cycle 
      - 1 in 512 samples
      - 0
    * - Reload window, fresh mean, half sums and flags
-     - 79
+     - 80
      - 0 in listen
      - 0
    * - Quantizer shift under a held gain, gain step flag
@@ -433,7 +439,7 @@ The detector holds 2,928 flop bits. A flop bit counts as enabled in every cycle 
      - 0 in listen
      - 0
    * - Total
-     - 2,928
+     - 2,929
      -
      - 155
 
@@ -443,8 +449,8 @@ widths. On noise at one sample every 8 cycles it measures 152 enabled bits per c
 Verification
 ------------
 
-``make test-detect`` runs the twenty-six cases of ``dv/unit/detect``. The testbench drives samples with random gaps
-of 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
+``make test-detect`` runs the twenty-seven cases of ``dv/unit/detect``. The testbench drives samples with random
+gaps of 8 to 12 cycles (exactly 8 in ``detect_noise``), acts as the sequencer (it takes triggers, lets the first one wait
 five samples, holds ``seq_x_front_en`` high from the cycle after a take for 2,600 samples, and clears after every
 other packet at a random phase of the sample slot), and dumps every input sample, trigger and event. Where a case
 holds a gain step, the testbench also acts as the ingress. It removes the packet estimate from the cycle after the
@@ -562,6 +568,13 @@ estimate at the take only has to bring fine timing within its range.
        held step of −12 dB, which leaves 0.25 LSB at QUANT_SHIFT. The shift follows the held sum to 3, and no
        trigger falls in the 39,600 wait samples. With the shift kept at QUANT_SHIFT (a copy, not committed) 14
        trigger events fall in them, and none at −9 dB
+   * - ``detect_hold_own``
+     - 60,000 samples as in ``detect_hdr_wait`` without a DC offset and with the first packet 400 samples after
+       reset. The first take comes before the first block, and with 2,400 busy samples and gaps of 700 to 1,300 no
+       block is ever stored after it, so all 19 takes hand over the blocker's estimate and none of the 12,635 wait
+       and step samples is held. Every packet is detected with no other take, and the triggers, d and the flags
+       match the model. 8 trigger events fall in the waits, which the testbench does not take. With the design
+       that held every packet, the trigger differs from the model from sample 2,481 on, in the first wait
    * - ``detect_gain_step_dc``
      - 60,000 samples at 20 dB (noise 141 LSB rms, QUANT_SHIFT = 7, DC_SHIFT = 10), L = W = 32, a DC offset of
        (1,000, 1,000) ahead of the gain, a −16 dB step about 17 samples after each take with the handshake two
@@ -593,9 +606,13 @@ level, not here. The bound checker ``mgo_detect_chk`` asserts the sample spacing
 flag and L + W samples, the effect of take and clear, that no take comes within 21 cycles of the previous one,
 the coarse latency, that ``det_ing_dc`` changes only after a take, that the quantizer shift equals
 QUANT_SHIFT + ⌊S/6.0206⌋ limited to 0 to 15 one cycle after S or DET_CFG changes, and that a sample in a header
-wait, and a busy sample held through a gain step, leaves d at the ingress's estimate. ``mgo_detect_dc_chk`` asserts
-that a fresh mean is latched only at the M-th quiet sample of an open window and changes only there, that a reload
-from it finds it stored in an open window, and that no window stays open past min(2D, 512) quiet samples. It also
-keeps its own record of a gain step busy since the last strobe and asserts the design's flag against it, that the
-flag's gate is closed without a step, and that only a busy sample is held, and it covers a hold after the busy time
+wait, and a busy sample held through a gain step, leaves d at the ingress's estimate when its own record of the
+take says that a block mean was handed over. It also asserts that a second take in one busy span, with no quiet
+sample since the first, finds the same source, and covers wait and step samples of a packet taken with the
+blocker's estimate. ``mgo_detect_dc_chk`` asserts that a fresh mean is latched only at the M-th quiet sample of
+an open window and changes only there, that a reload from it finds it stored in an open window, that no window
+stays open past min(2D, 512) quiet samples, that a take with a fresh mean stored also finds a valid block
+estimate, and that the flag for the holds changes only at a take and is set at every reload. It also keeps its
+own record of a gain step busy since the last strobe and asserts the design's step flag against it, that its
+gate is closed without a step, and that only a busy sample is held, and it covers a hold after the busy time
 with and without a strobe inside it.
