@@ -347,11 +347,12 @@ waits for its header result, starts without a restore. Its steps add to the sum,
 newer packet returns the gain of both. While the sum S is not zero, the detector shifts its input by QUANT_SHIFT +
 ⌊S/(20·log10 2)⌋ bits (limited to 0 to 15) instead of QUANT_SHIFT, so the noise under a held step, for example
 during a header wait, stays in the range that DET_CFG.QUANT_SHIFT sets for listen. The shift of a step applies from
-the sample accepted in its handshake cycle on. During a header wait the detector's DC filter also holds the DC that
-the ingress removes, scaled by the held steps when AGC_CFG.DC_GAIN is set, because the front end stays open when a
-packet is taken in TRACK and the filter is not reloaded after the waiting packet. The filter holds the same DC
-through every step, so that a DC offset ahead of the gain does not leave its value from before the step, which the
-detector would find periodic. The first sample held is the one accepted in the cycle before ``gain_valid`` rises,
+the sample accepted in its handshake cycle on. For a packet whose DC estimate is a block mean, the detector's DC
+filter also holds the DC that the ingress removes during a header wait, scaled by the held steps when
+AGC_CFG.DC_GAIN is set, because the front end stays open when a packet is taken in TRACK and the filter is not
+reloaded after the waiting packet. The filter holds the same DC through every step of such a packet, so that a
+DC offset ahead of the gain does not leave its value from before the step, which the detector would find
+periodic. The first sample held is the one accepted in the cycle before ``gain_valid`` rises,
 or the first accepted after it, and the last is the first sample accepted after the settle time: the (SETTLE +
 1)-th sample accepted from the handshake cycle on, or with AGC_TIME.SETTLE = 0 the first accepted after the
 handshake cycle. Samples accepted up to the handshake cycle are held at the DC that the ingress removed before the
@@ -394,7 +395,9 @@ after reset and keeps its value while the receiver is disabled, so a DC offset t
 while the receiver is disabled keeps the first blocks after the enable loud until the filter has followed it. A packet that comes sooner after a
 packet uses the last trusted estimate from before. A packet that triggers before the first estimate after reset
 or enable uses a block that may hold a few of its preamble samples or, when no usable block exists, the
-detector's DC filter, which holds part of the preamble.
+detector's DC filter, which holds part of the preamble. That estimate is never loaded back into the filter,
+neither after the packet nor in its header wait or gain steps, so the filter follows a DC that enters ahead of
+the gain across such a packet's steps only by its own loud and plain steps.
 
 Header result
 -------------

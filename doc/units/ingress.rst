@@ -40,7 +40,7 @@ strobed from the second cycle after its handshake. The front end applies the ste
 ``rst_n`` sets D to zero. A sample strobed in the cycle of ``seq_ing_start`` is not passed on, and the start cycle
 masks both output strobes, so that a strobe left in the pipeline when the gate closed cannot reappear. D also
 leaves on ``ing_det_removed_dc``, from which the detector's DC filter is held while a packet waits for its
-header result and while a gain step is busy.
+header result and while a gain step is busy, when the packet's estimate is a block mean.
 
 Set DC_GAIN when the DC offset enters ahead of the stepped gain (LO leakage into the mixer, for example), so that it
 scales with every step, and clear it when the offset is added after that gain (an ADC offset). The rounding of c
@@ -142,7 +142,8 @@ Ports
      - Sum S of the accepted gain steps, to the detector's quantizer
    * - ``ing_det_removed_dc``
      - out
-     - DC estimate being removed, to the detector's DC filter during a header wait and a gain step
+     - DC estimate being removed, to the detector's DC filter during a header wait and a gain step of a packet
+       whose estimate is a block mean
    * - ``ing_derot_sample_valid``, ``ing_derot_sample``
      - out
      - DC-free sample (``cplx17_t``, 17 bits per part) to the derotator and to fine timing

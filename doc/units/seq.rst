@@ -105,7 +105,7 @@ older packet in the back end, and a trigger can be taken over the front packet m
 ``seq_det_hdr_wait`` is high while the front packet is in TRACK, has captured its header windows and has no
 accepted result, the state in which a trigger is taken as a candidate in TRACK. A candidate taken in the wait
 does not end it. It ends with the accepted result. The detector holds its DC filter at the ingress's DC estimate
-meanwhile.
+meanwhile when that estimate is a block mean.
 
 Symbol counting
 ---------------
