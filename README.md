@@ -36,9 +36,10 @@ map and pilots) is loaded by the host at run time.
   and a coarse frequency at the trigger from an iterative CORDIC. It also keeps the means of 512-sample blocks of
   quiet input, so that each packet's DC estimate is taken from noise before the packet. The blocker starts as a
   running mean after reset, takes limited steps on loud input during a packet and its guard, is held at the
-  ingress's estimate through a gain step and while a packet waits for its header result, and is reloaded with the packet's estimate
-  afterwards, or with the mean of the quiet input since the last reload when the DC has changed, so that
-  neither its start, loud data nor a DC change makes the detector trigger again and again.
+  ingress's estimate through a gain step and while a packet waits for its header result when that estimate is a
+  block mean, and is then reloaded with it after the packet, or with the mean of the quiet input since the last
+  reload when the DC has changed, so that neither its start, loud data nor a DC change makes the detector trigger
+  again and again.
 - Ingress that removes the packet's DC estimate exactly at 17 bits, held through the packet and scaled by the
   accepted gain steps, with windowed power, saturation count, AGC gain steps within a span after the trigger,
   and a gain restore after each packet and before a soft reset.
@@ -203,15 +204,7 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
   `coarse_second_preamble` (the preamble chain and coarse sum, below), `header_race_end_4` and
-  `header_race_preempted_4` (a packet taken from a header-wait candidate, below), `dc_first_packet_soft_reset`
-  (a packet taken with the blocker's own DC estimate, below).
-- `dc_first_packet_soft_reset`: a packet that triggers before the first trusted DC block after a soft reset is
-  handed the blocker's own estimate, which holds part of its preamble. With a short-preamble period that carries
-  DC (20 of 32 chips +1, N = 128 and 256, L = 32, DET_CFG.WINDOW 32, 24 dB, no DC offset), 10 of 12 such packets
-  are followed by a detection on the noise after them, 8 closing NOT_CONFIRMED and 2 NO_LTS. The model, run on the
-  same samples without a header wait, detects nothing there. This fits the hold of the detector's DC filter at
-  the DC that the ingress removes during the header wait, which no reload follows when that DC is the blocker's
-  own estimate (not traced in the RTL).
+  `header_race_preempted_4` (a packet taken from a header-wait candidate, below).
 - At the full-scale levels some packets are lost with NO_LTS, block and model alike, mostly both packets of one
   receiver: `full_scale` (×6 to ×24) on 9 of seeds 1 to 200, at ×10, ×14 and ×24, and `full_scale_clip_24` (×24,
   N = 256, guard 32) on 22 of seeds 1 to 240 (seed scans, not `make` targets). The committed seeds receive every
@@ -416,7 +409,31 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   its DC and detection points, the 11 DC points at N = 512 and 30 dB, a 55-point dispersive subset and the 14
   false-alarm points (on `36a6549`) were run.
 - A packet within 512 + L + W + K + 1 samples of reset or enable may get the detector blocker's estimate, about
-  90 LSB of preamble at 2,000 LSB rms, and within 2^DC_SHIFT samples of reset 111 to 159 LSB rms.
+  90 LSB of preamble at 2,000 LSB rms, and within 2^DC_SHIFT samples of reset 111 to 159 LSB rms. The blocker is
+  then neither held nor reloaded for that packet, so the residue that the packet's data leaves in it decays in view
+  of the metric after the front end closes. On the input of `dc_first_packet_soft_reset` (a preamble period that
+  carries DC, packets 150 to 270 samples after a soft reset, no DC offset) no such packet is followed by a
+  detection on seed 2. In a seed scan of seeds 1 to 20 (not a `make` target) one record other than the packets'
+  end records appears, on seed 8, a NO_LTS detection inside the packet's own preamble that the model also makes,
+  and seeds 5 and 7 stop before streaming because the model loses a planned packet.
+  A probe of the same input with one fixed chip pattern and the packet 150 to 270 samples after the enable or a
+  soft reset (seeds 1 to 4, 48 packets, not a `make` target) found one detection after a packet, which the model
+  also makes, 82 samples after its end of the packet.
+- After a packet taken with the blocker's estimate, a DC offset that enters ahead of the gain returns by
+  |DC|·(1 − 10^(S/20)) at the restore of a held step S, and the blocker follows it only by its plain step in view
+  of the metric. In a detector probe (the input of `detect_hold_own` with a DC of (310, −170) ahead of the −10 dB
+  step, about 242 LSB at the restore, not a `make` target) 2 of the 3 takes of the blocker's estimate were followed
+  by a take 79 and 81 samples after the front end closed, and the busy time of the first of them covered the next
+  packet's preamble, which was missed. The design that held every packet's estimate missed a packet on the same
+  input as well, after its fifth take of the blocker's estimate, which came outside the packets.
+- Packets taken with the blocker's estimate fall short of the model: in the top-level probe of 48 packets above,
+  11 are 0.51 to 1.67 dB below the model's SNR (for example 11.74 against 13.41 dB), against the target of
+  0.5 dB. Every one of them triggers before sample 512 and is handed the blocker's estimate, and the model
+  triggers on samples that are not quantized, so its take and estimate can differ from the block's. Not traced.
+  `dc_first_packet_soft_reset` prints the model's SNR only.
+- A packet taken from a header-wait candidate with the blocker's estimate, while the front packet, itself taken
+  with the blocker's estimate, waits with a held gain step and AGC_CFG.DC_GAIN set, is handed the blocker's value
+  at the held gain, and the ingress scales it by the step once more. Found by reasoning, not run.
 - The detector's blocker settles from the first sample after a reset only. It and its settle count are kept while
   the receiver is disabled, so a DC offset that moves by 8·2^QUANT_SHIFT or more while disabled is followed by
   the plain filter after the enable, and the detector can trigger on it. Set CTRL.SOFT_RESET after a retune.
