@@ -19,8 +19,9 @@ added findings 100 to 102. The confirmation of a preemption candidate on two hit
 before its RTL and added findings 103 to 109, the candidate of a header wait, before its RTL, findings 110 to 115,
 and the coarse restart test on the coherence of the segment and of the sum, before its RTL, findings 116 to 122.
 The refusal of later short-preamble peaks without a periodic detector result near them was reviewed before its
-RTL and added findings 123 to 128, and a restart of the coarse sum past the five-sigma set-aside, which was then
-not built, finding 129. Each row gives the failing case, its severity, the fix and the test or run that covers
+RTL and added findings 123 to 128, a restart of the coarse sum past the five-sigma set-aside, which was then
+not built, finding 129, and the hold of the detector's DC blocker only after a take of a block mean, before its
+RTL, findings 130 to 136. Each row gives the failing case, its severity, the fix and the test or run that covers
 it. A row whose test does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
 test-top``, and proofs with ``make formal``.
 
@@ -1049,3 +1050,61 @@ test-top``, and proofs with ``make formal``.
      - The change was not adopted. The five-sigma set-aside stays, and the loss of a much weaker new preamble is
        listed as a known issue.
      - None, the rule was not built
+   * - 130
+     - The unit run planned for packets taken with the blocker's estimate added bursts of 6,000 LSB outside the
+       packets so that every block is loud. At DC_SHIFT 6 a 12-sample burst outside a guard moves d by about
+       0.17 of its size and leaves an offset that triggers by itself, and the 1,024 quiet samples that a stored
+       block needs after a busy span never occurred, so none of the probe's 20 takes was a packet.
+     - high
+     - The run has no bursts and its first packet 400 samples after reset, before the first block. The busy and
+       gap settings keep every later take on the blocker's estimate, which ``check.py`` reports.
+     - ``detect_hold_own`` (19 of 19 takes from the blocker's estimate, every packet detected, no other take)
+   * - 131
+     - The same run with a DC of (310, −170) ahead of its −10 dB step: with the hold gated, the restore returns
+       the DC by about 242 LSB with neither a hold nor a reload after it, and the plain filter decays that step
+       in view of the metric, so the run would fail its own rule of no take outside a packet.
+     - high
+     - ``detect_hold_own`` runs without a DC offset, and its rules on takes outside packets stay as they are. The
+       weakness is measured in a probe with the DC and listed as a known issue.
+     - ``detect_hold_own``. The probe is not a ``make`` target (README, Known issues)
+   * - 132
+     - The planned top-level test allowed one detection without a packet per receiver, summed over its rounds,
+       after a probe seed had failed with one. That rule passes up to 4 of 12 packets each followed by a false
+       detection, and its written reason covers random false alarms, not detections caused by the packet.
+     - medium
+     - The top-level test of the same input keeps the rule of no record other than each packet's end record. A
+       failure on a packet where the model, run without the hold, also detects is listed in
+       ``dv/known_fail.txt`` with its reason instead of being allowed.
+     - ``dc_first_packet_soft_reset`` (passes on its committed seed)
+   * - 133
+     - The runs to be repeated after the change were assumed to take block means only. ``gls_packet`` (packet at
+       sample 300.6) takes the blocker's estimate, and so do ``reset_first_cycle`` and ``rst_n_mid_packet``
+       (2 takes each on rx0).
+     - medium
+     - The takes of every repeated top-level run were counted by source on the design before the change (a
+       temporary print, not committed), and ``gls_packet`` joined the list. The runs with blocker takes were
+       checked for a changed result like the others.
+     - ``gls_packet``, ``reset_first_cycle``, ``rst_n_mid_packet`` and the other repeated runs (results and logs
+       unchanged)
+   * - 134
+     - Packets taken with the blocker's estimate fell 0.51 to 1.67 dB below the model in 11 of 48 probe packets,
+       and the plan listed this only if the committed seed showed it.
+     - medium
+     - Listed as a known issue with the probe's figures, not traced. The verification plan says that the
+       top-level test of this input does not check the SNR.
+     - None (README, Known issues)
+   * - 135
+     - The plan chose the take's block flag over the reload's test (block flag or stored fresh mean) for a case
+       with a fresh mean stored and no valid block. No store falls inside an open reload window, so that case
+       cannot occur and the two tests are equal at every take.
+     - low
+     - The checker asserts that a take with a fresh mean stored finds a valid block estimate, and that a reload
+       comes only after a take of a block mean.
+     - ``a_fresh_take_valid`` and ``a_reload_taken_block`` in every detector and top-level run
+   * - 136
+     - A candidate of a header wait taken with the blocker's estimate, while the front packet, itself taken with
+       the blocker's estimate, waits with a held step and AGC_CFG.DC_GAIN set, is handed the blocker's value at
+       the held gain, and the ingress scales it by the step once more. The plan reported this without listing it.
+     - low
+     - Not changed here. Listed as a known issue, found by reasoning.
+     - None (README, Known issues)
