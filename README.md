@@ -411,7 +411,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - A packet within 512 + L + W + K + 1 samples of reset or enable may get the detector blocker's estimate, about
   90 LSB of preamble at 2,000 LSB rms, and within 2^DC_SHIFT samples of reset 111 to 159 LSB rms. The blocker is
   then neither held nor reloaded for that packet, so the residue that the packet's data leaves in it decays in view
-  of the metric after the front end closes. On the input of `dc_first_packet_soft_reset` (a preamble period that
+  of the metric, in a header wait and after the front end closes. In `detect_hold_own` 8 trigger events fall in
+  the 19 header waits of 600 samples. At the top level each such trigger is a header-wait candidate, which holds
+  the front end until it fails and is then dropped; no top-level run has a long header wait after such a packet. On the input of `dc_first_packet_soft_reset` (a preamble period that
   carries DC, packets 150 to 270 samples after a soft reset, no DC offset) no such packet is followed by a
   detection on seed 2. In a seed scan of seeds 1 to 20 (not a `make` target) one record other than the packets'
   end records appears, on seed 8, a NO_LTS detection inside the packet's own preamble that the model also makes,
