@@ -81,6 +81,7 @@ struct ModelPacket {
   std::vector<std::pair<int, int>> lts_replaced;  // kept positions replaced later, and their replacements
   std::vector<int> coarse_restarts;  // peaks at which the coarse sum restarted
   std::vector<int> coarse_aside;     // peaks whose leaving segment was set aside
+  std::vector<int> coarse_kept;      // peaks whose leaving segment departed on clipped samples and was added
   std::vector<int> lts_periodic;     // positions of LTS results above their threshold refused for periodic flags
   double lts_rho2 = 0.0;  // its squared normalized correlation
   double sp_best_rho2 = 0.0;  // largest short-preamble rho^2 of the last detection
@@ -224,9 +225,11 @@ inline void model_period_flags(const std::vector<cplx>& y, int origin, int first
 // The derotated stream d is phase continuous, and each coarse refresh replaces its frequency R samples after the
 // peak that made it.
 // With TRACK, flags holds the detector's period flags of every sample, and results without them count as unknown.
+// railed marks the input samples with a part at a rail of the 16-bit input.
 inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double detector_coarse,
                                   const AirInterface& air, const ModelConfig& config, ModelPacket& packet,
-                                  std::vector<cplx>& d, const std::vector<char>* flags = nullptr) {
+                                  std::vector<cplx>& d, const std::vector<char>* flags = nullptr,
+                                  const std::vector<char>* railed = nullptr) {
   const int length = int(r.size());
   const int n = air.n;
   const int lag = air.lag;
@@ -249,6 +252,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.lts_replaced.clear();
   packet.coarse_restarts.clear();
   packet.coarse_aside.clear();
+  packet.coarse_kept.clear();
   packet.lts_periodic.clear();
   packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
@@ -260,17 +264,20 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   // Coarse sum: the open segment, closed segments waiting in a line of Q, and the packet sum, with product counts
   // and the energy of the products' samples
   // After a restart the next peak's segment is discarded as the first peak's is.
+  // A product is clipped when a sample from k - L to k has a part at a rail.
   struct Segment {
     cplx sum = 0.0;
     double energy = 0.0;
     int products = 0;
     bool step = false;  // a product whose result a gain step holds back, or for A one in a segment since its first
+    bool clipped = false;  // a clipped product, or for A one in a segment since its first
   };
   auto coherence = [](const Segment& s) { return s.energy > 0.0 ? std::min(1.0, std::abs(s.sum) / s.energy) : 0.0; };
   const int line_length = (sp_count + sp_span - 2) / lag + 1;
-  Segment segment, accumulated;
+  Segment segment, accumulated, departed;
   std::deque<Segment> line;
   bool discard_next = false;
+  int last_railed = -(1 << 30);
 
   // Tests that a gain step leaves out: results whose window or span holds an unsettled sample
   // An untested result is hidden while the busy stretch of its newest unsettled sample is younger than U samples.
@@ -314,6 +321,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     phase += freq;
     if (decided) continue;
     if (stretch[k] >= 0) last_unsettled = k;
+    if (railed && k < int(railed->size()) && (*railed)[k]) last_railed = k;
 
     // Lag-L products of the raw stream into the current segment
     if (k - first >= lag) {
@@ -321,6 +329,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       segment.energy += (std::norm(r[k]) + std::norm(r[k - lag])) / 2.0;
       ++segment.products;
       if (k - last_unsettled < sp_reach) segment.step = true;
+      if (k - last_railed <= lag) segment.clipped = true;
     }
 
     // Detector flags of the result, known when the detector's sums hold no unsettled sample. Every result from
@@ -415,6 +424,9 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       // (below half its kappa, or 5 standard deviations of a segment's kappa and 1/16 below it) is set aside, and
       // one whose angle departs from the sum's by more than max(7 sigma, 2 pi / 256) restarts the sum, unless a
       // gain step lies in it or in the sum's segments, in which case it is set aside.
+      // Clipping bends the angle of a segment more than its coherence shows, so a departing segment that holds a
+      // clipped product, or meets a sum that holds one, is added. It restarts the sum only when the segment before
+      // it departed and was added that way, and the two agree within max(7 sigma, 2 pi / 256) of their own.
       const Segment closed = segment;
       segment = Segment();
       bool refresh = false;
@@ -425,7 +437,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
         if (int(line.size()) > line_length) {
           const Segment leaving = line.front();
           line.pop_front();
-          bool restart = false, aside = false;
+          bool restart = false, aside = false, kept = false;
           if (accumulated.products > 0) {
             const double departure = std::remainder(std::arg(leaving.sum) - std::arg(accumulated.sum), 2.0 * M_PI);
             const double kappa_s = coherence(leaving), kappa_a = coherence(accumulated);
@@ -441,11 +453,27 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
             if (restart && (accumulated.step || leaving.step)) {
               restart = false;
               aside = true;
+            } else if (restart && (accumulated.clipped || leaving.clipped)) {
+              bool agree = false;
+              if (departed.products > 0) {
+                const double kappa_d = coherence(departed);
+                const double between = std::remainder(std::arg(leaving.sum) - std::arg(departed.sum), 2.0 * M_PI);
+                const double pair_sigma =
+                    kappa_d > 0.0 ? std::sqrt(0.5 * ((1.0 / (kappa_s * kappa_s) - 1.0) / n_s +
+                                                     (1.0 / (kappa_d * kappa_d) - 1.0) / departed.products))
+                                  : INFINITY;
+                agree = std::abs(between) <= std::max(7.0 * pair_sigma, 2.0 * M_PI / 256.0);
+              }
+              restart = agree;
+              kept = !agree;
             }
           }
+          departed = kept ? leaving : Segment();
+          if (kept) packet.coarse_kept.push_back(k);
           if (aside) {
             packet.coarse_aside.push_back(k);
             accumulated.step = accumulated.step || leaving.step;
+            accumulated.clipped = accumulated.clipped || leaving.clipped;
           } else if (restart) {
             accumulated = Segment();
             line.clear();
@@ -456,6 +484,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
             accumulated.energy += leaving.energy;
             accumulated.products += leaving.products;
             accumulated.step = accumulated.step || leaving.step;
+            accumulated.clipped = accumulated.clipped || leaving.clipped;
             refresh = true;
           }
         }
@@ -798,6 +827,11 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
   const int lag = air.lag;
   const int length = int(input.size());
 
+  // Input samples with a part at a rail
+  std::vector<char> railed(length, 0);
+  auto at_rail = [](double part) { return part >= 32767.0 || part <= -32768.0; };
+  for (int i = 0; i < length; ++i) railed[i] = at_rail(input[i].real()) || at_rail(input[i].imag());
+
   // Remove DC as the detector does, around the busy spans known so far
   std::vector<cplx> r(length, 0.0);
   auto remove_dc = [&](const std::vector<ModelSpan>& spans) {
@@ -936,7 +970,7 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     p = model_packet_input(input, earlier.trigger, busy, lag, config);
     period_flags(search, earlier.trigger);
     const ModelOutcome outcome =
-        model_acquire(p, earlier.trigger + 1, detector_coarse, air, config, earlier, d, &flags);
+        model_acquire(p, earlier.trigger + 1, detector_coarse, air, config, earlier, d, &flags, &railed);
     if (outcome == ModelStreamEnd) break;
     const int last = outcome == ModelWindow ? earlier.window_start + 2 * n + symbols * air.symbol_length() - 1
                                             : earlier.ended;
@@ -953,7 +987,8 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     if (packet.trigger < 0) return packet;
     p = model_packet_input(input, packet.trigger, busy, lag, config);
     period_flags(search, packet.trigger);
-    const ModelOutcome outcome = model_acquire(p, packet.trigger + 1, detector_coarse, air, config, packet, d, &flags);
+    const ModelOutcome outcome =
+        model_acquire(p, packet.trigger + 1, detector_coarse, air, config, packet, d, &flags, &railed);
     if (outcome == ModelWindow) break;
     if (outcome == ModelStreamEnd) return packet;
     if (outcome == ModelNotConfirmed) ++packet.unconfirmed;

@@ -211,6 +211,11 @@ bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
     for (int peak : model.coarse_aside) std::printf(" %+.1f", peak - preamble_end);
     std::printf("; ");
   }
+  if (!model.coarse_kept.empty()) {
+    std::printf("coarse segment departed on clipped samples and added at");
+    for (int peak : model.coarse_kept) std::printf(" %+.1f", peak - preamble_end);
+    std::printf("; ");
+  }
   if (!model.lts_periodic.empty())
     std::printf("%zu LTS results above the threshold refused on periodic flags, from %+d to %+d; ",
                 model.lts_periodic.size(), int(std::lround(model.lts_periodic.front() - lts1)),
