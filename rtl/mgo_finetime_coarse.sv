@@ -17,6 +17,7 @@ module mgo_finetime_coarse
     input  logic        [           1:0] sp_span,
     input  logic                         product_count,
     input  logic                         product_step,
+    input  logic                         product_clip,
     input  logic                         move_early,
     input  logic                         range_shift,
     input  logic signed [  SumWidth-1:0] seg_re,
@@ -48,6 +49,7 @@ module mgo_finetime_coarse
     logic [SumWidth-1:0]        energy;
     logic [SegCountWidth-1:0]   count;
     logic                       step;
+    logic                       clip;
   } segment_t;
 
   // Configuration
@@ -66,9 +68,12 @@ module mgo_finetime_coarse
   logic        [       LineDepth-1:0] line_valid_q;
   logic        [   SegCountWidth-1:0] seg_count_q;
   logic                               seg_step_q;
+  logic                               seg_clip_q;
   logic        [ TotalCountWidth-1:0] total_count_q;
   logic        [        SumWidth-1:0] total_energy_q;
   logic                               total_step_q;
+  logic                               total_clip_q;
+  logic                               departed_q;
   logic                               fresh_q;
   logic                               moved_q;
   logic                               move_into;
@@ -90,9 +95,11 @@ module mgo_finetime_coarse
   logic                               verdict_q;
   logic                               verdict_aside;
   logic                               verdict_restart;
+  logic                               verdict_kept;
   logic                               decide;
   logic                               test_aside;
   logic                               test_restart;
+  logic                               test_kept;
   logic                               restart_due;
   logic        [        SumWidth-1:0] head_energy_q;
   logic        [        SumWidth-1:0] total_energy_snap_q;
@@ -141,20 +148,25 @@ module mgo_finetime_coarse
     end
   end
 
-  // Count the products of the open segment and note a gain step among them
+  // Count the products of the open segment and note a gain step or a clipped sample among them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_count_q <= '0;
       seg_step_q  <= 1'b0;
+      seg_clip_q  <= 1'b0;
     end else if (clear || move_q) begin
       seg_count_q <= '0;
       seg_step_q  <= 1'b0;
+      seg_clip_q  <= 1'b0;
     end else if (product_count) begin
       if (seg_count_q != '1) begin
         seg_count_q <= seg_count_q + 1'b1;
       end
       if (product_step) begin
         seg_step_q <= 1'b1;
+      end
+      if (product_clip) begin
+        seg_clip_q <= 1'b1;
       end
     end
   end
@@ -163,6 +175,7 @@ module mgo_finetime_coarse
   // a sum drops its segment.
   assign verdict_aside = verdict_q && test_aside;
   assign verdict_restart = verdict_q && test_restart;
+  assign verdict_kept = verdict_q && test_kept;
   assign head_add = !fresh_q && line_valid_q[0] && !(sum_have && (verdict_aside || verdict_restart));
   assign head_re = line_q[0].re;
   assign head_im = line_q[0].im;
@@ -226,10 +239,12 @@ module mgo_finetime_coarse
             line_q[entry].re    <= seg_re;
             line_q[entry].count <= seg_count_q;
             line_q[entry].step  <= seg_step_q;
+            line_q[entry].clip  <= seg_clip_q;
           end else if (entry < LineDepth - 1) begin
             line_q[entry].re    <= line_q[entry+1].re;
             line_q[entry].count <= line_q[entry+1].count;
             line_q[entry].step  <= line_q[entry+1].step;
+            line_q[entry].clip  <= line_q[entry+1].clip;
           end
         end else if (halve_re_q[entry]) begin
           line_q[entry].re <= line_q[entry].re >>> 1;
@@ -257,6 +272,7 @@ module mgo_finetime_coarse
   end
 
   // Move the line at a peak. A restart empties it and the sum, and the next peak's segment is dropped.
+  // A kept head is remembered until the next move, where the test of the head after it has read it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid_q  <= '0;
@@ -264,6 +280,8 @@ module mgo_finetime_coarse
       sum_have      <= 1'b0;
       total_count_q <= '0;
       total_step_q  <= 1'b0;
+      total_clip_q  <= 1'b0;
+      departed_q    <= 1'b0;
       moved_q       <= 1'b0;
     end else if (clear || (move_q && restart_due)) begin
       line_valid_q  <= '0;
@@ -271,6 +289,8 @@ module mgo_finetime_coarse
       sum_have      <= 1'b0;
       total_count_q <= '0;
       total_step_q  <= 1'b0;
+      total_clip_q  <= 1'b0;
+      departed_q    <= 1'b0;
       moved_q       <= 1'b0;
     end else begin
       if (move_q) begin
@@ -291,6 +311,12 @@ module mgo_finetime_coarse
       end
       if (move_q && !fresh_q && line_valid_q[0] && line_q[0].step) begin
         total_step_q <= 1'b1;
+      end
+      if (move_q && !fresh_q && line_valid_q[0] && line_q[0].clip) begin
+        total_clip_q <= 1'b1;
+      end
+      if (move_q) begin
+        departed_q <= !fresh_q && line_valid_q[0] && sum_have && verdict_kept;
       end
       if (move_into) begin
         sum_have <= 1'b1;
@@ -388,6 +414,7 @@ module mgo_finetime_coarse
       .head_energy    (head_energy_q),
       .head_count     (line_q[0].count),
       .head_step      (line_q[0].step),
+      .head_clip      (line_q[0].clip),
       .total_done     (refresh_done),
       .total_angle    (refresh_angle),
       .total_magnitude(refresh_magnitude),
@@ -395,9 +422,12 @@ module mgo_finetime_coarse
       .total_energy   (total_energy_snap_q),
       .total_count    (total_count_snap_q),
       .total_step     (total_step_q),
+      .total_clip     (total_clip_q),
+      .departed       (departed_q),
       .decide         (decide),
       .aside          (test_aside),
-      .restart        (test_restart)
+      .restart        (test_restart),
+      .kept           (test_kept)
   );
 
   // Hold the verdict from the test until the move that uses it

@@ -18,6 +18,7 @@ module mgo_finetime_coarse_test
     input  logic        [EnergyWidth-1:0] head_energy,
     input  logic        [           11:0] head_count,
     input  logic                          head_step,
+    input  logic                          head_clip,
     input  logic                          total_done,
     input  logic signed [  TurnWidth-1:0] total_angle,
     input  logic        [   MagWidth-1:0] total_magnitude,
@@ -25,9 +26,12 @@ module mgo_finetime_coarse_test
     input  logic        [EnergyWidth-1:0] total_energy,
     input  logic        [           15:0] total_count,
     input  logic                          total_step,
+    input  logic                          total_clip,
+    input  logic                          departed,
     output logic                          decide,
     output logic                          aside,
-    output logic                          restart
+    output logic                          restart,
+    output logic                          kept
 );
 
   localparam int BoundWidth = 20;
@@ -161,7 +165,16 @@ module mgo_finetime_coarse_test
   logic        [FtCodeWidth-1:0] distance_code_q;
   logic                          beyond_floor_q;
   logic                          head_step_q;
+  logic                          head_clip_q;
   logic        [            2:0] angle_stage_q;
+
+  // Distance of the head from the head tested before it
+  logic signed [  TurnWidth-1:0] last_angle_q;
+  logic signed [  TurnWidth-1:0] pair_delta_q;
+  logic        [  TurnWidth-1:0] pair_distance_q;
+  logic        [FtCodeWidth-1:0] pair_distance_code;
+  logic        [FtCodeWidth-1:0] pair_distance_code_q;
+  logic                          pair_beyond_floor_q;
 
   // Decision
   logic        [            4:1] decide_q;
@@ -188,6 +201,20 @@ module mgo_finetime_coarse_test
   bound_t                        apart_d;
   logic                          departs;
   bound_t                        gamma_d;
+
+  // Bound of the pair, from the head's term and the last head's
+  bound_t                        last_x_q;
+  logic                          last_x_finite_q;
+  bound_t                        pair_top_q;
+  logic        [   LogWidth-7:0] pair_apart_q;
+  logic                          pair_apart_far_q;
+  logic                          pair_bound_any_q;
+  bound_t                        pair_bound_q;
+  bound_t                        pair_apart_d;
+  bound_t                        pair_gap_term;
+  logic                          agrees;
+  logic                          departs_unguarded;
+  logic                          clip_any;
 
   // Load a side: the magnitude, the energy at the same shift and the product count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -379,6 +406,7 @@ module mgo_finetime_coarse_test
       distance_code_q <= '0;
       beyond_floor_q  <= 1'b0;
       head_step_q     <= 1'b0;
+      head_clip_q     <= 1'b0;
     end else begin
       if (total_done) begin
         prev_angle_q <= total_angle;
@@ -386,6 +414,7 @@ module mgo_finetime_coarse_test
       if (head_done) begin
         delta_q     <= head_angle - prev_angle_q;
         head_step_q <= head_step;
+        head_clip_q <= head_clip;
       end
       if (angle_stage_q[0]) begin
         distance_q <= delta_q[TurnWidth-1] ? TurnWidth'(-delta_q) : TurnWidth'(delta_q);
@@ -393,6 +422,38 @@ module mgo_finetime_coarse_test
       if (angle_stage_q[1]) begin
         distance_code_q <= with_mantissa(distance_code);
         beyond_floor_q  <= distance_q > TurnWidth'(FloorTurns);
+      end
+    end
+  end
+
+  // The same distance against the last head tested. That head was kept at the move before this test
+  // whenever departed is high, because no other head is tested in between.
+  mgo_finetime_code #(
+      .ValueWidth(DistCodeWidth)
+  ) u_pair_distance_code (
+      .value(pair_distance_q),
+      .code (pair_distance_code)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_angle_q         <= '0;
+      pair_delta_q         <= '0;
+      pair_distance_q      <= '0;
+      pair_distance_code_q <= '0;
+      pair_beyond_floor_q  <= 1'b0;
+    end else begin
+      if (head_done) begin
+        last_angle_q <= head_angle;
+        pair_delta_q <= head_angle - last_angle_q;
+      end
+      if (angle_stage_q[0]) begin
+        pair_distance_q <= pair_delta_q[TurnWidth-1] ? TurnWidth'(-pair_delta_q) :
+            TurnWidth'(pair_delta_q);
+      end
+      if (angle_stage_q[1]) begin
+        pair_distance_code_q <= with_mantissa(pair_distance_code);
+        pair_beyond_floor_q  <= pair_distance_q > TurnWidth'(FloorTurns);
       end
     end
   end
@@ -476,23 +537,70 @@ module mgo_finetime_coarse_test
     end
   end
 
-  // A departing head restarts the sum unless a gain step lies in it or in the sum
+  // Pair bound from the head's term and the last head's, formed as the bound is from x and y. The
+  // last head's term is replaced once stage 2 has read it.
+  assign pair_apart_d  = x_q - last_x_q;
+  assign pair_gap_term = pair_apart_far_q ? '0 : bound_t'(sum_term(pair_apart_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_top_q       <= '0;
+      pair_apart_q     <= '0;
+      pair_apart_far_q <= 1'b0;
+      pair_bound_any_q <= 1'b0;
+    end else if (decide_q[2]) begin
+      if (x_finite_q && last_x_finite_q) begin
+        pair_top_q <= (pair_apart_d < 0) ? last_x_q : x_q;
+      end else begin
+        pair_top_q <= x_finite_q ? x_q : last_x_q;
+      end
+      pair_apart_q <= (pair_apart_d < 0) ? (LogWidth - 6)'((-pair_apart_d) >>> 6) :
+          (LogWidth - 6)'(pair_apart_d >>> 6);
+      pair_apart_far_q <= !(x_finite_q && last_x_finite_q) || pair_apart_d >= bound_t'(LogLimit) ||
+          pair_apart_d <= -bound_t'(LogLimit);
+      pair_bound_any_q <= x_finite_q || last_x_finite_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_x_q        <= '0;
+      last_x_finite_q <= 1'b0;
+      pair_bound_q    <= '0;
+    end else if (decide_q[3]) begin
+      last_x_q <= x_q;
+      last_x_finite_q <= x_finite_q;
+      pair_bound_q <= pair_top_q + pair_gap_term + bound_t'(BoundOffset);
+    end
+  end
+
+  // A departing head restarts the sum unless a gain step lies in it or in the sum. Where a clipped
+  // sample lies in it or in the sum, it is kept instead, and restarts only when the head kept at the
+  // move before agrees with it.
   assign departs = beyond_floor_q && (!bound_any_q || bound_t'({distance_code_q, 1'b0}) > bound_q);
+  assign agrees = departed && !(pair_beyond_floor_q &&
+      (!pair_bound_any_q || bound_t'({pair_distance_code_q, 1'b0}) > pair_bound_q));
+  assign departs_unguarded = !half_aside3_q && !spread_aside_q && departs && !head_step_q &&
+      !total_step;
+  assign clip_any = head_clip_q || total_clip;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide  <= 1'b0;
       aside   <= 1'b0;
       restart <= 1'b0;
+      kept    <= 1'b0;
     end else if (clear) begin
       decide  <= 1'b0;
       aside   <= 1'b0;
       restart <= 1'b0;
+      kept    <= 1'b0;
     end else if (decide_q[4] || decide) begin
       decide <= decide_q[4];
       if (decide_q[4]) begin
         aside   <= half_aside3_q || spread_aside_q || (departs && (head_step_q || total_step));
-        restart <= !half_aside3_q && !spread_aside_q && departs && !head_step_q && !total_step;
+        restart <= departs_unguarded && (!clip_any || agrees);
+        kept    <= departs_unguarded && clip_any && !agrees;
       end
     end
   end

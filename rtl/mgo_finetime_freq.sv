@@ -13,6 +13,7 @@ module mgo_finetime_freq
     input  fft_size_e                      size,
     input  logic                           raw_valid,
     input  cplx17_t                        raw_sample,
+    input  logic                           raw_saturated,
     input  logic                           coarse_run,
     input  logic                           res_valid,
     input  logic                           res_peak,
@@ -44,6 +45,8 @@ module mgo_finetime_freq
   localparam int TopWidth = WideSampleWidth - SampleWidth;
   localparam int TopRamWidth = 4 * TopWidth;
   localparam int RawDepth = 8;
+  localparam int RawWidth = $bits(cplx17_t) + 1;
+  localparam int ClipAgeWidth = 8;
   localparam int MultWidth = 18;
   localparam int ProductWidth = 2 * MultWidth;
   localparam int SumWidth = 48;
@@ -144,6 +147,8 @@ module mgo_finetime_freq
   logic                                 raw_flush;
   logic                                 raw_have;
   cplx17_t                              raw_head;
+  logic                                 raw_head_saturated;
+  logic          [    ClipAgeWidth-1:0] clip_age_q;
   logic          [                 3:0] clear_q;
 
   // Raw delay line
@@ -169,6 +174,7 @@ module mgo_finetime_freq
   logic                                 peak_q;
   logic                                 peak_late_q;
   logic                                 unsettled_q;
+  logic                                 clipped_q;
   logic                                 move_re;
   logic                                 move_im;
   logic          [  ProdShiftWidth-1:0] prod_shift_q;
@@ -296,7 +302,7 @@ module mgo_finetime_freq
   assign raw_have  = raw_count != '0;
 
   mgo_finetime_queue #(
-      .Width($bits(cplx17_t)),
+      .Width(RawWidth),
       .Depth(RawDepth)
   ) u_raw_queue (
       .clk         (clk),
@@ -304,11 +310,27 @@ module mgo_finetime_freq
       .push        (raw_push),
       .pop         (raw_pop),
       .flush       (raw_flush),
-      .push_data   (raw_sample),
+      .push_data   ({raw_saturated, raw_sample}),
       .follow_count('0),
       .count       (raw_count),
-      .head        (raw_head)
+      .head        ({raw_head_saturated, raw_head})
   );
+
+  // Samples since the last one with a part at a rail, saturating. The product of sample k is clipped
+  // when one of the samples k - L to k is, which an age of at most L after its pop gives.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_age_q <= '1;
+    end else if (start) begin
+      clip_age_q <= '1;
+    end else if (raw_pop) begin
+      if (raw_head_saturated) begin
+        clip_age_q <= '0;
+      end else if (clip_age_q != '1) begin
+        clip_age_q <= clip_age_q + 1'b1;
+      end
+    end
+  end
 
   // Copies of the start pulse for the wide sums, which are first used many cycles later. Each copy
   // reads its own state, so synthesis keeps the copies apart.
@@ -400,6 +422,7 @@ module mgo_finetime_freq
       lap_use_q <= '0;
       peak_q <= '0;
       unsettled_q <= '0;
+      clipped_q <= '0;
     end else if (raw_pop) begin
       new_q       <= raw_head;
       half_q      <= slot_q[0];
@@ -407,6 +430,7 @@ module mgo_finetime_freq
       lap_use_q   <= lap_q;
       peak_q      <= res_peak;
       unsettled_q <= res_unsettled;
+      clipped_q   <= raw_head_saturated || clip_age_q < ClipAgeWidth'(lag_q);
     end
   end
 
@@ -796,6 +820,7 @@ module mgo_finetime_freq
       .sp_span          (sp_span),
       .product_count    (coarse_age_q[8] && lap_use_q),
       .product_step     (unsettled_q),
+      .product_clip     (clipped_q),
       .move_early       (move_re),
       .range_shift      (range_taken),
       .seg_re           (sum_q[SumSegRe]),

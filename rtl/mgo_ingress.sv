@@ -23,6 +23,7 @@ module mgo_ingress
     output logic                            ing_seq_gain_busy,
     output logic                            ing_derot_sample_valid,
     output cplx17_t                         ing_derot_sample,
+    output logic                            ing_ft_saturated,
     output logic                            ing_x_power_valid,
     output logic        [   PowerWidth-1:0] ing_x_power,
     output logic                            ing_cfg_saturated,
@@ -93,9 +94,11 @@ module mgo_ingress
   end
 
   // Flag saturated samples
-  assign ing_cfg_saturated = ing_det_sample_valid &&
-      (ing_det_sample.re == SampleMax || ing_det_sample.re == SampleMin ||
-       ing_det_sample.im == SampleMax || ing_det_sample.im == SampleMin);
+  logic det_sample_railed;
+
+  assign det_sample_railed = ing_det_sample.re == SampleMax || ing_det_sample.re == SampleMin ||
+      ing_det_sample.im == SampleMax || ing_det_sample.im == SampleMin;
+  assign ing_cfg_saturated = ing_det_sample_valid && det_sample_railed;
 
   // DC removal, power and AGC run on the gated clock from here on
   cplx16_t dc_q;
@@ -147,15 +150,17 @@ module mgo_ingress
     end
   end
 
-  // Remove the held DC estimate, exact at 17 bits
+  // Remove the held DC estimate, exact at 17 bits, and carry the saturation flag to fine timing
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
       ing_derot_sample <= '0;
+      ing_ft_saturated <= 1'b0;
       hold_q1 <= '0;
       restart_q1 <= '0;
     end else if (ing_det_sample_valid) begin
       ing_derot_sample.re <= WideSampleWidth'(ing_det_sample.re) - WideSampleWidth'(dc_q.re);
       ing_derot_sample.im <= WideSampleWidth'(ing_det_sample.im) - WideSampleWidth'(dc_q.im);
+      ing_ft_saturated <= det_sample_railed;
       hold_q1 <= ing_seq_gain_busy;
       restart_q1 <= restart_pending_q;
     end

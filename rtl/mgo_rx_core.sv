@@ -92,6 +92,7 @@ module mgo_rx_core
   det_flags_t det_ft_flags;
   logic ing_derot_sample_valid;
   cplx17_t ing_derot_sample;
+  logic ing_ft_saturated;
   logic ing_x_power_valid;
   logic [PowerWidth-1:0] ing_x_power;
   logic ing_cfg_saturated;
@@ -405,6 +406,7 @@ module mgo_rx_core
     .ing_seq_gain_busy     (ing_seq_gain_busy),
     .ing_derot_sample_valid(ing_derot_sample_valid),
     .ing_derot_sample      (ing_derot_sample),
+    .ing_ft_saturated      (ing_ft_saturated),
     .ing_x_power_valid     (ing_x_power_valid),
     .ing_x_power           (ing_x_power),
     .ing_cfg_saturated     (ing_cfg_saturated),
@@ -477,6 +479,7 @@ module mgo_rx_core
     .cfg_ft_lts_taps         (cfg_x_lts_taps),
     .ing_ft_sample_valid     (ing_derot_sample_valid),
     .ing_ft_sample           (ing_derot_sample),
+    .ing_ft_saturated        (ing_ft_saturated),
     .ing_ft_gain_busy        (ing_seq_gain_busy),
     .det_ft_flags_valid      (det_ft_flags_valid),
     .det_ft_flags            (det_ft_flags),

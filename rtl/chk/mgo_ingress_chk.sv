@@ -14,6 +14,7 @@ module mgo_ingress_chk
     input cplx16_t                         ing_det_sample,
     input logic                            ing_cfg_saturated,
     input cplx17_t                         ing_derot_sample,
+    input logic                            ing_ft_saturated,
     input logic                            ing_seq_gain_busy,
     input logic                            gain_valid,
     input logic                            gain_ready,
@@ -68,15 +69,19 @@ module mgo_ingress_chk
     end
   end
 
-  // Form the DC-free sample on the same edges as the ingress
+  // Form the DC-free sample and its rail flag on the same edges as the ingress
   cplx17_t dc_free_q;
+  logic    railed_q;
 
   always_ff @(posedge gclk or negedge rst_n) begin
     if (!rst_n) begin
       dc_free_q <= '0;
+      railed_q  <= 1'b0;
     end else if (ing_det_sample_valid) begin
       dc_free_q.re <= WideSampleWidth'(ing_det_sample.re) - WideSampleWidth'(dc_q.re);
       dc_free_q.im <= WideSampleWidth'(ing_det_sample.im) - WideSampleWidth'(dc_q.im);
+      railed_q <= ing_det_sample.re == 16'sh7fff || ing_det_sample.re == -16'sh8000 ||
+          ing_det_sample.im == 16'sh7fff || ing_det_sample.im == -16'sh8000;
     end
   end
 
@@ -89,6 +94,15 @@ module mgo_ingress_chk
         ing_derot_sample.im,
         dc_free_q.re,
         dc_free_q.im
+    );
+
+  a_rail_flag_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_ft_saturated == railed_q)
+  else
+    $error(
+        "mgo_ingress_chk: saturation flag to fine timing %0d, sample railed %0d",
+        ing_ft_saturated,
+        railed_q
     );
 
   a_dc_held :
