@@ -41,6 +41,7 @@ module tb_finetime;
   tap_t          [   NumTaps-1:0] cfg_ft_lts_taps;
   logic                           ing_ft_sample_valid = 1'b0;
   cplx17_t                        ing_ft_sample;
+  logic                           ing_ft_saturated = 1'b0;
   logic                           ing_ft_gain_busy = 1'b0;
   logic                           det_ft_flags_valid = 1'b0;
   det_flags_t                     det_ft_flags = '0;
@@ -82,6 +83,7 @@ module tb_finetime;
       .cfg_ft_lts_taps         (cfg_ft_lts_taps),
       .ing_ft_sample_valid     (ing_ft_sample_valid),
       .ing_ft_sample           (ing_ft_sample),
+      .ing_ft_saturated        (ing_ft_saturated),
       .ing_ft_gain_busy        (ing_ft_gain_busy),
       .det_ft_flags_valid      (det_ft_flags_valid),
       .det_ft_flags            (det_ft_flags),
@@ -122,6 +124,7 @@ module tb_finetime;
   real           tx_re           [MaxSamples];
   real           tx_im           [MaxSamples];
   cplx17_t       raw             [MaxSamples];
+  bit            railed          [MaxSamples];
   cplx16_t       derotated       [MaxSamples];
   real           applied_freq    [MaxSamples];
   int            raw_cycle       [MaxSamples];
@@ -160,7 +163,8 @@ module tb_finetime;
   typedef enum {
     VerdictAdd,
     VerdictAside,
-    VerdictRestart
+    VerdictRestart,
+    VerdictKept
   } verdict_e;
 
   typedef struct {
@@ -169,11 +173,14 @@ module tb_finetime;
     real energy;
     int  count;
     bit  step;
+    bit  clip;
   } segment_t;
 
   segment_t      model_line          [$];
   segment_t      model_sum;
   segment_t      model_head;
+  segment_t      model_departed;
+  bit            model_departed_valid;
   bit            model_have;
   bit            model_fresh;
   int            model_q;
@@ -184,6 +191,8 @@ module tb_finetime;
   int            model_restarts;
   int            model_close_calls;
   int            model_asides;
+  int            model_kept;
+  int            model_restarts_after_kept;
   int            model_sp_reach;
   int            verdict_errors;
 
@@ -255,7 +264,8 @@ module tb_finetime;
   endfunction
 
   // Products of the raw samples after one peak up to the next, in double precision, with the energy of
-  // their samples and whether a gain step holds back the result of any of them
+  // their samples, whether a gain step holds back the result of any of them, and whether any of them
+  // has a sample from k - L to k that the bench clipped
   function automatic segment_t segment_between(int first, int last);
     segment_t segment;
     segment.re = 0.0;
@@ -263,6 +273,7 @@ module tb_finetime;
     segment.energy = 0.0;
     segment.count = 0;
     segment.step = 1'b0;
+    segment.clip = 1'b0;
     for (int k = first + 1; k <= last; k++) begin
       if (k >= lag) begin
         segment.re += real'(raw[k].re) * real'(raw[k-lag].re) + real'(raw[k].im) * real'(raw[k-lag].im);
@@ -271,6 +282,9 @@ module tb_finetime;
                            real'(raw[k-lag].im) ** 2) / 2.0;
         segment.count++;
         if (!tested(k, model_sp_reach)) segment.step = 1'b1;
+        for (int sample = k - lag; sample <= k; sample++) begin
+          if (railed[sample]) segment.clip = 1'b1;
+        end
       end
     end
     return segment;
@@ -285,20 +299,23 @@ module tb_finetime;
 
   function automatic void model_clear();
     model_line.delete();
-    model_sum = '{0.0, 0.0, 0.0, 0, 1'b0};
+    model_sum = '{0.0, 0.0, 0.0, 0, 1'b0, 1'b0};
     model_have = 1'b0;
     model_fresh = 1'b1;
+    model_departed_valid = 1'b0;
     model_expect = ExpectNone;
     model_seen = 0;
     model_refreshes = 0;
     model_restarts = 0;
     model_asides = 0;
+    model_kept = 0;
+    model_restarts_after_kept = 0;
     model_close_calls = 0;
   endfunction
 
   function automatic void model_restart();
     model_line.delete();
-    model_sum = '{0.0, 0.0, 0.0, 0, 1'b0};
+    model_sum = '{0.0, 0.0, 0.0, 0, 1'b0, 1'b0};
     model_have = 1'b0;
     model_fresh = 1'b1;
     model_restarts++;
@@ -310,6 +327,7 @@ module tb_finetime;
     model_sum.energy += segment.energy;
     model_sum.count += segment.count;
     model_sum.step |= segment.step;
+    model_sum.clip |= segment.clip;
     model_have = 1'b1;
     model_value = $atan2(model_sum.im, model_sum.re) / (2.0 * Pi * real'(lag)) * TurnScale;
   endfunction
@@ -327,15 +345,20 @@ module tb_finetime;
   // Decide the head against the sum in double precision. Near a boundary, within the precision that
   // the Fine timing document gives the fixed-point test (8% on the bound, 2% on the half-coherence
   // rule, and the 1/16 floor and spread table of the 5-sigma rule), either outcome is allowed and
-  // the unit's verdict is taken.
+  // the unit's verdict is taken. The agreement of two departing heads has the tolerance of the bound.
   function automatic void model_peak(int index);
     segment_t segment;
     real      kappa_s;
     real      kappa_a;
+    real      kappa_d;
     real      sigma;
+    real      pair_sigma;
     real      delta;
+    real      between;
     real      bound;
+    real      pair_bound;
     real      ratio;
+    real      pair_ratio;
     real      half_ratio;
     real      spread;
     real      spread_ratio;
@@ -343,11 +366,19 @@ module tb_finetime;
     bit       aside_must;
     bit       restart_may;
     bit       restart_must;
+    bit       agree_may;
+    bit       agree_must;
     bit       guarded;
-    bit       allowed   [3];
+    bit       clipped;
+    bit       departed;
+    bit       allowed   [4];
     verdict_e unit;
     verdict_e verdict;
     model_close();
+
+    // Only the move right after a kept head finds the departed one
+    departed = model_departed_valid;
+    model_departed_valid = 1'b0;
     if (peak_index.size() < 2) begin
       model_fresh = 1'b0;
       return;
@@ -387,10 +418,26 @@ module tb_finetime;
     restart_must = ratio > 1.1;
     restart_may = ratio > 0.9;
     guarded = model_head.step || model_sum.step;
+    clipped = model_head.clip || model_sum.clip;
+
+    // Agreement with the head kept at the previous move
+    pair_ratio = 1.0e9;
+    if (departed) begin
+      kappa_d = coherence(model_departed);
+      pair_sigma = (kappa_s > 0.0 && kappa_d > 0.0) ?
+          $sqrt(0.5 * ((1.0 / (kappa_s * kappa_s) - 1.0) / real'(model_head.count) +
+                       (1.0 / (kappa_d * kappa_d) - 1.0) / real'(model_departed.count))) : 1.0e9;
+      between = wrap($atan2(model_head.im, model_head.re) - $atan2(model_departed.im, model_departed.re));
+      pair_bound = (7.0 * pair_sigma > 2.0 * Pi / 256.0) ? 7.0 * pair_sigma : 2.0 * Pi / 256.0;
+      pair_ratio = absolute(between) / pair_bound;
+    end
+    agree_must = departed && pair_ratio < 0.9;
+    agree_may = departed && pair_ratio <= 1.1;
     if ($test$plusargs("trace")) begin
-      $display({"finetime: test at %0d, delta %0.4f rad, bound %0.4f rad, kappa %0.4f and %0.4f, ",
-                "%0d and %0d products, step %0d"}, index, delta, bound, kappa_s, kappa_a,
-               model_head.count, model_sum.count, guarded);
+      $display("%s", $sformatf({"finetime: test at %0d, delta %0.4f rad, bound %0.4f rad, kappa %0.4f and ",
+                                "%0.4f, %0d and %0d products, step %0d, clip %0d, agreement %0.3f of its ",
+                                "bound"}, index, delta, bound, kappa_s, kappa_a, model_head.count,
+                               model_sum.count, guarded, clipped, departed ? pair_ratio : -1.0));
     end
 
     // The unit's verdict, registered before this move
@@ -402,26 +449,33 @@ module tb_finetime;
       unit = VerdictAside;
     end else if (dut.u_freq.u_coarse.test_restart) begin
       unit = VerdictRestart;
+    end else if (dut.u_freq.u_coarse.test_kept) begin
+      unit = VerdictKept;
     end else begin
       unit = VerdictAdd;
     end
 
     // Outcomes that one side of each boundary gives; the unit's verdict must be one of them
+    // A departing head with a clip flag is kept unless it agrees with a kept head right before it
     allowed[VerdictAside] = aside_may || (restart_may && guarded);
-    allowed[VerdictRestart] = restart_may && !guarded && !aside_must;
+    allowed[VerdictRestart] = restart_may && !guarded && !aside_must && (!clipped || agree_may);
+    allowed[VerdictKept] = restart_may && !guarded && !aside_must && clipped && !agree_must;
     allowed[VerdictAdd] = !aside_must && !restart_must;
     if (allowed[unit]) begin
       verdict = unit;
-      if (allowed[VerdictAside] + allowed[VerdictRestart] + allowed[VerdictAdd] > 1) begin
+      if (allowed[VerdictAside] + allowed[VerdictRestart] + allowed[VerdictKept] + allowed[VerdictAdd] > 1)
+      begin
         $display("finetime: verdict %s at the peak at %0d within the precision of the test", unit.name(),
                  index);
       end
     end else begin
-      verdict = allowed[VerdictAside] ? VerdictAside : allowed[VerdictRestart] ? VerdictRestart : VerdictAdd;
+      verdict = allowed[VerdictAside] ? VerdictAside : allowed[VerdictRestart] ? VerdictRestart :
+          allowed[VerdictKept] ? VerdictKept : VerdictAdd;
       verdict_errors++;
-      $display({"finetime: verdict %s at the peak at %0d, expected %s (delta %0.3f rad, bound %0.3f, ",
-                "kappa %0.3f and %0.3f, step %0d)"}, unit.name(), index, verdict.name(), delta, bound,
-               kappa_s, kappa_a, guarded);
+      $display("%s", $sformatf({"finetime: verdict %s at the peak at %0d, expected %s (delta %0.3f rad, ",
+                                "bound %0.3f, kappa %0.3f and %0.3f, step %0d, clip %0d, agreement %0.3f ",
+                                "of its bound)"}, unit.name(), index, verdict.name(), delta, bound, kappa_s,
+                               kappa_a, guarded, clipped, departed ? pair_ratio : -1.0));
     end
 
     unique case (verdict)
@@ -429,13 +483,24 @@ module tb_finetime;
         $display("finetime: head set aside at the peak at %0d (kappa %0.3f and %0.3f)", index, kappa_s,
                  kappa_a);
         model_sum.step |= model_head.step;
+        model_sum.clip |= model_head.clip;
         model_asides++;
       end
       VerdictRestart: begin
         $display("finetime: restart expected at the peak at %0d (delta %0.3f rad, bound %0.3f)", index,
                  delta, bound);
+        if (departed) model_restarts_after_kept++;
         model_restart();
         model_expect = ExpectRestart;
+      end
+      VerdictKept: begin
+        $display("finetime: departing head kept at the peak at %0d (delta %0.3f rad, bound %0.3f)", index,
+                 delta, bound);
+        model_add(model_head);
+        model_departed = model_head;
+        model_departed_valid = 1'b1;
+        model_kept++;
+        model_expect = ExpectRefresh;
       end
       default: begin
         model_add(model_head);
@@ -740,8 +805,13 @@ module tb_finetime;
     int        copy_at;
     real       copy_gain;
     int        second_periods;
+    real       excursion;
+    int        excursion_at;
     bit        expect_no_lts;
     bit        expect_kept_sum;
+    int        expect_restarts;
+    int        expect_kept;
+    bit        expect_late_restart;
     int        mark_periodic;
     int        mark_aperiodic;
     int        mark_unknown;
@@ -805,8 +875,13 @@ module tb_finetime;
     job.copy_at       = -1;
     job.copy_gain     = 0.5;
     job.second_periods = -1;
+    job.excursion     = 0.0;
+    job.excursion_at  = -1;
     job.expect_no_lts = 1'b0;
     job.expect_kept_sum = 1'b0;
+    job.expect_restarts = -1;
+    job.expect_kept   = -1;
+    job.expect_late_restart = 1'b0;
     job.mark_periodic = -1;
     job.mark_aperiodic = -1;
     job.mark_unknown  = -1;
@@ -945,6 +1020,12 @@ module tb_finetime;
       for (int index = (pre < 0) ? -pre : 0; index < job.periods * lag; index++) begin
         tx_re[at] = sp_re[index%lag];
         tx_im[at] = sp_im[index%lag];
+
+        // Turn one period by the excursion, so that its products and the next period's depart
+        if (index / lag == job.excursion_at) begin
+          tx_re[at] = sp_re[index%lag] * $cos(job.excursion) - sp_im[index%lag] * $sin(job.excursion);
+          tx_im[at] = sp_re[index%lag] * $sin(job.excursion) + sp_im[index%lag] * $cos(job.excursion);
+        end
         at++;
       end
     end
@@ -1031,6 +1112,10 @@ module tb_finetime;
       if (rot_im < -65535.0) rot_im = -65535.0;
       raw[index].re = 17'(int'($floor(rot_re + 0.5)));
       raw[index].im = 17'(int'($floor(rot_im + 0.5)));
+
+      // Flag a sample with a part at a rail of the bench's input, as the ingress flags its input
+      railed[index] = real'(raw[index].re) == job.raw_limit || real'(raw[index].re) == -job.raw_limit - 1.0 ||
+          real'(raw[index].im) == job.raw_limit || real'(raw[index].im) == -job.raw_limit - 1.0;
     end
     stream_len = total;
   endfunction
@@ -1139,6 +1224,7 @@ module tb_finetime;
         derotated[raw_sent].im = clamp_part(rot_im);
         ing_ft_sample_valid <= 1'b1;
         ing_ft_sample       <= raw[raw_sent];
+        ing_ft_saturated    <= railed[raw_sent];
         ing_ft_gain_busy    <= busy_at(raw_sent);
         if (job_flags != FlagsNone) begin
           flag_due.push_back(cycle + 15);
@@ -1175,6 +1261,7 @@ module tb_finetime;
     seq_ft_candidate      <= 1'b0;
     det_ft_flags_valid    <= 1'b0;
     ing_ft_gain_busy      <= 1'b0;
+    ing_ft_saturated      <= 1'b0;
     repeat (200) @(posedge clk);
     #1;
     seq_ft_stop <= 1'b1;
@@ -1466,6 +1553,8 @@ module tb_finetime;
               int'(window_start) + size_n - 1));
         $display("finetime: %s coarse %0.2e turns per sample off the carrier, %0d restarts, %0d set aside",
                  job.label, derot_freq_now - job.offset, model_restarts, model_asides);
+        $display("finetime: %s %0d departing heads kept, %0d restarts right after a kept head", job.label,
+                 model_kept, model_restarts_after_kept);
         check(model_refreshes >= 1 && refresh_count == model_refreshes && refresh_errors == 0 &&
                   verdict_errors == 0, $sformatf(
               "%s: %0d peaks, %0d refreshes, %0d expected, %0d off the model, %0d verdicts off the model",
@@ -1477,6 +1566,22 @@ module tb_finetime;
         end else if (job.old_cut >= 0) begin
           check(model_restarts >= 1, $sformatf("%s: the second preamble did not restart the sum",
                                                job.label));
+        end
+        if (job.expect_restarts == 0) begin
+          check(model_restarts == 0, $sformatf("%s: %0d restarts on one preamble", job.label,
+                                               model_restarts));
+        end else if (job.expect_restarts > 0) begin
+          check(model_restarts >= job.expect_restarts, $sformatf(
+                "%s: %0d restarts, expected at least %0d", job.label, model_restarts, job.expect_restarts));
+        end
+        if (job.expect_kept >= 0) begin
+          check(model_kept >= job.expect_kept, $sformatf(
+                "%s: %0d departing heads kept, expected at least %0d", job.label, model_kept, job.expect_kept));
+        end
+        if (job.expect_late_restart) begin
+          check(model_restarts >= 1 && model_restarts_after_kept == model_restarts, $sformatf(
+                "%s: %0d restarts, %0d of them right after a kept head", job.label, model_restarts,
+                model_restarts_after_kept));
         end
         if (job.copy_at >= 0) begin
           check(keep_count >= 2, $sformatf("%s: %0d LTS keeps, the guard copy was not kept first",
@@ -1856,6 +1961,49 @@ module tb_finetime;
             end
             jobs.push_back(job);
           end
+        end
+      end
+      "coarse_clipped": begin
+        // A preamble clipped at the input rails, with and without one period turned by 1 rad, so that
+        // its own segments depart: a clipped sum keeps them, a clean one restarts
+        for (int variant = 0; variant < 3; variant++) begin
+          job = new_job(JobTiming, Fft256, (variant == 0) ? "N=256 clipped preamble at 0.0027" :
+                                               (variant == 1) ? "N=256 clipped preamble, one period turned" :
+                                               "N=256 clean preamble, one period turned");
+          job.lag = 32;
+          job.periods = 14;
+          job.sp_taps = 32;
+          job.sp_threshold = 16384;
+          job.snr_db = 24.0;
+          job.offset = 0.0027;
+          job.first_gain = 1.0;
+          job.late_gain = 0.0;
+          job.amplitude = (variant == 2) ? 2000.0 : 36000.0;
+          job.excursion = (variant == 0) ? 0.0 : 1.0;
+          job.excursion_at = (variant == 0) ? -1 : 8;
+          job.expect_restarts = (variant == 2) ? 1 : 0;
+          job.expect_kept = (variant == 1) ? 2 : -1;
+          jobs.push_back(job);
+        end
+
+        // A clipped second preamble restarts the sum one period later than a clean one, after its first
+        // departing segment was kept
+        foreach (second_list[carrier]) begin
+          job = new_job(JobTiming, Fft512, $sformatf("N=512 clipped second preamble at %0.4f",
+                                                     second_list[carrier]));
+          job.lag = 32;
+          job.periods = 14;
+          job.sp_taps = 32;
+          job.sp_threshold = 16384;
+          job.snr_db = 24.0;
+          job.offset = second_list[carrier];
+          job.old_offset = -second_list[carrier] / 4.0;
+          job.old_cut = 40;
+          job.first_gain = 1.0;
+          job.late_gain = 0.0;
+          job.amplitude = 36000.0;
+          job.expect_late_restart = 1'b1;
+          jobs.push_back(job);
         end
       end
       "coarse_second_step": begin

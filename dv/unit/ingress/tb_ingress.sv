@@ -28,6 +28,7 @@ module tb_ingress;
   logic power_valid;
   logic [PowerWidth-1:0] power;
   logic saturated;
+  logic out_saturated;
   logic gain_valid;
   logic gain_ready = 1'b0;
   logic signed [GainStepWidth-1:0] gain_step;
@@ -63,6 +64,7 @@ module tb_ingress;
       .ing_seq_gain_busy     (busy),
       .ing_derot_sample_valid(out_valid),
       .ing_derot_sample      (out_sample),
+      .ing_ft_saturated      (out_saturated),
       .ing_x_power_valid     (power_valid),
       .ing_x_power           (power),
       .ing_cfg_saturated     (saturated),
@@ -131,6 +133,7 @@ module tb_ingress;
   int model_sum;
   bit model_sum_pending = 1'b0;
   cplx17_t expect_out[$];
+  bit expect_railed[$];
   longint expect_power[$];
   longint window_sum;
   int window_count;
@@ -139,6 +142,7 @@ module tb_ingress;
   int wide_samples = 0;
   int limited_windows = 0;
   int sat_seen = 0;
+  int railed_flags = 0;
   int accepted = 0;
   int last_accept_cycle = -100;
 
@@ -171,6 +175,8 @@ module tb_ingress;
     if (longint'(y.re) != y_re || longint'(y.im) != y_im) error("model DC-free sample beyond 17 bits");
     if (y_re > 32767 || y_re < -32768 || y_im > 32767 || y_im < -32768) wide_samples++;
     expect_out.push_back(y);
+    expect_railed.push_back(x.re == 16'sh7fff || x.re == -16'sh8000 || x.im == 16'sh7fff ||
+                            x.im == -16'sh8000);
     if (hold) begin
       window_sum   = 0;
       window_count = 0;
@@ -374,13 +380,20 @@ module tb_ingress;
         error("DC-removed sample without a model sample");
       end else begin
         cplx17_t y;
+        bit railed;
         y = expect_out.pop_front();
+        railed = expect_railed.pop_front();
         samples_checked++;
         if (y != out_sample) begin
           error($sformatf(
                 "DC-removed sample %0d,%0d, model %0d,%0d", out_sample.re, out_sample.im, y.re, y.im
                 ));
         end
+        if (out_saturated != railed) begin
+          error($sformatf("saturation flag %0d with the DC-removed sample, model %0d", out_saturated,
+                          railed));
+        end
+        if (railed) railed_flags++;
       end
     end
 
@@ -414,6 +427,7 @@ module tb_ingress;
     start = 1'b1;
     front_en = 1'b1;
     expect_out.delete();
+    expect_railed.delete();
     expect_power.delete();
     model_seed = seed;
     model_sum = total_sum;
@@ -635,6 +649,7 @@ module tb_ingress;
     in_packet = 1'b0;
     front_en  = 1'b0;
     expect_out.delete();
+    expect_railed.delete();
     expect_power.delete();
     total_sum = 0;
     settling = 1'b0;
@@ -651,12 +666,14 @@ module tb_ingress;
     $display("ingress: %0d samples, %0d gain requests, %0d restores", accepted, requests, restores);
     $display("ingress: %0d DC-removed samples and %0d power windows matched the model",
              samples_checked, windows_checked);
+    $display("ingress: %0d DC-removed samples carried the saturation flag", railed_flags);
     if (samples_checked < 3000 || windows_checked < 50) error("too few model comparisons");
     if (wide_samples < 200) error($sformatf("only %0d DC-free samples beyond 16 bits", wide_samples));
+    if (railed_flags < 100) error($sformatf("only %0d DC-free samples flagged saturated", railed_flags));
     if (sat_seen != sat_expected) begin
       error($sformatf("%0d saturation pulses, %0d saturated samples", sat_seen, sat_expected));
     end
-    if (expect_out.size() != 0 || expect_power.size() != 0) begin
+    if (expect_out.size() != 0 || expect_railed.size() != 0 || expect_power.size() != 0) begin
       error("model results left over");
     end
     if (errors != 0) begin
