@@ -149,13 +149,14 @@ int run_full_scale(uint64_t seed, const FullScaleRun& run) {
 }
 
 // Factors 6, 10, 14 and 24 put the packets at about 12,000 to 48,000 LSB rms, from no clipped part up to a large
-// share of parts at the rails. Guard N/4.
+// share of parts at the rails. Guard N/4. Scored against the documented window, as full_scale_clip_24 is.
 int test_full_scale(uint64_t seed) {
   return run_full_scale(seed, {.name = "full_scale",
                                .sizes = {128, 128, 256, 256},
                                .guards = {32, 32, 64, 64},
                                .factors = {6.0, 10.0, 14.0, 24.0},
-                               .carriers = {21000.0, -17000.0, 9000.0, -31000.0}});
+                               .carriers = {21000.0, -17000.0, 9000.0, -31000.0},
+                               .documented_window = true});
 }
 
 // Every receiver at N = 256, CP 32, guard 32 and factor 24, so that the input is clipped most of the time. The
