@@ -19,8 +19,9 @@ added findings 100 to 102. The confirmation of a preemption candidate on two hit
 before its RTL and added findings 103 to 109, the candidate of a header wait, before its RTL, findings 110 to 115,
 and the coarse restart test on the coherence of the segment and of the sum, before its RTL, findings 116 to 122.
 The refusal of later short-preamble peaks without a periodic detector result near them was reviewed before its
-RTL and added findings 123 to 128, and a restart of the coarse sum past the five-sigma set-aside, which was then
-not built, finding 129. Each row gives the failing case, its severity, the fix and the test or run that covers
+RTL and added findings 123 to 128, a restart of the coarse sum past the five-sigma set-aside, which was then
+not built, finding 129, and the keeping of a departing coarse segment on clipped input, before its RTL, findings
+130 to 132. Each row gives the failing case, its severity, the fix and the test or run that covers
 it. A row whose test does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
 test-top``, and proofs with ``make formal``.
 
@@ -1049,3 +1050,29 @@ test-top``, and proofs with ``make formal``.
      - The change was not adopted. The five-sigma set-aside stays, and the loss of a much weaker new preamble is
        listed as a known issue.
      - None, the rule was not built
+   * - 130
+     - The coarse checker kept its own copy of the line entry, 3·SumWidth + 13 bits without the new clip bit. With
+       the bit every entry is read one bit off (step from clip, count from step and count), so the energy bounds
+       are checked on shifted fields and can fire on a correct line or pass a wrong one.
+     - medium
+     - The checker's entry carries the clip bit, its width is checked against the port at elaboration, and a
+       width mismatch with the line fails ``make lint``.
+     - ``make lint``, ``make test-finetime`` (the energy bounds on every run)
+   * - 131
+     - Properties on the test's held ``restart`` and ``kept`` outputs fire after every clipped restart. The
+       restart stays high until the next decision, Q + 2 periods later, while the line already holds the next
+       clipped head and the memory of the kept head has been cleared.
+     - medium
+     - The verdict properties are sampled at the move that uses the verdict, on the head's and the sum's flags as
+       the test read them, and the test registers the head's clip flag with its angle.
+     - ``finetime_coarse_clipped`` (kept heads and restarts right after them), the top-level coarse runs
+   * - 132
+     - A kept junction segment can delay a true restart by a second period: when the new preamble starts near a
+       segment boundary, the junction segment is coherent, departs and is kept, and the first whole segment of
+       the new preamble need not agree with it, so both are kept and the words in between blend the two carriers.
+     - low
+     - Measured over every junction phase with the reference model (two periods late in 63 and 75 of 5,724
+       cases at 10 and 24 times the level, final words within 1.8·10\ :sup:`−4` turns per sample) and stated
+       as one or two periods in the Fine timing document and the known issues. The rule is unchanged.
+     - Side calculation with the reference model, no ``make`` target. ``finetime_coarse_clipped`` covers the
+       one-period case only

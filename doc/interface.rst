@@ -538,7 +538,10 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        preamble much weaker than the one in the sum. When a segment's angle departs from the sum by more than
        the bound of the Fine timing document (section Coarse frequency), for example where a second preamble
        continues the chain of peaks, the sum restarts and the count starts again from the next peak, unless a
-       gain step lies in that segment or in the sum, in which case the segment is left out. A packet started from a preemption
+       gain step lies in that segment or in the sum, in which case the segment is left out. Where a sample of
+       that segment or of the sum reached a rail of the input, the segment is kept in the sum instead, and the sum
+       restarts only when the next segment departs as well and agrees with it, so a second preamble restarts
+       one period later than on an input that is not clipped, and now and then two. A packet started from a preemption
        candidate, in acquire, train or the header wait, counts from the confirmation of its two peaks one period
        apart (see cause PREEMPTED) instead of from its trigger, and that confirmation comes up to 2L + 10 samples
        after the trigger's coarse estimate

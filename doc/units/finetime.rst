@@ -557,7 +557,8 @@ Coarse frequency
 
 The coarse frequency is measured on the raw ingress stream (DC removed, before the derotator, 17 bits per part
 and in input units), so derotator changes never enter it. Every raw sample r[k] waits in an 8-entry FIFO until
-the correlator result of sample k. The FIFO is a shift queue (``mgo_finetime_queue``) that moves every entry
+the correlator result of sample k, together with the ingress's flag of a part at a rail of the 16-bit input
+(``ing_ft_saturated``). The FIFO is a shift queue (``mgo_finetime_queue``) that moves every entry
 towards the head at a pop, so the head needs no read multiplexer. The gain and flag entries of each sample wait
 in two more such queues, which pop one cycle after the raw queue. The gain queue pushes with the raw queue and
 takes its count from it (the raw count plus that late pop), and the flag queue, written 15 cycles after the push,
@@ -581,9 +582,11 @@ and the unit forms it in the second way. The two squares of the 18-bit differenc
 own, which leaves the shared multiplier's schedule as it is, shifted as the products are, and summed into F (48
 bits). At every accepted short-preamble peak e\ :sub:`j`, after p[e\ :sub:`j`] has been added, the segment
 S\ :sub:`j` of the products from e\ :sub:`j−1` + 1 to e\ :sub:`j` is closed with its energy E = Re S + ⌊F/2⌋
-(0 if that is negative), its product count and its step flag, and S and F are cleared. The step flag is set when
-the result of any of its products is one that a gain step keeps from the short-preamble test (see Gain steps).
-The segment before the first peak is discarded.
+(0 if that is negative), its product count, its step flag and its clip flag, and S and F are cleared. The step
+flag is set when the result of any of its products is one that a gain step keeps from the short-preamble test
+(see Gain steps). The clip flag is set when one of the samples k − L to k of any of its products was flagged at a
+rail. An 8-bit count of the samples since the last flagged one, saturating and set to its top at ``start``, gives
+that as an age of at most L when sample k leaves the FIFO. The segment before the first peak is discarded.
 
 A short-preamble test whose window and span end up to M\ :sub:`sp` + W\ :sub:`sp` − 2 samples after the end of
 the preamble still holds part of it, so peaks on the period can follow the last full one, and their segments hold
@@ -594,8 +597,8 @@ products of the guard with the preamble. Closed segments therefore wait in a lin
    Q = \left\lfloor \frac{M_{sp} + W_{sp} - 2}{L} \right\rfloor + 1
 
 segments (1 to 5), and at peak e\ :sub:`j` the segment S\ :sub:`j−Q` leaves the line. After the test below it is
-added into the packet sum A, with its energy into E\ :sub:`A` and its step flag into the sum's, or set aside, or
-it restarts the sum. Segments still in the line when the window is decided are never used, so A holds the
+added into the packet sum A, with its energy into E\ :sub:`A` and its step and clip flags into the sum's, or set
+aside, or it restarts the sum. Segments still in the line when the window is decided are never used, so A holds the
 products from e\ :sub:`1` to the last peak less Q periods (less when peaks were missed or segments set aside).
 When a part of S or A reaches 2\ :sup:`46` in magnitude, or F or E\ :sub:`A` reaches 2\ :sup:`46`, all sums and
 energies are shifted right by one bit and every later product and square is shifted right by one bit more. The
@@ -623,7 +626,7 @@ coherent than the sum. When S\ :sub:`j−Q` leaves the line and A already holds 
   standard deviations of a segment's coherence below the sum's. It catches a guard segment at high SNR, whose κ\
   :sub:`S` of 0.5 to 0.7 passes the first rule, and the 1/16 keeps it clear of the rounding of the fixed-point
   test. A segment that is set aside is not added, no refresh is made at e\ :sub:`j`, and A and its energy are
-  kept, but its step flag enters the sum's. The line still moves (S\ :sub:`j` enters it).
+  kept, but its step and clip flags enter the sum's. The line still moves (S\ :sub:`j` enters it).
 * Otherwise, with
 
   .. math::
@@ -635,6 +638,15 @@ coherent than the sum. When S\ :sub:`j−Q` leaves the line and A already holds 
   flag or the sum's is set, in which case it is set aside as above. A gain step with the packet DC removed
   before it leaves a DC error in every later product that can be as large as the signal, so segments after a
   step are never trusted to start a new sum.
+* A departing segment with neither step flag is kept when its own clip flag or the sum's is set. It is added
+  and the refresh of e\ :sub:`j` is made, as for a segment that does not depart. It restarts the sum instead
+  when the segment that left at e\ :sub:`j−1` was kept this way and the two agree, \|Δ\ :sub:`d`\| ≤
+  max(7σ\ :sub:`d`, 2π/256), with Δ\ :sub:`d` the angle between the two segments and σ\ :sub:`d` formed as
+  σ from their coherences and counts. Clipping each part at its rail is not linear. As the carrier turns the
+  samples, it bends the angle of each period's products by a different amount while their coherence stays high,
+  so segments of one preamble at 24 times the level of ``full_scale_clip_24`` depart from the sum by up to 6.7σ
+  (side calculation with the reference model, 1,200 packets). A new preamble departs in every segment by its
+  carrier step, so two successive departures that agree restart the sum.
 * Otherwise the segment is added and the refresh of e\ :sub:`j` is made.
 
 A restart acts at the move of e\ :sub:`j`: S\ :sub:`j` enters the line and is cleared with it, A, E\ :sub:`A`,
@@ -643,9 +655,20 @@ starts a new sum as the first peak does (its segment S\ :sub:`j+1` is discarded)
 the restart comes at e\ :sub:`j+Q+2`. The derotator keeps the previous refresh until then. A segment that leaves
 into an empty A (the first one, or the first after a restart) is added without a test.
 
+With a clip flag the first departing segment of a new preamble is kept and refreshes at e\ :sub:`j`, the restart
+acts at the move of e\ :sub:`j+1`, and the first refresh after it comes at e\ :sub:`j+Q+3`, one period later.
+When the kept segment holds the junction of the two preambles and the next one does not agree with it, both are
+kept, and the restart and its first refresh come one period later again. Until the restart the derotator runs on
+words that blend the old sum with the kept segments. In a sweep of a clipped second preamble over every junction
+phase with the reference model (N = 512 and 1,024, L = 32, six carrier steps, three seeds, 5,724 cases per
+level, side calculation) the restart came one period after the first departing segment in 4,780 and 5,167
+cases at 10 and 24 times the level and two periods after it in 63 and 75, and never later. The final words
+were within 2.7·10\ :sup:`−5` and 1.8·10\ :sup:`−4` turns per sample of the new carrier.
+
 σ is the standard deviation of Δ for two independent sums of products with these coherences. A segment and the
 sum before it share the samples of one period, which makes the true spread of Δ up to 1.22 times σ at high SNR
-when n\ :sub:`A` = n\ :sub:`S`, so the bound is at least 5.7 standard deviations. The set-aside, the restart
+when n\ :sub:`A` = n\ :sub:`S`, so for an input without a clipped sample the bound is at least 5.7 standard
+deviations. The set-aside, the restart
 and the refresh leave the chain of peaks, the LTS search and the window alone.
 
 The test is made in the log domain with code′(x) = code(x) + T(x), where code() is the one of the leading-edge
@@ -680,7 +703,10 @@ d = u\ :sub:`S` − u\ :sub:`A`, a segment is set aside when d > 1,024, or when 
    B = \max(x, y) + P(|x - y|) + 22{,}848, \qquad
    x = \Gamma_S - \mathrm{code'}(2^{10} n_S), \qquad y = \Gamma_A - \mathrm{code'}(2^{10} n_A)
 
-(when x and y are both −∞ only the floor applies, and when one is, B is the other plus 22,848). The tables are
+(when x and y are both −∞ only the floor applies, and when one is, B is the other plus 22,848). The agreement
+test has the same form: two kept segments agree unless \|Δ\ :sub:`d`\| > 2\ :sup:`12` and
+2 code′(\|Δ\ :sub:`d`\|) > B\ :sub:`d`, with B\ :sub:`d` formed as B from x and x\ :sub:`D`, the term x of the
+segment kept at the last move. The tables are
 computed at elaboration from constant functions in the RTL. The code′ and P terms move the compared ratio
 \|Δ\|/max(7σ, 2π/256) by less than 3% and the first set-aside boundary by less than 2%. The CORDIC's magnitude
 is truncated to an integer and E\ :sub:`b` is floored. Near κ = 1, where F − m is only 40 to 240 when 7σ meets
@@ -713,7 +739,9 @@ and A, its angle and its κ are those of the last refresh made. The move of e\ :
 coarse stages 9 and 10 of its result. At stage 11 the refresh CORDIC takes A with E\ :sub:`A`, and one cycle
 later, at stage 12, a second CORDIC takes the new head with its energy, so both read the line and the sums after
 the move. The two sides then share one pipeline of seven stages for κ, one cycle apart, and the decision follows
-in four more, about 45 cycles after the result of e\ :sub:`j−1`. The verdict is registered and held until the
+in four more, about 45 cycles after the result of e\ :sub:`j−1`. A second distance path and a second bound
+form the agreement test in the same stages, so the decision time is unchanged. The test keeps the angle and
+the term x of every head it takes, and the line remembers until its next move whether that head was kept. The verdict is registered and held until the
 move of e\ :sub:`j`, which comes at least 70 cycles later because the next peak lies at least L − 2 samples
 later. A set-aside or a restart therefore starts no refresh, and a refresh that is made pulses at the same time
 as without the test. When e\ :sub:`j−1` made no refresh, κ\ :sub:`A` and the angle of A are those of the last
@@ -888,7 +916,9 @@ Limitations
   about 4.1·10\ :sup:`−4` turns per sample at 24 dB and 2.1·10\ :sup:`−3` at 10 dB (L = 32), and with
   16-product segments 0.014 at L = 16 and 3 dB, on any channel. A carrier difference of a whole multiple of 1/L turns per sample is not seen
   at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so it
-  must continue for Q + 2 more peaks. Until then the derotator holds the old frequency, and a new preamble whose
+  must continue for Q + 2 more peaks, or for Q + 3 after its first departing segment when a clip flag is set (Q +
+4 when that segment holds the junction, see Coarse frequency), and a departing segment after a clipped sum is
+kept even when the new preamble itself is not clipped. Until then the derotator holds the old frequency, and a new preamble whose
   residual offset keeps its results below SP_THRESHOLD loses peaks, so the restart can come too late for a
   refresh.
 * A new preamble much weaker than the one in the sum is less coherent than the sum by more than the five
@@ -1006,15 +1036,16 @@ Every window must start at the first path's LTS1 position minus the advance and 
 With an LTS span the window must start no earlier than the first path minus the CP and no later than the first
 path whose magnitude reaches half that of the strongest.
 A double-precision model of the coarse sum follows the observed peaks: it discards the segment before the first
-peak, keeps Q segments waiting with their energies and step flags (a product whose result the testbench's own
-gain-step stretches keep from the short-preamble test), and makes the set-aside and restart decisions of Coarse
-frequency. The unit's registered verdict for the head is read at each peak and must be the model's. Every peak
+peak, keeps Q segments waiting with their energies, step flags (a product whose result the testbench's own
+gain-step stretches keep from the short-preamble test) and clip flags (a product with a sample from k − L to k
+that the testbench clipped at its rail, which it flags with the sample), and makes the set-aside, restart and
+keep decisions of Coarse frequency. The unit's registered verdict for the head is read at each peak and must be the model's. Every peak
 at which the model adds a segment must bring exactly one refresh, within 2\ :sup:`14`/L + 1,100 words of
 angle(A)/(2πL), and a peak at which it sets aside or restarts must bring none. A decision whose \|Δ\| lies
 between 0.9 and 1.1 times its bound, whose κ\ :sub:`S` lies between 0.95 and 1.05 times κ\ :sub:`A`/2, or
 whose κ\ :sub:`A` − κ\ :sub:`S` lies between 0.8 and 1.2 times the five-sigma rule's limit is within the
 precision of the unit's arithmetic, and the model then takes the unit's verdict if one side of the boundary
-gives it, and reports it. The coarse term must end within a quarter bin of the true
+gives it, and reports it. The agreement of two kept segments has the same band as the departure bound. The coarse term must end within a quarter bin of the true
 offset, the derotator frequency must be the same over LTS1 and LTS2, and the fine frequency and noise are compared
 with a double-precision model of the sums over the decided window, taken on the samples that the modelled
 derotator delivers at the packet's scale (8·2\ :sup:`12`/N words, and 2% plus 3·10\ :sup:`−5` of the mean power).
@@ -1069,6 +1100,12 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
    * - ``finetime_coarse_second_two_path``
      - The same at c = +0.008, N = 512 on the two-path channel, where the junction of the two preambles is set
        aside and the next segment restarts the sum
+   * - ``finetime_coarse_clipped``
+     - L = M\ :sub:`sp` = 32, N = 256, 24 dB on one path at 36,000 LSB per part, so that most samples have a
+       part at a rail, and a carrier of 0.0027 turns per sample: the preamble as it is, and with one period
+       turned by 1 rad, so that two of its segments depart by +1 and −1 rad. Neither may restart the sum, and the
+       turned one must keep two segments. The turned preamble at 2,000 LSB must restart. Then four clipped second
+       preambles at N = 512 as in ``finetime_coarse_second``, each restarting right after a kept segment
    * - ``finetime_coarse_second_step``
      - A carrier step from −0.001 to +0.002 turns per sample at N = 512 with a gain step held busy for 35
        samples after the first refreshes. The second preamble's segments must be set aside, the sum must not
@@ -1144,5 +1181,10 @@ the head is the oldest entry pushed since the last flush. The coarse line carrie
 of their sums within the floor of four scaled products per product, that no line energy reaches 2\ :sup:`47`,
 that the head's CORDIC starts only after the line has shifted, that every move of a head into a non-empty sum
 finds a registered verdict and no open test, that a set-aside keeps the sum, its energy, its count and the full
-line and makes no refresh, that a restart clears the sum, its energy, its count, its step flag and the line at
-the move and makes no refresh, and that every refresh follows an added segment.
+line and makes no refresh, that a restart clears the sum, its energy, its count, its step and clip flags, the
+memory of a kept segment and the line at the move and makes no refresh, and that every refresh follows an added
+segment. At the move that uses a verdict, on the flags the test read, it asserts that a restart with a clip flag
+follows a kept segment, that a kept segment departs with a clip flag and no step flag, and that at most one
+verdict is set. The memory of a kept segment equals the verdict of the last move and changes only at a move or a
+clear, and the sum's clip flag falls only at a restart or a clear. These properties also have a one-expression
+form for the formal tools, which no ``make formal`` task runs.

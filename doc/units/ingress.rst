@@ -15,7 +15,8 @@ cycles. It is low in reset and for the first 7 cycles after ``rst_n``. The gap c
 ``blk_rst_n``, so a soft reset leaves it running and the input opens in the first cycle the sequencer accepts
 again. One cycle after every transfer,
 ``ing_det_sample_valid`` pulses with the raw sample on ``ing_det_sample``. ``ing_cfg_saturated`` pulses with it
-when either part of the sample is −32,768 or 32,767. The sample register sits behind its own clock gate, opened
+when either part of the sample is −32,768 or 32,767. The same flag leaves with the DC-free sample on
+``ing_ft_saturated`` for the coarse frequency of fine timing. The sample register sits behind its own clock gate, opened
 by the transfer.
 
 DC removal
@@ -146,6 +147,9 @@ Ports
    * - ``ing_derot_sample_valid``, ``ing_derot_sample``
      - out
      - DC-free sample (``cplx17_t``, 17 bits per part) to the derotator and to fine timing
+   * - ``ing_ft_saturated``
+     - out
+     - The DC-free sample's input had a part at a rail, to fine timing, valid with ``ing_derot_sample_valid``
    * - ``ing_x_power_valid``, ``ing_x_power``
      - out
      - Mean power of the last window
@@ -166,9 +170,9 @@ Verification
 ``make test-ingress`` runs ``dv/unit/ingress``. A source offers samples with random gaps, and an RF front end
 model applies accepted gain steps four samples later, scaled by a gain accuracy that the test sets per packet.
 The testbench checks the rate limit and that no sample is accepted in reset or while ``seq_ing_accept`` is low,
-compares every 17-bit DC-free sample and every power window exactly with a model of the equations above (the model
-computes G(S) from its own sum of the accepted steps), and checks each step against 20·log10 of the model power
-within 1 dB. AGC_CFG.DC_GAIN is set except where the table says otherwise.
+compares every 17-bit DC-free sample, its saturation flag and every power window exactly with a model of the
+equations above (the model computes G(S) from its own sum of the accepted steps), and checks each step against
+20·log10 of the model power within 1 dB. AGC_CFG.DC_GAIN is set except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1

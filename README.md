@@ -49,8 +49,8 @@ map and pilots) is loaded by the host at run time.
   arrays with thresholds normalized by the correlated energy, a leading-edge search, a coarse frequency refreshed at
   short-preamble peaks from the lag-L autocorrelation of the raw input at full precision (a 64 × 64 SRAM
   line), with the segments of the last peaks held back, segments of low lag-L coherence left out and a restart
-  when a segment's angle departs from the sum by more than its coherence allows, and the fine frequency from the
-  LTS pair. On dispersive channels FT_SPAN sums the correlation magnitudes
+  when a segment's angle departs from the sum by more than its coherence allows, on clipped input only when two
+  successive segments depart and agree, and the fine frequency from the LTS pair. On dispersive channels FT_SPAN sums the correlation magnitudes
   of up to 8 short-preamble and 64 LTS results, so that the tests and the kept LTS peak see the energy of every
   path, and its preamble tracking keeps the short-preamble chain on the period when single peaks wander or a
   false crossing follows the preamble, and ends it where the detector finds the input no longer periodic. A
@@ -131,7 +131,7 @@ customer's.
 | Same, 200 symbols at ±40 ppm with a slip or insert in mid-packet, N = 1,024, per symbol | within 0.5 dB | 0.00 dB worst symbol | `make test-top`, `drift_slip_1024` |
 | Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point; a point's loss is the SNR of the data tones of all its scored packets taken together against the model's, not its worst packet | within 0.5 dB | RTL of `db723e9`, before the packet DC estimate: 960 of 1,266 loss points pass; worst 4.12 dB (AWGN, DC), 14.3 and 15.8 dB (CP/4 spread). Not rerun in full on the current RTL. A 55-point subset (CP/4 at N = 128, CP = 32 and N = 256, CP = 64, every SNR and carrier; N = 1,024, CP = 256 at 20 and 30 dB; N = 128, CP = 8 at 0 dB; detection at N = 128, CP = 16) with the dispersive configuration on the RTL with fine-timing spans: 22 of 55 pass, against 6 of 55 on the single-result search. On the RTL of `9bf2849` (chain end on the detector's flags): 29 of 55 pass. On the RTL of `9e7c20e`: again 29 of 55, the 4 detection points (1,022 of 1,024) and 25 of 51 loss points; of the others 11 fail on a window outside the range of the taps (up to 17.75 samples after the first path, or 354 before it at N = 1,024), 10 on fewer than 20 scored packets and 5 on an OVERRUN record (not traced), and no scored point is more than 0.14 dB below the model | `make perf` (subset: `dv/perf.py --only loss_128_cp32_p2,loss_256_cp64_p2,loss_1024_cp256_p2_20db,loss_1024_cp256_p2_30db,loss_128_cp8_p0_0db,detect_128_cp16`) |
 | Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun. With the 17-bit DC removal and the detector's fresh reload (RTL before the chain end on the detector's flags), 130 of 132 pass: `dc_256_30db_-9150` (15.6 dB: one packet missed, one window 522 samples late) and `dc_512_30db_-18300` (2.95 dB, one window 876 samples late) fail, where the model is within 0.02 dB of ideal DC removal | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
-| Same, packets scaled 6, 10, 14 and 24 times before rounding to 16 bits (up to 1,815 railed samples), model on the same samples | within 0.5 dB | 0.00 dB worst | `make test-top`, `full_scale_input` |
+| Same, packets scaled 6, 10, 14 and 24 times before rounding to 16 bits (up to 1,815 railed samples), model on the same samples with the restart of its coarse sum turned off, so that it sums the documented window | within 0.5 dB | 0.00 dB worst | `make test-top`, `full_scale_input` |
 | Same, every receiver at N = 256, guard 32, packets scaled 24 times (1,656 to 1,768 railed samples of 3,136), carriers 0.002 to 0.003 turns per sample, model with the restart of its coarse sum turned off, per packet and per symbol | within 0.5 dB | 0.16 dB worst packet, 0.18 dB worst symbol | `make test-top`, `full_scale_clip_24` |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
 | Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`). With the dispersive configuration of the interface specification on the current RTL, 1,024 packets per point: 1,024 at N = 128, CP = 32, L = 16 (lower bound 99.71%, `perf_detect_128_l16`) and 1,023 at L = 32 with SP_THRESHOLD 0x1800 (99.54%, `perf_detect_128_l32`); with 0x0C00 at L = 32 there 981 and 950 with DET_CFG.WINDOW 32 and 64, below the target (see Known issues). At L = 64, the sweep's detection points (CP = N/8 and N/4): 1,022 of 1,024 at N = 128, CP = 16 (99.80%, lower bound 99.39%) and 1,021 of 1,024 at N = 1,024, CP = 256 (99.71%, lower bound 99.24%, where a span of 64 placed 1,010) on the RTL before the header-wait candidate and the later-peak refusal; the model alone (`+model_only`) places at least 1,021 of 1,024 at every point. The other points were last run on the RTL before the packet DC estimate (99.12% to 100%) | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
@@ -215,7 +215,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
 - At the full-scale levels some packets are lost with NO_LTS, block and model alike, mostly both packets of one
   receiver: `full_scale` (×6 to ×24) on 9 of seeds 1 to 200, at ×10, ×14 and ×24, and `full_scale_clip_24` (×24,
   N = 256, guard 32) on 22 of seeds 1 to 240 (seed scans, not `make` targets). The committed seeds receive every
-  packet. Not traced.
+  packet. On `full_scale` seed 30 the block's record of rx3 packet 0 (×24) is not matched to the packet, which the
+  model receives at −3.5 dB. Not traced.
 - The coarse sum sets a segment aside when its coherence is below half the sum's or five standard deviations and
   1/16 below it. A new preamble 15 dB or more weaker than the one in the sum is therefore set aside segment by
   segment and never restarts the sum, and its packet keeps the old frequency (side calculation with the reference
@@ -447,9 +448,20 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   error therefore ends in NO_LTS, and the packet is received on a new trigger.
 - A level rise of more than 21 dB after fine timing's scale point clips its 12-bit samples. A packet below
   362 LSB rms per part at that point is derotated at the input scale, so a rise of more than about 27 dB leaves
-  less than 12 dB to the derotator's rail (found by reasoning, no run). With the input clipped throughout
-  (40,000 LSB rms, AGC off) the block was 0.88 to 0.93 dB below the model and its noise estimate 1.1 to 1.4 dB
-  low (probe, three seeds, on the RTL before the 17-bit DC removal and the per-packet scale; not rerun).
+  less than 12 dB to the derotator's rail (found by reasoning, no run). With the input clipped throughout (packets
+  scaled 24 times, about 34,000 LSB rms, 53 to 56% of the packet samples with a part at a rail, AGC off, N = 256,
+  guard 32), the block is within 0.16 dB per packet and 0.18 dB per symbol of a model that sums the documented
+  coarse window, over the 315 packets of `full_scale_clip_24` seeds 1 to 40 that the model receives (seed scan,
+  not a `make` target). The clipping itself costs the model's SNR: 6.5 dB on average and −3.8 dB at worst in 197
+  packets at 24 dB (side calculation with the reference model). No segment of these packets departs from the
+  coarse sum in the block, so that scan does not exercise the keeping of clipped departing segments, which
+  `finetime_coarse_clipped` covers.
+- On clipped input a departing segment is kept, so a new preamble restarts the coarse sum one period later than
+  without clipping, or two when its first kept segment holds the junction with the old preamble and the next does
+  not agree with it (63 and 75 of 5,724 junction phases at 10 and 24 times the level, side calculation with the
+  reference model). A new preamble that gives fewer than Q + 3 peaks after its first departing segment (Q + 4 in
+  the second case) is therefore blended into the old coarse word. A departing segment after a clipped sum is kept
+  even when the new preamble is not clipped, so that restart is one period later too.
 - While the FFT exponent is zero (input below about 400 LSB rms at N = 128), the equalizer's pilot values scale
   with the square of the input level, and their rounding sets the common phase. By a model of the pilot values,
   the least-squares estimate and the common phase (not measured on the RTL), N = 128 at 0 dB loses about 1.9 dB
