@@ -160,7 +160,7 @@ Ports
      - out, in, out
      - Gain-step request, signed dB
 
-The ingress holds 435 flop bits (``make synth SYNTH_TOP=mgo_rx_core``). In listen only the rate counter and the raw strobe
+The ingress holds 436 flop bits (``make synth SYNTH_TOP=mgo_rx_core``). In listen only the rate counter and the raw strobe
 (4 bits) are clocked every cycle, and the 32-bit sample register once per sample, which is 8 enabled bits per
 cycle on average at 10 MS/s.
 
