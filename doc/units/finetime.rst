@@ -916,11 +916,11 @@ Limitations
   about 4.1·10\ :sup:`−4` turns per sample at 24 dB and 2.1·10\ :sup:`−3` at 10 dB (L = 32), and with
   16-product segments 0.014 at L = 16 and 3 dB, on any channel. A carrier difference of a whole multiple of 1/L turns per sample is not seen
   at all. After a restart the new preamble gets its own refresh only from the peak Q + 2 of the new sum, so it
-  must continue for Q + 2 more peaks, or for Q + 3 after its first departing segment when a clip flag is set (Q +
-4 when that segment holds the junction, see Coarse frequency), and a departing segment after a clipped sum is
-kept even when the new preamble itself is not clipped. Until then the derotator holds the old frequency, and a new preamble whose
-  residual offset keeps its results below SP_THRESHOLD loses peaks, so the restart can come too late for a
-  refresh.
+  must continue for Q + 2 more peaks, or for Q + 3 after its first departing segment when a clip flag is set
+  (Q + 4 when that segment holds the junction, see Coarse frequency), and a departing segment after a clipped
+  sum is kept even when the new preamble itself is not clipped. Until then the derotator holds the old
+  frequency, and a new preamble whose residual offset keeps its results below SP_THRESHOLD loses peaks, so the
+  restart can come too late for a refresh.
 * A new preamble much weaker than the one in the sum is less coherent than the sum by more than the five
   standard deviations of the set-aside rule, so its segments are set aside one by one and never restart the sum.
   The packet is then received with the old packet's frequency. In a side calculation with the reference model

@@ -137,7 +137,7 @@ customer's.
 | Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`). With the dispersive configuration of the interface specification on the current RTL, 1,024 packets per point: 1,024 at N = 128, CP = 32, L = 16 (lower bound 99.71%, `perf_detect_128_l16`) and 1,023 at L = 32 with SP_THRESHOLD 0x1800 (99.54%, `perf_detect_128_l32`); with 0x0C00 at L = 32 there 981 and 950 with DET_CFG.WINDOW 32 and 64, below the target (see Known issues). At L = 64, the sweep's detection points (CP = N/8 and N/4): 1,022 of 1,024 at N = 128, CP = 16 (99.80%, lower bound 99.39%) and 1,021 of 1,024 at N = 1,024, CP = 256 (99.71%, lower bound 99.24%, where a span of 64 placed 1,010) on the RTL before the header-wait candidate and the later-peak refusal; the model alone (`+model_only`) places at least 1,021 of 1,024 at every point. The other points were last run on the RTL before the packet DC estimate (99.12% to 100%) | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
-| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.623% of 107,170 bits (flop table from `make synth` of `9e7c20e`), no SRAM enabled, the egress macros included | `make test-listen_power` |
+| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.613% of 107,870 bits (flop table from `make synth` of the RTL with the coarse clip flags), no SRAM enabled, the egress macros included | `make test-listen_power` |
 | Equalized tones beyond the output range, saturated after the phase correction | as the model | every railed part at the model's rail, in-range parts within 0.05 dB | `make test-top`, `eq_saturation` |
 | Mean square error of coarse plus fine frequency at 10 dB, AWGN, 200 packets per N, as a multiple of the variance bound 1/(4π²N³ρ) | at most 2 | 1.10, 1.19, 0.91, 1.14 at N = 128 to 1,024 | `make test-top`, `fine_freq_128` to `fine_freq_1024` |
 | Coarse frequency error at ±36.6 kHz, L = 128 | | 94.5 Hz worst | `make test-top`, `coarse_edge` |
