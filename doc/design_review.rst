@@ -1135,4 +1135,3 @@ test-top``, and proofs with ``make formal``.
        as one or two periods in the Fine timing document and the known issues. The rule is unchanged.
      - Side calculation with the reference model, no ``make`` target. ``finetime_coarse_clipped`` covers the
        one-period case only
-
