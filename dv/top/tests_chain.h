@@ -500,8 +500,7 @@ int test_chain_bpsk_period(uint64_t seed) {
 
 // LTS span with TRACK and no short-preamble span on an exponential channel whose taps lie within the span: every
 // window lies where the taps allow
-int test_chain_kept_lts(uint64_t seed) {
-  const std::string name = "lts_span_kept_peak_512";
+int chain_kept_lts(uint64_t seed, const std::string& name, int gap) {
   constexpr int Packets = 3;
   Bench bench(seed);
   bench.watchdog = 1500000;
@@ -514,7 +513,7 @@ int test_chain_kept_lts(uint64_t seed) {
     chain_prepare(bench, r,
                   {.n = 512, .cp = 64, .smooth = 2, .carrier_hz = carriers[r], .snr_db = 22.0,
                    .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
-                   .lead_in = 600.0 + 7.7 * r, .gap = 500, .loop_gain = 64},
+                   .lead_in = 600.0 + 7.7 * r, .gap = gap, .loop_gain = 64},
                   air, chain_paths(2.0, 6, Packets, seed * 23 + r), seed);
     bench.rx[r].scoreboard.max_extra_records = 1000;
   }
@@ -542,6 +541,12 @@ int test_chain_kept_lts(uint64_t seed) {
   check_counters(bench);
   return finish(bench, name);
 }
+
+int test_chain_kept_lts(uint64_t seed) { return chain_kept_lts(seed, "lts_span_kept_peak_512", 500); }
+
+// The same with packets 400 samples apart. On the run's seed a span of LTS1 sidelobes later in one packet has a
+// larger sum than the kept span over its first paths.
+int test_chain_late_replace(uint64_t seed) { return chain_kept_lts(seed, "lts_span_late_replace_512", 400); }
 
 // Angle of the lag-L products of the samples fed from first + 1 to last, in turns per sample
 double chain_products_coarse(const RxAgent& a, int first, int last) {

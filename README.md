@@ -202,7 +202,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
   `coarse_second_preamble` (the preamble chain and coarse sum, below), `header_race_end_4` and
-  `header_race_preempted_4` (a packet taken from a header-wait candidate, below).
+  `header_race_preempted_4` (a packet taken from a header-wait candidate, below), `lts_span_late_replace_512` (a
+  kept LTS span replaced by a span of LTS1 sidelobes, below).
 - The coarse sum sets a segment aside when its coherence is below half the sum's or five standard deviations and
   1/16 below it. A new preamble 15 dB or more weaker than the one in the sum is therefore set aside segment by
   segment and never restarts the sum, and its packet keeps the old frequency (side calculation with the reference
@@ -228,7 +229,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   CP/4 profile stayed out of reach, 3 to 13 of 24 packets each, where a point needs 20. These points were not
   rerun with the current refusal (no periodic flags within L and aperiodic flags within 2L of the peak).
 - A kept LTS1 span can be replaced by a later, larger span of noise or LTS1 content until its window is released,
-  and the window then lands 200 to 700 samples late. At 3 dB on AWGN, N = 1,024, CP = 256, the model alone
+  and the window then lands up to 700 samples late. `lts_span_late_replace_512` fails this way: at 22 dB on taps
+  0 to 6, inside the span of 16, receiver 3 keeps the span over the first paths of its second packet and, like
+  the model, replaces it by a span of LTS1 sidelobes 276 positions later, so the first data window starts 264
+  samples after the first path. At 3 dB on AWGN, N = 1,024, CP = 256, the model alone
   misses 3 of 1,024 packets this way with the span of 32 that the interface specification gives there, and
   14 (98.63%, below the target) with a span of 64. No replacement rule built on a quantity that
   the channel preserves, such as the noise floor of a W-result mean, was tried. Over the 42 loss points of
