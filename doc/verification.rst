@@ -157,8 +157,9 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    with the spans of FT_SPAN and, with TRACK, the chain that the detector's flags end. Results whose window holds
    a sample from a step's request to the end of its settle time are not tested, with the steps and their
    request and handshake samples as the harness saw them. The largest eligible long-training result or span is
-   kept once 16 results have passed without a larger one. A larger span replaces a kept one until the window is
-   released, and a single result must be 2.25 times larger. The leading edge is the earliest of the D positions before the peak whose magnitude code reaches the
+   kept once 16 results have passed without a larger one. Until the window is released, a larger span replaces a
+   kept one if its largest single result also exceeds the kept span's, and a single result must be 2.25 times
+   larger. The leading edge is the earliest of the D positions before the peak whose magnitude code reaches the
    EDGE_FRACTION limit, and the LTS1 window starts the timing advance before it. The window is released with the
    result of sample s + N − 6 once the preamble has gone quiet. NOT_CONFIRMED and NO_LTS end a detection at the
    results the unit document gives.

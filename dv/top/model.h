@@ -303,6 +303,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     bool kept = false;
     int position = -1;
     double power = 0.0;
+    double strongest = 0.0;  // largest single |c|^2 of the span
     double rho2 = 0.0;
     int age = 0;
     int start = 0;
@@ -476,8 +477,10 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     }
 
     // Largest eligible LTS result or span, kept once H results pass without a larger one
-    // A span stands for the W positions that end at its own, and a larger span replaces a kept one until the window
-    // is released. A single result replaces a kept one at 2.25 times its |c|^2.
+    // A span stands for the W positions that end at its own. Until the window is released, a kept span is replaced
+    // by a larger span only if that span also holds a larger single result. A span of LTS1 sidelobes of the kept
+    // paths can reach their sum, while its single results stay below the strongest kept path unless the channel
+    // has no dominant path. A single result replaces a kept one at 2.25 times its |c|^2.
     const int n_last = e_last - sp_count + 1;
     const int position = k - lts_count + 1;
     const bool eligible = fill >= lts_count && position - span + 1 - n_last >= lag &&
@@ -489,13 +492,17 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       packet.lts_periodic.push_back(position);
     bool fresh = false;
     if (eligible && lts_above) {
+      double strongest = 0.0;
+      for (int j = 0; j < span && position - j >= 0; ++j) strongest = std::max(strongest, lts_history[position - j]);
       const double ratio = pending.kept && span == 1 ? ModelReplaceRatio : 1.0;
-      if (!pending.valid || metric > ratio * pending.power) {
+      const bool stronger_path = !pending.kept || span == 1 || strongest > pending.strongest;
+      if (!pending.valid || (metric > ratio * pending.power && stronger_path)) {
         if (pending.kept) packet.lts_replaced.push_back({pending.position, position});
         pending = Pending();
         pending.valid = true;
         pending.position = position;
         pending.power = metric;
+        pending.strongest = strongest;
         pending.rho2 = metric / (span * lts.tap_energy * lts.sample_energy);
         fresh = true;
       }
@@ -504,17 +511,10 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
       // Leading edge, the earliest of the D' positions before the peak that reaches the limit
       // A span takes its limit from its largest single result and searches W - 1 positions further back.
       pending.kept = true;
-      double strongest = pending.power;
-      int depth = config.history_depth;
-      if (span > 1) {
-        strongest = 0.0;
-        for (int j = 0; j < span && pending.position - j >= 0; ++j)
-          strongest = std::max(strongest, lts_history[pending.position - j]);
-        depth = std::min(63, span - 1 + config.history_depth);
-      }
+      const int depth = span > 1 ? std::min(63, span - 1 + config.history_depth) : config.history_depth;
       int offset = 0;
       for (int j = depth; j >= 1; --j)
-        if (pending.position - j >= 0 && lts_history[pending.position - j] >= edge_rho2 * strongest) {
+        if (pending.position - j >= 0 && lts_history[pending.position - j] >= edge_rho2 * pending.strongest) {
           offset = j;
           break;
         }

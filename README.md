@@ -228,17 +228,23 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   0 dB points (99 with the still earlier rules of a noise floor and one missed period). The six 0 dB points on the
   CP/4 profile stayed out of reach, 3 to 13 of 24 packets each, where a point needs 20. These points were not
   rerun with the current refusal (no periodic flags within L and aperiodic flags within 2L of the peak).
-- A kept LTS1 span can be replaced by a later, larger span of noise or LTS1 content until its window is released,
-  and the window then lands up to 700 samples late. `lts_span_late_replace_512` fails this way: at 22 dB on taps
-  0 to 6, inside the span of 16, receiver 3 keeps the span over the first paths of its second packet and, like
-  the model, replaces it by a span of LTS1 sidelobes 276 positions later, so the first data window starts 264
-  samples after the first path. At 3 dB on AWGN, N = 1,024, CP = 256, the model alone
-  misses 3 of 1,024 packets this way with the span of 32 that the interface specification gives there, and
-  14 (98.63%, below the target) with a span of 64. No replacement rule built on a quantity that
-  the channel preserves, such as the noise floor of a W-result mean, was tried. Over the 42 loss points of
-  `dv/perf.py` at that CP the span of 32 costs 12 of 504 packets on the CP/4 profile (RMS spread 64, model alone)
-  and gains 17 of 504 on the CP/8 profile. The model places the 20 packets that a point needs at 10 of the 21
-  CP/8 points and 1 of the 21 CP/4 points with the span of 32, and at 8 and none with 64.
+- The block replaces a kept LTS1 span by any later, larger span of noise or LTS1 content until its window is
+  released, and the window then lands up to 700 samples late. `lts_span_late_replace_512` fails this way: at
+  22 dB on taps 0 to 6, inside the span of 16, receiver 3 keeps the span over the first paths of its second packet
+  and, like the model with the block's rule, replaces it by a span of LTS1 sidelobes 276 positions later, so the
+  first data window starts 264 samples after the first path. With the block's rule the model alone misses 3 of
+  1,024 packets at 3 dB on AWGN, N = 1,024, CP = 256, with the span of 32 that the interface specification gives
+  there, and 14 (98.63%, below the target) with a span of 64. Over the 42 loss points of `dv/perf.py` at that CP the span of 32 then costs 12
+  of 504 packets on the CP/4 profile (RMS spread 64, model alone) and gains 17 of 504 on the CP/8 profile, and
+  the model places the 20 packets that a point needs at 10 of the 21 CP/8 points and 1 of the 21 CP/4 points
+  with the span of 32, and at 8 and none with 64.
+- The reference model replaces a kept span only by a larger span that also holds a larger single result, and the
+  block does not yet, so top-level runs that compare the block with the model can disagree where the rule acts.
+  With it the model alone places 1,024 of 1,024 packets at the 3 dB point above (four seeds of `dv/perf.py`) and
+  512 of 512 with a span of 64 (two seeds). On channels without a dominant path a span kept on LTS sidelobes in
+  the guard then stays, and the window starts early: over perf_loss points at CP = N/4 on the CP/8 and CP/4
+  profiles from 0 to 20 dB (6,912 packets, model alone) it places 5,376 packets against 5,369 with the block's
+  rule, with 889 windows late against 965, and loses up to 8 of 216 at single points (N = 1,024, CP/8, 0 dB).
 - With the interface's CP = 256 setting (W = 32, D = 32, TIMING_ADVANCE 63) the three-path packet of the fine-timing
   unit case `span1024` takes a short-preamble crossing 191 samples after the preamble's end as a peak, because the
   unit bench gives no detector flags and the chain stays open until SEARCH_TIMEOUT. Its coarse refresh then lands
@@ -295,19 +301,21 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   pass, and seeds 15 and 26 fail with receiver 0's first window in LTS2 (+509 and +508 samples). The other 32
   seeds were not rerun.
 - `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 4 of 64 first data windows lie outside the range of
-  the taps. Three of them (+1.56, +59.15 and +107.52 samples) are placed the same way by the model, after a kept
-  LTS span was replaced by a later larger one or at the edge limit. Receiver 2's packet 4 starts at +165.29 where
+  the taps. Two of them (+1.56 and +107.52 samples) are placed the same way by the model, at the edge limit or
+  after a kept LTS span was replaced by a later one with a larger sum and a larger single result. Receiver 1's
+  packet 5 starts at +59.15, where the block replaces its kept span by a later larger one and the reference model,
+  which also needs a larger single result, keeps it (−35.85). Receiver 2's packet 4 starts at +165.29 where
   the model's window is at −32.71. Traced on the RTL before the refusal of later peaks without periodic flags,
   which places it the same: the model triggers on samples that are not quantized, and its trigger comes 10 samples
   before the block's there (13 and 19 in receiver 2's packets 5 and 3, whose windows agree). The block's peaks
   therefore fall on another phase of the channel, and its last one lies 72.3 samples after the preamble end. LTS
   spans are then eligible only from 24.3 samples after the first path's LTS1, so the kept span (LTS1 + 9.3 to
   + 24.3) leaves out the paths of delay 0 to 9, and a span on LTS1 content 188 samples later with 1.008 times its
-  sum replaces it. Started at the block's trigger, the model places the window at +165.29 too. The block's
-  short-preamble and LTS results, its peaks and its window in all 64 detections of that run equal a replay of the
-  Fine timing document on the samples and detector flags it received (`dv/top/ft_corr_check.py`,
-  `dv/top/ft_search_check.py`), so the placement is the document's. No packet is lost where the model receives
-  it.
+  sum replaces it. Started at the block's trigger, the model with the block's replacement rule places the window
+  at +165.29 too. The block's short-preamble and LTS results, its peaks and its window in all 64 detections of
+  that run equal a replay of the Fine timing document on the samples and detector flags it received
+  (`dv/top/ft_corr_check.py`, `dv/top/ft_search_check.py`), so the placement is the document's. No packet is lost
+  where the model receives it.
 - `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 6 of 7 seeds
   (all but 93). In 6 detections on noise after the short preamble (rx1 after its gain step, rx2 and rx3) the block
   and the model disagree whether an LTS span reaches LTS_THRESHOLD, and in a seventh (seed 92, rx3 preamble 5) both
