@@ -39,6 +39,7 @@ struct ModelConfig {
   int lts_span = 0;    // FT_SPAN.LTS_SPAN, W = 2^min(6, LTS_SPAN) results in the LTS test
   int sp_span = 0;     // FT_SPAN.SP_SPAN, 2^SP_SPAN results in the short-preamble test
   bool track = false;  // FT_SPAN.TRACK
+  bool coarse_restart = true;  // let a departing segment restart the coarse sum, or add it as one of the same packet
   int confirm_periods = 4;
   int search_timeout = 4096;
   int power_window = 32;
@@ -438,7 +439,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
                 kappa_s > 0.0 ? std::sqrt(0.5 * ((1.0 / (kappa_s * kappa_s) - 1.0) / n_s +
                                                  (1.0 / (kappa_a * kappa_a) - 1.0) / accumulated.products))
                               : INFINITY;
-            restart = !aside && std::abs(departure) > std::max(7.0 * sigma, 2.0 * M_PI / 256.0);
+            restart = !aside && config.coarse_restart &&
+                      std::abs(departure) > std::max(7.0 * sigma, 2.0 * M_PI / 256.0);
             if (restart && (accumulated.step || leaving.step)) {
               restart = false;
               aside = true;
@@ -558,8 +560,9 @@ constexpr int ModelDcBlock = 512;
 constexpr int ModelRestoreReach = 16;
 
 // Input samples of one detection during which the front end is open, first to last
-// The take before the span hands dc to the ingress, and the detector's blocker reloads it after the span when it
-// came from a block.
+// The take before the span hands dc to the ingress. When dc came from a block, the detector's blocker holds it in
+// header waits and gain steps and reloads it after the span. The blocker's own estimate gets neither, because it
+// holds part of the preamble.
 struct ModelSpan {
   int first;
   int last;
@@ -703,7 +706,7 @@ inline cplx model_packet_dc(const std::vector<cplx>& input, int trigger, const s
       else
         d += ((x << 16) - d) >> shift;
     };
-    if (is_busy && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
+    if (is_busy && reload && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
       const cplx held = model_removed_dc(config, reload_value, i);
       blocker_re = std::llround(held.real()) << 16;
       blocker_im = std::llround(held.imag()) << 16;
@@ -823,8 +826,9 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
       }
 
       // Hold in a header wait or a gain step, reload after a span, loud step in a span and its guard, running mean
-      // from the first sample
-      if (is_busy && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
+      // from the first sample. Without a packet estimate the input is taken as free of DC, so zero is held.
+      const bool holds = reload || !config.packet_dc;
+      if (is_busy && holds && (model_in_header_wait(config, i) || model_in_gain_step(config, i))) {
         dc = model_removed_dc(config, reload_value, i);
         continue;
       }
@@ -871,7 +875,8 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
 
   // Period flags of a detection whose sums were cleared at origin, for TRACK
   // From the take on the samples are busy, so the blocker moves only by the loud step on loud parts, and holds the
-  // DC that the ingress removes while a gain step is busy. Flags past the longest search are left unknown.
+  // DC that the ingress removes while a gain step is busy when that DC is a block mean. Flags past the longest
+  // search are left unknown.
   std::vector<char> flags;
   std::vector<cplx> held;
   std::vector<ModelSpan> busy;
@@ -883,11 +888,12 @@ inline ModelPacket model_receive(const std::vector<cplx>& input, int from, int s
     held.assign(r.begin(), r.begin() + last + 1);
     const double loud = std::ldexp(8.0, config.quant_shift);
     const double loud_step = std::ldexp(loud, -config.dc_shift);
-    const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config) : 0.0;
+    bool from_block = false;
+    const cplx taken = config.packet_dc ? model_packet_dc(input, trigger, busy, lag, config, &from_block) : 0.0;
     cplx dc = input[take] - r[take];
     for (int i = take; i <= last; ++i) {
       held[i] = input[i] - dc;
-      if (model_in_gain_step(config, i)) {
+      if ((from_block || !config.packet_dc) && model_in_gain_step(config, i)) {
         dc = model_removed_dc(config, taken, i);
         continue;
       }

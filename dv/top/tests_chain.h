@@ -498,9 +498,9 @@ int test_chain_bpsk_period(uint64_t seed) {
   return finish(bench, name);
 }
 
-// LTS span with TRACK and no short-preamble span on an exponential channel whose taps lie within the span: every
-// window lies where the taps allow
-int chain_kept_lts(uint64_t seed, const std::string& name, int gap) {
+// LTS span with TRACK and no short-preamble span on an exponential channel whose taps lie within the span, packets
+// a given gap apart: every window lies where the taps allow
+int run_kept_lts(uint64_t seed, const std::string& name, int gap) {
   constexpr int Packets = 3;
   Bench bench(seed);
   bench.watchdog = 1500000;
@@ -542,11 +542,11 @@ int chain_kept_lts(uint64_t seed, const std::string& name, int gap) {
   return finish(bench, name);
 }
 
-int test_chain_kept_lts(uint64_t seed) { return chain_kept_lts(seed, "lts_span_kept_peak_512", 500); }
+int test_chain_kept_lts(uint64_t seed) { return run_kept_lts(seed, "lts_span_kept_peak_512", 500); }
 
-// The same with packets 400 samples apart. On the run's seed a span of LTS1 sidelobes later in one packet has a
-// larger sum than the kept span over its first paths.
-int test_chain_late_replace(uint64_t seed) { return chain_kept_lts(seed, "lts_span_late_replace_512", 400); }
+// The same packets 400 samples apart, where a span of LTS1 content after the first path can outgrow the kept span
+// of the first paths and move the window onto it
+int test_chain_late_replace(uint64_t seed) { return run_kept_lts(seed, "lts_span_late_replace_512", 400); }
 
 // Angle of the lag-L products of the samples fed from first + 1 to last, in turns per sample
 double chain_products_coarse(const RxAgent& a, int first, int last) {

@@ -36,9 +36,10 @@ map and pilots) is loaded by the host at run time.
   and a coarse frequency at the trigger from an iterative CORDIC. It also keeps the means of 512-sample blocks of
   quiet input, so that each packet's DC estimate is taken from noise before the packet. The blocker starts as a
   running mean after reset, takes limited steps on loud input during a packet and its guard, is held at the
-  ingress's estimate through a gain step and while a packet waits for its header result, and is reloaded with the packet's estimate
-  afterwards, or with the mean of the quiet input since the last reload when the DC has changed, so that
-  neither its start, loud data nor a DC change makes the detector trigger again and again.
+  ingress's estimate through a gain step and while a packet waits for its header result when that estimate is a
+  block mean, and is then reloaded with it after the packet, or with the mean of the quiet input since the last
+  reload when the DC has changed, so that neither its start, loud data nor a DC change makes the detector trigger
+  again and again.
 - Ingress that removes the packet's DC estimate exactly at 17 bits, held through the packet and scaled by the
   accepted gain steps, with windowed power, saturation count, AGC gain steps within a span after the trigger,
   and a gain restore after each packet and before a soft reset.
@@ -132,6 +133,7 @@ customer's.
 | Same, full sweep: 0 to 30 dB, AWGN and both profiles up to CP/4, every N and CP from 8 to N/4, ±36.6 kHz with ±40 ppm, DC offset, 24 packets per point; a point's loss is the SNR of the data tones of all its scored packets taken together against the model's, not its worst packet | within 0.5 dB | RTL of `db723e9`, before the packet DC estimate: 960 of 1,266 loss points pass; worst 4.12 dB (AWGN, DC), 14.3 and 15.8 dB (CP/4 spread). Not rerun in full on the current RTL. A 55-point subset (CP/4 at N = 128, CP = 32 and N = 256, CP = 64, every SNR and carrier; N = 1,024, CP = 256 at 20 and 30 dB; N = 128, CP = 8 at 0 dB; detection at N = 128, CP = 16) with the dispersive configuration on the RTL with fine-timing spans: 22 of 55 pass, against 6 of 55 on the single-result search. On the RTL of `9bf2849` (chain end on the detector's flags): 29 of 55 pass. On the RTL of `9e7c20e`: again 29 of 55, the 4 detection points (1,022 of 1,024) and 25 of 51 loss points; of the others 11 fail on a window outside the range of the taps (up to 17.75 samples after the first path, or 354 before it at N = 1,024), 10 on fewer than 20 scored packets and 5 on an OVERRUN record (not traced), and no scored point is more than 0.14 dB below the model | `make perf` (subset: `dv/perf.py --only loss_128_cp32_p2,loss_256_cp64_p2,loss_1024_cp256_p2_20db,loss_1024_cp256_p2_30db,loss_128_cp8_p0_0db,detect_128_cp16`) |
 | Same, DC points of the sweep (DC 400 − 240j, every N, CP and SNR, ±36.6 kHz), packet DC estimate, loss per point as in the full sweep | within 0.5 dB | RTL of `189852a`: 131 of 132 pass, worst 0.01 dB against the model and 0.02 dB against ideal DC removal; `dc_512_30db_+36600` then 1.65 dB. With the blocker's settle and loud step: the 11 points at N = 512, 30 dB pass within 0.002 dB of the model and 0.007 dB of ideal DC removal; the other DC points were not rerun. With the 17-bit DC removal and the detector's fresh reload (RTL before the chain end on the detector's flags), 130 of 132 pass: `dc_256_30db_-9150` (15.6 dB: one packet missed, one window 522 samples late) and `dc_512_30db_-18300` (2.95 dB, one window 876 samples late) fail, where the model is within 0.02 dB of ideal DC removal | `make perf` (its DC points, `dv/perf.py --only dc_`, and `--only dc_512_30db`) |
 | Same, packets scaled 6, 10, 14 and 24 times before rounding to 16 bits (up to 1,815 railed samples), model on the same samples | within 0.5 dB | 0.00 dB worst | `make test-top`, `full_scale_input` |
+| Same, every receiver at N = 256, guard 32, packets scaled 24 times (1,656 to 1,768 railed samples of 3,136), carriers 0.002 to 0.003 turns per sample, model with the restart of its coarse sum turned off, per packet and per symbol | within 0.5 dB | 0.16 dB worst packet, 0.18 dB worst symbol | `make test-top`, `full_scale_clip_24` |
 | Same, DC of 1,600 − 960j moved onto a data tone by the carrier, 30 dB, N = 256 and 1,024 | within 0.5 dB | −0.001 and 0.001 dB; 0.007 dB against ideal DC removal | `make test-top`, `dc_tone_256`, `dc_tone_1024` |
 | Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`). With the dispersive configuration of the interface specification on the current RTL, 1,024 packets per point: 1,024 at N = 128, CP = 32, L = 16 (lower bound 99.71%, `perf_detect_128_l16`) and 1,023 at L = 32 with SP_THRESHOLD 0x1800 (99.54%, `perf_detect_128_l32`); with 0x0C00 at L = 32 there 981 and 950 with DET_CFG.WINDOW 32 and 64, below the target (see Known issues). At L = 64, the sweep's detection points (CP = N/8 and N/4): 1,022 of 1,024 at N = 128, CP = 16 (99.80%, lower bound 99.39%) and 1,021 of 1,024 at N = 1,024, CP = 256 (99.71%, lower bound 99.24%, where a span of 64 placed 1,010) on the RTL before the header-wait candidate and the later-peak refusal; the model alone (`+model_only`) places at least 1,021 of 1,024 at every point. The other points were last run on the RTL before the packet DC estimate (99.12% to 100%) | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
@@ -201,9 +203,13 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
-  `coarse_second_preamble` (the preamble chain and coarse sum, below), `header_race_end_4` and
-  `header_race_preempted_4` (a packet taken from a header-wait candidate, below), `lts_span_late_replace_512` (a
-  kept LTS span replaced by a span of LTS1 sidelobes, below).
+  `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512` (a kept LTS
+  span replaced on LTS1 content, below), `header_race_end_4` and `header_race_preempted_4` (a packet taken from a
+  header-wait candidate, below).
+- At the full-scale levels some packets are lost with NO_LTS, block and model alike, mostly both packets of one
+  receiver: `full_scale` (×6 to ×24) on 9 of seeds 1 to 200, at ×10, ×14 and ×24, and `full_scale_clip_24` (×24,
+  N = 256, guard 32) on 22 of seeds 1 to 240 (seed scans, not `make` targets). The committed seeds receive every
+  packet. Not traced.
 - The coarse sum sets a segment aside when its coherence is below half the sum's or five standard deviations and
   1/16 below it. A new preamble 15 dB or more weaker than the one in the sum is therefore set aside segment by
   segment and never restarts the sum, and its packet keeps the old frequency (side calculation with the reference
@@ -245,6 +251,30 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   the guard then stays, and the window starts early: over perf_loss points at CP = N/4 on the CP/8 and CP/4
   profiles from 0 to 20 dB (6,912 packets, model alone) it places 5,376 packets against 5,369 with the block's
   rule, with 889 windows late against 965, and loses up to 8 of 216 at single points (N = 1,024, CP/8, 0 dB).
+- A kept LTS1 span can be replaced by a later, larger span of noise or LTS1 content until its window is released,
+  and the window then lands 200 to 700 samples late. At 3 dB on AWGN, N = 1,024, CP = 256, the model alone
+  misses 3 of 1,024 packets this way with the span of 32 that the interface specification gives there, and
+  14 (98.63%, below the target) with a span of 64. No replacement rule built on a quantity that
+  the channel preserves, such as the noise floor of a W-result mean, was tried. Over the 42 loss points of
+  `dv/perf.py` at that CP the span of 32 costs 12 of 504 packets on the CP/4 profile (RMS spread 64, model alone)
+  and gains 17 of 504 on the CP/8 profile. The model places the 20 packets that a point needs at 10 of the 21
+  CP/8 points and 1 of the 21 CP/4 points with the span of 32, and at 8 and none with 64.
+- The same replacement acts on channels whose taps lie inside the span, where W sidelobes of LTS1 against its own
+  later samples can add up to more than the few true paths. In `lts_span_late_replace_512` (N = 512, W = 16,
+  LTS_THRESHOLD 0x0780, RMS spread 2 with taps 0 to 6, 22 dB, packets 400 samples apart) the kept span of
+  receiver 0's second packet at LTS1 + 13.8 is replaced by one at LTS1 + 247.8, block and model alike, and the
+  packet ends with an end record whose first data window starts 198.8 samples after the first path. Only the
+  record's noise field (1,440,169 against 25,693 for the packet before) shows it. With the same input the model
+  alone placed 44 of the 240,000 packets of seeds 1 to 20,000 between 50 and 600 samples late after such a
+  replacement (a `+model_only` scan that counted replacements 100 or more samples into LTS1, not a `make` target).
+  The same run on the RTL with seeds 1 to 300 placed no window late after a replaced span, but 21 of those runs fail
+  other checks, none of which was traced. Ten place one first data window 0.19 to 1.05 samples after a first tap
+  that reaches half the strongest tap, model alike, because the edge search takes a path 4 to 5 samples later (the
+  limit of the edge search on dense channels, as in `span_noise_tail_512` below). Eight end one packet with a
+  post-equalization SNR 0.68 to 4.62 dB below the model's, six of them (seeds 12, 15, 175, 179, 217 and 295) with
+  the model's window, frequency and noise field and two (seeds 2 and 285) with a window 24 samples earlier than the
+  model's. Seed 12 fails the same way in `lts_span_kept_peak_512`. Three (seeds 67, 184 and 198) close one more
+  detection without a packet than the model skips.
 - With the interface's CP = 256 setting (W = 32, D = 32, TIMING_ADVANCE 63) the three-path packet of the fine-timing
   unit case `span1024` takes a short-preamble crossing 191 samples after the preamble's end as a peak, because the
   unit bench gives no detector flags and the chain stays open until SEARCH_TIMEOUT. Its coarse refresh then lands
@@ -332,6 +362,27 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   decides as the block does), because its derotation differs in phase from the block's by 0.002 to 0.12 turns and
   so rounds differently. No double-precision model can decide spans within about four times that rms of
   LTS_THRESHOLD, while the run accepts only the 2^-10 of the span codes.
+- `lts_span_late_replace_sizes` with seeds 104 to 131 instead of its own (probes, not in the run list) fails on 3 of
+  28 seeds, and none of the three failures comes from a kept LTS span replaced by a later one. In the 1,392 packets
+  of seeds 103 to 131 the model replaced kept spans only by spans whose newest result lies at most 2.6 samples
+  (N = 256) and 31.8 samples (N = 1,024, W = 32) after the first path's LTS1, and never at N = 128. On the three
+  failing seeds the largest span on LTS1 content after the kept one (sharing no position with it) reached 0.41 of
+  the kept span's sum at N = 256 and 0.75 at N = 1,024, and none reached LTS_THRESHOLD at N = 128 (side calculation
+  with the replay of `dv/top/ft_search_check.py`, not a `make` target). In all three failures the block's peaks and
+  window equal that replay of the Fine timing document.
+  - Seed 107, receiver 0 (N = 256), packet 2: the first data window starts 252.68 samples after the first path,
+    in LTS2, block and model alike. The short-preamble chain takes crossings 29.7, 60.7 and 93.7 samples after
+    the preamble end on guard and LTS1 content, with DET_CFG.WINDOW 64 (2L), so only spans that start 30.7
+    samples or more after the first path's LTS1 are eligible, and the LTS2 span is kept.
+  - Seed 118, receiver 0, packet 3: the window starts 0.55 samples after the first path (tap magnitudes 0.47,
+    0.15, 0.22, 0.09, 0.14, 0.75 and 0.35), block and model alike. Path 0's largest single LTS result is 0.13 of
+    the strongest one, which holds paths 5 and 6, against the edge limit of 0.25 (see the Fine timing document,
+    section Limitations).
+  - Seed 128, receiver 3 (N = 1,024), packet 7: the post-equalization SNR is 1.00 dB below the model's. A guard
+    result 20 samples before the first path lies at 0.250 of the strongest single result, on the edge limit.
+    The block takes it as the edge, where the double-precision model takes a result 5 samples before the first
+    path, so the block's window starts 15 samples earlier (−83.14 against −68.14 samples, both in the range that
+    the run allows).
 - The fine-timing unit runs with seeds 1 to 8 instead of their own (probes, not in the run list; 15 cases of
   `dv/unit/finetime` per seed) fail in 17 case-seed pairs: windows late or missing and NO_LTS in `taps` (seeds 3,
   4, 8), `span128` (1, 2, 3, 6, 8), `span1024` (1, 2, 3, 7, 8), `coarse_taps` (6) and `candidate` (2), and in
@@ -415,7 +466,33 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   its DC and detection points, the 11 DC points at N = 512 and 30 dB, a 55-point dispersive subset and the 14
   false-alarm points (on `36a6549`) were run.
 - A packet within 512 + L + W + K + 1 samples of reset or enable may get the detector blocker's estimate, about
-  90 LSB of preamble at 2,000 LSB rms, and within 2^DC_SHIFT samples of reset 111 to 159 LSB rms.
+  90 LSB of preamble at 2,000 LSB rms, and within 2^DC_SHIFT samples of reset 111 to 159 LSB rms. The blocker is
+  then neither held nor reloaded for that packet, so the residue that the packet's data leaves in it decays in view
+  of the metric, in a header wait and after the front end closes. In `detect_hold_own` 8 trigger events fall in
+  the 19 header waits of 600 samples. At the top level each such trigger is a header-wait candidate, which holds
+  the front end until it fails and is then dropped; no top-level run has a long header wait after such a packet. On the input of `dc_first_packet_soft_reset` (a preamble period that
+  carries DC, packets 150 to 270 samples after a soft reset, no DC offset) no such packet is followed by a
+  detection on seed 2. In a seed scan of seeds 1 to 20 (not a `make` target) one record other than the packets'
+  end records appears, on seed 8, a NO_LTS detection inside the packet's own preamble that the model also makes,
+  and seeds 5 and 7 stop before streaming because the model loses a planned packet.
+  A probe of the same input with one fixed chip pattern and the packet 150 to 270 samples after the enable or a
+  soft reset (seeds 1 to 4, 48 packets, not a `make` target) found one detection after a packet, which the model
+  also makes, 82 samples after its end of the packet.
+- After a packet taken with the blocker's estimate, a DC offset that enters ahead of the gain returns by
+  |DC|·(1 − 10^(S/20)) at the restore of a held step S, and the blocker follows it only by its plain step in view
+  of the metric. In a detector probe (the input of `detect_hold_own` with a DC of (310, −170) ahead of the −10 dB
+  step, about 242 LSB at the restore, not a `make` target) 2 of the 3 takes of the blocker's estimate were followed
+  by a take 79 and 81 samples after the front end closed, and the busy time of the first of them covered the next
+  packet's preamble, which was missed. The design that held every packet's estimate missed a packet on the same
+  input as well, after its fifth take of the blocker's estimate, which came outside the packets.
+- Packets taken with the blocker's estimate fall short of the model: in the top-level probe of 48 packets above,
+  11 are 0.51 to 1.67 dB below the model's SNR (for example 11.74 against 13.41 dB), against the target of
+  0.5 dB. Every one of them triggers before sample 512 and is handed the blocker's estimate, and the model
+  triggers on samples that are not quantized, so its take and estimate can differ from the block's. Not traced.
+  `dc_first_packet_soft_reset` prints the model's SNR only.
+- A packet taken from a header-wait candidate with the blocker's estimate, while the front packet, itself taken
+  with the blocker's estimate, waits with a held gain step and AGC_CFG.DC_GAIN set, is handed the blocker's value
+  at the held gain, and the ingress scales it by the step once more. Found by reasoning, not run.
 - The detector's blocker settles from the first sample after a reset only. It and its settle count are kept while
   the receiver is disabled, so a DC offset that moves by 8·2^QUANT_SHIFT or more while disabled is followed by
   the plain filter after the enable, and the detector can trigger on it. Set CTRL.SOFT_RESET after a retune.
