@@ -158,6 +158,7 @@ module mgo_finetime
   sample_index_t                     best_index_q;
   logic          [    HoldWidth-1:0] hold_q;
   logic                              lts_replaces;
+  logic                              span_stronger;
   logic                              lts_new_best;
   logic                              lts_keep;
   logic          [              1:0] keep_q;
@@ -422,11 +423,12 @@ module mgo_finetime
   assign lts_eligible = eligible && !mask_hold_q && !(track_q && flags_known_q && flags_periodic_q);
 
   // A kept peak is replaced only by a result 2.25 times larger in |c|^2. A kept span is replaced by
-  // any larger one, because its noise floor would make that ratio out of reach.
+  // a larger one that also holds a larger single result, because its noise floor would put that
+  // ratio out of reach, and a span of LTS1 sidelobes can outgrow the kept paths in sum alone.
   assign lts_replaces = (best_kept_q && lts_log2_q == '0) ?
       ({1'b0, lts_power, 2'b00} > ({3'b000, best_power_q[FtPowerWidth-1:0]} << 3) +
                                   {3'b000, best_power_q[FtPowerWidth-1:0]}) :
-      lts_value > best_power_q;
+      lts_value > best_power_q && (!best_kept_q || span_stronger);
   assign lts_new_best_d = res_valid && state_q == FtSearch && lts_eligible && lts_hit &&
       (!best_valid_q || lts_replaces);
   assign lts_keep_d = res_valid && state_q == FtSearch && !lts_new_best_d && best_valid_q &&
@@ -629,19 +631,21 @@ module mgo_finetime
       .PeakHold(PeakHold),
       .MaxDepth(63)
   ) u_edge (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .push       (res_valid),
-      .power      (lts_power),
-      .limit_start(lts_new_best),
-      .peak_power (lts_power),
-      .fraction   (cfg_ft.edge_fraction),
-      .search     (keep_q[1]),
-      .depth      (edge_depth),
-      .span_log2  (lts_log2_q),
-      .done       (edge_done),
-      .offset     (edge_offset),
-      .span_code  (lts_leave_code)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (res_valid),
+      .lts_search   (state_q == FtSearch),
+      .power        (lts_power),
+      .limit_start  (lts_new_best),
+      .peak_power   (lts_power),
+      .fraction     (cfg_ft.edge_fraction),
+      .search       (keep_q[1]),
+      .depth        (edge_depth),
+      .span_log2    (lts_log2_q),
+      .done         (edge_done),
+      .offset       (edge_offset),
+      .span_code    (lts_leave_code),
+      .span_stronger(span_stronger)
   );
 
   // Assign the arrays at each strobe. After the confirmation, array A forms the short-preamble

@@ -9,6 +9,7 @@ module mgo_finetime_edge
     input  logic                    clk,
     input  logic                    rst_n,
     input  logic                    push,
+    input  logic                    lts_search,
     input  logic [FtPowerWidth-1:0] power,
     input  logic                    limit_start,
     input  logic [FtPowerWidth-1:0] peak_power,
@@ -18,13 +19,16 @@ module mgo_finetime_edge
     input  logic [             2:0] span_log2,
     output logic                    done,
     output logic [             5:0] offset,
-    output logic [ FtCodeWidth-1:0] span_code
+    output logic [ FtCodeWidth-1:0] span_code,
+    output logic                    span_stronger
 );
 
   localparam int HistLength = PeakHold + MaxDepth + 1;
   localparam int FractionWidth = 16;
   localparam int ScaledWidth = FtPowerWidth + FractionWidth;
   localparam int StepWidth = $clog2(FractionWidth + 1);
+  localparam int FloorWidth = FtPowerWidth + 1;
+  localparam int PushStages = 4;
 
   typedef logic [FtCodeWidth-1:0] code_t;
 
@@ -53,7 +57,7 @@ module mgo_finetime_edge
   logic  [       MaxDepth:1]                  flags_q;
   logic                                       span_mode;
   logic                                       span_mode_q;
-  logic  [              1:0]                  limit_delay_q;
+  logic  [   PushStages-1:0]                  push_delay_q;
   logic                                       limit_go_q;
   logic  [   SpanLeaves-1:1]                  leaf_on_d;
   logic  [   SpanLeaves-1:1]                  leaf_on_q;
@@ -61,7 +65,10 @@ module mgo_finetime_edge
   logic  [ SpanGroups*2-1:1][FtCodeWidth-1:0] group_node;
   logic                                       limit_go;
   logic  [ SpanLeaves*2-1:1][FtCodeWidth-1:0] max_node;
-  code_t                                      span_max_q;
+  code_t                                      prev_max_q;
+  code_t                                      best_max_q;
+  logic  [   FloorWidth-1:0]                  best_floor_q;
+  logic                                       prev_stronger_q;
   logic  [ FtPowerWidth-1:0]                  peak_value;
 
   // Keep the latest codes, newest at 0. The shift follows each push by one cycle, through one enable
@@ -105,18 +112,18 @@ module mgo_finetime_edge
     end
   end
 
-  // Value of a code, the 11 leading bits of the magnitude it stands for
-  function automatic logic [FtPowerWidth-1:0] code_value(code_t code);
+  // Value of a code, the 11 leading bits of the magnitude it stands for. The value one code above
+  // the top code needs the extra bit.
+  function automatic logic [FloorWidth-1:0] code_value(code_t code);
     if (code < FtCodeWidth'(1 << MantWidth)) begin
-      return FtPowerWidth'(code);
+      return FloorWidth'(code);
     end
-    return FtPowerWidth'({1'b1, code[MantWidth-1:0]}) << (code[FtCodeWidth-1:MantWidth] - 1'b1);
+    return FloorWidth'({1'b1, code[MantWidth-1:0]}) << (code[FtCodeWidth-1:MantWidth] - 1'b1);
   endfunction
 
-  // Largest single result of a span, the new one and the W - 1 before it. The new best comes one
-  // cycle after its push, so the tree starts once the history has shifted and holds it at 0.
-  // Keep the span mode in a flop, because the configuration flop behind it also feeds the span
-  // leaves and its wide fan-out missed setup.
+  // Largest single result of the W - 1 results before the next push, formed after every push of
+  // the search once the history has shifted. Keep the span mode in a flop, because the
+  // configuration flop behind it also feeds the span leaves and its wide fan-out missed setup.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       span_mode_q <= 1'b0;
@@ -131,7 +138,7 @@ module mgo_finetime_edge
 
   always_comb begin
     for (int leaf = 1; leaf < SpanLeaves; leaf++) begin
-      leaf_on_d[leaf] = leaf < (1 << span_log2);
+      leaf_on_d[leaf] = leaf < (1 << span_log2) - 1;
     end
   end
 
@@ -172,42 +179,73 @@ module mgo_finetime_edge
     end
   end
 
+  // Step the tree after each push of a span search
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      limit_delay_q <= '0;
-    end else if (limit_start || limit_delay_q != '0) begin
-      limit_delay_q <= {limit_delay_q[0], limit_start && span_mode};
+      push_delay_q <= '0;
+    end else if (push || push_delay_q != '0) begin
+      push_delay_q <= {push_delay_q[PushStages-2:0], push && lts_search && span_mode};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_max_q <= '0;
-      span_max_q  <= '0;
+      prev_max_q  <= '0;
     end else begin
-      if (limit_delay_q[0]) begin
+      if (push_delay_q[1]) begin
         for (int group = 0; group < SpanGroups; group++) begin
           group_max_q[group] <= max_node[SpanGroups+group];
         end
       end
-      if (limit_delay_q[1]) begin
-        span_max_q <= group_node[1];
+      if (push_delay_q[2]) begin
+        prev_max_q <= group_node[1];
       end
     end
   end
 
-  // A single result starts its limit one cycle after it is found, which the search allows by far,
-  // and a span once its largest result is in place
+  // Take the largest result of a new best span. The correlator holds the result until its next
+  // strobe, and the tree still covers the W - 1 results before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_max_q <= '0;
+    end else if (limit_start && span_mode) begin
+      best_max_q <= (prev_max_q > push_code) ? prev_max_q : push_code;
+    end
+  end
+
+  // Register the smallest magnitude whose code exceeds the best's largest, so that the replacement
+  // test compares magnitudes and keeps the code search off the decision path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_floor_q <= '0;
+    end else if (limit_go && span_mode) begin
+      best_floor_q <= code_value(best_max_q + 1'b1);
+    end
+  end
+
+  // Compare the earlier results of the next span once its tree has settled
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_stronger_q <= 1'b0;
+    end else if (push_delay_q[PushStages-1]) begin
+      prev_stronger_q <= prev_max_q > best_max_q;
+    end
+  end
+
+  assign span_stronger = prev_stronger_q || {1'b0, power} >= best_floor_q;
+
+  // Start the limit one cycle after a new best, which the search allows by far
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_go_q <= 1'b0;
-    end else if (limit_start || limit_delay_q[1] || limit_go_q) begin
-      limit_go_q <= span_mode ? limit_delay_q[1] : limit_start;
+    end else if (limit_start || limit_go_q) begin
+      limit_go_q <= limit_start;
     end
   end
 
   assign limit_go   = limit_go_q;
-  assign peak_value = span_mode ? code_value(span_max_q) : peak_power;
+  assign peak_value = span_mode ? FtPowerWidth'(code_value(best_max_q)) : peak_power;
 
   // Scale the peak by the squared fraction, most significant bit of the square first
   always_ff @(posedge clk or negedge rst_n) begin
