@@ -80,6 +80,7 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .front_confirm           (state_q == FtConfirm),
     .confirm_limit           (confirm_limit_q),
     .lts_new_best            (lts_new_best),
+    .best_kept               (best_kept_q),
     .best_index              (best_index_q),
     .window_start            (ft_x_window_start),
     .raw_pop                 (raw_pop_q),

@@ -85,6 +85,7 @@ module mgo_finetime_chk
     input logic                                              front_confirm,
     input logic          [            15:0]                  confirm_limit,
     input logic                                              lts_new_best,
+    input logic                                              best_kept,
     input sample_index_t                                     best_index,
     input sample_index_t                                     window_start,
     input logic                                              raw_pop,
@@ -99,20 +100,20 @@ module mgo_finetime_chk
 
   // Every property reads only this cycle and the flops below, which the reset clears. A property
   // that spans cycles would keep an attempt from before a reset alive on the gated clock.
-  logic [       3:0] gap_q;
-  logic [       3:0] raw_gap_q;
-  logic              confirmed_q;
-  logic              window_seen_q;
-  logic              fine_seen_q;
-  logic              cand_active_q;
-  logic [Log2NMax:0] requests_q;
-  logic [       3:0] in_flight_q;
-  logic [       1:0] peaks_q;
-  logic              pulse_q;
-  logic              coarse_valid_q;
-  logic              sp_peak_q;
-  logic              cand_answer_q;
-  logic [Log2NMax:0] size_n;
+  logic          [       3:0] gap_q;
+  logic          [       3:0] raw_gap_q;
+  logic                       confirmed_q;
+  logic                       window_seen_q;
+  logic                       fine_seen_q;
+  logic                       cand_active_q;
+  logic          [Log2NMax:0] requests_q;
+  logic          [       3:0] in_flight_q;
+  logic          [       1:0] peaks_q;
+  logic                       pulse_q;
+  logic                       coarse_valid_q;
+  logic                       sp_peak_q;
+  logic                       cand_answer_q;
+  logic          [Log2NMax:0] size_n;
 
   // Results since the confirmation and since the last hidden one, and the counts of the last result
   logic          [      16:0] since_confirm_q;
@@ -568,6 +569,52 @@ module mgo_finetime_chk
   a_angle_free :
   assert property (@(posedge clk) disable iff (!rst_n) angle_start |-> !angle_busy)
   else $error("mgo_finetime_chk: angle started while busy");
+
+  // Largest code of the newest LTS span in the history, and the same for the span now kept
+  logic [FtCodeWidth-1:0] span_lts_top;
+  logic [FtCodeWidth-1:0] best_top_q;
+  logic                   best_fresh_q;
+  logic                   best_swap_q;
+
+  always_comb begin
+    span_lts_top = '0;
+    for (int entry = 0; entry < 64; entry++) begin
+      if (entry < (1 << span_lts_log2) && span_lts_hist[entry] > span_lts_top) begin
+        span_lts_top = span_lts_hist[entry];
+      end
+    end
+  end
+
+  // Mark a new best one cycle on, once the history holds its result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_fresh_q <= 1'b0;
+      best_swap_q  <= 1'b0;
+      best_top_q   <= '0;
+    end else begin
+      best_fresh_q <= lts_new_best;
+      best_swap_q  <= lts_new_best && best_kept && span_lts_log2 != '0;
+      if (best_fresh_q) begin
+        best_top_q <= span_lts_top;
+      end
+    end
+  end
+
+  // A kept span gives way only to a span with a larger single result
+  a_span_replace_stronger :
+  assert property (@(posedge clk) disable iff (!rst_n) best_swap_q |-> span_lts_top > best_top_q)
+  else
+    $error(
+        "mgo_finetime_chk: kept span with largest code %0d replaced by a span with %0d",
+        best_top_q,
+        span_lts_top
+    );
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      f_span_replace_stronger : assert (!best_swap_q || span_lts_top > best_top_q);
+    end
+  end
 
   // Candidate history kept here on its own: hits by slot, results since the pulse, results that are
   // not hidden, and results since the last untested one
