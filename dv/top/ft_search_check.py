@@ -71,6 +71,9 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
         k = position + lts_count - 1
         return lts[k]["power"] if 0 <= k < len(lts) else 0
 
+    def top(position):
+        return max(corr.code(history(position - j)) for j in range(span))
+
     for k in range(16, len(sp)):
         flag = flag_of(k)
         if flag is None:
@@ -120,15 +123,17 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
             continue
 
         # Largest eligible span, kept after H results without a larger one, replaced by a larger one
+        # that, once a span is kept, also holds a larger single result
         n_last = e_last - sp_count + 1
         position = k - lts_count + 1
         eligible = (lts[k]["valid"] and position - span + 1 - n_last >= lag and position - n_last < lag + n - 8 and
                     not periodic)
         fresh = False
-        if eligible and lts[k]["above"] and (best is None or lts[k]["sum"] > best["sum"]):
+        if (eligible and lts[k]["above"] and
+                (best is None or lts[k]["sum"] > best["sum"] and (kept is None or top(position) > best["top"]))):
             if kept is not None:
                 out["lts"].append(f"kept span {kept} replaced by {position} at result {k}")
-            best = {"position": position, "sum": lts[k]["sum"], "age": 0}
+            best = {"position": position, "sum": lts[k]["sum"], "top": top(position), "age": 0}
             kept = start = None
             fresh = True
         if best is not None and not fresh and kept is None:
