@@ -739,6 +739,11 @@ module tb_finetime;
     int        search_timeout;
     int        copy_at;
     real       copy_gain;
+    int        late_copy_at;
+    real       late_copy_gain;
+    int        late_copy_paths;
+    int        late_copy_phases;
+    bit        expect_late_copy;
     int        second_periods;
     bit        expect_no_lts;
     bit        expect_kept_sum;
@@ -804,6 +809,11 @@ module tb_finetime;
     job.search_timeout = 0;
     job.copy_at       = -1;
     job.copy_gain     = 0.5;
+    job.late_copy_at  = -1;
+    job.late_copy_gain = 1.0;
+    job.late_copy_paths = 1;
+    job.late_copy_phases = 0;
+    job.expect_late_copy = 1'b0;
     job.second_periods = -1;
     job.expect_no_lts = 1'b0;
     job.expect_kept_sum = 1'b0;
@@ -973,6 +983,27 @@ module tb_finetime;
         tx_im[job_preamble_end+job.copy_at+index] = job.copy_gain * lts_im[index];
       end
     end
+    // Add copies of the LTS start on consecutive delays later in LTS1, each turned by a multiple of a
+    // quarter turn and 16 samples longer than the taps, so that their sidelobes at those lags are the
+    // LTS's own
+    if (job.late_copy_at >= 0) begin
+      int  sample;
+      int  quarter;
+      real copy_re;
+      real copy_im;
+      for (int path = 0; path < job.late_copy_paths; path++) begin
+        quarter = (job.late_copy_phases >> (2 * path)) & 3;
+        for (int index = 0; index < lts_count + 16; index++) begin
+          sample  = job_preamble_end + job.guard + job.late_copy_at + path + index;
+          copy_re = (quarter == 0) ? lts_re[index] : (quarter == 1) ? -lts_im[index] :
+              (quarter == 2) ? -lts_re[index] : lts_im[index];
+          copy_im = (quarter == 0) ? lts_im[index] : (quarter == 1) ? lts_re[index] :
+              (quarter == 2) ? -lts_im[index] : -lts_re[index];
+          tx_re[sample] += job.late_copy_gain * copy_re;
+          tx_im[sample] += job.late_copy_gain * copy_im;
+        end
+      end
+    end
     if (job.false_after >= 0) begin
       for (int index = 0; index < lag; index++) begin
         tx_re[job_preamble_end+job.false_after+index] = sp_re[index];
@@ -1033,6 +1064,82 @@ module tb_finetime;
       raw[index].im = 17'(int'($floor(rot_im + 0.5)));
     end
     stream_len = total;
+  endfunction
+
+  // |c_lts|^2 of the window that ends at a sample, from the raw samples and the loaded taps
+  function automatic real lts_power_at(int last);
+    real acc_re;
+    real acc_im;
+    acc_re = 0.0;
+    acc_im = 0.0;
+    for (int tap = 0; tap < lts_count; tap++) begin
+      real v_re;
+      real v_im;
+      real t_re;
+      real t_im;
+      v_re = real'(raw[last-lts_count+1+tap].re);
+      v_im = real'(raw[last-lts_count+1+tap].im);
+      t_re = real'(cfg_ft_lts_taps[tap].re);
+      t_im = real'(cfg_ft_lts_taps[tap].im);
+      acc_re += v_re * t_re + v_im * t_im;
+      acc_im += v_im * t_re - v_re * t_im;
+    end
+    return acc_re * acc_re + acc_im * acc_im;
+  endfunction
+
+  // Largest span sum whose newest window ends from first to last, and the largest single result
+  // of that span and of every span there
+  function automatic void span_stats(int first, int last, int span, output real best_sum,
+                                     output real best_top, output real top);
+    best_sum = 0.0;
+    best_top = 0.0;
+    top = 0.0;
+    for (int newest = first; newest <= last; newest++) begin
+      real sum;
+      real span_top;
+      sum = 0.0;
+      span_top = 0.0;
+      for (int back = 0; back < span; back++) begin
+        real power;
+        power = lts_power_at(newest - back);
+        sum += power;
+        if (power > span_top) span_top = power;
+      end
+      if (span_top > top) top = span_top;
+      if (sum > best_sum) begin
+        best_sum = sum;
+        best_top = span_top;
+      end
+    end
+  endfunction
+
+  // Check that the late copies meet their case against the LTS1 span, by their own correlation:
+  // a sum 1.25 times the LTS1 span's, and a largest result at most 0.8 times its largest, or with
+  // the copy expected to win, at least 1.25 times
+  function automatic bit late_copy_ready(job_t job);
+    int  span;
+    int  head;
+    int  copy;
+    real head_sum;
+    real head_top;
+    real head_all;
+    real copy_sum;
+    real copy_top;
+    real copy_all;
+    bit    ready;
+    string verdict;
+    span = 1 << job.span_log2;
+    head = job_lts1 + lts_count - 1;
+    copy = job_lts1 + job.late_copy_at + lts_count - 1;
+    span_stats(head, head + 4 + span, span, head_sum, head_top, head_all);
+    span_stats(copy, copy + job.late_copy_paths + 4 + span, span, copy_sum, copy_top, copy_all);
+    ready = copy_sum >= 1.25 * head_sum &&
+        (job.expect_late_copy ? copy_top >= 1.25 * head_top : copy_all <= 0.8 * head_top);
+    verdict = ready ? "taken" : "turned again";
+    $display("finetime: %s, copy quarter turns %0h: span sum %0.2f, largest result %0.2f (%0.2f over the region) of the LTS1 span's, %s",
+             job.label, job.late_copy_phases, copy_sum / head_sum, copy_top / head_top,
+             copy_all / head_top, verdict);
+    return ready;
   endfunction
 
   // Clear the event record
@@ -1267,6 +1374,19 @@ module tb_finetime;
           job_lts1 = pre + 2 * job.periods * lag - job.old_cut + 6 + job.guard;
         end
         build_stream(job, pre, 1'b1, 1'b1, 1'b0, job_lts1 + 3 * size_n);
+
+        // Turn the late copies until their correlation meets the case, since their sidelobes
+        // against each other follow the drawn sequence
+        if (job.late_copy_at >= 0) begin
+          bit ready;
+          ready = late_copy_ready(job);
+          for (int phases = 1; phases < 64 && !ready; phases++) begin
+            job.late_copy_phases = phases;
+            build_stream(job, pre, 1'b1, 1'b1, 1'b0, job_lts1 + 3 * size_n);
+            ready = late_copy_ready(job);
+          end
+          check(ready, $sformatf("%s: no turn of the copies meets the case", job.label));
+        end
         return -1;
       end
       JobMissedLts1: begin
@@ -1454,12 +1574,14 @@ module tb_finetime;
                 "%s: window start %0d, expected %0d", job.label, window_start,
                 job_lts1 - job.advance));
         end else begin
-          $display("finetime: %s window %0d from the first path, allowed %0d to %0d", job.label,
-                   int'(window_start) - job_lts1, -job.cp, path_edge);
-          check(int'(window_start) >= job_lts1 - job.cp &&
-                    int'(window_start) <= job_lts1 + path_edge, $sformatf(
-                "%s: window start %0d from the first path, allowed %0d to %0d", job.label,
-                int'(window_start) - job_lts1, -job.cp, path_edge));
+          int first;
+          // A later head copy that wins moves the first path to the copy
+          first = job.expect_late_copy ? job_lts1 + job.late_copy_at : job_lts1;
+          $display("finetime: %s window %0d from the first path, allowed %0d to %0d, %0d LTS keeps",
+                   job.label, int'(window_start) - first, -job.cp, path_edge, keep_count);
+          check(int'(window_start) >= first - job.cp && int'(window_start) <= first + path_edge,
+                $sformatf("%s: window start %0d from the first path, allowed %0d to %0d",
+                          job.label, int'(window_start) - first, -job.cp, path_edge));
         end
         check(window_count == 1 && window_sample <= int'(window_start) + size_n - 1, $sformatf(
               "%s: window decided after %0d samples, deadline %0d", job.label, window_sample,
@@ -1480,6 +1602,10 @@ module tb_finetime;
         end
         if (job.copy_at >= 0) begin
           check(keep_count >= 2, $sformatf("%s: %0d LTS keeps, the guard copy was not kept first",
+                                           job.label, keep_count));
+        end
+        if (job.expect_late_copy) begin
+          check(keep_count >= 2, $sformatf("%s: %0d LTS keeps, LTS1 was not kept before the copy",
                                            job.label, keep_count));
         end
         check(refresh_worst_latency <= ResultLatency + 1 + 41, $sformatf(
@@ -2018,6 +2144,23 @@ module tb_finetime;
         job.cp = 64;
         job.copy_at = 16;
         job.flag_mode = FlagsPreamble;
+        jobs.push_back(job);
+
+        // Copies of the LTS at 0.7 times its amplitude on three delays 96 samples into LTS1, through
+        // the same two paths: their span holds about 1.5 times the LTS1 span's sum and half its
+        // largest result
+        job.copy_at = -1;
+        job.late_copy_at = 96;
+        job.late_copy_gain = 0.7;
+        job.late_copy_paths = 3;
+        job.label = "kept LTS1 span kept against a larger sum of weaker results";
+        jobs.push_back(job);
+
+        // One copy at 1.2 times the amplitude holds the larger single result and replaces it
+        job.late_copy_gain = 1.2;
+        job.late_copy_paths = 1;
+        job.expect_late_copy = 1'b1;
+        job.label = "kept LTS1 span replaced by a stronger copy";
         jobs.push_back(job);
       end
       "not_confirmed": jobs.push_back(new_job(JobNotConfirmed, Fft128, "not confirmed"));
