@@ -594,7 +594,8 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        magnitude, and two paths one sample apart can add in one result to about 1.27 times the larger one. On a
        dense channel a first path at half the magnitude of the largest path can therefore reach only about a
        quarter of the strongest result, stay below the limit, and the window then starts after it (see the Fine
-       timing document, section Limitations)
+       timing document, section Limitations). With an LTS span, a span kept on LTS sidelobes can also start the
+       window earlier or later than this rule gives (see Fine-timing configuration for dispersive channels)
    * - Fine-timing configuration for dispersive channels
      - Program FT_SPAN and the fine-timing registers from the CP. Below a CP of 32 keep the fine-timing reset
        values with D and TIMING_ADVANCE as the window-placement rule gives (TIMING_ADVANCE = min(4, CP/2),
@@ -607,10 +608,21 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        For M\ :sub:`lts` = 32 and W = 8 the LTS threshold is 0x11E6, and for M\ :sub:`lts` = 64 it is 0x08F3,
        0x0780 and 0x067A at W = 8, 16 and 32. At N = 128, CP = 32 and G = 32 this gives W = 8, D = 8 and
        TIMING_ADVANCE 4, and at N = 1,024, CP = 256 and G = 256 it gives W = 32, D = 32 and TIMING_ADVANCE 63.
-       Do not use a span of 64, although the field allows it. A kept LTS1 span can be replaced by a later, larger
-       span until its window is released, and at 3 dB on AWGN a span of 64 results of noise or LTS1 content then
-       exceeds the kept one too often for the detection target. A span of 64 places more packets only where the RMS
-       delay spread approaches CP/4, where at CP = 256 many packets are not confirmed with either span. At
+       A kept LTS span is replaced only by a later, larger span that also holds a larger single result (see the
+       Fine timing document, section Spans and preamble tracking). On a channel without a dominant path a span
+       kept on LTS sidelobes in the guard then stays, and the window can start before the range that the
+       window-placement rule gives. At N = 1,024 and CP = 256 on the CP/4 loss profile at 10 dB the reference
+       model started 4 of 7 windows of one receiver at −268.7 to −312.8 samples from the first path, where the
+       taps allow −256 to 0, and placed 7 of 24 packets against 11 with the former rule. With TRACK, an LTS1 head
+       refused on periodic detector flags can still leave a span of LTS1 sidelobes to replace the kept span and
+       move the window 260 to 350 samples late, on 3 of 55,056 packets at N = 512, W = 16 and 22 dB. Both are
+       side calculations with the reference model alone, not ``make`` targets, and the Fine timing document lists
+       them under Limitations. At 3 dB on AWGN at N = 1,024 and CP = 256 the RTL placed 1,024 of 1,024 packets
+       with the span of 32 and 512 of 512 with a span of 64 (``perf_detect`` at four and two seeds, not a
+       ``make`` target). Do not use a span of 64, although the field allows it, because its loss over the channel
+       profiles has not been measured with this rule. With the former rule a span of 64 placed more packets only
+       where the RMS delay spread approaches CP/4, where at CP = 256 many packets are not confirmed with either
+       span. At
        L = M\ :sub:`sp` = 16 the noise mean of one short-preamble result, 1/16 or 0x1000, lies above 0x0C00, so spans
        of guard and LTS1 content on the period would be taken as later peaks and move the LTS search onto LTS2 or
        past its bound, which 0x3000 avoids. Use these settings with L = 16 and 64 on every channel, AWGN included.

@@ -479,9 +479,21 @@ The window then starts at s = n\ :sub:`p` − k − TIMING_ADVANCE as above. Bec
 span reaches its own limit, k is at least the distance from n\ :sub:`p` back to it, and a weaker first path up
 to D' positions before n\ :sub:`p` is found even when a later path is stronger. The NO_LTS rule is unchanged.
 
-A kept span is still replaced by an eligible result with a larger S\ :sub:`lts`, and the edge search and window
-start are computed again for the new one. A span kept on noise in the guard is then corrected by the LTS1 span.
-Once the window has been released the search is over and nothing replaces it.
+A kept span is replaced only by an eligible span that is above, has a larger S\ :sub:`lts` and holds a larger
+single result than the kept span, the two largest results compared as codes:
+
+.. math::
+
+   S_{lts}(n) > S_{lts}(n_p) \quad \text{and} \quad
+   \mathrm{code}\Bigl(\max_{0 \le j < W} |c_{lts}(n - j)|^2\Bigr) >
+   \mathrm{code}\Bigl(\max_{0 \le j < W} |c_{lts}(n_p - j)|^2\Bigr)
+
+The edge search and window start are then computed again for the new span. Every path's correlation with the
+LTS head is a copy of the sequence's autocorrelation scaled by the path's gain, so a span of LTS1 content after
+the kept paths holds only their sidelobes. On a channel with a dominant path none of these reaches the kept
+span's largest result, however many of them the span adds up. A span kept on noise or weak content in the guard
+is still corrected by the LTS1 span, whose strongest path lies above it. A span that is not yet kept is replaced
+by any larger span, as before. Once the window has been released the search is over and nothing replaces it.
 
 **Preamble tracking.** With TRACK set the chain of later peaks ends with the preamble, and the detector tells
 where that is. A channel keeps a periodic input periodic after its own memory, so the detector's lag-L metric
@@ -950,8 +962,31 @@ Limitations
   then accepted until SEARCH_TIMEOUT closes the chain.
 * With TRACK, peaks whose first crossing wanders more than two samples off the period, which happens on channels
   longer than L, are missed, and a confirmation on a crossing off the period leaves the chain with one peak.
-* On a channel whose energy spreads well beyond the LTS span, a span of LTS1 content can hold more than the
-  span of the first paths and replace it, which moves the window late.
+* The replacement of a kept span relies on a dominant path. On a channel without one, a single result of a span
+  of LTS sidelobes can exceed every main-lobe result of LTS1. A span kept on such content in the guard (the
+  guard is the LTS's own cyclic prefix, so the head taps meet the LTS tail there) then stays, and the window can
+  start more than D' + TIMING_ADVANCE samples before the first path, before the part of the CP that is free of
+  intersymbol interference. With the settings for dispersive channels at N = 1,024, CP = 256 (W = 32, D = 32,
+  TIMING_ADVANCE 63) on the CP/4 loss profile at 10 dB, ``perf_loss`` with seed 7003 and 24 packets, the
+  reference model placed 7 packets where it had placed 11 with the former rule, which replaced a kept span by any
+  larger one. Receiver 3 kept a span about 191 positions before LTS1 in each packet, and 4 of its 7 first data
+  windows started at −268.7 to −312.8 samples, where the taps allow −256 to 0. Over perf_loss points at
+  CP = N/4 for N = 128 to 1,024 on the CP/8 and CP/4 profiles from 0 to 20 dB (6,912 packets) the model placed
+  5,376 packets against 5,369 with the former rule, with 889 windows late against 965, and lost up to 8 of 216
+  packets at single points (N = 1,024, CP/8, 0 dB). These are side calculations with the reference model alone
+  (``+model_only``), not ``make`` targets.
+* A kept span that lies on sidelobes is still replaced by a later span of LTS1 sidelobes with a larger sum and a
+  larger single result, which moves the window late. This happens when the LTS1 head is never eligible. With
+  TRACK, the head results are refused while their detector flags are periodic, and on the input of the
+  top-level run ``lts_span_late_replace_512`` (N = 512, W = 16, DET_CFG.WINDOW 32) the head of a few packets was
+  refused at 19 to 24 positions from 2 positions before to 21 after the first path, although the window lies
+  within the limit of the interface row Detector window with preamble tracking. A span kept in the guard or
+  after the head was then replaced by spans of LTS1 content 175 to 400 positions after the head. In a scan of
+  4,588 seeds of that input (55,056 packets) the reference model found this on 3 packets. With seed 1308,
+  receiver 2's second packet kept a span at +40.5 that +305.5 replaced, and its first data window started at
+  +262.52, where the taps allow up to 0. With seed 3015 receiver 3's second packet started at +351.76. These are
+  side calculations with the reference model alone (``+model_only``), not ``make`` targets. Why the detector's
+  lag-32 metric stays periodic over the LTS1 head there has not been traced.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047 in the correlator line. The fine frequency, the noise and the FFT do not use
   that line.
@@ -1102,7 +1137,12 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
        give
    * - ``finetime_span_replace``
      - An LTS span (W = 8, N = 256, 128-sample guard) first kept on a half-amplitude copy of the LTS head early
-       in the guard, then replaced by the LTS1 span before the release
+       in the guard, then replaced by the LTS1 span before the release. Two more packets add copies of the LTS
+       96 samples into LTS1 after the LTS1 span is kept. Three copies at 0.7 of the amplitude on consecutive
+       delays give a span with at least 1.25 times the LTS1 span's sum and no single result above 0.8 times
+       its largest, and the window must stay on LTS1. One copy at 1.2 of the amplitude gives both at least 1.25
+       times, and the window must move to the copy. The bench checks these ratios with its own correlation of
+       the sent samples and turns the copies by quarter turns until they hold
    * - ``finetime_candidate``
      - Candidates at residual offsets of +0.012 and −0.014 turns (20 dB) and +0.008 (3 dB) confirm after the
        new preamble's second period, within 3L samples of its start. A candidate on noise, one whose Δ is forced
@@ -1136,7 +1176,8 @@ later peak has a periodic result among its last L or no aperiodic one among its 
 unit's own counts stay within L and 2L, are full at the first result after a start, and that the registered
 gate agrees with them and the result's flags whenever a result of the open chain arrives. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
 within the search bound. Hidden results advance no count, the kept LTS result and the window start do not change
-after the window, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
+after the window, a kept span is replaced only by a span whose largest code in the history exceeds the kept
+span's, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
 its result. Each of the three queues carries its own checker (``mgo_finetime_queue_chk``), which asserts that no
 entry is pushed into a full queue or popped from an empty one, that the count stays within the depth, and that
 the head is the oldest entry pushed since the last flush. The coarse line carries its own checker
