@@ -21,7 +21,8 @@ and the coarse restart test on the coherence of the segment and of the sum, befo
 The refusal of later short-preamble peaks without a periodic detector result near them was reviewed before its
 RTL and added findings 123 to 128, a restart of the coarse sum past the five-sigma set-aside, which was then
 not built, finding 129, and the hold of the detector's DC blocker only after a take of a block mean, before its
-RTL, findings 130 to 136. Each row gives the failing case, its severity, the fix and the test or run that covers
+RTL, findings 130 to 136. A report of a kept LTS span replaced by a span of LTS1 sidelobes added finding 137, and
+the review of its mend before the RTL findings 138 to 141. Each row gives the failing case, its severity, the fix and the test or run that covers
 it. A row whose test does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
 test-top``, and proofs with ``make formal``.
 
@@ -1108,3 +1109,42 @@ test-top``, and proofs with ``make formal``.
      - low
      - Not changed here. Listed as a known issue, found by reasoning.
      - None (README, Known issues)
+   * - 137
+     - With FT_SPAN 0x104 (W = 16, TRACK) and M\ :sub:`lts` = 64 at N = 512, 22 dB and taps 0 to 6, a kept span
+       over the first paths of LTS1 was replaced 234 positions later by a span of LTS1 sidelobes with 1.02 times
+       its sum. The packet ended with END on a first data window 198.8 samples after the first path.
+     - high
+     - A kept span is replaced only by a larger span that also holds a larger single result, the two largest
+       results compared as codes. A span that is not yet kept and a single result keep their rules.
+     - ``lts_span_late_replace_512`` (seed 17960) and ``lts_span_late_replace_512_s1983``,
+       ``finetime_span_replace``, ``a_span_replace_stronger`` in every fine-timing and top-level run
+   * - 138
+     - On a channel without a dominant path, a span kept on LTS sidelobes in the guard is no longer corrected
+       by the LTS1 span. At N = 1,024, CP = 256 on the CP/4 profile at 10 dB (seed 7003), the reference model
+       placed 7 of 24 packets against 11 with the former rule, with first data windows down to −312.8 samples
+       where the taps allow −256.
+     - high
+     - Not changed here. No rule that keeps this correction without the late replacement was measured. Listed in
+       the Fine timing document's limitations, the interface's dispersive-configuration row and the README.
+     - None (model-only side calculation, README, Known issues)
+   * - 139
+     - On the same input as finding 137 at seeds 1308 and 3015, the LTS1 head is refused on periodic detector
+       flags, and a span kept after it is replaced by spans of LTS1 sidelobes with a larger single result. The
+       first data windows start 262.5 and 351.8 samples after the first path.
+     - high
+     - Not changed here. The cause of the periodic flags at the LTS1 head was not traced. Listed with its
+       figure (3 of 55,056 packets of a model-only scan).
+     - None (model-only side calculation, README, Known issues)
+   * - 140
+     - The floor that the replacement compares with, the value of the kept span's largest code plus one, is 2^43
+       at the top code 34,815 and wraps to 0 in 43 bits, which would let any larger sum replace the span again.
+     - low
+     - The floor is formed in 44 bits, so that no 43-bit \|c\|\ :sup:`2` reaches it above the top code.
+     - Found by reasoning. Not reached in any run
+   * - 141
+     - The planned max tree stepped at every result of a packet, the candidate's after the window included, and
+       the flag that compares the earlier results was loaded every cycle without an enable.
+     - low
+     - The tree steps only on results of a span search, and the flag loads on the fourth bit of the push delay,
+       three cycles before the next result at the earliest.
+     - ``finetime_span_replace``, ``finetime_span128``, ``finetime_span1024`` and the top-level span runs

@@ -616,7 +616,8 @@ registers of the run (for example ``--lag 32 --n 512 --det-window 64 --search-ti
 --edge-fraction 128 --depth 32 --advance 4`` for ``span_rms16_512``). It fails on a detection whose peaks or window
 differ from the block's, and on one that it cannot replay: a result that a gain step keeps from its test, a
 detection that is not confirmed, or one without a window. With ``--verbose`` it prints every kept and replaced
-span.
+span. It does not apply the refusal of a later peak without a periodic detector result near it, so where that rule
+acts it reports other peaks than the block's, as in 4 of the 64 detections of ``span_rms16_512``.
 
 Results
 -------

@@ -203,9 +203,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
-  `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512` (a kept LTS
-  span replaced on LTS1 content, below), `header_race_end_4` and `header_race_preempted_4` (a packet taken from a
-  header-wait candidate, below).
+  `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512_s3015` (a kept
+  LTS span replaced after the LTS1 head was refused, below), `header_race_end_4` and `header_race_preempted_4` (a
+  packet taken from a header-wait candidate, below).
 - At the full-scale levels some packets are lost with NO_LTS, block and model alike, mostly both packets of one
   receiver: `full_scale` (×6 to ×24) on 9 of seeds 1 to 200, at ×10, ×14 and ×24, and `full_scale_clip_24` (×24,
   N = 256, guard 32) on 22 of seeds 1 to 240 (seed scans, not `make` targets). The committed seeds receive every
@@ -234,47 +234,45 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   0 dB points (99 with the still earlier rules of a noise floor and one missed period). The six 0 dB points on the
   CP/4 profile stayed out of reach, 3 to 13 of 24 packets each, where a point needs 20. These points were not
   rerun with the current refusal (no periodic flags within L and aperiodic flags within 2L of the peak).
-- The block replaces a kept LTS1 span by any later, larger span of noise or LTS1 content until its window is
-  released, and the window then lands up to 700 samples late. `lts_span_late_replace_512` fails this way: at
-  22 dB on taps 0 to 6, inside the span of 16, receiver 3 keeps the span over the first paths of its second packet
-  and, like the model with the block's rule, replaces it by a span of LTS1 sidelobes 276 positions later, so the
-  first data window starts 264 samples after the first path. With the block's rule the model alone misses 3 of
-  1,024 packets at 3 dB on AWGN, N = 1,024, CP = 256, with the span of 32 that the interface specification gives
-  there, and 14 (98.63%, below the target) with a span of 64. Over the 42 loss points of `dv/perf.py` at that CP the span of 32 then costs 12
-  of 504 packets on the CP/4 profile (RMS spread 64, model alone) and gains 17 of 504 on the CP/8 profile, and
-  the model places the 20 packets that a point needs at 10 of the 21 CP/8 points and 1 of the 21 CP/4 points
-  with the span of 32, and at 8 and none with 64.
-- The reference model replaces a kept span only by a larger span that also holds a larger single result, and the
-  block does not yet, so top-level runs that compare the block with the model can disagree where the rule acts.
-  With it the model alone places 1,024 of 1,024 packets at the 3 dB point above (four seeds of `dv/perf.py`) and
-  512 of 512 with a span of 64 (two seeds). On channels without a dominant path a span kept on LTS sidelobes in
-  the guard then stays, and the window starts early: over perf_loss points at CP = N/4 on the CP/8 and CP/4
-  profiles from 0 to 20 dB (6,912 packets, model alone) it places 5,376 packets against 5,369 with the block's
-  rule, with 889 windows late against 965, and loses up to 8 of 216 at single points (N = 1,024, CP/8, 0 dB).
-- A kept LTS1 span can be replaced by a later, larger span of noise or LTS1 content until its window is released,
-  and the window then lands 200 to 700 samples late. At 3 dB on AWGN, N = 1,024, CP = 256, the model alone
-  misses 3 of 1,024 packets this way with the span of 32 that the interface specification gives there, and
-  14 (98.63%, below the target) with a span of 64. No replacement rule built on a quantity that
-  the channel preserves, such as the noise floor of a W-result mean, was tried. Over the 42 loss points of
-  `dv/perf.py` at that CP the span of 32 costs 12 of 504 packets on the CP/4 profile (RMS spread 64, model alone)
-  and gains 17 of 504 on the CP/8 profile. The model places the 20 packets that a point needs at 10 of the 21
-  CP/8 points and 1 of the 21 CP/4 points with the span of 32, and at 8 and none with 64.
-- The same replacement acts on channels whose taps lie inside the span, where W sidelobes of LTS1 against its own
-  later samples can add up to more than the few true paths. In `lts_span_late_replace_512` (N = 512, W = 16,
-  LTS_THRESHOLD 0x0780, RMS spread 2 with taps 0 to 6, 22 dB, packets 400 samples apart) the kept span of
-  receiver 0's second packet at LTS1 + 13.8 is replaced by one at LTS1 + 247.8, block and model alike, and the
-  packet ends with an end record whose first data window starts 198.8 samples after the first path. Only the
-  record's noise field (1,440,169 against 25,693 for the packet before) shows it. With the same input the model
-  alone placed 44 of the 240,000 packets of seeds 1 to 20,000 between 50 and 600 samples late after such a
-  replacement (a `+model_only` scan that counted replacements 100 or more samples into LTS1, not a `make` target).
-  The same run on the RTL with seeds 1 to 300 placed no window late after a replaced span, but 21 of those runs fail
-  other checks, none of which was traced. Ten place one first data window 0.19 to 1.05 samples after a first tap
-  that reaches half the strongest tap, model alike, because the edge search takes a path 4 to 5 samples later (the
-  limit of the edge search on dense channels, as in `span_noise_tail_512` below). Eight end one packet with a
-  post-equalization SNR 0.68 to 4.62 dB below the model's, six of them (seeds 12, 15, 175, 179, 217 and 295) with
-  the model's window, frequency and noise field and two (seeds 2 and 285) with a window 24 samples earlier than the
-  model's. Seed 12 fails the same way in `lts_span_kept_peak_512`. Three (seeds 67, 184 and 198) close one more
-  detection without a packet than the model skips.
+- A kept LTS span is replaced only by a larger span that also holds a larger single result. On a channel without a
+  dominant path a span kept on LTS sidelobes in the guard then stays where the LTS1 span used to replace it, and
+  the window can start more than D' + TIMING_ADVANCE samples before the first path, before the part of the CP
+  that is free of intersymbol interference. At N = 1,024, CP = 256 with the interface's settings on the CP/4
+  profile at 10 dB (`perf_loss`, seed 7003, 24 packets) the reference model alone places 7 packets where it placed
+  11 with the former rule, which took any larger span, and receiver 3 starts 4 of its 7 first data windows at
+  −268.7 to −312.8 samples, where the taps allow −256 to 0. Over perf_loss points at CP = N/4 for N = 128 to 1,024
+  on the CP/8 and CP/4 profiles from 0 to 20 dB (6,912 packets) the model places 5,376 packets against 5,369 with
+  the former rule, with 889 windows late against 965, and loses up to 8 of 216 at single points (N = 1,024, CP/8,
+  0 dB). These are model-only side calculations, not `make` targets, and were not run on the block.
+- With TRACK the LTS1 head can be refused on periodic detector flags although DET_CFG.WINDOW meets the interface's
+  limit, and a span kept after it is then replaced by a later span of LTS1 sidelobes with a larger single result.
+  On the input of `lts_span_late_replace_512` the reference model alone found this on 3 of 55,056 packets (seeds
+  1 to 2,784 and 3,001 to 4,804, a `+model_only` scan, not a `make` target). `lts_span_late_replace_512_s3015`
+  fails this way, block and model alike: receiver 3 refuses 19 LTS1 head results from 2 to 20 positions after the
+  first path, keeps a span at +42.8 and replaces it by one at +398.8, and its second packet ends with END on a
+  first data window 351.76 samples after the first path. Only the record's noise field (2,683,327 against 25,904
+  for the packet before) shows it. At seed 1308 the block does the same to receiver 2's second packet (+262.52).
+  Why the detector's lag-32 metric stays periodic over the LTS1 head there has not been traced.
+- At 3 dB on AWGN, N = 1,024, CP = 256 with the span of 32 that the interface specification gives there, the block
+  placed 1,024 of 1,024 packets (`perf_detect` with 256 packets at seeds 2294 to 2297, the seeds of the
+  `detect_1024_cp256` points of `dv/perf.py`, run one by one, not `make perf`). With a span of 64 (LTS_THRESHOLD
+  0x05C0, D = 0) it placed 512 of 512 at seeds 2294 and 2295. Over the 42 loss points of `dv/perf.py` at that CP the span of 32 cost 12 of 504
+  packets on the CP/4 profile (RMS spread 64) and gained 17 of 504 on the CP/8 profile against a span of 64, and
+  the model placed the 20 packets that a point needs at 10 of the 21 CP/8 points and 1 of the 21 CP/4 points with
+  the span of 32, and at 8 and none with 64. Those loss figures come from the reference model alone with the
+  former replacement rule and were not rerun.
+- In `lts_span_late_replace_512` (N = 512, W = 16, LTS_THRESHOLD 0x0780, RMS spread 2 with taps 0 to 6, 22 dB,
+  packets 400 samples apart) the former rule replaced the kept span of receiver 0's second packet at LTS1 + 13.8
+  by a span of LTS1 sidelobes at LTS1 + 247.8 and ended the packet with END on a first data window 198.8 samples
+  after the first path. The run and its second seed now pass. Before the change the same run on the RTL with
+  seeds 1 to 300 failed other checks on 21 seeds, none of which was traced, and these were not rerun. Ten placed
+  one first data window 0.19 to 1.05 samples after a first tap that reaches half the strongest tap, model alike,
+  because the edge search takes a path 4 to 5 samples later (the limit of the edge search on dense channels, as in
+  `span_noise_tail_512` below). Eight ended one packet with a post-equalization SNR 0.68 to 4.62 dB below the
+  model's, six of them (seeds 12, 15, 175, 179, 217 and 295) with the model's window, frequency and noise field
+  and two (seeds 2 and 285) with a window 24 samples earlier than the model's. Seed 12 fails the same way in
+  `lts_span_kept_peak_512`. Three (seeds 67, 184 and 198) closed one more detection without a packet than the
+  model skips.
 - With the interface's CP = 256 setting (W = 32, D = 32, TIMING_ADVANCE 63) the three-path packet of the fine-timing
   unit case `span1024` takes a short-preamble crossing 191 samples after the preamble's end as a peak, because the
   unit bench gives no detector flags and the chain stays open until SEARCH_TIMEOUT. Its coarse refresh then lands
@@ -330,22 +328,20 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   check fewer packets, so these counts are lower bounds. With the candidate, six of the eight seeds that stopped
   pass, and seeds 15 and 26 fail with receiver 0's first window in LTS2 (+509 and +508 samples). The other 32
   seeds were not rerun.
-- `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 4 of 64 first data windows lie outside the range of
+- `span_rms16_512` (RMS spread 16, taps 0 to 64, N = 512): 3 of 64 first data windows lie outside the range of
   the taps. Two of them (+1.56 and +107.52 samples) are placed the same way by the model, at the edge limit or
-  after a kept LTS span was replaced by a later one with a larger sum and a larger single result. Receiver 1's
-  packet 5 starts at +59.15, where the block replaces its kept span by a later larger one and the reference model,
-  which also needs a larger single result, keeps it (−35.85). Receiver 2's packet 4 starts at +165.29 where
-  the model's window is at −32.71. Traced on the RTL before the refusal of later peaks without periodic flags,
-  which places it the same: the model triggers on samples that are not quantized, and its trigger comes 10 samples
-  before the block's there (13 and 19 in receiver 2's packets 5 and 3, whose windows agree). The block's peaks
-  therefore fall on another phase of the channel, and its last one lies 72.3 samples after the preamble end. LTS
-  spans are then eligible only from 24.3 samples after the first path's LTS1, so the kept span (LTS1 + 9.3 to
-  + 24.3) leaves out the paths of delay 0 to 9, and a span on LTS1 content 188 samples later with 1.008 times its
-  sum replaces it. Started at the block's trigger, the model with the block's replacement rule places the window
-  at +165.29 too. The block's short-preamble and LTS results, its peaks and its window in all 64 detections of
-  that run equal a replay of the Fine timing document on the samples and detector flags it received
-  (`dv/top/ft_corr_check.py`, `dv/top/ft_search_check.py`), so the placement is the document's. No packet is lost
-  where the model receives it.
+  after a kept LTS span was replaced by a later one with a larger sum and a larger single result. Receiver 2's
+  packet 4 starts at +165.29 where the model's window is at −32.71. Traced on the RTL before the refusal of later
+  peaks without periodic flags, which places it the same: the model triggers on samples that are not quantized,
+  and its trigger comes 10 samples before the block's there (13 and 19 in receiver 2's packets 5 and 3, whose
+  windows agree). The block's peaks therefore fall on another phase of the channel, and its last one lies 72.3
+  samples after the preamble end. LTS spans are then eligible only from 24.3 samples after the first path's LTS1,
+  so the kept span leaves out the paths of delay 0 to 9, and a span on LTS1 content 188 positions later, with a
+  larger sum and a larger single result, replaces it. In a trace of the current block, the replay of
+  `dv/top/ft_search_check.py` gives the block's window for that detection and for every other replacement in a
+  detection whose peaks it matches. It gives other short-preamble peaks than the block in 4 of the 64 detections, because it does not
+  apply the refusal of later peaks without a periodic detector result near them, so it no longer replays this run
+  in full. No packet is lost where the model receives it.
 - `span_no_lts_bound` with seeds 92 to 98 instead of its own (probes, not in the run list) fails on 6 of 7 seeds
   (all but 93). In 6 detections on noise after the short preamble (rx1 after its gain step, rx2 and rx3) the block
   and the model disagree whether an LTS span reaches LTS_THRESHOLD, and in a seventh (seed 92, rx3 preamble 5) both
