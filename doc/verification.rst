@@ -158,8 +158,9 @@ Its fine timing follows the rules of the fine-timing unit document, with the two
    with the spans of FT_SPAN and, with TRACK, the chain that the detector's flags end. Results whose window holds
    a sample from a step's request to the end of its settle time are not tested, with the steps and their
    request and handshake samples as the harness saw them. The largest eligible long-training result or span is
-   kept once 16 results have passed without a larger one. A larger span replaces a kept one until the window is
-   released, and a single result must be 2.25 times larger. The leading edge is the earliest of the D positions before the peak whose magnitude code reaches the
+   kept once 16 results have passed without a larger one. Until the window is released, a larger span replaces a
+   kept one if its largest single result also exceeds the kept span's, and a single result must be 2.25 times
+   larger. The leading edge is the earliest of the D positions before the peak whose magnitude code reaches the
    EDGE_FRACTION limit, and the LTS1 window starts the timing advance before it. The window is released with the
    result of sample s + N − 6 once the preamble has gone quiet. NOT_CONFIRMED and NO_LTS end a detection at the
    results the unit document gives.
@@ -615,7 +616,8 @@ registers of the run (for example ``--lag 32 --n 512 --det-window 64 --search-ti
 --edge-fraction 128 --depth 32 --advance 4`` for ``span_rms16_512``). It fails on a detection whose peaks or window
 differ from the block's, and on one that it cannot replay: a result that a gain step keeps from its test, a
 detection that is not confirmed, or one without a window. With ``--verbose`` it prints every kept and replaced
-span.
+span. It does not apply the refusal of a later peak without a periodic detector result near it, so where that rule
+acts it reports other peaks than the block's, as in 4 of the 64 detections of ``span_rms16_512``.
 
 Results
 -------
