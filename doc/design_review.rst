@@ -1137,7 +1137,7 @@ test-top``, and proofs with ``make formal``.
        as one or two periods in the Fine timing document and the known issues. The rule is unchanged.
      - Side calculation with the reference model, no ``make`` target. ``finetime_coarse_clipped`` covers the
        one-period case only
-   * - 143
+   * - 140
      - With FT_SPAN 0x104 (W = 16, TRACK) and M\ :sub:`lts` = 64 at N = 512, 22 dB and taps 0 to 6, a kept span
        over the first paths of LTS1 was replaced 234 positions later by a span of LTS1 sidelobes with 1.02 times
        its sum. The packet ended with END on a first data window 198.8 samples after the first path.
@@ -1146,7 +1146,7 @@ test-top``, and proofs with ``make formal``.
        results compared as codes. A span that is not yet kept and a single result keep their rules.
      - ``lts_span_late_replace_512`` (seed 17960) and ``lts_span_late_replace_512_s1983``,
        ``finetime_span_replace``, ``a_span_replace_stronger`` in every fine-timing and top-level run
-   * - 144
+   * - 141
      - On a channel without a dominant path, a span kept on LTS sidelobes in the guard is no longer corrected
        by the LTS1 span. At N = 1,024, CP = 256 on the CP/4 profile at 10 dB (seed 7003), the reference model
        placed 7 of 24 packets against 11 with the former rule, with first data windows down to −312.8 samples
