@@ -616,17 +616,14 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        kept on LTS sidelobes in the guard then stays, and the window can start before the range that the
        window-placement rule gives. At N = 1,024 and CP = 256 on the CP/4 loss profile at 10 dB the reference
        model started 4 of 7 windows of one receiver at −268.7 to −312.8 samples from the first path, where the
-       taps allow −256 to 0, and placed 7 of 24 packets against 11 with the former rule. With TRACK, an LTS1 head
+       taps allow −256 to 0, and placed 7 of 24 packets there. With TRACK, an LTS1 head
        refused on periodic detector flags can still leave a span of LTS1 sidelobes to replace the kept span and
        move the window 260 to 350 samples late, on 3 of 55,056 packets at N = 512, W = 16 and 22 dB. Both are
        side calculations with the reference model alone, not ``make`` targets, and the Fine timing document lists
        them under Limitations. At 3 dB on AWGN at N = 1,024 and CP = 256 the RTL placed 1,024 of 1,024 packets
        with the span of 32 and 512 of 512 with a span of 64 (``perf_detect`` at four and two seeds, not a
        ``make`` target). Do not use a span of 64, although the field allows it, because its loss over the channel
-       profiles has not been measured with this rule. With the former rule a span of 64 placed more packets only
-       where the RMS delay spread approaches CP/4, where at CP = 256 many packets are not confirmed with either
-       span. At
-       L = M\ :sub:`sp` = 16 the noise mean of one short-preamble result, 1/16 or 0x1000, lies above 0x0C00, so spans
+       profiles has not been measured with this rule. At L = M\ :sub:`sp` = 16 the noise mean of one short-preamble result, 1/16 or 0x1000, lies above 0x0C00, so spans
        of guard and LTS1 content on the period would be taken as later peaks and move the LTS search onto LTS2 or
        past its bound, which 0x3000 avoids. Use these settings with L = 16 and 64 on every channel, AWGN included.
        The chain of peaks then ends with the detector's periodicity, not with the level of the short-preamble span.
