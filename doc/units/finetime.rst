@@ -1051,10 +1051,11 @@ Limitations
 * In the synthesis of ``make synth SYNTH_TOP=mgo_rx_core`` the unit maps to 204,925 cells and 11,262 flops,
   against a budget of 40,000, and meets 12.5 ns with 2.02 ns of setup slack. The energies and the coherence test
   of the coarse sum take 21,629 cells and 1,139 flops of that (183,296 cells before them in the same run, 129,000
-  before the spans, of which about 69,000 were buffers). The same flow on the current RTL gives 208,337 cells and
-  11,455 flops with 1.23 ns of slack. The clip flags and the agreement test take 3,251 cells and 174 flops of
-  that (205,086 and 11,281 without them), and the agreement path keeps 4.79 ns of slack at its distance code
-  against 4.82 ns on the departure path beside it. Its logic area puts it in the largest wire-load class that abc selects, which buffers almost every net
+  before the spans, of which about 69,000 were buffers). The same flow on the current RTL gives 209,311 cells and
+  11,518 flops with 1.31 ns of slack. The clip flags and the agreement test take 3,251 cells and 174 flops of
+  that and the span maxima of the replacement test about 1,000 cells and 63 flops (205,086 and 11,281 without
+  either), and the agreement path keeps 4.79 ns of slack at its distance code against 4.82 ns on the departure
+  path beside it. Its logic area puts it in the largest wire-load class that abc selects, which buffers almost every net
   with more than three loads. With each submodule mapped on its own it is about 79,500 cells, and without
   buffers about 60,000. The two correlator arrays are about 9,100 cells each, and the correlator's own line, tap
   selection, multiplier and squares about 29,000.
