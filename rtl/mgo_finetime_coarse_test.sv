@@ -112,6 +112,35 @@ module mgo_finetime_coarse_test
     return sum_table[index];
   endfunction
 
+  // Larger of two terms, and the table index and range of their gap
+  function automatic bound_t larger_term(bound_t a, logic a_finite, bound_t b, logic b_finite);
+    bound_t gap;
+    gap = a - b;
+    if (a_finite && b_finite) begin
+      return (gap < 0) ? b : a;
+    end
+    return a_finite ? a : b;
+  endfunction
+
+  function automatic logic [LogWidth-7:0] gap_index(bound_t gap);
+    return (gap < 0) ? (LogWidth - 6)'((-gap) >>> 6) : (LogWidth - 6)'(gap >>> 6);
+  endfunction
+
+  function automatic logic gap_far(bound_t gap, logic both_finite);
+    return !both_finite || gap >= bound_t'(LogLimit) || gap <= -bound_t'(LogLimit);
+  endfunction
+
+  // Bound on 2 code'(|delta|) from the larger term and the gap
+  function automatic bound_t sum_bound(bound_t top, logic [LogWidth-7:0] gap, logic far);
+    return top + (far ? '0 : bound_t'(sum_term(gap))) + bound_t'(BoundOffset);
+  endfunction
+
+  // A distance beyond the floor and, where a term is finite, beyond the bound
+  function automatic logic beyond_bound(logic beyond_floor, logic bound_any,
+                                        logic [FtCodeWidth-1:0] code, bound_t bound);
+    return beyond_floor && (!bound_any || bound_t'({code, 1'b0}) > bound);
+  endfunction
+
   // Coherence stages, shared by the head and the sum one cycle apart
   logic        [            7:1] stage_q;
   logic        [            7:1] side_total_q;
@@ -211,7 +240,6 @@ module mgo_finetime_coarse_test
   logic                          pair_bound_any_q;
   bound_t                        pair_bound_q;
   bound_t                        pair_apart_d;
-  bound_t                        pair_gap_term;
   logic                          agrees;
   logic                          departs_unguarded;
   logic                          clip_any;
@@ -507,14 +535,9 @@ module mgo_finetime_coarse_test
       half_aside2_q <= 1'b0;
       bound_any_q   <= 1'b0;
     end else if (decide_q[2]) begin
-      if (x_finite_q && y_finite_q) begin
-        top_q <= (apart_d < 0) ? y_q : x_q;
-      end else begin
-        top_q <= x_finite_q ? x_q : y_q;
-      end
-      apart_q <= (apart_d < 0) ? (LogWidth - 6)'((-apart_d) >>> 6) : (LogWidth - 6)'(apart_d >>> 6);
-      apart_far_q <= !(x_finite_q && y_finite_q) || apart_d >= bound_t'(LogLimit) ||
-          apart_d <= -bound_t'(LogLimit);
+      top_q <= larger_term(x_q, x_finite_q, y_q, y_finite_q);
+      apart_q <= gap_index(apart_d);
+      apart_far_q <= gap_far(apart_d, x_finite_q && y_finite_q);
       spread_q <= spread_table[(loss_gap_q>=(LogWidth+2)'(1024))?7'd127 : 7'(loss_gap_q>>>3)];
       spread_due_q <= loss_gap_q > (LogWidth + 2)'(SpreadFloor);
       z_finite_q <= y_finite_q;
@@ -531,7 +554,7 @@ module mgo_finetime_coarse_test
       spread_aside_q <= 1'b0;
       half_aside3_q  <= 1'b0;
     end else if (decide_q[3]) begin
-      bound_q <= top_q + (apart_far_q ? '0 : bound_t'(sum_term(apart_q))) + bound_t'(BoundOffset);
+      bound_q <= sum_bound(top_q, apart_q, apart_far_q);
       spread_aside_q <= spread_due_q && (!z_finite_q || (spread_q <<< 1) > z2_q);
       half_aside3_q <= half_aside2_q;
     end
@@ -539,8 +562,7 @@ module mgo_finetime_coarse_test
 
   // Pair bound from the head's term and the last head's, formed as the bound is from x and y. The
   // last head's term is replaced once stage 2 has read it.
-  assign pair_apart_d  = x_q - last_x_q;
-  assign pair_gap_term = pair_apart_far_q ? '0 : bound_t'(sum_term(pair_apart_q));
+  assign pair_apart_d = x_q - last_x_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -549,15 +571,9 @@ module mgo_finetime_coarse_test
       pair_apart_far_q <= 1'b0;
       pair_bound_any_q <= 1'b0;
     end else if (decide_q[2]) begin
-      if (x_finite_q && last_x_finite_q) begin
-        pair_top_q <= (pair_apart_d < 0) ? last_x_q : x_q;
-      end else begin
-        pair_top_q <= x_finite_q ? x_q : last_x_q;
-      end
-      pair_apart_q <= (pair_apart_d < 0) ? (LogWidth - 6)'((-pair_apart_d) >>> 6) :
-          (LogWidth - 6)'(pair_apart_d >>> 6);
-      pair_apart_far_q <= !(x_finite_q && last_x_finite_q) || pair_apart_d >= bound_t'(LogLimit) ||
-          pair_apart_d <= -bound_t'(LogLimit);
+      pair_top_q <= larger_term(x_q, x_finite_q, last_x_q, last_x_finite_q);
+      pair_apart_q <= gap_index(pair_apart_d);
+      pair_apart_far_q <= gap_far(pair_apart_d, x_finite_q && last_x_finite_q);
       pair_bound_any_q <= x_finite_q || last_x_finite_q;
     end
   end
@@ -570,16 +586,17 @@ module mgo_finetime_coarse_test
     end else if (decide_q[3]) begin
       last_x_q <= x_q;
       last_x_finite_q <= x_finite_q;
-      pair_bound_q <= pair_top_q + pair_gap_term + bound_t'(BoundOffset);
+      pair_bound_q <= sum_bound(pair_top_q, pair_apart_q, pair_apart_far_q);
     end
   end
 
   // A departing head restarts the sum unless a gain step lies in it or in the sum. Where a clipped
   // sample lies in it or in the sum, it is kept instead, and restarts only when the head kept at the
   // move before agrees with it.
-  assign departs = beyond_floor_q && (!bound_any_q || bound_t'({distance_code_q, 1'b0}) > bound_q);
-  assign agrees = departed && !(pair_beyond_floor_q &&
-      (!pair_bound_any_q || bound_t'({pair_distance_code_q, 1'b0}) > pair_bound_q));
+  assign departs = beyond_bound(beyond_floor_q, bound_any_q, distance_code_q, bound_q);
+  assign agrees = departed && !beyond_bound(
+      pair_beyond_floor_q, pair_bound_any_q, pair_distance_code_q, pair_bound_q
+  );
   assign departs_unguarded = !half_aside3_q && !spread_aside_q && departs && !head_step_q &&
       !total_step;
   assign clip_any = head_clip_q || total_clip;
