@@ -84,6 +84,8 @@ struct ModelPacket {
   std::vector<int> coarse_aside;     // peaks whose leaving segment was set aside
   std::vector<int> coarse_kept;      // peaks whose leaving segment departed on clipped samples and was added
   std::vector<int> lts_periodic;     // positions of LTS results above their threshold refused for periodic flags
+  int chain_closed = -1;             // result that closed the chain of peaks with TRACK
+  bool chain_quiet = false;          // closed on the detector's aperiodic run, not at SEARCH_TIMEOUT
   double lts_rho2 = 0.0;  // its squared normalized correlation
   double sp_best_rho2 = 0.0;  // largest short-preamble rho^2 of the last detection
   int edge = -1;      // position of the leading edge
@@ -255,6 +257,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.coarse_aside.clear();
   packet.coarse_kept.clear();
   packet.lts_periodic.clear();
+  packet.chain_closed = -1;
+  packet.chain_quiet = false;
   packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
   packet.scale_point = line_first;
@@ -305,6 +309,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   const int aperiodic_limit = (std::clamp(config.window, 1, 128) + 1) / 2;
   bool chain_open = false;
   int aperiodic_run = 0, chain_closed = -1;
+  bool chain_quiet = false;  // closed on the aperiodic run rather than at SEARCH_TIMEOUT
   int last_periodic = -(1 << 30), last_aperiodic = -(1 << 30);
   struct Pending {
     bool valid = false;
@@ -399,6 +404,9 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     if (chain_open && (aperiodic_run >= aperiodic_limit || k - e_first >= config.search_timeout)) {
       chain_open = false;
       chain_closed = k;
+      chain_quiet = aperiodic_run >= aperiodic_limit;
+      packet.chain_closed = k;
+      packet.chain_quiet = chain_quiet;
     }
 
     // Later short-preamble peaks on the period, at least half the previous normalized magnitude
@@ -512,14 +520,17 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     // by a larger span only if that span also holds a larger single result. A span of LTS1 sidelobes of the kept
     // paths can reach their sum, while its single results stay below the strongest kept path unless the channel
     // has no dominant path. A single result replaces a kept one at 2.25 times its |c|^2.
+    // With TRACK, known periodic flags refuse a result only until the chain closes on the aperiodic run. After
+    // that the preamble has ended, and LTS1 content through a dispersive channel can itself be lag-L coherent
+    // over W_det products.
     const int n_last = e_last - sp_count + 1;
     const int position = k - lts_count + 1;
     const bool eligible = fill >= lts_count && position - span + 1 - n_last >= lag &&
                           position - n_last < lag + n - 8 && k - last_hidden >= hold &&
-                          !(config.track && periodic);
+                          !(config.track && periodic && !chain_quiet);
     const double metric = span > 1 ? lts_sum : lts.power;
-    if (config.track && periodic && lts_above && !eligible && position - span + 1 - n_last >= lag &&
-        position - n_last < lag + n - 8)
+    if (config.track && periodic && !chain_quiet && lts_above && !eligible &&
+        position - span + 1 - n_last >= lag && position - n_last < lag + n - 8)
       packet.lts_periodic.push_back(position);
     bool fresh = false;
     if (eligible && lts_above) {
