@@ -1254,6 +1254,7 @@ int test_weak_after_strong(uint64_t seed) {
 #include "tests_abort.h"
 #include "tests_chain.h"
 #include "tests_dispersive.h"
+#include "tests_lts_head.h"
 
 }  // namespace
 
@@ -1346,6 +1347,9 @@ int main(int argc, char** argv) {
   if (test == "span_rms16_512") return test_span_rms16_512(seed);
   if (test == "span_no_lts_bound") return test_span_no_lts_bound(seed);
   if (test == "lts_span_late_replace_sizes") return test_lts_span_late_replace_sizes(seed);
+  if (test == "lts_head_periodic_512") return test_lts_head(seed);
+  if (test == "lts_head_periodic_512_notrack") return test_lts_head_notrack(seed);
+  if (test == "lts_head_periodic_512_candidate") return test_lts_head_candidate(seed);
   std::printf("FAIL %s: unknown test\n", test.c_str());
   return 1;
 }
