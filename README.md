@@ -203,8 +203,9 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
-  `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512_s3015` (a kept
-  LTS span replaced after the LTS1 head was refused, below), `header_race_end_4` and `header_race_preempted_4` (a
+  `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512_s3015`,
+  `lts_span_late_replace_512_s1308`, `lts_head_periodic_512` and `lts_head_periodic_512_candidate` (a kept LTS span
+  replaced after the LTS1 head was refused, below), `header_race_end_4` and `header_race_preempted_4` (a
   packet taken from a header-wait candidate, below).
 - At the full-scale levels some packets are lost with NO_LTS, block and model alike, mostly both packets of one
   receiver: `full_scale` (×6 to ×24) on 9 of seeds 1 to 200, at ×10, ×14 and ×24, and `full_scale_clip_24` (×24,
@@ -252,8 +253,18 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   fails this way, block and model alike: receiver 3 refuses 19 LTS1 head results from 2 to 20 positions after the
   first path, keeps a span at +42.8 and replaces it by one at +398.8, and its second packet ends with END on a
   first data window 351.76 samples after the first path. Only the record's noise field (2,683,327 against 25,904
-  for the packet before) shows it. At seed 1308 the block does the same to receiver 2's second packet (+262.52).
-  Why the detector's lag-32 metric stays periodic over the LTS1 head there has not been traced.
+  for the packet before) shows it. `lts_span_late_replace_512_s1308` fails the same way on receiver 2's second
+  packet (+262.52), and its receiver 1 starts one window 0.33 samples after the first path, block and model alike.
+  The detector's window at an LTS1 head result holds the lag-L products of the first M_lts samples of LTS1 against
+  the L samples before each, so a head that is coherent at lag L is periodic to the detector whatever the window
+  limit of the interface specification. `lts_head_periodic_512` loads such an LTS (a fixed-seed search over the
+  training values, lag-32 metric of the clean head at least 0.52, guard at most 0.03, and a partial copy of the head
+  200 samples into LTS1 at 0.70 of the main lobe's |c|^2) with the dispersive settings at N = 512, CP 64, TRACK and
+  W = 16, on channels whose first path is dominant. The block ends 11 of 12 packets with END on first data windows
+  +153.5 to +196.1 samples after the first path (the model alone 10 of 12), because the kept span in the guard or
+  after the head is replaced by the span of the copy. `lts_head_periodic_512_candidate`, the same packets taken
+  from a preemption candidate of an older packet's header wait, ends 11 of 12 the same way. Without TRACK
+  (`lts_head_periodic_512_notrack`, SP_SPAN 0, SP_THRESHOLD 0x4000) the block places all 12 at −35.6 to −36.5.
 - At 3 dB on AWGN, N = 1,024, CP = 256 with the span of 32 that the interface specification gives there, the block
   placed 1,024 of 1,024 packets (`perf_detect` with 256 packets at seeds 2294 to 2297, the seeds of the
   `detect_1024_cp256` points of `dv/perf.py`, run one by one, not `make perf`). With a span of 64 (LTS_THRESHOLD
