@@ -203,6 +203,7 @@ module tb_finetime;
   int            confirm_count;
   int            peak_count;
   int            peak_index          [$];
+  int            best_results        [$];
   int            last_peak_sample;
   int            abort_count;
   cause_e        abort_cause;
@@ -543,6 +544,9 @@ module tb_finetime;
         last_peak_sample = derot_sent;
         if ($test$plusargs("trace")) $display("finetime: peak at sample %0d", index);
       end
+      if (dut.lts_new_best) begin
+        best_results.push_back(int'(dut.res_index));
+      end
       if ($test$plusargs("trace") && dut.lts_new_best) begin
         $display("finetime: LTS best at result %0d, value %0d", dut.res_index, dut.lts_value);
       end
@@ -749,7 +753,8 @@ module tb_finetime;
     FlagsPreamble,
     FlagsPeriodic,
     FlagsMarginal,
-    FlagsMarked
+    FlagsMarked,
+    FlagsHead
   } flag_mode_e;
 
   // One packet of a case
@@ -820,6 +825,8 @@ module tb_finetime;
     int        mark_periodic;
     int        mark_aperiodic;
     int        mark_unknown;
+    int        head_from;
+    int        head_to;
     int        expect_copy;
     string     label;
   } job_t;
@@ -836,6 +843,8 @@ module tb_finetime;
   int   job_mark_periodic;
   int   job_mark_aperiodic;
   int   job_mark_unknown;
+  int   job_head_from;
+  int   job_head_to;
 
   function automatic job_t new_job(job_kind_e kind, fft_size_e size, string label);
     job_t job;
@@ -895,6 +904,8 @@ module tb_finetime;
     job.mark_periodic = -1;
     job.mark_aperiodic = -1;
     job.mark_unknown  = -1;
+    job.head_from     = 0;
+    job.head_to       = -1;
     job.expect_copy   = -1;
     job.label         = label;
     return job;
@@ -934,6 +945,8 @@ module tb_finetime;
     job_mark_periodic = job.mark_periodic;
     job_mark_aperiodic = job.mark_aperiodic;
     job_mark_unknown = job.mark_unknown;
+    job_head_from = job.head_from;
+    job_head_to = job.head_to;
     job_busy_from = job.busy_from;
     job_busy_to = job.busy_to;
     cfg_ft.sp_threshold = 16'(job.sp_threshold);
@@ -1234,6 +1247,7 @@ module tb_finetime;
     confirm_count = 0;
     peak_count = 0;
     peak_index.delete();
+    best_results.delete();
     abort_count = 0;
     fine_count = 0;
     keep_count = 0;
@@ -1277,6 +1291,14 @@ module tb_finetime;
           index == job_preamble_end + job_mark_unknown;
       flags.periodic = index == job_preamble_end + job_mark_periodic;
       flags.full = index != job_preamble_end + job_mark_unknown;
+    end
+
+    // Periodic again on the results of LTS1 positions head_from to head_to, as the LTS1 head through
+    // a dispersive channel can be
+    if (job_flags == FlagsHead && index >= job_lts1 + lts_count - 1 + job_head_from &&
+        index <= job_lts1 + lts_count - 1 + job_head_to) begin
+      flags.periodic  = 1'b1;
+      flags.aperiodic = 1'b0;
     end
     return flags;
   endfunction
@@ -1540,11 +1562,13 @@ module tb_finetime;
   endfunction
 
   // Result at which the tracked chain closes: a run of ceil(W/2) aperiodic results with known flags,
-  // or SEARCH_TIMEOUT results after the confirming one
-  function automatic int chain_close(int first_peak);
+  // or SEARCH_TIMEOUT results after the confirming one. A run that ends on the last of them counts
+  // as a close on the run.
+  function automatic int chain_close(int first_peak, output bit on_run);
     int run;
     int timeout;
     run = 0;
+    on_run = 1'b1;
     timeout = int'(cfg_ft.search_timeout);
     for (int result = first_peak + 1; result < first_peak + timeout; result++) begin
       if (job_flags != FlagsNone && tested(result, lag + job_window - 1)) begin
@@ -1552,13 +1576,47 @@ module tb_finetime;
         if (run >= (job_window + 1) / 2) return result;
       end
     end
+    on_run = 1'b0;
     return first_peak + timeout - 1;
+  endfunction
+
+  // With tracking, known periodic flags refuse an LTS result until the chain has closed on the run
+  function automatic bit lts_refused(job_t job, int result, int close, bit on_run);
+    det_flags_t flags;
+    if (!job.track || job_flags == FlagsNone || !tested(result, lag + job_window - 1)) return 1'b0;
+    flags = flags_of(result);
+    return flags.full && flags.periodic && !(on_run && result > close);
+  endfunction
+
+  // Check that no LTS result the rule refuses became the best, and report the head results refused
+  function automatic void check_refusals(job_t job);
+    bit on_run;
+    int close;
+    int head;
+    int refused;
+    string closed;
+    if (!job.track || peak_index.size() == 0) return;
+    close = chain_close(peak_index[0], on_run);
+    foreach (best_results[index]) begin
+      check(!lts_refused(job, best_results[index], close, on_run), $sformatf(
+            "%s: LTS result %0d became the best on periodic flags before the close on the run",
+            job.label, best_results[index]));
+    end
+    if (job.flag_mode == FlagsHead || job.flag_mode == FlagsPeriodic) begin
+      head = job_lts1 + lts_count - 1;
+      refused = 0;
+      for (int result = head; result <= head + 20; result++) refused += lts_refused(job, result, close, on_run);
+      closed = on_run ? "on the run" : "at SEARCH_TIMEOUT";
+      $display("finetime: %s chain closes at result %0d %s, LTS1 head result %0d, %0d of positions 0 to +20 refused",
+               job.label, close, closed, head, refused);
+    end
   endfunction
 
   // Check the chain rules on the recorded peaks
   function automatic void check_chain(job_t job);
     int sp_reach;
     int close;
+    bit on_run;
     sp_reach = job.sp_taps + (1 << job.sp_span_log2) - 1;
     foreach (peak_index[index]) begin
       check(tested(peak_index[index], sp_reach), $sformatf(
@@ -1571,7 +1629,7 @@ module tb_finetime;
       end
     end
     if (job.track && peak_index.size() != 0) begin
-      close = chain_close(peak_index[0]);
+      close = chain_close(peak_index[0], on_run);
       $display("finetime: %s chain closes at result %0d, preamble ends at %0d, last peak %0d",
                job.label, close, job_preamble_end, peak_index[peak_index.size()-1]);
       foreach (peak_index[index]) begin
@@ -1631,6 +1689,7 @@ module tb_finetime;
     model_close();
     check(scale_errors == 0, $sformatf("%s: scale shift wrong", job.label));
     check_chain(job);
+    check_refusals(job);
     case (job.kind)
       JobTiming: begin
         $display("finetime: %s LTS1 first path at %0d, %0d SP peaks, %0d refreshes (worst %0.0f words, %0d cycles)",
@@ -1645,6 +1704,12 @@ module tb_finetime;
           range = lag + size_n - 8 + job.lts_taps - job.sp_taps;
           expected = peak_index[peak_index.size()-1] + ((timeout < range) ? timeout : range);
           if (expected < last_hidden(job) + 2 * lag + 2) expected = last_hidden(job) + 2 * lag + 2;
+          if (job.track) begin
+            bit on_run;
+            int close;
+            close = chain_close(peak_index[0], on_run);
+            if (expected < close + 1) expected = close + 1;
+          end
           $display("finetime: %s NO_LTS after %0d samples, expected at result %0d", job.label,
                    abort_sample, expected);
           check(window_count == 0 && abort_count == 1 && abort_cause == CauseNoLts, $sformatf(
@@ -1792,8 +1857,9 @@ module tb_finetime;
           int close;
           int range;
           int expected;
+          bit on_run;
           // After the close, at r >= SEARCH_TIMEOUT or at the end of the LTS range
-          close = chain_close(peak_index[0]);
+          close = chain_close(peak_index[0], on_run);
           range = lag + size_n - 8 + job.lts_taps - job.sp_taps;
           expected = peak_index[peak_index.size()-1] + ((timeout < range) ? timeout : range);
           if (expected < close + 1) expected = close + 1;
@@ -2225,6 +2291,41 @@ module tb_finetime;
         job.mark_aperiodic = -1;
         job.mark_unknown = CopyPeak - 40;
         job.expect_copy = 1;
+        jobs.push_back(job);
+      end
+      "chain_head": begin
+        // The LTS1 head periodic at lag L on LTS positions 0 to +20, as a dispersive channel can make
+        // it, after the chain has closed on the aperiodic run
+        job = new_job(JobTiming, Fft256, "head periodic after the close, single results");
+        job.track = 1'b1;
+        job.flag_mode = FlagsHead;
+        job.head_from = 0;
+        job.head_to = 20;
+        jobs.push_back(job);
+        job = span_job(Fft128, ChannelTwoPath, 0.0, 20.0, "head periodic after the close, W 8");
+        job.flag_mode = FlagsHead;
+        job.head_from = 0;
+        job.head_to = 20;
+        jobs.push_back(job);
+
+        // Periodic from the preamble through the guard and the head keeps the chain open over the
+        // head, which is refused, and no LTS result is left in the range
+        job = new_job(JobTiming, Fft256, "head periodic with the chain open");
+        job.track = 1'b1;
+        job.flag_mode = FlagsHead;
+        job.head_from = -job.guard - job.lts_taps;
+        job.head_to = 20;
+        job.search_timeout = 1300;
+        job.expect_no_lts = 1'b1;
+        jobs.push_back(job);
+
+        // Periodic throughout, the chain closes at SEARCH_TIMEOUT after the preamble and before the
+        // head, which is still refused
+        job = new_job(JobTiming, Fft256, "head periodic after a close at SEARCH_TIMEOUT");
+        job.track = 1'b1;
+        job.flag_mode = FlagsPeriodic;
+        job.search_timeout = 960;
+        job.expect_no_lts = 1'b1;
         jobs.push_back(job);
       end
       "track_no_lts": begin
