@@ -200,6 +200,7 @@ module mgo_finetime
   logic                              flags_periodic_q;
   logic                              flags_aperiodic_q;
   logic                              chain_open_q;
+  logic                              chain_quiet_q;
   logic          [   CountWidth-1:0] chain_age_q;
   logic                              flag_write;
   logic          [              3:0] flag_count_q;
@@ -420,8 +421,11 @@ module mgo_finetime
   assign lts_dist = dist_t'(since_next) + tap_skew_q;
   assign eligible = lts_dist >= dist_t'(lag_q) + dist_t'(span_back_q) && lts_dist < eligible_end_q;
 
-  // LTS1 is never periodic at lag L, and a hidden correlation holds the LTS test back for 2L + 2
-  assign lts_eligible = eligible && !mask_hold_q && !(track_q && flags_known_q && flags_periodic_q);
+  // Periodic flags refuse an LTS result only until the chain closes on the aperiodic run, because
+  // the LTS1 head through a dispersive channel can itself be periodic at lag L. A hidden correlation
+  // holds the LTS test back for 2L + 2.
+  assign lts_eligible = eligible && !mask_hold_q &&
+      !(track_q && flags_known_q && flags_periodic_q && !chain_quiet_q);
 
   // A kept peak is replaced only by a result 2.25 times larger in |c|^2. A kept span is replaced by
   // a larger one that also holds a larger single result, because its noise floor would put that
@@ -789,6 +793,7 @@ module mgo_finetime
       .flags_periodic_q (flags_periodic_q),
       .flags_aperiodic_q(flags_aperiodic_q),
       .chain_open_q     (chain_open_q),
+      .chain_quiet_q    (chain_quiet_q),
       .chain_age_q      (chain_age_q),
       .periodic_near_q  (periodic_near_q),
       .flag_write       (flag_write),

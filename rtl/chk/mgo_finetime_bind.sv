@@ -62,6 +62,7 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .tap_skew                (tap_skew_q),
     .size_latched            (size_n_q),
     .chain_open              (chain_open_q),
+    .chain_quiet             (chain_quiet_q),
     .flags_aperiodic         (flags_known_q && flags_aperiodic_q),
     .flags_periodic          (flags_known_q && flags_periodic_q),
     .periodic_near           (periodic_near_q),

@@ -67,6 +67,7 @@ module mgo_finetime_chk
     input logic signed   [            17:0]                  tap_skew,
     input logic          [      Log2NMax:0]                  size_latched,
     input logic                                              chain_open,
+    input logic                                              chain_quiet,
     input logic                                              flags_aperiodic,
     input logic                                              flags_periodic,
     input logic                                              periodic_near,
@@ -122,6 +123,9 @@ module mgo_finetime_chk
   logic          [      15:0] line_count_q;
   logic          [      15:0] cand_count_q;
   logic                       chain_open_q;
+  logic                       chain_quiet_q;
+  logic                       start_q;
+  logic                       confirm_q;
   logic                       flags_aperiodic_q;
   sample_index_t              best_index_q;
   sample_index_t              window_start_q;
@@ -216,6 +220,9 @@ module mgo_finetime_chk
       since_hidden_q  <= '1;
       hidden_result_q <= 1'b0;
       chain_open_q <= 1'b0;
+      chain_quiet_q <= 1'b0;
+      start_q <= 1'b0;
+      confirm_q <= 1'b0;
       flags_aperiodic_q <= 1'b0;
       line_count_q    <= '0;
       cand_count_q    <= '0;
@@ -224,6 +231,9 @@ module mgo_finetime_chk
     end else begin
       hidden_result_q <= res_valid && hidden;
       chain_open_q <= chain_open;
+      chain_quiet_q <= chain_quiet;
+      start_q <= seq_ft_start;
+      confirm_q <= ft_seq_confirm;
       flags_aperiodic_q <= flags_aperiodic;
       line_count_q    <= line_count;
       cand_count_q    <= cand_count;
@@ -514,6 +524,56 @@ module mgo_finetime_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     track && confirmed_q && !window_seen_q && since_confirm_q > 17'(search_timeout) |-> !chain_open)
   else $error("mgo_finetime_chk: chain open %0d results after the confirmation", since_confirm_q);
+
+  // Tracked chain: known periodic flags refuse a new best LTS result until the chain has closed on
+  // the aperiodic run. The decision is applied one cycle after its result, whose flags and close
+  // state are still in place.
+  a_chain_lts_periodic :
+  assert property (@(posedge clk) disable iff (!rst_n) lts_new_best && track |-> !flags_periodic || chain_quiet)
+  else $error("mgo_finetime_chk: new best LTS result on periodic flags before a close on the run");
+
+  // Tracked chain: a close on the run holds only while the chain is closed
+  a_chain_quiet_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_quiet |-> !chain_open)
+  else $error("mgo_finetime_chk: chain marked closed on the run while open");
+
+  // It is set only as the chain closes after a result with known aperiodic flags
+  a_chain_quiet_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chain_quiet && !chain_quiet_q |-> chain_open_q && !chain_open && flags_aperiodic_q)
+  else
+    $error("mgo_finetime_chk: close on the run without the chain closing on an aperiodic result");
+
+  // It is cleared only by the start or the confirmation
+  a_chain_quiet_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_quiet_q && !chain_quiet |-> start_q || confirm_q)
+  else $error("mgo_finetime_chk: close on the run cleared without a start or a confirmation");
+
+  // A close after a result that is not known aperiodic comes from the SEARCH_TIMEOUT count and is not
+  // a close on the run
+  a_chain_quiet_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chain_open_q && !chain_open && !start_q && !flags_aperiodic_q |->
+      !chain_quiet && since_confirm_q + 17'd1 >= 17'(search_timeout))
+  else
+    $error(
+        "mgo_finetime_chk: chain closed %0d results after the confirmation off the run, quiet %b",
+        since_confirm_q,
+        chain_quiet
+    );
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      f_chain_lts_periodic : assert (!(lts_new_best && track) || !flags_periodic || chain_quiet);
+      f_chain_quiet_closed : assert (!chain_quiet || !chain_open);
+      f_chain_quiet_rise :
+      assert (!(chain_quiet && !chain_quiet_q) || (chain_open_q && !chain_open && flags_aperiodic_q));
+      f_chain_quiet_fall : assert (!(chain_quiet_q && !chain_quiet) || start_q || confirm_q);
+      f_chain_quiet_timeout :
+      assert (!(chain_open_q && !chain_open && !start_q && !flags_aperiodic_q) ||
+              (!chain_quiet && since_confirm_q + 17'd1 >= 17'(search_timeout)));
+    end
+  end
 
   // NO_LTS waits for the close and for 2L + 2 results after a hidden one, and keeps its bound
   a_no_lts_hold :
