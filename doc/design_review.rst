@@ -23,7 +23,8 @@ RTL and added findings 123 to 128, a restart of the coarse sum past the five-sig
 not built, finding 129, the hold of the detector's DC blocker only after a take of a block mean, before its
 RTL, findings 130 to 136, and the keeping of a departing coarse segment on clipped input, before its RTL, findings
 137 to 139. A report of a kept LTS span replaced by a span of LTS1 sidelobes added finding 140, and the review of
-its mend before the RTL findings 141 to 144. Each row gives the failing case, its severity, the fix and the test or
+its mend before the RTL findings 141 to 144. A report of an LTS1 head refused on periodic flags after the chain had
+closed added finding 145, and the review of its mend before the RTL findings 146 to 150. Each row gives the failing case, its severity, the fix and the test or
 run that covers
 it. A row whose test does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
 test-top``, and proofs with ``make formal``.
@@ -1160,9 +1161,8 @@ test-top``, and proofs with ``make formal``.
        flags, and a span kept after it is replaced by spans of LTS1 sidelobes with a larger single result. The
        first data windows start 262.5 and 351.8 samples after the first path.
      - high
-     - Not changed here. The cause of the periodic flags at the LTS1 head was not traced. Listed with its
-       figure (3 of 55,056 packets of a model-only scan).
-     - None (model-only side calculation, README, Known issues)
+     - Fixed by finding 145.
+     - See finding 145
    * - 143
      - The floor that the replacement compares with, the value of the kept span's largest code plus one, is 2^43
        at the top code 34,815 and wraps to 0 in 43 bits, which would let any larger sum replace the span again.
@@ -1176,3 +1176,54 @@ test-top``, and proofs with ``make formal``.
      - The tree steps only on results of a span search, and the flag loads on the fourth bit of the push delay,
        three cycles before the next result at the earliest.
      - ``finetime_span_replace``, ``finetime_span128``, ``finetime_span1024`` and the top-level span runs
+   * - 145
+     - The LTS1 head through the channel and the detector's 4-bit quantizer is itself lag-L coherent over
+       W\ :sub:`det` products. With FT_SPAN 0x104 and DET_CFG.WINDOW 32 at N = 512, L = 32 and 22 dB it was
+       refused after the chain had closed on the aperiodic run, and a span kept after it was replaced by a span of
+       LTS1 sidelobes. The first data windows started 351.76 and 262.52 samples after the first path.
+     - high
+     - Known periodic flags refuse an LTS result only while the chain is open or after a close at
+       SEARCH_TIMEOUT. A close on the run, also when the count ends the chain on the same result, ends the
+       refusal (``chain_quiet_q``, cleared at the start and the confirmation).
+     - ``finetime_chain_head``, ``lts_span_late_replace_512_s3015``, ``lts_span_late_replace_512_s1308`` (its
+       receiver 2 packet), ``a_chain_lts_periodic`` and ``a_chain_quiet_*`` in every fine-timing and top-level run
+   * - 146
+     - The same periodic flags keep the chain open over LTS1, and a later peak on LTS1 content moves the LTS range
+       into LTS2. Seed 1322 of the same input ends receiver 3's first packet with END on a window +507.89 samples
+       after the first path. At N = 128, CP = G = 32, L = 16 with the dispersive settings (W\ :sub:`det` = 32),
+       80 of 23,927 windows lay 100 to 160 samples late, with the rule of finding 145 and without it.
+     - high
+     - Not changed here. The proposed refusals of a later peak were not measured against the low-SNR points.
+       Listed in the Fine timing document's limitations, the interface's dispersive-configuration row and the
+       README.
+     - ``lts_span_late_replace_512_s1322`` (fails, listed in the known failures)
+   * - 147
+     - Where W\ :sub:`det` = G + M\ :sub:`lts`, the chain is still open at the LTS1 head in about a quarter of
+       the packets (N = 128 setting of finding 146), so the head can still be refused there. Five of 24,000
+       packets ended 121.90 to 126.17 samples late, each also after a later peak of finding 146.
+     - high
+     - Not changed here. A refusal by position, while the detector window can still hold preamble products,
+       needs the reference model's rule and the low-SNR points first. Listed in the Fine timing document's
+       limitations and the README.
+     - ``finetime_chain_head`` (the refusal with the chain open), no run of the late windows
+   * - 148
+     - ``lts_span_late_replace_512_s1308`` still fails after the mend: receiver 1's first packet starts its
+       first data window 0.33 samples after the first path, block and model alike, because the first path of its
+       dense channel stays below EDGE_FRACTION.
+     - medium
+     - Kept in the run list and the known failures with that reason.
+     - ``lts_span_late_replace_512_s1308`` (fails, listed in the known failures)
+   * - 149
+     - The aperiodic run that closes the chain counted from the first line sample in the search replay, across
+       the confirmation, while the RTL counts from the result after the confirming one.
+     - low
+     - The Fine timing document states the RTL's count, and ``dv/top/ft_search_check.py`` clears the run at the
+       confirmation. The reference model still counts across the confirmation.
+     - Not covered by a run. The unit bench's chain close counts from the confirmation
+   * - 150
+     - Two planned sentences did not hold: that a detector window longer than G + M\ :sub:`lts` always makes the
+       head refused, and that the dispersive setting gives W\ :sub:`det` = 64 at every L ≥ 32.
+     - low
+     - The interface row says the head can be refused, and the Fine timing document gives the condition
+       G + M\ :sub:`lts` ≥ 64.
+     - Document only

@@ -506,8 +506,8 @@ samples k − L − W\ :sub:`det` + 2 to k is unsettled, W\ :sub:`det` being DET
 
 The chain is *open* from the confirmation until the first result at which either holds:
 
-* the last ⌈W\ :sub:`det`/2⌉ results with known flags were all aperiodic (results with unknown flags neither
-  count nor break the run),
+* the last ⌈W\ :sub:`det`/2⌉ results with known flags were all aperiodic, counting from the result after the
+  confirming one (results with unknown flags neither count nor break the run),
 * SEARCH_TIMEOUT results have passed since the confirming result e\ :sub:`1`, every result counted.
 
 It then stays closed until ``seq_ft_start``. A later short-preamble result k is accepted as a peak when the chain
@@ -538,11 +538,18 @@ both. A later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ 
 :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\
 :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0` otherwise, both taken before k updates them.
 
-An LTS result whose flags are known and periodic is not eligible, because its window lies on periodic input,
-which LTS1 never is. The detector's flag of a result covers the products of the last W\ :sub:`det` samples, so at
-the LTS1 head it still holds W\ :sub:`det` − G − M\ :sub:`lts` products of the preamble when that is positive,
-and the head can then be refused. With TRACK the detector window must therefore not exceed G + M\ :sub:`lts`,
-nor 2L, which bounds the reach of later peaks (see the interface specification, section Configuration rules). Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
+While the chain is open, and after it has closed at SEARCH_TIMEOUT, an LTS result whose flags are known and
+periodic is not eligible, because its window can lie on preamble content. Once the chain has closed on the
+aperiodic run the detector has seen the preamble end, and the flags no longer refuse LTS results. The LTS1 head
+seen through a dispersive channel and the detector's 4-bit quantizer can itself reach DET_THRESH.THRESHOLD over
+W\ :sub:`det` products, and refusing it would leave only later LTS1 content for the search. When the run and
+SEARCH_TIMEOUT end the chain on the same result, the close counts as one on the run. The detector's flag of a
+result covers the products of the last W\ :sub:`det` samples, so at the LTS1 head it still holds W\ :sub:`det` −
+G − M\ :sub:`lts` products of the preamble when that is positive. The chain can then still be open at the head,
+and the head can be refused. With TRACK the detector window must therefore not exceed G + M\ :sub:`lts`, nor 2L,
+which bounds the reach of later peaks (see the interface specification, section Configuration rules).
+
+Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
 window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a crossing
 after the preamble never holds it past its deadline.
 
@@ -1005,18 +1012,31 @@ Limitations
   5,376 packets against 5,369 with the former rule, with 889 windows late against 965, and lost up to 8 of 216
   packets at single points (N = 1,024, CP/8, 0 dB). These are side calculations with the reference model alone
   (``+model_only``), not ``make`` targets.
-* A kept span that lies on sidelobes is still replaced by a later span of LTS1 sidelobes with a larger sum and a
-  larger single result, which moves the window late. This happens when the LTS1 head is never eligible. With
-  TRACK, the head results are refused while their detector flags are periodic, and on the input of the
-  top-level run ``lts_span_late_replace_512`` (N = 512, W = 16, DET_CFG.WINDOW 32) the head of a few packets was
-  refused at 19 to 24 positions from 2 positions before to 21 after the first path, although the window lies
-  within the limit of the interface row Detector window with preamble tracking. A span kept in the guard or
-  after the head was then replaced by spans of LTS1 content 175 to 400 positions after the head. In a scan of
-  4,588 seeds of that input (55,056 packets) the reference model found this on 3 packets. With seed 1308,
-  receiver 2's second packet kept a span at +40.5 that +305.5 replaced, and its first data window started at
-  +262.52, where the taps allow up to 0. With seed 3015 receiver 3's second packet started at +351.76. These are
-  side calculations with the reference model alone (``+model_only``), not ``make`` targets. Why the detector's
-  lag-32 metric stays periodic over the LTS1 head there has not been traced.
+* With TRACK, an LTS1 head whose detector flags are periodic is still refused while the chain is open, and a
+  span kept after it can then be replaced by a later span of LTS1 sidelobes with a larger sum and a larger single
+  result, which moves the window late. The head itself can be periodic at lag L. On the input of the top-level
+  run ``lts_span_late_replace_512`` (N = 512, L = 32, W\ :sub:`det` = 32, RMS delay spread 2 with taps 0 to 6,
+  22 dB) the lag-32 metric over the head windows of one packet is 0.06 to 0.11 for the sent LTS, 0.19 to 0.29
+  through the packet's taps and 0.25 to 0.40 after the detector's quantizer, against DET_THRESH.THRESHOLD 0.25.
+  In a scan of 4,588 seeds of that input (54,321 packets triggered before LTS1) the chain closed on the aperiodic
+  run in every packet, after the LTS1 head result in 1,432 of them, and head results were refused in 56 of those.
+  None of the 54,321 had a kept span replaced by one after the first path. The chain is open at the head far more
+  often where W\ :sub:`det` = G + M\ :sub:`lts`, which the interface's setting for dispersive channels gives
+  when G + M\ :sub:`lts` is below 64. At N = 128, CP = G = 32, L = M\ :sub:`sp` = 16, M\ :sub:`lts` = 32,
+  W = 8 and W\ :sub:`det` = 32 with the same channel (24,000 packets) it closed after the head result in 24%
+  of the packets, results above the LTS threshold were refused with the chain open in 40, and 5 of those ended
+  with first data windows +121.90 to +126.17 samples after the first path, each also after a later peak on LTS1
+  content (next item). With random QPSK training sequences, taps 0 to 6 and 22 dB, a head result is periodic
+  in about 2.5% of packets at W\ :sub:`det` = 32 and in about 1 of 10,000 at W\ :sub:`det` = 64, which the
+  setting for dispersive channels gives where G + M\ :sub:`lts` ≥ 64 and L ≥ 32.
+* With TRACK, the same periodic flags over the LTS1 head keep the chain open there, and a short-preamble
+  crossing on LTS1 content on the period is then accepted as a later peak, which moves the LTS range past the
+  LTS1 head. With seed 1322 of ``lts_span_late_replace_512``, receiver 3's first packet takes a peak 132.9
+  results after the preamble, its chain closes at +152.9, and the packet ends with END on a first data window
+  507.89 samples after the first path, on LTS2, block and model alike. In the N = 128 setting of the item
+  above, 80 of 23,927 detections placed their first data window 100 to 160 samples late in this way. These and
+  the figures of the item above are side calculations with the reference model alone (``+model_only``), not
+  ``make`` targets.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047 in the correlator line. The fine frequency, the noise and the FFT do not use
   that line.
@@ -1166,6 +1186,13 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
      - The same copy without a periodic flag after the preamble: taken with an aperiodic flag 2L results before
        its peak, refused with one 2L − 1 results before it, and taken with a flag that is not full (unknown)
        40 results before it
+   * - ``finetime_chain_head``
+     - TRACK with flags that turn aperiodic W\ :sub:`det`/2 samples after the preamble and are periodic again on
+       LTS1 positions 0 to +20. With single results at N = 256 the window must be exact, and with W = 8 at
+       N = 128 it must lie in the span range. With flags periodic from the preamble through the head the chain
+       is still open there, and with flags periodic throughout and SEARCH_TIMEOUT 960 it closes at the count
+       before the head. In both the head must be refused and NO_LTS must come at the result that the rules give.
+       In every packet no new best LTS result may lie on a result that the bench's own rule refuses
    * - ``finetime_track_no_lts``
      - TRACK without a training field, with flags periodic throughout (the chain ends at SEARCH_TIMEOUT 1,300)
        and with flags that end with the preamble. NO_LTS must come at the result that the chain and search
@@ -1216,7 +1243,9 @@ then. From its own counts of results since the newest known periodic and aperiod
 later peak has a periodic result among its last L or no aperiodic one among its last 2L. It also asserts that the
 unit's own counts stay within L and 2L, are full at the first result after a start, and that the registered
 gate agrees with them and the result's flags whenever a result of the open chain arrives. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
-within the search bound. Hidden results advance no count, the kept LTS result and the window start do not change
+within the search bound. With TRACK no new best LTS result comes on known periodic flags unless the chain has closed
+on the aperiodic run. That close is marked only as the chain closes after a known aperiodic result, it is cleared
+only by a start or a confirmation, and any other close comes at the SEARCH_TIMEOUT count. Hidden results advance no count, the kept LTS result and the window start do not change
 after the window, a kept span is replaced only by a span whose largest code in the history exceeds the kept
 span's, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
 its result. Each of the three queues carries its own checker (``mgo_finetime_queue_chk``), which asserts that no

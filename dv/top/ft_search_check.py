@@ -64,7 +64,7 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
     out = {"peaks": [], "closed": None, "lts": [], "window": None, "unchecked": None}
     confirmed = False
     e_first = e_last = level_max = k0 = k1 = None
-    chain_open, run = False, 0
+    chain_open, chain_quiet, run = False, False, 0
     best = kept = start = None
 
     def history(position):
@@ -92,7 +92,7 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
         # Confirmation
         if not confirmed:
             if result["above"]:
-                confirmed, chain_open = True, True
+                confirmed, chain_open, run = True, True, 0
                 e_first = e_last = k0 = k1 = k
                 level_max = result["level"]
                 out["peaks"].append(k)
@@ -101,9 +101,11 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
                 return out
             continue
 
-        # Chain close and later peaks
+        # Chain close and later peaks. A close on the run, also when SEARCH_TIMEOUT falls on the same
+        # result, ends the refusal of LTS results on periodic flags.
         if chain_open and (run >= (args.det_window + 1) // 2 or k - e_first >= args.search_timeout):
             chain_open = False
+            chain_quiet = run >= (args.det_window + 1) // 2
             out["closed"] = k
         since = k - e_last
         phase = since % lag
@@ -127,7 +129,7 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
         n_last = e_last - sp_count + 1
         position = k - lts_count + 1
         eligible = (lts[k]["valid"] and position - span + 1 - n_last >= lag and position - n_last < lag + n - 8 and
-                    not periodic)
+                    not (periodic and not chain_quiet))
         fresh = False
         if (eligible and lts[k]["above"] and
                 (best is None or lts[k]["sum"] > best["sum"] and (kept is None or top(position) > best["top"]))):

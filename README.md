@@ -203,10 +203,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `perf_loss_128_cp32_cp8_0db`, `acq_cp4_1024_0db`, `acq_cp4_1024_20db`, `acq_cp4_256_30db` and
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
-  `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512_s3015`,
-  `lts_span_late_replace_512_s1308`, `lts_head_periodic_512` and `lts_head_periodic_512_candidate` (a kept LTS span
-  replaced after the LTS1 head was refused, below), `header_race_end_4` and `header_race_preempted_4` (a
-  packet taken from a header-wait candidate, below).
+  `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512_s1308` (the
+  edge search on a dense channel, below), `lts_span_late_replace_512_s1322`, `lts_head_periodic_512` and
+  `lts_head_periodic_512_candidate` (an LTS1 head that is periodic at lag L, below), `header_race_end_4` and
+  `header_race_preempted_4` (a packet taken from a header-wait candidate, below).
 - At the full-scale levels some packets are lost with NO_LTS, block and model alike, mostly both packets of one
   receiver: `full_scale` (×6 to ×24) on 9 of seeds 1 to 200, at ×10, ×14 and ×24, and `full_scale_clip_24` (×24,
   N = 256, guard 32) on 22 of seeds 1 to 240 (seed scans, not `make` targets). The committed seeds receive every
@@ -246,25 +246,23 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   on the CP/8 and CP/4 profiles from 0 to 20 dB (6,912 packets) the model places 5,376 packets against 5,369 with
   the former rule, with 889 windows late against 965, and loses up to 8 of 216 at single points (N = 1,024, CP/8,
   0 dB). These are model-only side calculations, not `make` targets, and were not run on the block.
-- With TRACK the LTS1 head can be refused on periodic detector flags although DET_CFG.WINDOW meets the interface's
-  limit, and a span kept after it is then replaced by a later span of LTS1 sidelobes with a larger single result.
-  On the input of `lts_span_late_replace_512` the reference model alone found this on 3 of 55,056 packets (seeds
-  1 to 2,784 and 3,001 to 4,804, a `+model_only` scan, not a `make` target). `lts_span_late_replace_512_s3015`
-  fails this way, block and model alike: receiver 3 refuses 19 LTS1 head results from 2 to 20 positions after the
-  first path, keeps a span at +42.8 and replaces it by one at +398.8, and its second packet ends with END on a
-  first data window 351.76 samples after the first path. Only the record's noise field (2,683,327 against 25,904
-  for the packet before) shows it. `lts_span_late_replace_512_s1308` fails the same way on receiver 2's second
-  packet (+262.52), and its receiver 1 starts one window 0.33 samples after the first path, block and model alike.
-  The detector's window at an LTS1 head result holds the lag-L products of the first M_lts samples of LTS1 against
-  the L samples before each, so a head that is coherent at lag L is periodic to the detector whatever the window
-  limit of the interface specification. `lts_head_periodic_512` loads such an LTS (a fixed-seed search over the
-  training values, lag-32 metric of the clean head at least 0.52, guard at most 0.03, and a partial copy of the head
-  200 samples into LTS1 at 0.70 of the main lobe's |c|^2) with the dispersive settings at N = 512, CP 64, TRACK and
-  W = 16, on channels whose first path is dominant. The block ends 11 of 12 packets with END on first data windows
-  +153.5 to +196.1 samples after the first path (the model alone 10 of 12), because the kept span in the guard or
-  after the head is replaced by the span of the copy. `lts_head_periodic_512_candidate`, the same packets taken
-  from a preemption candidate of an older packet's header wait, ends 11 of 12 the same way. Without TRACK
-  (`lts_head_periodic_512_notrack`, SP_SPAN 0, SP_THRESHOLD 0x4000) the block places all 12 at −35.6 to −36.5.
+- With TRACK an LTS1 head that the channel and the detector's quantizer make periodic at lag L is refused while the
+  chain of short-preamble peaks is still open, and the same flags keep the chain open for crossings on LTS1 content.
+  At N = 128 with the interface's dispersive settings (W_det = G + M_lts = 32) the reference model found the chain
+  open at the head in 24% of 24,000 packets and 80 first data windows 100 to 160 samples late (a `+model_only` side
+  calculation, not a `make` target). `lts_span_late_replace_512_s1322` ends receiver 3's first packet with END on a
+  window 507.89 samples after the first path, after a later peak 132.9 results after the preamble, block and model
+  alike. `lts_head_periodic_512` loads an LTS whose head is lag-32 coherent by design (lag-32 metric of the clean
+  head at least 0.52, guard at most 0.03, and a partial copy of the head 200 samples into LTS1 at 0.70 of the main
+  lobe's |c|^2) with the dispersive settings at N = 512, CP 64, TRACK and W = 16. The block ends 3 of 12 packets
+  with END after the first path: two of receiver 1 as the model does (+158.19, and +476.05 after a later peak), and
+  receiver 0's third at +183.66 where the model places −36.34. On the block's own samples and detector flags the
+  replay of `dv/top/ft_search_check.py` keeps that chain open over the head and gives the block's window, so the
+  two differ in the flags, which was not traced. `lts_head_periodic_512_candidate`, the
+  same packets taken from a header-wait candidate, ends three packets on LTS2 or late and closes one PREEMPTED
+  where the run expects END. Without TRACK (`lts_head_periodic_512_notrack`) the block places all 12 at −35.6 to
+  −36.5. `lts_span_late_replace_512_s1308` places receiver 1's first packet 0.33 samples after the first path,
+  block and model alike, because the first path of that dense channel stays below EDGE_FRACTION.
 - At 3 dB on AWGN, N = 1,024, CP = 256 with the span of 32 that the interface specification gives there, the block
   placed 1,024 of 1,024 packets (`perf_detect` with 256 packets at seeds 2294 to 2297, the seeds of the
   `detect_1024_cp256` points of `dv/perf.py`, run one by one, not `make perf`). With a span of 64 (LTS_THRESHOLD
