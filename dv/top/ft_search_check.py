@@ -64,7 +64,7 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
     out = {"peaks": [], "closed": None, "lts": [], "window": None, "unchecked": None}
     confirmed = False
     e_first = e_last = level_max = k0 = k1 = None
-    chain_open, run = False, 0
+    chain_open, run, seen = False, 0, False
     best = kept = start = None
 
     def history(position):
@@ -92,7 +92,7 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
         # Confirmation
         if not confirmed:
             if result["above"]:
-                confirmed, chain_open = True, True
+                confirmed, chain_open, run = True, True, 0
                 e_first = e_last = k0 = k1 = k
                 level_max = result["level"]
                 out["peaks"].append(k)
@@ -105,19 +105,20 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
         if chain_open and (run >= (args.det_window + 1) // 2 or k - e_first >= args.search_timeout):
             chain_open = False
             out["closed"] = k
+        seen = seen or aperiodic
         since = k - e_last
         phase = since % lag
         quiet = (k - k1 if k - k1 >= lag // 2 else k - k0) >= 5 * lag // 4
         peak = (result["above"] and chain_open and not aperiodic and since >= lag // 2 and
                 (phase <= 2 or phase >= lag - 2) and result["level"] >= level_max - 1536 and
-                not (kept is not None and quiet))
+                not (kept is not None and quiet) and not (best is not None and seen))
         if result["above"] and (phase >= lag - 2 or phase <= lag // 8 + 2):
             if k - k1 >= lag // 2:
                 k0 = k1
             k1 = k
         if peak:
             out["peaks"].append(k)
-            e_last = k
+            e_last, seen = k, False
             level_max = max(level_max, result["level"])
             best = kept = start = None
             continue
@@ -127,7 +128,7 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
         n_last = e_last - sp_count + 1
         position = k - lts_count + 1
         eligible = (lts[k]["valid"] and position - span + 1 - n_last >= lag and position - n_last < lag + n - 8 and
-                    not periodic)
+                    not (periodic and not seen))
         fresh = False
         if (eligible and lts[k]["above"] and
                 (best is None or lts[k]["sum"] > best["sum"] and (kept is None or top(position) > best["top"]))):

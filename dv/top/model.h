@@ -301,15 +301,18 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   int e_first = -1, e_last = -1, strong_last = -1, strong_before = -1;
   double last_level = 0.0, max_level = 0.0;
 
-  // Chain of peaks with TRACK: open from the confirmation until ceil(W/2) results with known flags in a row are
-  // aperiodic or SEARCH_TIMEOUT results have passed since the confirmation
+  // Chain of peaks with TRACK: open from the confirmation until ceil(W/2) results with known flags in a row after it
+  // are aperiodic or SEARCH_TIMEOUT results have passed since the confirmation
   // A later peak also needs a periodic result among its last L results or no aperiodic one among its last 2L, so
   // that crossings on guard and training content after the detector's fall are refused.
+  // A known aperiodic result since the last accepted peak marks the end of the preamble. From then on periodic
+  // flags no longer refuse an LTS result, and a held LTS result refuses later peaks, because LTS1 content through a
+  // dispersive channel and the detector's quantizer can itself be lag-L coherent over W_det products.
   const int flag_reach = std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) - 1;
   const int aperiodic_limit = (std::clamp(config.window, 1, 128) + 1) / 2;
   bool chain_open = false;
   int aperiodic_run = 0, chain_closed = -1;
-  bool chain_quiet = false;  // closed on the aperiodic run rather than at SEARCH_TIMEOUT
+  bool aperiodic_seen = false;  // a known aperiodic result since the last accepted peak
   int last_periodic = -(1 << 30), last_aperiodic = -(1 << 30);
   struct Pending {
     bool valid = false;
@@ -389,6 +392,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
         last_level = level;
         max_level = level;
         chain_open = config.track;
+        aperiodic_run = 0;
+        aperiodic_seen = false;
         segment = Segment();
         packet.sp_peaks.push_back(k);
         packet.sp_levels.push_back(level);
@@ -404,15 +409,15 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     if (chain_open && (aperiodic_run >= aperiodic_limit || k - e_first >= config.search_timeout)) {
       chain_open = false;
       chain_closed = k;
-      chain_quiet = aperiodic_run >= aperiodic_limit;
       packet.chain_closed = k;
-      packet.chain_quiet = chain_quiet;
+      packet.chain_quiet = aperiodic_run >= aperiodic_limit;
     }
 
     // Later short-preamble peaks on the period, at least half the previous normalized magnitude
     // With TRACK a peak needs the open chain, flags that are not known to be aperiodic, and a level within 1.5
     // octaves of the largest accepted one, and quiet counts from results above near the period. A burst of such results
     // closer than L/2 counts quiet from the one before the burst.
+    if (aperiodic) aperiodic_seen = true;
     const int since = k - e_last;
     const int phase_in_period = since % lag;
     const bool on_period = phase_in_period <= 2 || phase_in_period >= lag - 2;
@@ -421,10 +426,12 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     const bool in_chain = !config.track || (chain_open && !aperiodic && periodic_near);
     const int quiet_count = k - strong_last >= blanking ? k - strong_last : k - strong_before;
     const bool quiet_now = config.track ? quiet_count >= quiet : since >= quiet;
-    const bool peak =
-        sp_above && since >= blanking && on_period && level_held && in_chain && !(pending.kept && quiet_now);
+    const bool held_after = config.track && pending.valid && aperiodic_seen;
+    const bool peak = sp_above && since >= blanking && on_period && level_held && in_chain &&
+                      !(pending.kept && quiet_now) && !held_after;
     if (sp_above && !peak && since >= blanking)
-      packet.sp_refused.push_back({k, !on_period ? 'p' : !level_held ? 'l' : !in_chain ? 'c' : 'q'});
+      packet.sp_refused.push_back(
+          {k, !on_period ? 'p' : !level_held ? 'l' : !in_chain ? 'c' : held_after ? 'h' : 'q'});
     if (sp_above && (phase_in_period >= lag - 2 || phase_in_period <= lag / 8 + 2)) {
       if (k - strong_last >= blanking) strong_before = strong_last;
       strong_last = k;
@@ -509,6 +516,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
         packet.coarse = next_freq;
       }
       e_last = k;
+      aperiodic_seen = false;
       last_level = level;
       max_level = std::max(max_level, level);
       pending = Pending();
@@ -520,16 +528,14 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     // by a larger span only if that span also holds a larger single result. A span of LTS1 sidelobes of the kept
     // paths can reach their sum, while its single results stay below the strongest kept path unless the channel
     // has no dominant path. A single result replaces a kept one at 2.25 times its |c|^2.
-    // With TRACK, known periodic flags refuse a result only until the chain closes on the aperiodic run. After
-    // that the preamble has ended, and LTS1 content through a dispersive channel can itself be lag-L coherent
-    // over W_det products.
+    // With TRACK, known periodic flags refuse a result only until a known aperiodic result follows the last peak.
     const int n_last = e_last - sp_count + 1;
     const int position = k - lts_count + 1;
     const bool eligible = fill >= lts_count && position - span + 1 - n_last >= lag &&
                           position - n_last < lag + n - 8 && k - last_hidden >= hold &&
-                          !(config.track && periodic && !chain_quiet);
+                          !(config.track && periodic && !aperiodic_seen);
     const double metric = span > 1 ? lts_sum : lts.power;
-    if (config.track && periodic && !chain_quiet && lts_above && !eligible &&
+    if (config.track && periodic && !aperiodic_seen && lts_above && !eligible &&
         position - span + 1 - n_last >= lag && position - n_last < lag + n - 8)
       packet.lts_periodic.push_back(position);
     bool fresh = false;

@@ -548,6 +548,29 @@ int test_chain_kept_lts(uint64_t seed) { return run_kept_lts(seed, "lts_span_kep
 // of the first paths and move the window onto it
 int test_chain_late_replace(uint64_t seed) { return run_kept_lts(seed, "lts_span_late_replace_512", 400); }
 
+// Model-only probe of the dispersive row's N = 128 example (CP = G = 32, L = M_sp = 16, DET_CFG.WINDOW 32)
+int test_scratch_row128(uint64_t seed) {
+  constexpr int Packets = 3;
+  Bench bench(seed);
+  bench.watchdog = 1500000;
+  const double carriers[NumRx] = {-36600.0, 15000.0, 30000.0, -4000.0};
+  std::vector<ChainRegisters> regs(NumRx);
+  for (int r = 0; r < NumRx; ++r) {
+    regs[r].fine = chain_fine(0x123, 0x11E63000, 8, 4);
+    regs[r].det_window = 32;
+    const AirInterface air = chain_air(128, 32, 32, 16, 16, "", 0, seed * 7 + r);
+    chain_prepare(bench, r,
+                  {.n = 128, .cp = 32, .smooth = 2, .carrier_hz = carriers[r], .snr_db = 22.0,
+                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
+                   .lead_in = 600.0 + 7.7 * r, .gap = 400, .loop_gain = 64},
+                  air, chain_paths(2.0, 6, Packets, seed * 23 + r), seed);
+    bench.rx[r].scoreboard.max_extra_records = 1000;
+  }
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (!ft_model_only(bench, config_of)) bench.fail("scratch_row128 runs with +model_only only");
+  return finish(bench, "scratch_row128");
+}
+
 // Angle of the lag-L products of the samples fed from first + 1 to last, in turns per sample
 double chain_products_coarse(const RxAgent& a, int first, int last) {
   cplx sum = 0.0;

@@ -195,7 +195,8 @@ bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
     std::printf(" %+.1f (%.0f)", model.sp_peaks[i] - preamble_end, model.sp_levels[i]);
   std::printf(" from the preamble end");
   if (!model.sp_refused.empty()) {
-    std::printf(", crossings refused (p off the period, l level, c chain closed or detector flags, q quiet)");
+    std::printf(", crossings refused (p off the period, l level, c chain closed or detector flags, h LTS result held "
+                "after the preamble, q quiet)");
     for (size_t i = 0; i < model.sp_refused.size() && i < 24; ++i)
       std::printf(" %+.1f%c", model.sp_refused[i].first - preamble_end, model.sp_refused[i].second);
     if (model.sp_refused.size() > 24) std::printf(" and %zu more", model.sp_refused.size() - 24);
