@@ -33,7 +33,6 @@ module mgo_finetime_chain
     output logic              flags_periodic_q,
     output logic              flags_aperiodic_q,
     output logic              chain_open_q,
-    output logic              chain_quiet_q,
     output logic       [15:0] chain_age_q,
     output logic              periodic_near_q,
     output logic              flag_write,
@@ -95,8 +94,6 @@ module mgo_finetime_chain
   logic                           sp_tested_d;
   logic                           hidden_d;
   logic                           flags_known_d;
-  logic                           chain_run_end;
-  logic                           chain_age_end;
   logic                           chain_end;
   logic        [   NearWidth-1:0] periodic_since_q;
   logic        [  ClearWidth-1:0] aperiodic_since_q;
@@ -288,9 +285,8 @@ module mgo_finetime_chain
 
   // Chain of short-preamble peaks: open from the confirmation until the detector finds ceil(W/2)
   // aperiodic results in a row, or until SEARCH_TIMEOUT results have passed
-  assign chain_run_end = flags_known_q && flags_aperiodic_q && aperiodic_run_q + 1'b1 >= close_len_q;
-  assign chain_age_end = chain_age_q + 16'd2 >= search_timeout;
-  assign chain_end = chain_run_end || chain_age_end;
+  assign chain_end = (flags_known_q && flags_aperiodic_q && aperiodic_run_q + 1'b1 >= close_len_q) ||
+      chain_age_q + 16'd2 >= search_timeout;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,17 +309,6 @@ module mgo_finetime_chain
       if (chain_end) begin
         chain_open_q <= 1'b0;
       end
-    end
-  end
-
-  // Close on the run, which is also taken when SEARCH_TIMEOUT ends the chain on the same result
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_quiet_q <= 1'b0;
-    end else if (start || confirm) begin
-      chain_quiet_q <= 1'b0;
-    end else if (res_valid && chain_open_q && chain_end) begin
-      chain_quiet_q <= chain_run_end;
     end
   end
 

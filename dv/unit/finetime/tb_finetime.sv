@@ -15,6 +15,7 @@ module tb_finetime;
   localparam int RefreshSamples = 11;
   localparam int MaxPaths = 257;
   localparam int CopyPeak = 191;
+  localparam int FrontConfirm = 79;
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
@@ -204,6 +205,7 @@ module tb_finetime;
   int            peak_count;
   int            peak_index          [$];
   int            best_results        [$];
+  int            periodic_refusals;
   int            last_peak_sample;
   int            abort_count;
   cause_e        abort_cause;
@@ -547,6 +549,11 @@ module tb_finetime;
       if (dut.lts_new_best) begin
         best_results.push_back(int'(dut.res_index));
       end
+      if (dut.res_valid && dut.state_q == 3'd2 && dut.lts_hit && dut.eligible &&
+          !dut.mask_hold_q && !dut.lts_eligible) begin
+        periodic_refusals++;
+        if ($test$plusargs("trace")) $display("finetime: LTS crossing at result %0d refused", dut.res_index);
+      end
       if ($test$plusargs("trace") && dut.lts_new_best) begin
         $display("finetime: LTS best at result %0d, value %0d", dut.res_index, dut.lts_value);
       end
@@ -754,7 +761,8 @@ module tb_finetime;
     FlagsPeriodic,
     FlagsMarginal,
     FlagsMarked,
-    FlagsHead
+    FlagsHead,
+    FlagsFront
   } flag_mode_e;
 
   // One packet of a case
@@ -827,6 +835,11 @@ module tb_finetime;
     int        mark_unknown;
     int        head_from;
     int        head_to;
+    int        front_end;
+    bit        false_add;
+    int        data_period;
+    int        data_periods;
+    bit        expect_refusal;
     int        expect_copy;
     string     label;
   } job_t;
@@ -845,6 +858,7 @@ module tb_finetime;
   int   job_mark_unknown;
   int   job_head_from;
   int   job_head_to;
+  int   job_front_end;
 
   function automatic job_t new_job(job_kind_e kind, fft_size_e size, string label);
     job_t job;
@@ -906,6 +920,11 @@ module tb_finetime;
     job.mark_unknown  = -1;
     job.head_from     = 0;
     job.head_to       = -1;
+    job.front_end     = -1;
+    job.false_add     = 1'b0;
+    job.data_period   = -1;
+    job.data_periods  = 0;
+    job.expect_refusal = 1'b0;
     job.expect_copy   = -1;
     job.label         = label;
     return job;
@@ -947,6 +966,7 @@ module tb_finetime;
     job_mark_unknown = job.mark_unknown;
     job_head_from = job.head_from;
     job_head_to = job.head_to;
+    job_front_end = job.front_end;
     job_busy_from = job.busy_from;
     job_busy_to = job.busy_to;
     cfg_ft.sp_threshold = 16'(job.sp_threshold);
@@ -1049,6 +1069,13 @@ module tb_finetime;
           tx_re[at] = sp_re[index%lag] * $cos(job.excursion) - sp_im[index%lag] * $sin(job.excursion);
           tx_im[at] = sp_re[index%lag] * $sin(job.excursion) + sp_im[index%lag] * $cos(job.excursion);
         end
+
+        // Put data in place of whole periods, so that their peaks are missing
+        if (job.data_period >= 0 && index / lag >= job.data_period &&
+            index / lag < job.data_period + job.data_periods) begin
+          tx_re[at] = qpsk();
+          tx_im[at] = qpsk();
+        end
         at++;
       end
     end
@@ -1100,8 +1127,13 @@ module tb_finetime;
     end
     if (job.false_after >= 0) begin
       for (int index = 0; index < lag; index++) begin
-        tx_re[job_preamble_end+job.false_after+index] = sp_re[index];
-        tx_im[job_preamble_end+job.false_after+index] = sp_im[index];
+        if (job.false_add) begin
+          tx_re[job_preamble_end+job.false_after+index] += sp_re[index];
+          tx_im[job_preamble_end+job.false_after+index] += sp_im[index];
+        end else begin
+          tx_re[job_preamble_end+job.false_after+index] = sp_re[index];
+          tx_im[job_preamble_end+job.false_after+index] = sp_im[index];
+        end
       end
     end
     if (second_sp >= 0) begin
@@ -1248,6 +1280,7 @@ module tb_finetime;
     peak_count = 0;
     peak_index.delete();
     best_results.delete();
+    periodic_refusals = 0;
     abort_count = 0;
     fine_count = 0;
     keep_count = 0;
@@ -1299,6 +1332,16 @@ module tb_finetime;
         index <= job_lts1 + lts_count - 1 + job_head_to) begin
       flags.periodic  = 1'b1;
       flags.aperiodic = 1'b0;
+    end
+    if (job_flags == FlagsHead && index == job_preamble_end + job_mark_aperiodic) begin
+      flags.periodic  = 1'b0;
+      flags.aperiodic = 1'b1;
+    end
+
+    // Aperiodic before the preamble has filled the detector window, up to front_end
+    if (job_flags == FlagsFront && index < job_front_end) begin
+      flags.periodic  = 1'b0;
+      flags.aperiodic = 1'b1;
     end
     return flags;
   endfunction
@@ -1580,15 +1623,31 @@ module tb_finetime;
     return first_peak + timeout - 1;
   endfunction
 
-  // With tracking, known periodic flags refuse an LTS result until the chain has closed on the run
-  function automatic bit lts_refused(job_t job, int result, int close, bit on_run);
+  // A known aperiodic result has followed the last peak before a result
+  function automatic bit aperiodic_seen(int result);
+    int last;
+    last = -1;
+    foreach (peak_index[index]) begin
+      if (peak_index[index] < result) last = peak_index[index];
+    end
+    for (int earlier = last + 1; earlier < result; earlier++) begin
+      if (tested(earlier, lag + job_window - 1) && flags_of(earlier).full && flags_of(earlier).aperiodic) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // With tracking, known periodic flags refuse an LTS result until an aperiodic one follows the last peak
+  function automatic bit lts_refused(job_t job, int result);
     det_flags_t flags;
     if (!job.track || job_flags == FlagsNone || !tested(result, lag + job_window - 1)) return 1'b0;
     flags = flags_of(result);
-    return flags.full && flags.periodic && !(on_run && result > close);
+    return flags.full && flags.periodic && !aperiodic_seen(result);
   endfunction
 
-  // Check that no LTS result the rule refuses became the best, and report the head results refused
+  // Check the LTS results that became the best and the later peaks against the aperiodic flags, and
+  // report the head results refused
   function automatic void check_refusals(job_t job);
     bit on_run;
     int close;
@@ -1598,14 +1657,30 @@ module tb_finetime;
     if (!job.track || peak_index.size() == 0) return;
     close = chain_close(peak_index[0], on_run);
     foreach (best_results[index]) begin
-      check(!lts_refused(job, best_results[index], close, on_run), $sformatf(
-            "%s: LTS result %0d became the best on periodic flags before the close on the run",
+      check(!lts_refused(job, best_results[index]), $sformatf(
+            "%s: LTS result %0d became the best on periodic flags with no aperiodic result after the last peak",
             job.label, best_results[index]));
+    end
+
+    // Check that no later peak came while an LTS result was held after an aperiodic result
+    for (int index = 1; index < peak_index.size(); index++) begin
+      bit held;
+      held = 1'b0;
+      foreach (best_results[best]) begin
+        if (best_results[best] > peak_index[index-1] && best_results[best] < peak_index[index]) held = 1'b1;
+      end
+      check(!(held && job_flags != FlagsNone && aperiodic_seen(peak_index[index])), $sformatf(
+            "%s: peak at %0d with an LTS result held after an aperiodic result", job.label,
+            peak_index[index]));
+    end
+    $display("finetime: %s %0d LTS crossings refused on periodic flags", job.label, periodic_refusals);
+    if (job.expect_refusal) begin
+      check(periodic_refusals != 0, $sformatf("%s: no LTS crossing refused on periodic flags", job.label));
     end
     if (job.flag_mode == FlagsHead || job.flag_mode == FlagsPeriodic) begin
       head = job_lts1 + lts_count - 1;
       refused = 0;
-      for (int result = head; result <= head + 20; result++) refused += lts_refused(job, result, close, on_run);
+      for (int result = head; result <= head + 20; result++) refused += lts_refused(job, result);
       closed = on_run ? "on the run" : "at SEARCH_TIMEOUT";
       $display("finetime: %s chain closes at result %0d %s, LTS1 head result %0d, %0d of positions 0 to +20 refused",
                job.label, close, closed, head, refused);
@@ -1675,7 +1750,7 @@ module tb_finetime;
               "%s: copy in the guard %s, expected %s", job.label, copy_taken ? "taken" : "refused",
               (job.expect_copy == 1) ? "taken" : "refused"));
       end
-      if (job_flags == FlagsMarginal) begin
+      if (job_flags == FlagsMarginal || job_flags == FlagsFront) begin
         check(peak_index[peak_index.size()-1] >= job_preamble_end - 3, $sformatf(
               "%s: last peak at %0d, preamble ends at %0d", job.label,
               peak_index[peak_index.size()-1], job_preamble_end));
@@ -2326,6 +2401,56 @@ module tb_finetime;
         job.flag_mode = FlagsPeriodic;
         job.search_timeout = 960;
         job.expect_no_lts = 1'b1;
+        jobs.push_back(job);
+      end
+      "chain_seen": begin
+        // Periodic from the preamble through the guard and the head, with one aperiodic result in the
+        // guard, fewer than the run that closes the chain, so the head is eligible
+        job = new_job(JobTiming, Fft256, "head periodic with the chain open after one aperiodic result");
+        job.track = 1'b1;
+        job.flag_mode = FlagsHead;
+        job.head_from = -job.guard - job.lts_taps;
+        job.head_to = 20;
+        job.mark_aperiodic = job.guard / 2;
+        job.search_timeout = 1300;
+        jobs.push_back(job);
+
+        // A period added onto LTS1 on the period two periods after the preamble, on one path, while the
+        // head is held and not yet kept, with flags between the thresholds, one aperiodic result after the preamble
+        // and a periodic one near the copy
+        job = new_job(JobTiming, Fft256, "period on the head with an LTS result held");
+        job.track = 1'b1;
+        job.guard = 56;
+        job.false_after = 64;
+        job.false_add = 1'b1;
+        job.first_gain = 1.0;
+        job.late_gain = 0.0;
+        job.flag_mode = FlagsMarked;
+        job.mark_aperiodic = 20;
+        job.mark_periodic = 100;
+        job.search_timeout = 1300;
+        job.expect_copy = 0;
+        jobs.push_back(job);
+
+        // Two periods of data in the preamble, so that two peaks are missing and LTS crossings on the
+        // preamble come into the LTS range on periodic flags. They are refused and the next peak is taken.
+        job = new_job(JobTiming, Fft128, "two missing peaks, LTS crossings on the preamble");
+        job.lts_taps = 32;
+        job.lts_threshold = 3277;
+        job.track = 1'b1;
+        job.flag_mode = FlagsPreamble;
+        job.data_period = 8;
+        job.data_periods = 2;
+        job.expect_refusal = 1'b1;
+        jobs.push_back(job);
+
+        // ceil(W/2) aperiodic results before the confirmation and one fewer after it, so that the
+        // chain stays open only if its run starts after the confirmation
+        job = new_job(JobTiming, Fft256, "aperiodic run across the confirmation");
+        job.track = 1'b1;
+        job.flag_mode = FlagsFront;
+        job.det_window = 16;
+        job.front_end = FrontConfirm + 8;
         jobs.push_back(job);
       end
       "track_no_lts": begin
