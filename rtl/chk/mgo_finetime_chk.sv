@@ -67,7 +67,8 @@ module mgo_finetime_chk
     input logic signed   [            17:0]                  tap_skew,
     input logic          [      Log2NMax:0]                  size_latched,
     input logic                                              chain_open,
-    input logic                                              chain_quiet,
+    input logic                                              aperiodic_seen,
+    input logic          [             6:0]                  aperiodic_run,
     input logic                                              flags_aperiodic,
     input logic                                              flags_periodic,
     input logic                                              periodic_near,
@@ -86,6 +87,7 @@ module mgo_finetime_chk
     input logic                                              front_confirm,
     input logic          [            15:0]                  confirm_limit,
     input logic                                              lts_new_best,
+    input logic                                              lts_new_strong,
     input logic                                              best_kept,
     input sample_index_t                                     best_index,
     input sample_index_t                                     window_start,
@@ -123,9 +125,6 @@ module mgo_finetime_chk
   logic          [      15:0] line_count_q;
   logic          [      15:0] cand_count_q;
   logic                       chain_open_q;
-  logic                       chain_quiet_q;
-  logic                       start_q;
-  logic                       confirm_q;
   logic                       flags_aperiodic_q;
   sample_index_t              best_index_q;
   sample_index_t              window_start_q;
@@ -220,9 +219,6 @@ module mgo_finetime_chk
       since_hidden_q  <= '1;
       hidden_result_q <= 1'b0;
       chain_open_q <= 1'b0;
-      chain_quiet_q <= 1'b0;
-      start_q <= 1'b0;
-      confirm_q <= 1'b0;
       flags_aperiodic_q <= 1'b0;
       line_count_q    <= '0;
       cand_count_q    <= '0;
@@ -231,9 +227,6 @@ module mgo_finetime_chk
     end else begin
       hidden_result_q <= res_valid && hidden;
       chain_open_q <= chain_open;
-      chain_quiet_q <= chain_quiet;
-      start_q <= seq_ft_start;
-      confirm_q <= ft_seq_confirm;
       flags_aperiodic_q <= flags_aperiodic;
       line_count_q    <= line_count;
       cand_count_q    <= cand_count;
@@ -525,53 +518,75 @@ module mgo_finetime_chk
     track && confirmed_q && !window_seen_q && since_confirm_q > 17'(search_timeout) |-> !chain_open)
   else $error("mgo_finetime_chk: chain open %0d results after the confirmation", since_confirm_q);
 
-  // Tracked chain: known periodic flags refuse a new best LTS result until the chain has closed on
-  // the aperiodic run. The decision is applied one cycle after its result, whose flags and close
-  // state are still in place.
-  a_chain_lts_periodic :
-  assert property (@(posedge clk) disable iff (!rst_n) lts_new_best && track |-> !flags_periodic || chain_quiet)
-  else $error("mgo_finetime_chk: new best LTS result on periodic flags before a close on the run");
+  // Own copy of the aperiodic mark: set by a result with known aperiodic flags, cleared by the start
+  // and by every peak, the confirmation included. The value a result's decisions use is taken at
+  // the result, together with whether the LTS result held is at twice its threshold or more.
+  logic seen_q;
+  logic seen_used_q;
+  logic held_q;
+  logic held_used_q;
 
-  // Tracked chain: a close on the run holds only while the chain is closed
-  a_chain_quiet_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_quiet |-> !chain_open)
-  else $error("mgo_finetime_chk: chain marked closed on the run while open");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q      <= 1'b0;
+      seen_used_q <= 1'b0;
+      held_q      <= 1'b0;
+      held_used_q <= 1'b0;
+    end else begin
+      if (res_valid) begin
+        seen_used_q <= seen_q;
+        held_used_q <= held_q;
+      end
+      if (seq_ft_start || ft_x_sp_peak) begin
+        seen_q <= 1'b0;
+      end else if (res_valid && flags_aperiodic) begin
+        seen_q <= 1'b1;
+      end
+      if (seq_ft_start || ft_x_sp_peak) begin
+        held_q <= 1'b0;
+      end else if (lts_new_best) begin
+        held_q <= lts_new_strong;
+      end
+    end
+  end
 
-  // It is set only as the chain closes after a result with known aperiodic flags
-  a_chain_quiet_rise :
+  // Tracked search: known periodic flags refuse a new best LTS result until a known aperiodic result
+  // has followed the last peak. The decision is applied one cycle after its result, whose flags are
+  // still in place.
+  a_seen_lts_periodic :
+  assert property (@(posedge clk) disable iff (!rst_n) lts_new_best && track |-> !flags_periodic || seen_used_q)
+  else $error("mgo_finetime_chk: new best LTS result on periodic flags before an aperiodic result");
+
+  // Tracked search: no later peak while a strong LTS result is held after a known aperiodic result
+  a_seen_peak_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chain_quiet && !chain_quiet_q |-> chain_open_q && !chain_open && flags_aperiodic_q)
+    ft_x_sp_peak && track && !ft_seq_confirm |-> !(held_used_q && seen_used_q))
   else
-    $error("mgo_finetime_chk: close on the run without the chain closing on an aperiodic result");
+    $error("mgo_finetime_chk: later peak with a strong LTS result held after an aperiodic result");
 
-  // It is cleared only by the start or the confirmation
-  a_chain_quiet_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) chain_quiet_q && !chain_quiet |-> start_q || confirm_q)
-  else $error("mgo_finetime_chk: close on the run cleared without a start or a confirmation");
+  // The block's mark matches the copy at every result
+  a_seen_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> aperiodic_seen == seen_q)
+  else $error("mgo_finetime_chk: aperiodic mark %b, expected %b", aperiodic_seen, seen_q);
 
-  // A close after a result that is not known aperiodic comes from the SEARCH_TIMEOUT count and is not
-  // a close on the run
-  a_chain_quiet_timeout :
+  // The chain's aperiodic run starts after the confirmation
+  a_seen_run_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    chain_open_q && !chain_open && !start_q && !flags_aperiodic_q |->
-      !chain_quiet && since_confirm_q + 17'd1 >= 17'(search_timeout))
+    res_valid && confirmed_q && !window_seen_q && since_confirm_q == '0 |-> aperiodic_run == '0)
   else
     $error(
-        "mgo_finetime_chk: chain closed %0d results after the confirmation off the run, quiet %b",
-        since_confirm_q,
-        chain_quiet
+        "mgo_finetime_chk: aperiodic run %0d at the first result after the confirmation",
+        aperiodic_run
     );
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      f_chain_lts_periodic : assert (!(lts_new_best && track) || !flags_periodic || chain_quiet);
-      f_chain_quiet_closed : assert (!chain_quiet || !chain_open);
-      f_chain_quiet_rise :
-      assert (!(chain_quiet && !chain_quiet_q) || (chain_open_q && !chain_open && flags_aperiodic_q));
-      f_chain_quiet_fall : assert (!(chain_quiet_q && !chain_quiet) || start_q || confirm_q);
-      f_chain_quiet_timeout :
-      assert (!(chain_open_q && !chain_open && !start_q && !flags_aperiodic_q) ||
-              (!chain_quiet && since_confirm_q + 17'd1 >= 17'(search_timeout)));
+      f_seen_lts_periodic : assert (!(lts_new_best && track) || !flags_periodic || seen_used_q);
+      f_seen_peak_held :
+      assert (!(ft_x_sp_peak && track && !ft_seq_confirm) || !(held_used_q && seen_used_q));
+      f_seen_copy : assert (!res_valid || aperiodic_seen == seen_q);
+      f_seen_run_start :
+      assert (!(res_valid && confirmed_q && !window_seen_q && since_confirm_q == '0) || aperiodic_run == '0);
     end
   end
 
