@@ -1337,7 +1337,7 @@ int main(int argc, char** argv) {
   if (test == "span_bpsk_period_256") return test_chain_bpsk_period(seed);
   if (test == "lts_span_kept_peak_512") return test_chain_kept_lts(seed);
   if (test == "lts_span_late_replace_512") return test_chain_late_replace(seed);
-  if (test == "scratch_row128") return test_scratch_row128(seed);
+  if (test == "lts_span_row128") return test_lts_span_row128(seed);
   if (test == "coarse_sp_taps_above_lag") return test_chain_taps_above_period(seed);
   if (test == "coarse_guard_segments_16") return test_chain_guard_products(seed);
   if (test == "coarse_second_preamble") return test_chain_second_preamble(seed);

@@ -500,6 +500,33 @@ int test_chain_bpsk_period(uint64_t seed) {
 
 // LTS span with TRACK and no short-preamble span on an exponential channel whose taps lie within the span, packets
 // a given gap apart: every window lies where the taps allow
+// Run the packets that the setup placed and check the windows, then the packets against the model, which may
+// skip detections on these channels
+int run_span_packets(Bench& bench, const std::string& name, int packets, std::vector<ChainRegisters>& regs) {
+  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
+  if (ft_model_only(bench, config_of)) return finish(bench, name);
+  bench.reset(10);
+  for (int i = 0; i < 16; ++i) bench.tick();
+  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
+  if (!ft_run_to_end(bench)) {
+    ft_trace_all(bench, config_of);
+    return finish(bench, name);
+  }
+  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
+  chain_check_windows(bench);
+  ChainScore total;
+  for (int r = 0; r < NumRx; ++r) {
+    const ChainScore score = chain_score(bench, r, config_of(bench.rx[r]), false);
+    total.lost += score.lost;
+    total.missed += score.missed;
+    total.attempts += score.attempts;
+    chain_check_extra(bench, r, score.attempts, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS});
+  }
+  chain_check_lost(bench, name, total, NumRx * packets, false);
+  check_counters(bench);
+  return finish(bench, name);
+}
+
 int run_kept_lts(uint64_t seed, const std::string& name, int gap) {
   constexpr int Packets = 3;
   Bench bench(seed);
@@ -517,29 +544,7 @@ int run_kept_lts(uint64_t seed, const std::string& name, int gap) {
                   air, chain_paths(2.0, 6, Packets, seed * 23 + r), seed);
     bench.rx[r].scoreboard.max_extra_records = 1000;
   }
-  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
-  if (ft_model_only(bench, config_of)) return finish(bench, name);
-  bench.reset(10);
-  for (int i = 0; i < 16; ++i) bench.tick();
-  if (!chain_bring_up(bench, {0, 1, 2, 3}, regs)) return finish(bench, name);
-  if (!ft_run_to_end(bench)) {
-    ft_trace_all(bench, config_of);
-    return finish(bench, name);
-  }
-  std::printf("[%10llu] every stream ended\n", (unsigned long long)bench.cycle);
-  // Windows first, then the packets against the model, which may skip detections on this channel
-  chain_check_windows(bench);
-  ChainScore total;
-  for (int r = 0; r < NumRx; ++r) {
-    const ChainScore score = chain_score(bench, r, config_of(bench.rx[r]), false);
-    total.lost += score.lost;
-    total.missed += score.missed;
-    total.attempts += score.attempts;
-    chain_check_extra(bench, r, score.attempts, {MGO_CAUSE_NOT_CONFIRMED, MGO_CAUSE_NO_LTS});
-  }
-  chain_check_lost(bench, name, total, NumRx * Packets, false);
-  check_counters(bench);
-  return finish(bench, name);
+  return run_span_packets(bench, name, Packets, regs);
 }
 
 int test_chain_kept_lts(uint64_t seed) { return run_kept_lts(seed, "lts_span_kept_peak_512", 500); }
@@ -548,8 +553,8 @@ int test_chain_kept_lts(uint64_t seed) { return run_kept_lts(seed, "lts_span_kep
 // of the first paths and move the window onto it
 int test_chain_late_replace(uint64_t seed) { return run_kept_lts(seed, "lts_span_late_replace_512", 400); }
 
-// Model-only probe of the dispersive row's N = 128 example (CP = G = 32, L = M_sp = 16, DET_CFG.WINDOW 32)
-int test_scratch_row128(uint64_t seed) {
+// The dispersive row's N = 128 example (CP = G = 32, L = M_sp = 16, W = 8, DET_CFG.WINDOW 32) on the same channel
+int test_lts_span_row128(uint64_t seed) {
   constexpr int Packets = 3;
   Bench bench(seed);
   bench.watchdog = 1500000;
@@ -566,9 +571,7 @@ int test_scratch_row128(uint64_t seed) {
                   air, chain_paths(2.0, 6, Packets, seed * 23 + r), seed);
     bench.rx[r].scoreboard.max_extra_records = 1000;
   }
-  auto config_of = [&](const RxAgent& a) { return chain_model_config(a, regs[a.index]); };
-  if (!ft_model_only(bench, config_of)) bench.fail("scratch_row128 runs with +model_only only");
-  return finish(bench, "scratch_row128");
+  return run_span_packets(bench, "lts_span_row128", Packets, regs);
 }
 
 // Angle of the lag-L products of the samples fed from first + 1 to last, in turns per sample
