@@ -1179,33 +1179,34 @@ test-top``, and proofs with ``make formal``.
    * - 145
      - The LTS1 head through the channel and the detector's 4-bit quantizer is itself lag-L coherent over
        W\ :sub:`det` products. With FT_SPAN 0x104 and DET_CFG.WINDOW 32 at N = 512, L = 32 and 22 dB it was
-       refused after the chain had closed on the aperiodic run, and a span kept after it was replaced by a span of
-       LTS1 sidelobes. The first data windows started 351.76 and 262.52 samples after the first path.
+       refused on periodic detector flags, and a span kept after it was replaced by a span of LTS1 sidelobes. The
+       first data windows started 351.76 and 262.52 samples after the first path.
      - high
-     - Known periodic flags refuse an LTS result only while the chain is open or after a close at
-       SEARCH_TIMEOUT. A close on the run, also when the count ends the chain on the same result, ends the
-       refusal (``chain_quiet_q``, cleared at the start and the confirmation).
-     - ``finetime_chain_head``, ``lts_span_late_replace_512_s3015``, ``lts_span_late_replace_512_s1308`` (its
-       receiver 2 packet), ``a_chain_lts_periodic`` and ``a_chain_quiet_*`` in every fine-timing and top-level run
+     - Known periodic flags refuse an LTS result only until a result with known aperiodic flags has followed the
+       last accepted peak (``aperiodic_seen_q``, cleared at the start, the confirmation and every later peak).
+     - ``finetime_chain_head``, ``finetime_chain_seen``, ``lts_span_late_replace_512_s3015``,
+       ``lts_span_late_replace_512_s1308`` (its receiver 2 packet), ``a_seen_lts_periodic`` and ``a_seen_copy`` in
+       every fine-timing and top-level run
    * - 146
      - The same periodic flags keep the chain open over LTS1, and a later peak on LTS1 content moves the LTS range
-       into LTS2. Seed 1322 of the same input ends receiver 3's first packet with END on a window +507.89 samples
-       after the first path. At N = 128, CP = G = 32, L = 16 with the dispersive settings (W\ :sub:`det` = 32),
-       80 of 23,927 windows lay 100 to 160 samples late, with the rule of finding 145 and without it.
+       into LTS2. Seed 1322 of the same input ended receiver 3's first packet with END on a window +507.89 samples
+       after the first path.
      - high
-     - Not changed here. The proposed refusals of a later peak were not measured against the low-SNR points.
-       Listed in the Fine timing document's limitations, the interface's dispersive-configuration row and the
-       README.
-     - ``lts_span_late_replace_512_s1322`` (fails, listed in the known failures)
+     - A later peak is refused while aperiodic seen is set and the held LTS result is strong (S\ :sub:`lts` ≥ 2W
+       T\ :sub:`lts`). A crossing at the head itself, before any LTS result is held, is still accepted (finding
+       152).
+     - ``lts_span_late_replace_512_s1322``, ``finetime_chain_seen`` (a period on LTS1 with the head held),
+       ``a_seen_peak_held`` in every fine-timing and top-level run
    * - 147
      - Where W\ :sub:`det` = G + M\ :sub:`lts`, the chain is still open at the LTS1 head in about a quarter of
-       the packets (N = 128 setting of finding 146), so the head can still be refused there. Five of 24,000
-       packets ended 121.90 to 126.17 samples late, each also after a later peak of finding 146.
+       the packets (N = 128, CP = G = 32, L = 16, W\ :sub:`det` = 32), so a head refused until the chain closes
+       can be refused there.
      - high
-     - Not changed here. A refusal by position, while the detector window can still hold preamble products,
-       needs the reference model's rule and the low-SNR points first. Listed in the Fine timing document's
-       limitations and the README.
-     - ``finetime_chain_head`` (the refusal with the chain open), no run of the late windows
+     - The refusal ends at the first known aperiodic result after the last peak, whether the chain is open or
+       not. A head with no such result before it is still refused, as in ``lts_head_periodic_512`` receiver 1's
+       second packet. Listed in the Fine timing document's limitations and the README.
+     - ``finetime_chain_seen`` (the head with the chain open after one aperiodic result), ``finetime_chain_head``
+       (no aperiodic result before the head, refused)
    * - 148
      - ``lts_span_late_replace_512_s1308`` still fails after the mend: receiver 1's first packet starts its
        first data window 0.33 samples after the first path, block and model alike, because the first path of its
@@ -1214,16 +1215,50 @@ test-top``, and proofs with ``make formal``.
      - Kept in the run list and the known failures with that reason.
      - ``lts_span_late_replace_512_s1308`` (fails, listed in the known failures)
    * - 149
-     - The aperiodic run that closes the chain counted from the first line sample in the search replay, across
-       the confirmation, while the RTL counts from the result after the confirming one.
+     - The aperiodic run that closes the chain counted from the first line sample in the search replay and the
+       reference model, across the confirmation, while the RTL counts from the result after the confirming one.
      - low
-     - The Fine timing document states the RTL's count, and ``dv/top/ft_search_check.py`` clears the run at the
-       confirmation. The reference model still counts across the confirmation.
-     - Not covered by a run. The unit bench's chain close counts from the confirmation
+     - The Fine timing document states the RTL's count, and the reference model and
+       ``dv/top/ft_search_check.py`` clear the run at the confirmation. The checker asserts that the run is zero at
+       the first result after the confirmation.
+     - ``finetime_chain_seen`` (an aperiodic run across the confirmation), ``a_seen_run_start`` in every
+       fine-timing and top-level run
    * - 150
      - Two planned sentences did not hold: that a detector window longer than G + M\ :sub:`lts` always makes the
        head refused, and that the dispersive setting gives W\ :sub:`det` = 64 at every L ≥ 32.
      - low
-     - The interface row says the head can be refused, and the Fine timing document gives the condition
-       G + M\ :sub:`lts` ≥ 64.
+     - The interface row says the head is refused when the detector finds no aperiodic sample between the last
+       short-preamble peak and the head.
+     - Document only
+   * - 151
+     - Refusing a later peak behind any held LTS result once aperiodic seen is set loses true peaks at 0 dB where
+       a single known aperiodic result falls inside the preamble. An LTS result on preamble content is then held,
+       and the window is released on the preamble. At N = 128, CP = 32, L = 16, DET_CFG.WINDOW 16 and 0 dB
+       (``perf_detect``, seeds 7, 8, 10, 11 and 12, 64 packets each) the reference model placed 291 of 320
+       packets against 295 before.
+     - high
+     - A later peak is refused only while the held LTS result is strong, S\ :sub:`lts` ≥ 2W T\ :sub:`lts`
+       (\|c\|\ :sup:`2` ≥ 2T\ :sub:`lts` at W = 1), registered with the new best (``best_strong_q``). A
+       strong result on preamble content still refuses the peaks that follow, and a held head below the bound no
+       longer refuses a later peak on LTS1 content (``lts_head_periodic_512`` receiver 1's third packet). Listed
+       in the Fine timing document's limitations and the README. The 0 dB comparison was not rerun with the rule.
+     - ``finetime_chain_seen`` (a missing peak, one aperiodic result and a weak held crossing), ``a_seen_peak_held``
+       in every fine-timing and top-level run
+   * - 152
+     - A short-preamble crossing on LTS1 content on the same result as the LTS1 head is taken as a later peak
+       before any LTS result is held. With the interface's N = 128 dispersive settings (seed 1112) a kept span is
+       then replaced by one after the first path, and the packet ends with END 124.48 samples after the first
+       path, which the problem report rules out.
+     - high
+     - Not changed here. Letting the LTS decision of the same result win over the peak puts the LTS range compare
+       into the peak decision and needs its own model scans and timing. The top-level run
+       ``lts_span_row128_s1112`` is added and listed in the known failures, and the interface row, the Fine
+       timing document and the README state the exposure.
+     - ``lts_span_row128_s1112`` (fails, listed in the known failures)
+   * - 153
+     - The plan's statement that the 0 dB points place the same packets held only for the detector window those
+       runs use, and its figures did not name DET_CFG.WINDOW.
+     - low
+     - The documents name DET_CFG.WINDOW with every figure of the rule and say which model rule the figures were
+       measured with.
      - Document only

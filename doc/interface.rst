@@ -574,8 +574,9 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        DET_THRESH.REARM_THRESHOLD for ⌈W/2⌉ samples, W being DET_CFG.WINDOW
    * - Detector window with preamble tracking
      - With FT_SPAN.TRACK set, DET_CFG.WINDOW ≤ min(2L, G + M\ :sub:`lts`). A window longer than G +
-       M\ :sub:`lts` still holds preamble products at the LTS1 head, so the chain of short-preamble peaks can
-       still be open there, and fine timing can then find the head periodic and refuse it. A window longer than 2L keeps the detector's metric periodic for more than L samples after
+       M\ :sub:`lts` still holds preamble products at the LTS1 head, so the detector can find no aperiodic
+       sample between the last short-preamble peak and the head, and fine timing then finds the head periodic
+       and refuses it. A window longer than 2L keeps the detector's metric periodic for more than L samples after
        the preamble, and fine timing then takes crossings on guard and training content two periods after the
        preamble and later as short-preamble peaks (see the Fine timing document, section Spans and preamble tracking). The
        reset value 64 is therefore too long for L = 16. At N = L = 128 and G = 32 with M\ :sub:`lts` = 32 the
@@ -617,11 +618,15 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        window-placement rule gives. At N = 1,024 and CP = 256 on the CP/4 loss profile at 10 dB the reference
        model started 4 of 7 windows of one receiver at −268.7 to −312.8 samples from the first path, where the
        taps allow −256 to 0, and placed 7 of 24 packets there. With TRACK, fine timing refuses an LTS1 head on
-       periodic detector flags only while the chain of short-preamble peaks is open. At N = 512, W = 16,
-       DET_CFG.WINDOW 32 and 22 dB on taps 0 to 6 the reference model then replaced no kept span by a span after
-       the first path in 55,056 packets, but the chain is open at the head in about a quarter of the packets
-       where DET_CFG.WINDOW = G + M\ :sub:`lts`, and a later peak on LTS1 content can still move the window into
-       LTS2. Both are side calculations with the reference model alone, not ``make`` targets, and the Fine timing
+       periodic detector flags only until the detector has flagged an aperiodic sample after the last
+       short-preamble peak, and from then on a held LTS result at twice its threshold or more refuses later
+       peaks. At N = 512, W = 16, DET_CFG.WINDOW 32 and 22 dB on taps 0 to 6 the reference model then replaced no kept span by a span after
+       the first path in 19,200 packets and started no window more than 20 samples after it. At N = 128 with
+       the settings above (W = 8, DET_CFG.WINDOW 32) and the same channel it started 87 of 24,000 windows more
+       than 20 samples after the first path, 70 of them in LTS2, for example after a crossing on the LTS1 head that
+       is taken as a later peak before any LTS result is held, and the top-level run ``lts_span_row128_s1112``
+       fails this way. These figures are side calculations with the reference model alone, not ``make``
+       targets, made before later peaks were refused only behind a strong held result, and the Fine timing
        document lists them under Limitations. At 3 dB on AWGN at N = 1,024 and CP = 256 the RTL placed 1,024 of 1,024 packets
        with the span of 32 and 512 of 512 with a span of 64 (``perf_detect`` at four and two seeds, not a
        ``make`` target). Do not use a span of 64, although the field allows it, because its loss over the channel

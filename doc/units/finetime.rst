@@ -518,7 +518,8 @@ is open, its flags are not known to be aperiodic, and:
 * it is above T\ :sub:`sp`, r ≥ ⌊L/2⌋ and it lies on the period, as without TRACK,
 * v ≥ v\ :sub:`max` − 1536, where v\ :sub:`max` is the largest level of the confirming result and of the peaks
   accepted since, in place of v ≥ v\ :sub:`prev` − 2048,
-* no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below).
+* no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below),
+* no strong LTS result is held (kept or not) while *aperiodic seen* is set (below).
 
 The period that a true peak ends lies in the preamble, so its detector windows hold preamble products, and at
 3 dB and above the metric of at least one of its results reaches DET_THRESH.THRESHOLD. After the preamble the
@@ -538,16 +539,26 @@ both. A later such result at k first sets k\ :sub:`0` = k\ :sub:`1` if k − k\ 
 :sub:`1` = k. At result k, q = k − k\ :sub:`1` if k − k\
 :sub:`1` ≥ ⌊L/2⌋, and q = k − k\ :sub:`0` otherwise, both taken before k updates them.
 
-While the chain is open, and after it has closed at SEARCH_TIMEOUT, an LTS result whose flags are known and
-periodic is not eligible, because its window can lie on preamble content. Once the chain has closed on the
-aperiodic run the detector has seen the preamble end, and the flags no longer refuse LTS results. The LTS1 head
-seen through a dispersive channel and the detector's 4-bit quantizer can itself reach DET_THRESH.THRESHOLD over
-W\ :sub:`det` products, and refusing it would leave only later LTS1 content for the search. When the run and
-SEARCH_TIMEOUT end the chain on the same result, the close counts as one on the run. The detector's flag of a
-result covers the products of the last W\ :sub:`det` samples, so at the LTS1 head it still holds W\ :sub:`det` −
-G − M\ :sub:`lts` products of the preamble when that is positive. The chain can then still be open at the head,
-and the head can be refused. With TRACK the detector window must therefore not exceed G + M\ :sub:`lts`, nor 2L,
-which bounds the reach of later peaks (see the interface specification, section Configuration rules).
+The unit keeps one flag, *aperiodic seen*. The confirmation and every accepted later peak clear it, and a result
+with known aperiodic flags sets it. The decisions of a result use the flag as it stood before that result, which
+is the same because a result with aperiodic flags is neither periodic nor accepted as a later peak. While the flag
+is clear, an LTS result whose flags are known and periodic is not eligible, because its window can lie on preamble
+content. Once a known aperiodic result has followed the last accepted peak the detector window has left the
+preamble, and periodic flags no longer refuse LTS results. The LTS1 head seen through a dispersive channel and
+the detector's 4-bit quantizer can itself reach DET_THRESH.THRESHOLD over W\ :sub:`det` products, and refusing it
+would leave only later LTS1 content for the search. The same LTS1 content can cross T\ :sub:`sp` on the period
+while the chain is open, so a later peak is refused while the flag is set and the held LTS result is *strong*,
+that is S\ :sub:`lts` ≥ 2W T\ :sub:`lts` (\|c\ :sub:`lts`\|\ :sup:`2` ≥ 2T\ :sub:`lts` for a single result),
+with T\ :sub:`lts` of the held result. A crossing on LTS1 content after a held head then no longer moves the LTS
+range. A held result below that bound does not refuse peaks, because at 0 dB a single known aperiodic result can
+fall inside the preamble, and an LTS result on preamble content just above its threshold is then held ahead of
+the true peaks that follow.
+
+The detector's flag of a result covers the products of the last W\ :sub:`det` samples, so at the LTS1 head it
+still holds W\ :sub:`det` − G − M\ :sub:`lts` products of the preamble when that is positive. When no result
+with known aperiodic flags lies between the last peak and the head, the head is then refused. With TRACK the
+detector window must therefore not exceed G + M\ :sub:`lts`, nor 2L, which bounds the reach of later peaks (see
+the interface specification, section Configuration rules).
 
 Once the chain has closed, array A forms the candidate at every sample, as after the window is decided. The
 window is released at the first result at or after sample s + N − 6 without waiting for quiet, so a crossing
@@ -1012,31 +1023,37 @@ Limitations
   5,376 packets against 5,369 with the former rule, with 889 windows late against 965, and lost up to 8 of 216
   packets at single points (N = 1,024, CP/8, 0 dB). These are side calculations with the reference model alone
   (``+model_only``), not ``make`` targets.
-* With TRACK, an LTS1 head whose detector flags are periodic is still refused while the chain is open, and a
-  span kept after it can then be replaced by a later span of LTS1 sidelobes with a larger sum and a larger single
-  result, which moves the window late. The head itself can be periodic at lag L. On the input of the top-level
-  run ``lts_span_late_replace_512`` (N = 512, L = 32, W\ :sub:`det` = 32, RMS delay spread 2 with taps 0 to 6,
-  22 dB) the lag-32 metric over the head windows of one packet is 0.06 to 0.11 for the sent LTS, 0.19 to 0.29
-  through the packet's taps and 0.25 to 0.40 after the detector's quantizer, against DET_THRESH.THRESHOLD 0.25.
-  In a scan of 4,588 seeds of that input (54,321 packets triggered before LTS1) the chain closed on the aperiodic
-  run in every packet, after the LTS1 head result in 1,432 of them, and head results were refused in 56 of those.
-  None of the 54,321 had a kept span replaced by one after the first path. The chain is open at the head far more
-  often where W\ :sub:`det` = G + M\ :sub:`lts`, which the interface's setting for dispersive channels gives
-  when G + M\ :sub:`lts` is below 64. At N = 128, CP = G = 32, L = M\ :sub:`sp` = 16, M\ :sub:`lts` = 32,
-  W = 8 and W\ :sub:`det` = 32 with the same channel (24,000 packets) it closed after the head result in 24%
-  of the packets, results above the LTS threshold were refused with the chain open in 40, and 5 of those ended
-  with first data windows +121.90 to +126.17 samples after the first path, each also after a later peak on LTS1
-  content (next item). With random QPSK training sequences, taps 0 to 6 and 22 dB, a head result is periodic
-  in about 2.5% of packets at W\ :sub:`det` = 32 and in about 1 of 10,000 at W\ :sub:`det` = 64, which the
-  setting for dispersive channels gives where G + M\ :sub:`lts` ≥ 64 and L ≥ 32.
-* With TRACK, the same periodic flags over the LTS1 head keep the chain open there, and a short-preamble
-  crossing on LTS1 content on the period is then accepted as a later peak, which moves the LTS range past the
-  LTS1 head. With seed 1322 of ``lts_span_late_replace_512``, receiver 3's first packet takes a peak 132.9
-  results after the preamble, its chain closes at +152.9, and the packet ends with END on a first data window
-  507.89 samples after the first path, on LTS2, block and model alike. In the N = 128 setting of the item
-  above, 80 of 23,927 detections placed their first data window 100 to 160 samples late in this way. These and
-  the figures of the item above are side calculations with the reference model alone (``+model_only``), not
-  ``make`` targets.
+* With TRACK, an LTS1 head whose detector flags are periodic is refused when no result with known aperiodic
+  flags lies between the last peak and the head, and a span kept after it can then be replaced by a later span of
+  LTS1 sidelobes with a larger sum and a larger single result, which moves the window late. The head itself can
+  be periodic at lag L. On the input of the top-level run ``lts_span_late_replace_512`` (N = 512, L = 32,
+  W\ :sub:`det` = 32, RMS delay spread 2 with taps 0 to 6, 22 dB) the lag-32 metric over the head windows of one
+  packet is 0.06 to 0.11 for the sent LTS, 0.19 to 0.29 through the packet's taps and 0.25 to 0.40 after the
+  detector's quantizer, against DET_THRESH.THRESHOLD 0.25. In the top-level run ``lts_head_periodic_512`` the
+  flags of receiver 1's second packet stay periodic from the preamble through the head, and its first data
+  window starts 158.19 samples after the first path.
+* With TRACK, a short-preamble crossing on LTS1 content at the head itself, before any LTS result is held, is
+  still accepted as a later peak while the chain is open, and the LTS range can then reach LTS2. The top-level
+  run ``lts_span_row128_s1112`` (the interface's N = 128 example for dispersive channels) ends receiver 2's
+  second packet with END on a first data window 124.48 samples after the first path. A held head below twice its
+  threshold does not refuse a later peak either, and in ``lts_head_periodic_512`` receiver 1's third packet
+  starts its first data window 476.05 samples after the first path, in LTS2.
+* At 0 dB a single known aperiodic result inside the preamble sets aperiodic seen early, and periodic LTS results
+  on preamble content after it become eligible. At the ``dv/perf.py`` point loss_1024_cp256_p1_0db_+36600
+  (DET_CFG.WINDOW 64), receiver 3's fourth packet took such a result 286.2 positions before the first path, and LTS1 replaced it. When
+  such a result is strong, it also refuses the true peaks that follow, and the window is released on the
+  preamble. In the unit case ``finetime_chain_seen`` with LTS_THRESHOLD 4,915 at M\ :sub:`lts` = 32 the result
+  held before the next peak is strong at one of eight bench seeds tried.
+
+The following figures are side calculations with the reference model alone (``+model_only``), not ``make``
+targets, made with a model that refused later peaks behind any held LTS result rather than a strong one only, and
+not repeated with that limit. On the input of ``lts_span_late_replace_512`` (DET_CFG.WINDOW 32) over seeds 1 to
+1,500 and 3,001 to 3,100 (19,200 packets) the model placed 18,889 packets, no kept span was replaced by one after the first path, and no first data window
+started more than 20 samples after it (314 started up to 20 samples after it). With the interface's settings for
+dispersive channels at N = 128, CP = G = 32, L = M\ :sub:`sp` = 16, M\ :sub:`lts` = 32, W = 8 and
+W\ :sub:`det` = 32 on the same channel (24,000 packets over 2,000 seeds) it placed 23,776 packets, and 87 first
+data windows started more than 20 samples after the first path, 70 of them in LTS2 and 16 after a kept span was
+replaced by one after the first path.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047 in the correlator line. The fine frequency, the noise and the FFT do not use
   that line.
@@ -1189,10 +1206,21 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
    * - ``finetime_chain_head``
      - TRACK with flags that turn aperiodic W\ :sub:`det`/2 samples after the preamble and are periodic again on
        LTS1 positions 0 to +20. With single results at N = 256 the window must be exact, and with W = 8 at
-       N = 128 it must lie in the span range. With flags periodic from the preamble through the head the chain
-       is still open there, and with flags periodic throughout and SEARCH_TIMEOUT 960 it closes at the count
-       before the head. In both the head must be refused and NO_LTS must come at the result that the rules give.
-       In every packet no new best LTS result may lie on a result that the bench's own rule refuses
+       N = 128 it must lie in the span range. With flags periodic from the preamble through the head, and with
+       flags periodic throughout and SEARCH_TIMEOUT 960, no aperiodic result precedes the head, which must be
+       refused, and NO_LTS must come at the result that the rules give. In every packet no new best LTS result
+       may lie on a result that the bench's own rule refuses
+   * - ``finetime_chain_seen``
+     - TRACK at N = 256 unless stated. Flags periodic from the preamble through the LTS1 head with one aperiodic
+       result in the guard, so the chain is still open at the head: the window must be exact. A short-preamble
+       period added onto LTS1 on the period 128 results after the last peak, one path, flags between the
+       thresholds with one aperiodic result after the preamble and LTS_THRESHOLD 8,192: the head is held, strong,
+       and the crossing must be refused, with the window exact. Two periods of data in place of preamble periods at N = 128 with
+       LTS_THRESHOLD 4,915 and flags periodic through the preamble: LTS crossings on preamble content must be
+       refused and the next peak taken, with the window exact. The same with one period of data and one
+       aperiodic result 16 results before the next peak: an LTS crossing on the preamble below twice its
+       threshold is held, and the peak must still be taken. With DET_CFG.WINDOW 16, aperiodic flags up to 7
+       results after the confirmation and before it: the chain must stay open to the preamble end
    * - ``finetime_track_no_lts``
      - TRACK without a training field, with flags periodic throughout (the chain ends at SEARCH_TIMEOUT 1,300)
        and with flags that end with the preamble. NO_LTS must come at the result that the chain and search
@@ -1243,9 +1271,10 @@ then. From its own counts of results since the newest known periodic and aperiod
 later peak has a periodic result among its last L or no aperiodic one among its last 2L. It also asserts that the
 unit's own counts stay within L and 2L, are full at the first result after a start, and that the registered
 gate agrees with them and the result's flags whenever a result of the open chain arrives. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
-within the search bound. With TRACK no new best LTS result comes on known periodic flags unless the chain has closed
-on the aperiodic run. That close is marked only as the chain closes after a known aperiodic result, it is cleared
-only by a start or a confirmation, and any other close comes at the SEARCH_TIMEOUT count. Hidden results advance no count, the kept LTS result and the window start do not change
+within the search bound. The checker keeps its own copy of aperiodic seen and asserts that the unit's flag equals
+it at every result. With TRACK no new best LTS result comes on known periodic flags while the copy is clear, no
+later peak comes while a strong LTS result is held and the copy is set, and the chain's aperiodic run is zero at
+the first result after the confirmation. Hidden results advance no count, the kept LTS result and the window start do not change
 after the window, a kept span is replaced only by a span whose largest code in the history exceeds the kept
 span's, and the gain and flag queues follow the raw queue, with the flags of a sample in place before
 its result. Each of the three queues carries its own checker (``mgo_finetime_queue_chk``), which asserts that no

@@ -204,8 +204,8 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
   `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512_s1308` (the
-  edge search on a dense channel, below), `lts_span_late_replace_512_s1322`, `lts_head_periodic_512` and
-  `lts_head_periodic_512_candidate` (an LTS1 head that is periodic at lag L, below), `header_race_end_4` and
+  edge search on a dense channel, below), `lts_head_periodic_512`, `lts_head_periodic_512_candidate` and
+  `lts_span_row128_s1112` (an LTS1 head that is periodic at lag L, below), `header_race_end_4` and
   `header_race_preempted_4` (a packet taken from a header-wait candidate, below).
 - At the full-scale levels some packets are lost with NO_LTS, block and model alike, mostly both packets of one
   receiver: `full_scale` (×6 to ×24) on 9 of seeds 1 to 200, at ×10, ×14 and ×24, and `full_scale_clip_24` (×24,
@@ -246,23 +246,27 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   on the CP/8 and CP/4 profiles from 0 to 20 dB (6,912 packets) the model places 5,376 packets against 5,369 with
   the former rule, with 889 windows late against 965, and loses up to 8 of 216 at single points (N = 1,024, CP/8,
   0 dB). These are model-only side calculations, not `make` targets, and were not run on the block.
-- With TRACK an LTS1 head that the channel and the detector's quantizer make periodic at lag L is refused while the
-  chain of short-preamble peaks is still open, and the same flags keep the chain open for crossings on LTS1 content.
-  At N = 128 with the interface's dispersive settings (W_det = G + M_lts = 32) the reference model found the chain
-  open at the head in 24% of 24,000 packets and 80 first data windows 100 to 160 samples late (a `+model_only` side
-  calculation, not a `make` target). `lts_span_late_replace_512_s1322` ends receiver 3's first packet with END on a
-  window 507.89 samples after the first path, after a later peak 132.9 results after the preamble, block and model
-  alike. `lts_head_periodic_512` loads an LTS whose head is lag-32 coherent by design (lag-32 metric of the clean
-  head at least 0.52, guard at most 0.03, and a partial copy of the head 200 samples into LTS1 at 0.70 of the main
-  lobe's |c|^2) with the dispersive settings at N = 512, CP 64, TRACK and W = 16. The block ends 3 of 12 packets
-  with END after the first path: two of receiver 1 as the model does (+158.19, and +476.05 after a later peak), and
-  receiver 0's third at +183.66 where the model places −36.34. On the block's own samples and detector flags the
-  replay of `dv/top/ft_search_check.py` keeps that chain open over the head and gives the block's window, so the
-  two differ in the flags, which was not traced. `lts_head_periodic_512_candidate`, the
-  same packets taken from a header-wait candidate, ends three packets on LTS2 or late and closes one PREEMPTED
-  where the run expects END. Without TRACK (`lts_head_periodic_512_notrack`) the block places all 12 at −35.6 to
-  −36.5. `lts_span_late_replace_512_s1308` places receiver 1's first packet 0.33 samples after the first path,
-  block and model alike, because the first path of that dense channel stays below EDGE_FRACTION.
+- With TRACK, periodic detector flags refuse an LTS result only until a known aperiodic result follows the last
+  short-preamble peak, and a later peak is refused only while that holds and the held LTS result is at twice its
+  threshold or more. Three weaknesses remain. A crossing on LTS1 content on the same result as the LTS1 head is
+  taken as a later peak before any LTS result is held: `lts_span_row128_s1112` (the interface's N = 128
+  dispersive example, CP = G = 32, L = 16, W = 8, DET_CFG.WINDOW 32) ends receiver 2's second packet with END on a
+  first data window 124.48 samples after the first path, block and model alike, after a kept span was replaced
+  by one after the first path. So the problem report's expected outcome does not hold at that setting. A model-only
+  side calculation (`+model_only`, not a `make` target, with a model that refused later peaks behind any held LTS
+  result) started 87 of 24,000 first data windows there more than 20 samples after the first path, 70 of them in
+  LTS2. Second, a head whose flags stay periodic from the preamble on is refused, and a held head below twice its
+  threshold does not stop a later peak on LTS1 content: `lts_head_periodic_512`, which loads an LTS whose head is
+  lag-32 coherent by design, ends receiver 1's second and third packets at +158.19 and +476.05, block and model
+  alike, and `lts_head_periodic_512_candidate` ends receiver 2's second packet at +475.52 and one receiver 1
+  packet without a record. Third, at 0 dB a single aperiodic flag inside the preamble makes LTS results on
+  preamble content eligible, and one at twice its threshold then refuses the true peaks (the unit case
+  `finetime_chain_seen` meets this at one of eight bench seeds tried). On the input of `lts_span_late_replace_512`
+  (N = 512, W = 16, DET_CFG.WINDOW 32, 22 dB) the same model-only side calculation over 19,200 packets replaced
+  no kept span by one after the first path and started no window more than 20 samples after it. The runs
+  `lts_span_late_replace_512_s3015` and `_s1322` pass on the block. `lts_span_late_replace_512_s1308` places
+  receiver 1's first packet 0.33 samples after the first path, block and model alike, because the first path of
+  that dense channel stays below EDGE_FRACTION.
 - At 3 dB on AWGN, N = 1,024, CP = 256 with the span of 32 that the interface specification gives there, the block
   placed 1,024 of 1,024 packets (`perf_detect` with 256 packets at seeds 2294 to 2297, the seeds of the
   `detect_1024_cp256` points of `dv/perf.py`, run one by one, not `make perf`). With a span of 64 (LTS_THRESHOLD
