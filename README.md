@@ -267,6 +267,10 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `lts_span_late_replace_512_s3015` and `_s1322` pass on the block. `lts_span_late_replace_512_s1308` places
   receiver 1's first packet 0.33 samples after the first path, block and model alike, because the first path of
   that dense channel stays below EDGE_FRACTION.
+- `make synth SYNTH_TOP=mgo_rx_core` fails on the current RTL: fine timing's worst setup slack is −0.053 ns, from
+  `sp_log2_q` (fanout 143, 3.9 ns at its output before buffering) through the candidate's single-result test to
+  `cand_count`, a path that the aperiodic mark and the strong test of the held LTS result do not enter. The RTL
+  before them met timing with 1.743 ns (worst path in the correlator's operand pipeline). Not resolved.
 - At 3 dB on AWGN, N = 1,024, CP = 256 with the span of 32 that the interface specification gives there, the block
   placed 1,024 of 1,024 packets (`perf_detect` with 256 packets at seeds 2294 to 2297, the seeds of the
   `detect_1024_cp256` points of `dv/perf.py`, run one by one, not `make perf`). With a span of 64 (LTS_THRESHOLD
