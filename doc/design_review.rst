@@ -24,7 +24,7 @@ not built, finding 129, the hold of the detector's DC blocker only after a take 
 RTL, findings 130 to 136, and the keeping of a departing coarse segment on clipped input, before its RTL, findings
 137 to 139. A report of a kept LTS span replaced by a span of LTS1 sidelobes added finding 140, and the review of
 its mend before the RTL findings 141 to 144. A report of an LTS1 head refused on periodic flags after the chain had
-closed added finding 145, and the review of its mend before the RTL findings 146 to 150. Each row gives the failing case, its severity, the fix and the test or
+closed added finding 145, and the reviews of its two mends before the RTL findings 146 to 153. Each row gives the failing case, its severity, the fix and the test or
 run that covers
 it. A row whose test does not exist yet says so. Unit runs are started with ``make test-<unit>``, top-level runs with ``make
 test-top``, and proofs with ``make formal``.
@@ -1192,9 +1192,8 @@ test-top``, and proofs with ``make formal``.
        into LTS2. Seed 1322 of the same input ended receiver 3's first packet with END on a window +507.89 samples
        after the first path.
      - high
-     - A later peak is refused while aperiodic seen is set and the held LTS result is strong (S\ :sub:`lts` ≥ 2W
-       T\ :sub:`lts`). A crossing at the head itself, before any LTS result is held, is still accepted (finding
-       152).
+     - A later peak is refused while aperiodic seen is set and an LTS result is held. A crossing at the head
+       itself, before any LTS result is held, is still accepted (finding 152).
      - ``lts_span_late_replace_512_s1322``, ``finetime_chain_seen`` (a period on LTS1 with the head held),
        ``a_seen_peak_held`` in every fine-timing and top-level run
    * - 147
@@ -1237,13 +1236,13 @@ test-top``, and proofs with ``make formal``.
        (``perf_detect``, seeds 7, 8, 10, 11 and 12, 64 packets each) the reference model placed 291 of 320
        packets against 295 before.
      - high
-     - A later peak is refused only while the held LTS result is strong, S\ :sub:`lts` ≥ 2W T\ :sub:`lts`
-       (\|c\|\ :sup:`2` ≥ 2T\ :sub:`lts` at W = 1), registered with the new best (``best_strong_q``). A
-       strong result on preamble content still refuses the peaks that follow, and a held head below the bound no
-       longer refuses a later peak on LTS1 content (``lts_head_periodic_512`` receiver 1's third packet). Listed
-       in the Fine timing document's limitations and the README. The 0 dB comparison was not rerun with the rule.
-     - ``finetime_chain_seen`` (a missing peak, one aperiodic result and a weak held crossing), ``a_seen_peak_held``
-       in every fine-timing and top-level run
+     - Not changed. A refusal only behind a held result at twice its threshold placed 296 of 320 there, but the
+       reference model then lost 8 of 24,000 packets of the N = 128 dispersive example at 22 dB, some to a kept
+       span replaced by one after the first path, because a held LTS1 head on a dispersive channel lies close to
+       its threshold (ρ² 0.07 to 0.22). The held span's ratio to the crossing's, a strong single result in the
+       held span and two aperiodic results lost packets as well or won nothing back. Listed in the Fine timing
+       document's limitations and the README, with 303 of 320 at DET_CFG.WINDOW 32.
+     - None (model-only side calculation, Fine timing document, Limitations)
    * - 152
      - A short-preamble crossing on LTS1 content on the same result as the LTS1 head is taken as a later peak
        before any LTS result is held. With the interface's N = 128 dispersive settings (seed 1112) a kept span is

@@ -619,15 +619,13 @@ outside them is undefined, with one guarantee: every detection still ends in exa
        model started 4 of 7 windows of one receiver at −268.7 to −312.8 samples from the first path, where the
        taps allow −256 to 0, and placed 7 of 24 packets there. With TRACK, fine timing refuses an LTS1 head on
        periodic detector flags only until the detector has flagged an aperiodic sample after the last
-       short-preamble peak, and from then on a held LTS result at twice its threshold or more refuses later
-       peaks. At N = 512, W = 16, DET_CFG.WINDOW 32 and 22 dB on taps 0 to 6 the reference model then replaced no kept span by a span after
+       short-preamble peak, and from then on a held LTS result refuses later peaks. At N = 512, W = 16, DET_CFG.WINDOW 32 and 22 dB on taps 0 to 6 the reference model then replaced no kept span by a span after
        the first path in 19,200 packets and started no window more than 20 samples after it. At N = 128 with
        the settings above (W = 8, DET_CFG.WINDOW 32) and the same channel it started 87 of 24,000 windows more
        than 20 samples after the first path, 70 of them in LTS2, for example after a crossing on the LTS1 head that
        is taken as a later peak before any LTS result is held, and the top-level run ``lts_span_row128_s1112``
        fails this way. These figures are side calculations with the reference model alone, not ``make``
-       targets, made before later peaks were refused only behind a strong held result, and the Fine timing
-       document lists them under Limitations. At 3 dB on AWGN at N = 1,024 and CP = 256 the RTL placed 1,024 of 1,024 packets
+       targets, and the Fine timing document lists them under Limitations. At 3 dB on AWGN at N = 1,024 and CP = 256 the RTL placed 1,024 of 1,024 packets
        with the span of 32 and 512 of 512 with a span of 64 (``perf_detect`` at four and two seeds, not a
        ``make`` target). Do not use a span of 64, although the field allows it, because its loss over the channel
        profiles has not been measured with this rule. At L = M\ :sub:`sp` = 16 the noise mean of one short-preamble result, 1/16 or 0x1000, lies above 0x0C00, so spans

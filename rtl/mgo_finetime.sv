@@ -115,7 +115,6 @@ module mgo_finetime
   logic                              sp_hit;
   level_t                            sp_hit_level;
   logic                              lts_hit;
-  logic                              lts_hit_strong;
   span_t                             lts_value;
   logic                              level_kept;
   logic                              span_sp_above;
@@ -155,7 +154,6 @@ module mgo_finetime
   dist_t                             lts_dist;
   logic                              eligible;
   logic                              best_valid_q;
-  logic                              best_strong_q;
   logic                              best_kept_q;
   span_t                             best_power_q;
   sample_index_t                     best_index_q;
@@ -291,58 +289,57 @@ module mgo_finetime
 
   // Correlators
   mgo_finetime_corr u_corr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .start          (seq_ft_start),
-      .sample_valid   (derot_ft_sample_valid),
-      .sample         (derot_ft_sample),
-      .a_cand         (a_cand),
-      .b_cand         (b_cand),
-      .sp_count       (cfg_ft.sp_taps),
-      .lts_count      (cfg_ft.lts_taps),
-      .sp_threshold   (cfg_ft.sp_threshold),
-      .cand_threshold (cand_threshold),
-      .lts_threshold  (cfg_ft.lts_threshold),
-      .sp_taps        (cfg_ft_sp_taps),
-      .lts_taps       (cfg_ft_lts_taps),
-      .cand_taps      (cand_taps),
-      .cand_energy    (cand_energy),
-      .cand_load      (rotate_done),
-      .cand_ready     (cand_ready),
-      .sp_tested      (sp_tested_q),
-      .lts_tested     (lts_tested_q),
-      .res_valid      (res_valid),
-      .res_raw_valid  (res_raw_valid),
-      .res_index      (res_index),
-      .res_line       (res_line),
-      .sp_valid       (sp_valid),
-      .sp_power       (sp_power),
-      .sp_limit       (sp_limit),
-      .sp_level       (sp_level),
-      .sp_above       (sp_above),
-      .sp_strong      (sp_strong),
-      .sp_code        (sp_code),
-      .lts_valid      (lts_valid),
-      .lts_power      (lts_power),
-      .lts_above      (lts_above),
-      .lts_strong     (lts_strong),
-      .cand_valid     (cand_valid),
-      .cand_above     (cand_above),
-      .sp_span_log2   (sp_log2_q),
-      .lts_span_log2  (lts_log2_q),
-      .sp_span_base   (sp_span_base),
-      .lts_span_base  (lts_span_base),
-      .sp_span_sum    (sp_span_sum),
-      .sp_span_above  (span_sp_above),
-      .sp_span_level  (span_sp_level),
-      .lts_span_above (span_lts_above),
-      .sp_test_above  (sp_hit),
-      .sp_test_level  (sp_hit_level),
-      .lts_span_sum   (span_lts_sum),
-      .lts_test_above (lts_hit),
-      .lts_test_strong(lts_hit_strong),
-      .lts_test_value (lts_value),
-      .half_scale     (ft_x_half_scale)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (seq_ft_start),
+      .sample_valid  (derot_ft_sample_valid),
+      .sample        (derot_ft_sample),
+      .a_cand        (a_cand),
+      .b_cand        (b_cand),
+      .sp_count      (cfg_ft.sp_taps),
+      .lts_count     (cfg_ft.lts_taps),
+      .sp_threshold  (cfg_ft.sp_threshold),
+      .cand_threshold(cand_threshold),
+      .lts_threshold (cfg_ft.lts_threshold),
+      .sp_taps       (cfg_ft_sp_taps),
+      .lts_taps      (cfg_ft_lts_taps),
+      .cand_taps     (cand_taps),
+      .cand_energy   (cand_energy),
+      .cand_load     (rotate_done),
+      .cand_ready    (cand_ready),
+      .sp_tested     (sp_tested_q),
+      .lts_tested    (lts_tested_q),
+      .res_valid     (res_valid),
+      .res_raw_valid (res_raw_valid),
+      .res_index     (res_index),
+      .res_line      (res_line),
+      .sp_valid      (sp_valid),
+      .sp_power      (sp_power),
+      .sp_limit      (sp_limit),
+      .sp_level      (sp_level),
+      .sp_above      (sp_above),
+      .sp_strong     (sp_strong),
+      .sp_code       (sp_code),
+      .lts_valid     (lts_valid),
+      .lts_power     (lts_power),
+      .lts_above     (lts_above),
+      .lts_strong    (lts_strong),
+      .cand_valid    (cand_valid),
+      .cand_above    (cand_above),
+      .sp_span_log2  (sp_log2_q),
+      .lts_span_log2 (lts_log2_q),
+      .sp_span_base  (sp_span_base),
+      .lts_span_base (lts_span_base),
+      .sp_span_sum   (sp_span_sum),
+      .sp_span_above (span_sp_above),
+      .sp_span_level (span_sp_level),
+      .lts_span_above(span_lts_above),
+      .sp_test_above (sp_hit),
+      .sp_test_level (sp_hit_level),
+      .lts_span_sum  (span_lts_sum),
+      .lts_test_above(lts_hit),
+      .lts_test_value(lts_value),
+      .half_scale    (ft_x_half_scale)
   );
 
   // Bases of both span sums
@@ -416,13 +413,12 @@ module mgo_finetime
 
   // With tracking, a later peak needs the open chain, a detector flag that is not aperiodic, and a
   // periodic result near it or no aperiodic one for two periods. The preamble's metric sits at
-  // THRESHOLD at 0 dB, so periodic alone would refuse true peaks. A held LTS result at twice its
-  // threshold or more refuses the peak once an aperiodic result has followed the last one, because
-  // LTS1 content through a dispersive channel can itself cross on the period. A weaker one can lie
-  // on preamble content after an aperiodic flag inside the preamble at 0 dB.
+  // THRESHOLD at 0 dB, so periodic alone would refuse true peaks. A held LTS result refuses the
+  // peak once an aperiodic result has followed the last one, because LTS1 content through a
+  // dispersive channel can itself cross on the period.
   assign chain_gate = !track_q ||
       (chain_open_q && !(flags_known_q && flags_aperiodic_q) && periodic_near_q &&
-       !(best_strong_q && aperiodic_seen_q));
+       !(best_valid_q && aperiodic_seen_q));
 
   // Mark a known aperiodic result since the confirmation or the last peak. A result's decisions use
   // the value from before it, which equals the inclusive one because an aperiodic result is neither
@@ -500,7 +496,6 @@ module mgo_finetime
       since_q            <= '0;
       phase_q            <= '0;
       best_valid_q       <= 1'b0;
-      best_strong_q      <= 1'b0;
       best_kept_q        <= 1'b0;
       hold_q             <= '0;
       pending_q          <= 1'b0;
@@ -515,15 +510,14 @@ module mgo_finetime
       ft_seq_abort      <= 1'b0;
       ft_x_window_valid <= 1'b0;
       if (seq_ft_start) begin
-        state_q       <= FtConfirm;
-        line_count_q  <= '0;
-        since_q       <= '0;
-        phase_q       <= '0;
-        best_valid_q  <= 1'b0;
-        best_strong_q <= 1'b0;
-        best_kept_q   <= 1'b0;
-        hold_q        <= '0;
-        pending_q     <= 1'b0;
+        state_q      <= FtConfirm;
+        line_count_q <= '0;
+        since_q      <= '0;
+        phase_q      <= '0;
+        best_valid_q <= 1'b0;
+        best_kept_q  <= 1'b0;
+        hold_q       <= '0;
+        pending_q    <= 1'b0;
       end else if (seq_ft_stop) begin
         state_q <= FtIdle;
       end else begin
@@ -547,13 +541,12 @@ module mgo_finetime
               pending_q <= 1'b1;
             end
             if (sp_peak_d) begin
-              since_q       <= '0;
-              phase_q       <= '0;
-              best_valid_q  <= 1'b0;
-              best_strong_q <= 1'b0;
-              best_kept_q   <= 1'b0;
-              hold_q        <= '0;
-              pending_q     <= 1'b0;
+              since_q      <= '0;
+              phase_q      <= '0;
+              best_valid_q <= 1'b0;
+              best_kept_q  <= 1'b0;
+              hold_q       <= '0;
+              pending_q    <= 1'b0;
             end else if (res_valid) begin
               since_q <= since_next;
               phase_q <= phase_next;
@@ -561,11 +554,10 @@ module mgo_finetime
 
             // Apply the decisions of the previous cycle's result
             if (lts_new_best) begin
-              best_valid_q  <= 1'b1;
-              best_strong_q <= lts_hit_strong;
-              best_kept_q   <= 1'b0;
-              hold_q        <= '0;
-              pending_q     <= 1'b0;
+              best_valid_q <= 1'b1;
+              best_kept_q  <= 1'b0;
+              hold_q       <= '0;
+              pending_q    <= 1'b0;
             end else if (lts_keep) begin
               best_kept_q <= 1'b1;
             end else if (lts_count) begin

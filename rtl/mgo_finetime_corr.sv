@@ -53,7 +53,6 @@ module mgo_finetime_corr
     output logic signed [FtLevelWidth-1:0] sp_test_level,
     output logic        [ FtSpanWidth-1:0] lts_span_sum,
     output logic                           lts_test_above,
-    output logic                           lts_test_strong,
     output logic        [ FtSpanWidth-1:0] lts_test_value,
     output logic                           half_scale
 );
@@ -222,7 +221,6 @@ module mgo_finetime_corr
   logic                           span_sp_above;
   logic signed [FtLevelWidth-1:0] span_sp_level;
   logic                           span_lts_above;
-  logic                           span_lts_strong;
   logic        [ FtSpanWidth-1:0] span_lts_pre_q;
 
   // Keep the 11 leading bits of a magnitude, which is the value of its code
@@ -992,8 +990,6 @@ module mgo_finetime_corr
   assign span_sp_level = span_a_ok ?
       FtLevelWidth'(span_sum_code_q) - FtLevelWidth'(span_limit_code) : '0;
   assign span_lts_above = span_b_ok && span_lts_pre_q != '0 && span_lts_pre_q >= span_lts_limit;
-  assign span_lts_strong = span_b_ok && span_lts_pre_q != '0 &&
-      {1'b0, span_lts_pre_q} >= {span_lts_limit, 1'b0};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1005,7 +1001,6 @@ module mgo_finetime_corr
       sp_test_level  <= '0;
       lts_span_sum   <= '0;
       lts_test_above <= 1'b0;
-      lts_test_strong <= 1'b0;
       lts_test_value <= '0;
     end else if (age_q[ResultStage]) begin
       sp_span_sum    <= span_sp_pre_q;
@@ -1021,13 +1016,11 @@ module mgo_finetime_corr
         sp_test_level <= span_a_ok ? FtLevelWidth'(power_code_a) - FtLevelWidth'(limit_code_a) : '0;
       end
       if (lts_span_log2 != '0) begin
-        lts_test_above  <= lts_tested && span_lts_above;
-        lts_test_strong <= span_lts_strong;
-        lts_test_value  <= span_lts_pre_q;
+        lts_test_above <= lts_tested && span_lts_above;
+        lts_test_value <= span_lts_pre_q;
       end else begin
-        lts_test_above  <= lts_tested && span_b_ok && above_b;
-        lts_test_strong <= span_b_ok && strong_b;
-        lts_test_value  <= span_b_ok ? FtSpanWidth'(power_b_q) : '0;
+        lts_test_above <= lts_tested && span_b_ok && above_b;
+        lts_test_value <= span_b_ok ? FtSpanWidth'(power_b_q) : '0;
       end
     end
   end

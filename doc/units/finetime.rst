@@ -519,7 +519,7 @@ is open, its flags are not known to be aperiodic, and:
 * v ≥ v\ :sub:`max` − 1536, where v\ :sub:`max` is the largest level of the confirming result and of the peaks
   accepted since, in place of v ≥ v\ :sub:`prev` − 2048,
 * no LTS peak is kept while the preamble is quiet (q ≥ ⌊5L/4⌋, below),
-* no strong LTS result is held (kept or not) while *aperiodic seen* is set (below).
+* no LTS result is held (kept or not) while *aperiodic seen* is set (below).
 
 The period that a true peak ends lies in the preamble, so its detector windows hold preamble products, and at
 3 dB and above the metric of at least one of its results reaches DET_THRESH.THRESHOLD. After the preamble the
@@ -547,12 +547,8 @@ content. Once a known aperiodic result has followed the last accepted peak the d
 preamble, and periodic flags no longer refuse LTS results. The LTS1 head seen through a dispersive channel and
 the detector's 4-bit quantizer can itself reach DET_THRESH.THRESHOLD over W\ :sub:`det` products, and refusing it
 would leave only later LTS1 content for the search. The same LTS1 content can cross T\ :sub:`sp` on the period
-while the chain is open, so a later peak is refused while the flag is set and the held LTS result is *strong*,
-that is S\ :sub:`lts` ≥ 2W T\ :sub:`lts` (\|c\ :sub:`lts`\|\ :sup:`2` ≥ 2T\ :sub:`lts` for a single result),
-with T\ :sub:`lts` of the held result. A crossing on LTS1 content after a held head then no longer moves the LTS
-range. A held result below that bound does not refuse peaks, because at 0 dB a single known aperiodic result can
-fall inside the preamble, and an LTS result on preamble content just above its threshold is then held ahead of
-the true peaks that follow.
+while the chain is open, so a later peak is refused while the flag is set and an LTS result is held. A crossing
+on LTS1 content after a held head then no longer moves the LTS range.
 
 The detector's flag of a result covers the products of the last W\ :sub:`det` samples, so at the LTS1 head it
 still holds W\ :sub:`det` − G − M\ :sub:`lts` products of the preamble when that is positive. When no result
@@ -1035,25 +1031,28 @@ Limitations
 * With TRACK, a short-preamble crossing on LTS1 content at the head itself, before any LTS result is held, is
   still accepted as a later peak while the chain is open, and the LTS range can then reach LTS2. The top-level
   run ``lts_span_row128_s1112`` (the interface's N = 128 example for dispersive channels) ends receiver 2's
-  second packet with END on a first data window 124.48 samples after the first path. A held head below twice its
-  threshold does not refuse a later peak either, and in ``lts_head_periodic_512`` receiver 1's third packet
-  starts its first data window 476.05 samples after the first path, in LTS2.
-* At 0 dB a single known aperiodic result inside the preamble sets aperiodic seen early, and periodic LTS results
-  on preamble content after it become eligible. At the ``dv/perf.py`` point loss_1024_cp256_p1_0db_+36600
-  (DET_CFG.WINDOW 64), receiver 3's fourth packet took such a result 286.2 positions before the first path, and LTS1 replaced it. When
-  such a result is strong, it also refuses the true peaks that follow, and the window is released on the
-  preamble. In the unit case ``finetime_chain_seen`` with LTS_THRESHOLD 4,915 at M\ :sub:`lts` = 32 the result
-  held before the next peak is strong at one of eight bench seeds tried.
+  second packet with END on a first data window 124.48 samples after the first path.
+* At 0 dB a single known aperiodic result inside the preamble sets aperiodic seen early. Periodic LTS results on
+  preamble content after it become eligible, and one that is held refuses the true peaks that follow, so the
+  window can be released on the preamble. At N = 128, CP = 32, L = 16 and DET_CFG.WINDOW 16 (``perf_detect`` at
+  0 dB, seeds 7, 8, 10, 11 and 12, 64 packets each) the reference model placed 291 of 320 packets, against 295
+  when periodic flags refused LTS results until the chain's close and later peaks were not refused. With
+  DET_CFG.WINDOW 32, which the interface gives at L = 16, it placed 303 of 320 on seeds 5 to 9. A refusal only
+  behind a held result at twice its threshold placed 296 and 304 there, but lost 8 of 24,000 packets of the
+  N = 128 example below at 22 dB, some with a kept span replaced by one after the first path, because a held LTS1
+  head on a dispersive channel lies close to its threshold (ρ² 0.07 to 0.22). No quantity was found that
+  separates the two, and the rule refuses behind every held result.
 
 The following figures are side calculations with the reference model alone (``+model_only``), not ``make``
-targets, made with a model that refused later peaks behind any held LTS result rather than a strong one only, and
-not repeated with that limit. On the input of ``lts_span_late_replace_512`` (DET_CFG.WINDOW 32) over seeds 1 to
-1,500 and 3,001 to 3,100 (19,200 packets) the model placed 18,889 packets, no kept span was replaced by one after the first path, and no first data window
-started more than 20 samples after it (314 started up to 20 samples after it). With the interface's settings for
-dispersive channels at N = 128, CP = G = 32, L = M\ :sub:`sp` = 16, M\ :sub:`lts` = 32, W = 8 and
-W\ :sub:`det` = 32 on the same channel (24,000 packets over 2,000 seeds) it placed 23,776 packets, and 87 first
-data windows started more than 20 samples after the first path, 70 of them in LTS2 and 16 after a kept span was
-replaced by one after the first path.
+targets. On the input of ``lts_span_late_replace_512`` (DET_CFG.WINDOW 32) over seeds 1 to 1,500 and 3,001 to
+3,100 (19,200 packets) the model placed 18,889 packets, no kept span was replaced by one after the first path,
+and no first data window started more than 20 samples after it (314 started up to 20 samples after it). With the
+interface's settings for dispersive channels at N = 128, CP = G = 32, L = M\ :sub:`sp` = 16, M\ :sub:`lts` = 32,
+W = 8 and W\ :sub:`det` = 32 on the same channel (24,000 packets over 2,000 seeds) it placed 23,776 packets, and
+87 first data windows started more than 20 samples after the first path, 70 of them in LTS2 and 16 after a kept
+span was replaced by one after the first path. At the 48 ``dv/perf.py`` loss points at 0 dB (N = 128 to 1,024,
+CP = N/8 and N/4) it placed the same 726 of 1,152 packets as with the refusal until the chain's
+close, and at 3 dB on AWGN at N = 1,024, CP = 256 1,024 of 1,024.
 * The scale is fixed by the first 16 samples after the trigger. A packet whose level rises by more than about
   21 dB after them clips at ±2047 in the correlator line. The fine frequency, the noise and the FFT do not use
   that line.
@@ -1214,13 +1213,12 @@ modelled derotator switches to half scale from the 17th sample when the flag is 
      - TRACK at N = 256 unless stated. Flags periodic from the preamble through the LTS1 head with one aperiodic
        result in the guard, so the chain is still open at the head: the window must be exact. A short-preamble
        period added onto LTS1 on the period 128 results after the last peak, one path, flags between the
-       thresholds with one aperiodic result after the preamble and LTS_THRESHOLD 8,192: the head is held, strong,
-       and the crossing must be refused, with the window exact. Two periods of data in place of preamble periods at N = 128 with
-       LTS_THRESHOLD 4,915 and flags periodic through the preamble: LTS crossings on preamble content must be
-       refused and the next peak taken, with the window exact. The same with one period of data and one
-       aperiodic result 16 results before the next peak: an LTS crossing on the preamble below twice its
-       threshold is held, and the peak must still be taken. With DET_CFG.WINDOW 16, aperiodic flags up to 7
-       results after the confirmation and before it: the chain must stay open to the preamble end
+       thresholds with one aperiodic result after the preamble: the head is held and the crossing must be
+       refused, with the window exact. Two periods of data in place of preamble periods at N = 128 with
+       LTS_THRESHOLD 3,277 and flags periodic through the preamble: LTS crossings on preamble content must be
+       refused and the next peak taken, with the window exact. With DET_CFG.WINDOW 16, aperiodic flags up to 7
+       results after the confirmation and before it: the chain must stay open to the preamble end. In every
+       packet no later peak may follow a held LTS result after an aperiodic result
    * - ``finetime_track_no_lts``
      - TRACK without a training field, with flags periodic throughout (the chain ends at SEARCH_TIMEOUT 1,300)
        and with flags that end with the preamble. NO_LTS must come at the result that the chain and search
@@ -1273,7 +1271,7 @@ unit's own counts stay within L and 2L, are full at the first result after a sta
 gate agrees with them and the result's flags whenever a result of the open chain arrives. NO_LTS never comes within 2L + 2 results of a hidden result or with the chain open, and with TRACK it comes
 within the search bound. The checker keeps its own copy of aperiodic seen and asserts that the unit's flag equals
 it at every result. With TRACK no new best LTS result comes on known periodic flags while the copy is clear, no
-later peak comes while a strong LTS result is held and the copy is set, and the chain's aperiodic run is zero at
+later peak comes while an LTS result is held and the copy is set, and the chain's aperiodic run is zero at
 the first result after the confirmation. Hidden results advance no count, the kept LTS result and the window start do not change
 after the window, a kept span is replaced only by a span whose largest code in the history exceeds the kept
 span's, and the gain and flag queues follow the raw queue, with the flags of a sample in place before

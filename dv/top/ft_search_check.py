@@ -51,10 +51,8 @@ def results(packet, sp_span_log2, lts_span_log2):
             limit = threshold_product * sum(a * a + b * b for a, b in window) >> 16
         terms.append(corr.term(power or 0))
         total = sum(terms[-span:])
-        strong = (power or 0) >= 2 * limit if span == 1 else total >= 2 * span * limit
         lts.append({"valid": power is not None, "power": power or 0, "sum": total,
-                    "above": power is not None and total > 0 and total >= span * limit,
-                    "strong": power is not None and power > 0 and strong})
+                    "above": power is not None and total > 0 and total >= span * limit})
     return sp, lts, count, span
 
 
@@ -113,7 +111,7 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
         quiet = (k - k1 if k - k1 >= lag // 2 else k - k0) >= 5 * lag // 4
         peak = (result["above"] and chain_open and not aperiodic and since >= lag // 2 and
                 (phase <= 2 or phase >= lag - 2) and result["level"] >= level_max - 1536 and
-                not (kept is not None and quiet) and not (best is not None and best["strong"] and seen))
+                not (kept is not None and quiet) and not (best is not None and seen))
         if result["above"] and (phase >= lag - 2 or phase <= lag // 8 + 2):
             if k - k1 >= lag // 2:
                 k0 = k1
@@ -136,8 +134,7 @@ def search(args, packet, sp, lts, lts_count, span, flag_of):
                 (best is None or lts[k]["sum"] > best["sum"] and (kept is None or top(position) > best["top"]))):
             if kept is not None:
                 out["lts"].append(f"kept span {kept} replaced by {position} at result {k}")
-            best = {"position": position, "sum": lts[k]["sum"], "top": top(position), "age": 0,
-                    "strong": lts[k]["strong"]}
+            best = {"position": position, "sum": lts[k]["sum"], "top": top(position), "age": 0}
             kept = start = None
             fresh = True
         if best is not None and not fresh and kept is None:

@@ -306,10 +306,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   // A later peak also needs a periodic result among its last L results or no aperiodic one among its last 2L, so
   // that crossings on guard and training content after the detector's fall are refused.
   // A known aperiodic result since the last accepted peak marks the end of the preamble. From then on periodic
-  // flags no longer refuse an LTS result, and a held LTS result at twice its threshold or more refuses later peaks,
-  // because LTS1 content through a dispersive channel and the detector's quantizer can itself be lag-L coherent over
-  // W_det products. A weaker held result can lie on preamble content after an aperiodic flag inside the preamble at
-  // 0 dB, and must not refuse the true peaks that follow it.
+  // flags no longer refuse an LTS result, and a held LTS result refuses later peaks, because LTS1 content through a
+  // dispersive channel and the detector's quantizer can itself be lag-L coherent over W_det products.
   const int flag_reach = std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) - 1;
   const int aperiodic_limit = (std::clamp(config.window, 1, 128) + 1) / 2;
   bool chain_open = false;
@@ -428,7 +426,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     const bool in_chain = !config.track || (chain_open && !aperiodic && periodic_near);
     const int quiet_count = k - strong_last >= blanking ? k - strong_last : k - strong_before;
     const bool quiet_now = config.track ? quiet_count >= quiet : since >= quiet;
-    const bool held_after = config.track && pending.valid && pending.rho2 >= 2.0 * lts_rho2 && aperiodic_seen;
+    const bool held_after = config.track && pending.valid && aperiodic_seen;
     const bool peak = sp_above && since >= blanking && on_period && level_held && in_chain &&
                       !(pending.kept && quiet_now) && !held_after;
     if (sp_above && !peak && since >= blanking)

@@ -82,7 +82,6 @@ bind mgo_finetime mgo_finetime_chk u_chk (
     .front_confirm           (state_q == FtConfirm),
     .confirm_limit           (confirm_limit_q),
     .lts_new_best            (lts_new_best),
-    .lts_new_strong          (lts_hit_strong),
     .best_kept               (best_kept_q),
     .best_index              (best_index_q),
     .window_start            (ft_x_window_start),

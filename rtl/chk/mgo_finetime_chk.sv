@@ -87,7 +87,6 @@ module mgo_finetime_chk
     input logic                                              front_confirm,
     input logic          [            15:0]                  confirm_limit,
     input logic                                              lts_new_best,
-    input logic                                              lts_new_strong,
     input logic                                              best_kept,
     input sample_index_t                                     best_index,
     input sample_index_t                                     window_start,
@@ -520,7 +519,7 @@ module mgo_finetime_chk
 
   // Own copy of the aperiodic mark: set by a result with known aperiodic flags, cleared by the start
   // and by every peak, the confirmation included. The value a result's decisions use is taken at
-  // the result, together with whether the LTS result held is at twice its threshold or more.
+  // the result, together with whether an LTS result is held.
   logic seen_q;
   logic seen_used_q;
   logic held_q;
@@ -545,7 +544,7 @@ module mgo_finetime_chk
       if (seq_ft_start || ft_x_sp_peak) begin
         held_q <= 1'b0;
       end else if (lts_new_best) begin
-        held_q <= lts_new_strong;
+        held_q <= 1'b1;
       end
     end
   end
@@ -557,12 +556,11 @@ module mgo_finetime_chk
   assert property (@(posedge clk) disable iff (!rst_n) lts_new_best && track |-> !flags_periodic || seen_used_q)
   else $error("mgo_finetime_chk: new best LTS result on periodic flags before an aperiodic result");
 
-  // Tracked search: no later peak while a strong LTS result is held after a known aperiodic result
+  // Tracked search: no later peak while an LTS result is held after a known aperiodic result
   a_seen_peak_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     ft_x_sp_peak && track && !ft_seq_confirm |-> !(held_used_q && seen_used_q))
-  else
-    $error("mgo_finetime_chk: later peak with a strong LTS result held after an aperiodic result");
+  else $error("mgo_finetime_chk: later peak with an LTS result held after an aperiodic result");
 
   // The block's mark matches the copy at every result
   a_seen_copy :

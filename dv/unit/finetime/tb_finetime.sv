@@ -1646,8 +1646,8 @@ module tb_finetime;
     return flags.full && flags.periodic && !aperiodic_seen(result);
   endfunction
 
-  // Check the LTS results that became the best against the aperiodic flags, and report the head
-  // results refused
+  // Check the LTS results that became the best and the later peaks against the aperiodic flags, and
+  // report the head results refused
   function automatic void check_refusals(job_t job);
     bit on_run;
     int close;
@@ -1660,6 +1660,18 @@ module tb_finetime;
       check(!lts_refused(job, best_results[index]), $sformatf(
             "%s: LTS result %0d became the best on periodic flags with no aperiodic result after the last peak",
             job.label, best_results[index]));
+    end
+
+    // Check that no later peak came while an LTS result was held after an aperiodic result
+    for (int index = 1; index < peak_index.size(); index++) begin
+      bit held;
+      held = 1'b0;
+      foreach (best_results[best]) begin
+        if (best_results[best] > peak_index[index-1] && best_results[best] < peak_index[index]) held = 1'b1;
+      end
+      check(!(held && job_flags != FlagsNone && aperiodic_seen(peak_index[index])), $sformatf(
+            "%s: peak at %0d with an LTS result held after an aperiodic result", job.label,
+            peak_index[index]));
     end
     $display("finetime: %s %0d LTS crossings refused on periodic flags", job.label, periodic_refusals);
     if (job.expect_refusal) begin
@@ -2416,7 +2428,6 @@ module tb_finetime;
         job.flag_mode = FlagsMarked;
         job.mark_aperiodic = 20;
         job.mark_periodic = 100;
-        job.lts_threshold = 8192;
         job.search_timeout = 1300;
         job.expect_copy = 0;
         jobs.push_back(job);
@@ -2425,23 +2436,12 @@ module tb_finetime;
         // preamble come into the LTS range on periodic flags. They are refused and the next peak is taken.
         job = new_job(JobTiming, Fft128, "two missing peaks, LTS crossings on the preamble");
         job.lts_taps = 32;
-        job.lts_threshold = 4915;
+        job.lts_threshold = 3277;
         job.track = 1'b1;
         job.flag_mode = FlagsPreamble;
         job.data_period = 8;
         job.data_periods = 2;
         job.expect_refusal = 1'b1;
-        jobs.push_back(job);
-
-        // One missing peak and one aperiodic result 16 results before the next peak, as at 0 dB, after
-        // which LTS crossings on the preamble are eligible and held. They stay below twice the threshold
-        // and must not refuse the peak.
-        job.label = "missing peak, one aperiodic result, LTS crossing held on the preamble";
-        job.flag_mode = FlagsHead;
-        job.data_period = 9;
-        job.data_periods = 1;
-        job.mark_aperiodic = 639 - 976;
-        job.expect_refusal = 1'b0;
         jobs.push_back(job);
 
         // ceil(W/2) aperiodic results before the confirmation and one fewer after it, so that the

@@ -204,8 +204,7 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   `leading_edge_span_128` (fine timing on dispersive channels, below), `multipath_cp4_0db` (its first data window
   fails the check against the channel taps, with the reset registers), `span_noise_tail_512`, `span_rms16_512`,
   `coarse_second_preamble` (the preamble chain and coarse sum, below), `lts_span_late_replace_512_s1308` (the
-  edge search on a dense channel, below), `lts_head_periodic_512`, `lts_head_periodic_512_candidate` and
-  `lts_span_row128_s1112` (an LTS1 head that is periodic at lag L, below), `header_race_end_4` and
+  edge search on a dense channel, below), `lts_head_periodic_512` and `lts_span_row128_s1112` (an LTS1 head that is periodic at lag L, below), `header_race_end_4` and
   `header_race_preempted_4` (a packet taken from a header-wait candidate, below).
 - At the full-scale levels some packets are lost with NO_LTS, block and model alike, mostly both packets of one
   receiver: `full_scale` (×6 to ×24) on 9 of seeds 1 to 200, at ×10, ×14 and ×24, and `full_scale_clip_24` (×24,
@@ -247,30 +246,23 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   the former rule, with 889 windows late against 965, and loses up to 8 of 216 at single points (N = 1,024, CP/8,
   0 dB). These are model-only side calculations, not `make` targets, and were not run on the block.
 - With TRACK, periodic detector flags refuse an LTS result only until a known aperiodic result follows the last
-  short-preamble peak, and a later peak is refused only while that holds and the held LTS result is at twice its
-  threshold or more. Three weaknesses remain. A crossing on LTS1 content on the same result as the LTS1 head is
-  taken as a later peak before any LTS result is held: `lts_span_row128_s1112` (the interface's N = 128
-  dispersive example, CP = G = 32, L = 16, W = 8, DET_CFG.WINDOW 32) ends receiver 2's second packet with END on a
-  first data window 124.48 samples after the first path, block and model alike, after a kept span was replaced
-  by one after the first path. So the problem report's expected outcome does not hold at that setting. A model-only
-  side calculation (`+model_only`, not a `make` target, with a model that refused later peaks behind any held LTS
-  result) started 87 of 24,000 first data windows there more than 20 samples after the first path, 70 of them in
-  LTS2. Second, a head whose flags stay periodic from the preamble on is refused, and a held head below twice its
-  threshold does not stop a later peak on LTS1 content: `lts_head_periodic_512`, which loads an LTS whose head is
-  lag-32 coherent by design, ends receiver 1's second and third packets at +158.19 and +476.05, block and model
-  alike, and `lts_head_periodic_512_candidate` ends receiver 2's second packet at +475.52 and one receiver 1
-  packet without a record. Third, at 0 dB a single aperiodic flag inside the preamble makes LTS results on
-  preamble content eligible, and one at twice its threshold then refuses the true peaks (the unit case
-  `finetime_chain_seen` meets this at one of eight bench seeds tried). On the input of `lts_span_late_replace_512`
-  (N = 512, W = 16, DET_CFG.WINDOW 32, 22 dB) the same model-only side calculation over 19,200 packets replaced
-  no kept span by one after the first path and started no window more than 20 samples after it. The runs
-  `lts_span_late_replace_512_s3015` and `_s1322` pass on the block. `lts_span_late_replace_512_s1308` places
-  receiver 1's first packet 0.33 samples after the first path, block and model alike, because the first path of
-  that dense channel stays below EDGE_FRACTION.
-- `make synth SYNTH_TOP=mgo_rx_core` fails on the current RTL: fine timing's worst setup slack is −0.053 ns, from
-  `sp_log2_q` (fanout 143, 3.9 ns at its output before buffering) through the candidate's single-result test to
-  `cand_count`, a path that the aperiodic mark and the strong test of the held LTS result do not enter. The RTL
-  before them met timing with 1.743 ns (worst path in the correlator's operand pipeline). Not resolved.
+  short-preamble peak, and from then on a held LTS result refuses later peaks. Three weaknesses remain. A crossing
+  on LTS1 content on the same result as the LTS1 head is taken as a later peak before any LTS result is held:
+  `lts_span_row128_s1112` (the interface's N = 128 dispersive example, CP = G = 32, L = 16, W = 8,
+  DET_CFG.WINDOW 32) ends receiver 2's second packet with END on a first data window 124.48 samples after the
+  first path, block and model alike, after a kept span was replaced by one after the first path. So the rule that
+  no kept span is replaced by one after the first path does not hold at that setting: a model-only side calculation (`+model_only`, not a
+  `make` target) started 87 of 24,000 first data windows there more than 20 samples after the first path, 70 of
+  them in LTS2 and 16 after such a replacement. Second, a head whose flags stay periodic from the preamble on is
+  refused: `lts_head_periodic_512`, which loads an LTS whose head is lag-32 coherent by design, ends receiver 1's
+  second packet at +158.19, block and model alike. Third, at 0 dB a single aperiodic flag inside the preamble
+  makes LTS results on preamble content eligible, and a held one then refuses the true peaks: at N = 128, L = 16,
+  DET_CFG.WINDOW 16 the model placed 291 of 320 packets against 295 before (303 of 320 with the window of 32 that
+  the interface gives there). On the input of `lts_span_late_replace_512` (N = 512, W = 16, DET_CFG.WINDOW 32,
+  22 dB) the same side calculation over 19,200 packets replaced no kept span by one after the first path and
+  started no window more than 20 samples after it. `lts_span_late_replace_512_s1308` places receiver 1's first
+  packet 0.33 samples after the first path, block and model alike, because the first path of that dense channel
+  stays below EDGE_FRACTION.
 - At 3 dB on AWGN, N = 1,024, CP = 256 with the span of 32 that the interface specification gives there, the block
   placed 1,024 of 1,024 packets (`perf_detect` with 256 packets at seeds 2294 to 2297, the seeds of the
   `detect_1024_cp256` points of `dv/perf.py`, run one by one, not `make perf`). With a span of 64 (LTS_THRESHOLD
