@@ -1084,14 +1084,9 @@ close, and at 3 dB on AWGN at N = 1,024, CP = 256 1,024 of 1,024.
 * The edge search of a span reaches D' positions back from n\ :sub:`p`, which can lie W − 1 positions after the
   strongest result, so a first path more than D' − W + 1 samples before a stronger one can be missed. At N = 128
   with a guard of 32 the guard rule leaves D' + TIMING_ADVANCE ≤ 19 with SP_SPAN 2, which is 8 samples.
-* In the synthesis of ``make synth SYNTH_TOP=mgo_rx_core`` the unit maps to 204,925 cells and 11,262 flops,
-  against a budget of 40,000, and meets 12.5 ns with 2.02 ns of setup slack. The energies and the coherence test
-  of the coarse sum take 21,629 cells and 1,139 flops of that (183,296 cells before them in the same run, 129,000
-  before the spans, of which about 69,000 were buffers). The same flow on the current RTL gives 209,311 cells and
-  11,518 flops with 1.31 ns of slack. The clip flags and the agreement test take 3,251 cells and 174 flops of
-  that and the span maxima of the replacement test about 1,000 cells and 63 flops (205,086 and 11,281 without
-  either), and the agreement path keeps 4.79 ns of slack at its distance code against 4.82 ns on the departure
-  path beside it. Its logic area puts it in the largest wire-load class that abc selects, which buffers almost every net
+* In ``make synth`` of the quad the unit maps to 209,315 cells and 11,519 flops, against a budget of 40,000,
+  and meets 12.5 ns with 1.50 ns of setup slack on the edge search's group maximum, short of the 1.9 ns per unit
+  (see the synthesis document, section Results). Its logic area puts it in the largest wire-load class that abc selects, which buffers almost every net
   with more than three loads. With each submodule mapped on its own it is about 79,500 cells, and without
   buffers about 60,000. The two correlator arrays are about 9,100 cells each, and the correlator's own line, tap
   selection, multiplier and squares about 29,000.

@@ -83,10 +83,10 @@ placement. They are listed in ``recovery.txt``.
 Results
 -------
 
-Measured with ``make synth`` on the RTL of commit ``4e13d57`` (``rtl.sha256`` digest ``cb47973c``). Area is left
-out, ``stat_mgo_rx_core.txt`` and ``stat_mgo_ofdmrx.txt`` give it per module. Slack is the worst setup slack of
-the paths that end in the unit. The four receivers time identically because they share one netlist and see the
-same constraints, so one column is given. No endpoint fails.
+Measured with ``make synth`` on the RTL whose ``rtl.sha256`` digest begins ``a19c164a``. Area is left out,
+``stat_mgo_rx_core.txt`` and ``stat_mgo_ofdmrx.txt`` give it per module. Slack is the worst setup slack of the
+paths that end in the unit, the worst of the four receivers. The receivers share one netlist, and only the
+configuration unit differs between them (4.47 to 4.77 ns) because of the APB select. No endpoint fails.
 
 .. list-table::
    :header-rows: 1
@@ -98,110 +98,117 @@ same constraints, so one column is given. No endpoint fails.
      - Macros
      - Worst setup slack (ns)
    * - ``u_cfg``
-     - 13,650
-     - 3,351
+     - 13,619
+     - 3,358
      - 1
-     - 4.82
+     - 4.47
    * - ``u_seq``
-     - 6,491
+     - 6,640
      - 988
      - 0
-     - 3.54
+     - 3.65
    * - ``u_ingress``
-     - 7,331
-     - 520
+     - 10,909
+     - 436
      - 0
-     - 5.95
+     - 3.03
    * - ``u_detect``
-     - 19,674
-     - 2,692
+     - 29,626
+     - 2,927
      - 0
-     - 4.11
+     - 3.11
    * - ``u_derot``
-     - 15,177
-     - 1,105
+     - 16,118
+     - 1,129
      - 0
-     - 6.04
+     - 5.34
    * - ``u_finetime``
-     - 129,680
-     - 7,338
+     - 209,315
+     - 11,519
      - 1
-     - 2.10
+     - 1.50
    * - ``u_fft``
-     - 17,857
-     - 1,257
+     - 17,647
+     - 1,225
      - 4
-     - 2.94
+     - 2.79
    * - ``u_chanest``
-     - 11,801
-     - 1,203
+     - 11,805
+     - 1,208
      - 0
-     - 4.84
+     - 4.87
    * - ``u_store``
      - 3
      - 0
      - 1
-     - 10.13
+     - 10.15
    * - ``u_pilot``
-     - 16,395
+     - 15,748
      - 1,036
      - 0
      - 4.37
    * - ``u_eq``
-     - 36,574
-     - 1,958
+     - 37,842
+     - 1,966
      - 0
-     - 3.20
+     - 3.59
    * - ``u_egress``
-     - 12,534
-     - 3,201
-     - 0
-     - 5.31
+     - 5,833
+     - 1,238
+     - 2
+     - 4.41
    * - ``u_core_reset``
-     - 3
+     - 6
      - 2
      - 0
      - 12.07
    * - Receiver's own cells (clock gates, selects)
-     - 62
+     - 61
      - 0
      - 0
-     - 8.13
+     - 8.08
    * - One receiver
-     - 287,232
-     - 24,651
-     - 7
-     - 2.10
+     - 375,172
+     - 27,032
+     - 9
+     - 1.50
    * - Quad's own logic (reset synchronizer, APB select)
-     - 51
+     - 52
      - 2
      - 0
      - 12.07
    * - Quad
-     - 1,148,979
-     - 98,606
-     - 28
-     - 1.10
+     - 1,500,740
+     - 108,130
+     - 36
+     - 1.06
    * - Paths from input ports
      -
      -
      -
-     - 1.14
+     - 1.27
    * - Paths to output ports
      -
      -
      -
-     - 1.10
+     - 1.06
 
 The macros of a receiver are ``RM_IHPSG13_1P_1024x8`` (tone map), four ``RM_IHPSG13_1P_256x64`` (FFT banks),
-``RM_IHPSG13_1P_1024x64`` (estimate store) and ``RM_IHPSG13_1P_64x64`` (fine timing's raw line). The worst hold
-slack is −0.73 ns with ideal clocks and was not analysed further, because hold is repaired after clock tree
-synthesis.
+``RM_IHPSG13_1P_1024x64`` (estimate store), ``RM_IHPSG13_1P_64x64`` (fine timing's raw line) and two
+``RM_IHPSG13_2P_64x32`` (the egress tone FIFO). The worst hold slack is −0.73 ns with ideal clocks and was not
+analysed further, because hold is repaired after clock tree synthesis.
 
-Every unit keeps at least 1.9 ns of setup slack, the margin reserved for layout. Fine timing is the closest at
-2.10 ns, on its correlator multiplier. Its cell count is far above its budget of 40,000: 69,000 of its cells are
-buffers that the mapping adds because the unit's area puts it in the Liberty's largest wire-load class. The
-receiver as a whole is above the aim of 150,000 cells, mostly because of fine timing.
+Every unit but fine timing keeps at least 1.9 ns of setup slack, the margin reserved for layout. Fine timing has
+1.50 ns, short of that margin. Its worst paths run from the edge search's leaf flags through three levels of
+16-bit compare and select of the span maxima to ``u_edge.group_max_q`` (1.50 ns), where the mapping puts a chain
+of about a dozen buffers on each select, and from the sequencer's derotator start, through a gate with 64
+loads that is not buffered before placement, to the correlator array's ``fetch_slot_q`` (1.51 ns). Which of these
+paths is worst moves with the mapping: the same logic written differently has moved the unit's figure by up to
+0.37 ns in ``make synth SYNTH_TOP=mgo_rx_core``. Splitting the span maximum tree into three registered stages
+raised the edge path to 3.38 ns there but left the unit at 1.58 ns on the candidate's count, behind a
+configuration flop with a fanout of 143, so it was not adopted. Fine timing's cell count is far above its
+budget of 40,000, mostly buffers that the mapping adds because the unit's area puts it in the Liberty's largest
+wire-load class. The receiver as a whole is above the aim of 150,000 cells, mostly because of fine timing.
 
 Limits
 ------

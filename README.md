@@ -138,7 +138,7 @@ customer's.
 | Detection at 3 dB SNR, AWGN, window judged by the record's window start, D + TIMING_ADVANCE one sample inside the CP | at least 99% | 200 of 200 (`detect_3db`). With the dispersive configuration of the interface specification on the current RTL, 1,024 packets per point: 1,024 at N = 128, CP = 32, L = 16 (lower bound 99.71%, `perf_detect_128_l16`) and 1,023 at L = 32 with SP_THRESHOLD 0x1800 (99.54%, `perf_detect_128_l32`); with 0x0C00 at L = 32 there 981 and 950 with DET_CFG.WINDOW 32 and 64, below the target (see Known issues). At L = 64, the sweep's detection points (CP = N/8 and N/4): 1,022 of 1,024 at N = 128, CP = 16 (99.80%, lower bound 99.39%) and 1,021 of 1,024 at N = 1,024, CP = 256 (99.71%, lower bound 99.24%, where a span of 64 placed 1,010) on the RTL before the header-wait candidate and the later-peak refusal; the model alone (`+model_only`) places at least 1,021 of 1,024 at every point. The other points were last run on the RTL before the packet DC estimate (99.12% to 100%) | `make test-top`, `make perf` (its detection points, `dv/perf.py --only detect_`) |
 | False alarms on noise, four receivers, levels across the QUANT_SHIFT octave | at most 1 per 10^6 samples | 0 in 14,336,000 on the RTL of `36a6549` (one-sided 95% upper bound 0.209 per 10^6) | `make perf` (its false-alarm points, `dv/perf.py --only false_alarm`) |
 | Last input sample of a 1,024-point data symbol to its last tone, 128 pilots | at most 8,000 cycles | 6,542 | `make test-top`, `latency_1024` |
-| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.613% of 107,870 bits (flop table from `make synth` of the RTL with the coarse clip flags), no SRAM enabled, the egress macros included | `make test-listen_power` |
+| Flop bits enabled in listen, quad, 10^6 noise samples per receiver, flop counts from the netlist | at most 5%, no SRAM enabled | 1.609% of 108,130 bits (flop table from `make synth` of the quad), no SRAM enabled, the egress macros included | `make test-listen_power` |
 | Equalized tones beyond the output range, saturated after the phase correction | as the model | every railed part at the model's rail, in-range parts within 0.05 dB | `make test-top`, `eq_saturation` |
 | Mean square error of coarse plus fine frequency at 10 dB, AWGN, 200 packets per N, as a multiple of the variance bound 1/(4π²N³ρ) | at most 2 | 1.10, 1.19, 0.91, 1.14 at N = 128 to 1,024 | `make test-top`, `fine_freq_128` to `fine_freq_1024` |
 | Coarse frequency error at ±36.6 kHz, L = 128 | | 94.5 Hz worst | `make test-top`, `coarse_edge` |
@@ -147,7 +147,7 @@ customer's.
 | Slope phase error at the band edge, N = 1,024, 128 pilots, 10 dB | | 0.042 rad (neighbour differences: 0.43 rad) | `make test-pilot`, `pilot_accuracy` |
 | Abort cause to listen | 64 cycles | 9 cycles worst, proved | `make formal` |
 | Mutants killed by their named test, five draws, at least four rows per unit of the receiver | all, at most two waived | met: 84 killed, M76, M80, M83 and M91 proved equivalent by eqy or a SymbiYosys miter on every run, M33 waived; M12, M65 and M69 left the table with their lines | `make mutants` |
-| Setup slack at 12.5 ns, slow corner, before layout, quad, RTL of `9e7c20e` | no negative slack, 1.9 ns per unit | met at 12.5 ns: 1.06 ns worst (output ports), fine timing 1.68 ns (short of the 1.9 ns per unit), every other unit 2.80 ns or more | `make synth` |
+| Setup slack at 12.5 ns, slow corner, before layout, quad | no negative slack, 1.9 ns per unit | met at 12.5 ns: 1.06 ns worst (output ports); fine timing 1.50 ns on the edge search's group maximum, short of the 1.9 ns per unit; every other unit 2.79 ns or more | `make synth` |
 | Line and branch coverage per unit of `rtl/`, checkers left out, RTL of `9e7c20e` | at least 90% each | met in every unit: lines 96.8 to 100%, branches 96.2 to 100% | `make coverage` |
 | Functional bins at the top level | every bin hit or listed | 53 of 55 hit (RTL of `9e7c20e`); OVERRUN in ACQUIRE cannot be reached and the bin for causes outside the specified places stays empty | `make coverage` |
 
@@ -157,26 +157,26 @@ reordered, tones behind older records, one record per packet) is proved for ever
 32-entry tone FIFO, with the induction step split into five tasks, and `make formal-faults` shows that the proof
 fails on three deliberate test bugs. Every formal property also runs as a concurrent assertion in `make test`.
 
-Cells, flops and worst setup slack per unit of one receiver from `make synth` of the quad (RTL of `9e7c20e`, slow
-corner, 12.5 ns, before layout, no wire load beyond the Liberty default; the quad holds 1,485,228 cells, 107,170
-flops and 36 macros, worst slack 1.06 ns at the output ports), and cells from the layout flow's own synthesis
+Cells, flops and worst setup slack per unit of one receiver from `make synth` of the quad (slow corner, 12.5 ns,
+before layout, no wire load beyond the Liberty default; the quad holds 1,500,740 cells, 108,130 flops and 36
+macros, worst slack 1.06 ns at the output ports), and cells from the layout flow's own synthesis
 (`make pnr PNR_STAGE=synth`, RTL of `8bd7680`, buffers in brackets; the flow removes most of them in placement):
 
 | Unit | Cells | Flops | Macros | Worst setup slack (ns) | Flow synthesis cells |
 |---|---|---|---|---|---|
 | `u_cfg` | 13,619 | 3,358 | 1 | 4.47 | 12,341 (1,445) |
-| `u_seq` | 6,563 | 988 | 0 | 3.19 | 6,680 (840) |
-| `u_ingress` | 10,764 | 435 | 0 | 3.06 | 9,467 (1,336) |
-| `u_detect` | 29,803 | 2,926 | 0 | 3.53 | 28,341 (8,518) |
-| `u_derot` | 16,118 | 1,129 | 0 | 5.75 | 19,127 (2,696) |
-| `u_finetime` | 204,762 | 11,281 | 1 | 1.68 | 147,715 (78,225) before the spans |
-| `u_fft` | 17,800 | 1,225 | 4 | 2.80 | 27,405 (7,727) |
+| `u_seq` | 6,640 | 988 | 0 | 3.65 | 6,680 (840) |
+| `u_ingress` | 10,909 | 436 | 0 | 3.03 | 9,467 (1,336) |
+| `u_detect` | 29,626 | 2,927 | 0 | 3.11 | 28,341 (8,518) |
+| `u_derot` | 16,118 | 1,129 | 0 | 5.34 | 19,127 (2,696) |
+| `u_finetime` | 209,315 | 11,519 | 1 | 1.50 | 147,715 (78,225) before the spans |
+| `u_fft` | 17,647 | 1,225 | 4 | 2.79 | 27,405 (7,727) |
 | `u_chanest` | 11,805 | 1,208 | 0 | 4.87 | 15,888 (2,186) |
 | `u_store` | 3 | 0 | 1 | 10.15 | |
-| `u_pilot` | 15,616 | 1,036 | 0 | 4.04 | 20,774 (3,013) |
-| `u_eq` | 38,541 | 1,966 | 0 | 3.47 | 72,173 (37,906) |
+| `u_pilot` | 15,748 | 1,036 | 0 | 4.37 | 20,774 (3,013) |
+| `u_eq` | 37,842 | 1,966 | 0 | 3.59 | 72,173 (37,906) |
 | `u_egress` | 5,833 | 1,238 | 2 | 4.41 | 10,115 (1,435) before the two-port macros |
-| One receiver | 371,294 | 26,792 | 9 | 1.68 | |
+| One receiver | 375,172 | 27,032 | 9 | 1.50 | |
 
 Layout with `make pnr` (stock OpenROAD flow, IHP SG13G2, 12.5 ns, setup at the slow corner, hold at the fast
 corner with a 0.2 ns margin after a repair to 0.3 ns, unit by unit from one config and SDC). The sequencer,
@@ -444,15 +444,17 @@ Each line is a failing test, an unmet or unmeasured target, or a weakness found 
   1 LSB after the shift can cost one more false detection after a close pair of packets.
 - The quantizer shift that follows a held gain keeps the noise at 1 to 4 LSB after the shift only while
   QUANT_SHIFT + ⌊S/6.02⌋ ≥ 0. Detection at 3 dB under a held gain is not measured (`perf_detect` holds no step).
-- Fine timing misses its per-unit timing budget: `make synth` of the quad (RTL of `9e7c20e`) meets 12.5 ns with
-  1.06 ns at the output ports, but fine timing has 1.68 ns of setup slack (on the edge search's group maximum)
-  against the 1.9 ns per unit. Every other unit has 2.80 ns or more.
-- Fine timing is 204,762 cells and 11,281 flops in that run against its budget of 40,000 (130,066 cells before the
-  spans, 183,084 before the coarse coherence test, whose energies, squarer, second coherence path and decoded
-  line selects add about 21,600 cells and 1,140 flops), and about 148,000 in the layout flow's synthesis before
-  the spans. One receiver is 371,294 cells against an aim of 150,000 (egress 5,833 with its tone FIFO in
-  two-port macros). The flow's synthesis is larger for most units because abc adds buffers (equalizer 72,173
-  cells).
+- Fine timing misses its per-unit timing budget: `make synth` of the quad meets 12.5 ns with 1.06 ns at the output
+  ports, but fine timing has 1.50 ns of setup slack against the 1.9 ns per unit, on the edge search's group
+  maximum (`u_edge.leaf_on_q` through three levels of 16-bit compare and select of the span maxima to
+  `u_edge.group_max_q`), with the sequencer's derotator start to the correlator array's `fetch_slot_q` next at
+  1.51 ns. Every other unit has 2.79 ns or more. The figure moves with the mapping (0.37 ns for the same logic
+  written differently), and splitting the span maximum tree into registered stages left the unit at 1.58 ns on
+  another path (see the synthesis document, section Results).
+- Fine timing is 209,315 cells and 11,519 flops in that run against its budget of 40,000, and about 148,000 in the
+  layout flow's synthesis before the spans. One receiver is 375,172 cells against an aim of 150,000 (egress 5,833
+  with its tone FIFO in two-port macros). The flow's synthesis is larger for most units because abc adds buffers
+  (equalizer 72,173 cells).
 - Layout (`make pnr`, unit by unit): the sequencer (RTL of `2a58467`), the ingress and the egress (RTL of
   `36a6549`) have run the whole flow, and they pass with no DRC or antenna violation. The egress needs 1,277 hold
   buffers for the 0.3 ns repair target, more than the resizer's default limit, and skips the repair on global
