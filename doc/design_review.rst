@@ -1247,7 +1247,7 @@ test-top``, and proofs with ``make formal``.
      - A short-preamble crossing on LTS1 content on the same result as the LTS1 head is taken as a later peak
        before any LTS result is held. With the interface's N = 128 dispersive settings (seed 1112) a kept span is
        then replaced by one after the first path, and the packet ends with END 124.48 samples after the first
-       path, which the problem report rules out.
+       path, which the report of finding 145 rules out.
      - high
      - Not changed here. Letting the LTS decision of the same result win over the peak puts the LTS range compare
        into the peak decision and needs its own model scans and timing. The top-level run
