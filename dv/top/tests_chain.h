@@ -527,51 +527,52 @@ int run_span_packets(Bench& bench, const std::string& name, int packets, std::ve
   return finish(bench, name);
 }
 
-int run_kept_lts(uint64_t seed, const std::string& name, int gap) {
+// Settings of the kept-span runs: FT_SPAN, FT_THRESH, HISTORY_DEPTH, FFT size, CP and guard, period and periods
+struct KeptSpanSetup {
+  uint32_t span = 0x104;
+  uint32_t thresh = 0x07804000;
+  int depth = 32;
+  int n = 512;
+  int cp = 64;
+  int guard = 64;
+  int lag = 32;
+  int periods = 14;
+  int gap = 400;
+};
+
+// Three packets per receiver through exponential taps of RMS spread 2 on delays 0 to 6 at 22 dB, DET_CFG.WINDOW 32
+int run_kept_lts(uint64_t seed, const std::string& name, const KeptSpanSetup& setup) {
   constexpr int Packets = 3;
   Bench bench(seed);
   bench.watchdog = 1500000;
   const double carriers[NumRx] = {-36600.0, 15000.0, 30000.0, -4000.0};
   std::vector<ChainRegisters> regs(NumRx);
   for (int r = 0; r < NumRx; ++r) {
-    regs[r].fine = chain_fine(0x104, 0x07804000, 32, 4);
+    regs[r].fine = chain_fine(setup.span, setup.thresh, setup.depth, 4);
     regs[r].det_window = 32;
-    const AirInterface air = chain_air(512, 64, 64, 32, 14, "", 0, seed * 7 + r);
+    const AirInterface air =
+        chain_air(setup.n, setup.cp, setup.guard, setup.lag, setup.periods, "", 0, seed * 7 + r);
     chain_prepare(bench, r,
-                  {.n = 512, .cp = 64, .smooth = 2, .carrier_hz = carriers[r], .snr_db = 22.0,
+                  {.n = setup.n, .cp = setup.cp, .smooth = 2, .carrier_hz = carriers[r], .snr_db = 22.0,
                    .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
-                   .lead_in = 600.0 + 7.7 * r, .gap = gap, .loop_gain = 64},
+                   .lead_in = 600.0 + 7.7 * r, .gap = setup.gap, .loop_gain = 64},
                   air, chain_paths(2.0, 6, Packets, seed * 23 + r), seed);
     bench.rx[r].scoreboard.max_extra_records = 1000;
   }
   return run_span_packets(bench, name, Packets, regs);
 }
 
-int test_chain_kept_lts(uint64_t seed) { return run_kept_lts(seed, "lts_span_kept_peak_512", 500); }
+int test_chain_kept_lts(uint64_t seed) { return run_kept_lts(seed, "lts_span_kept_peak_512", {.gap = 500}); }
 
 // The same packets 400 samples apart, where a span of LTS1 content after the first path can outgrow the kept span
 // of the first paths and move the window onto it
-int test_chain_late_replace(uint64_t seed) { return run_kept_lts(seed, "lts_span_late_replace_512", 400); }
+int test_chain_late_replace(uint64_t seed) { return run_kept_lts(seed, "lts_span_late_replace_512", {}); }
 
 // The dispersive row's N = 128 example (CP = G = 32, L = M_sp = 16, W = 8, DET_CFG.WINDOW 32) on the same channel
 int test_lts_span_row128(uint64_t seed) {
-  constexpr int Packets = 3;
-  Bench bench(seed);
-  bench.watchdog = 1500000;
-  const double carriers[NumRx] = {-36600.0, 15000.0, 30000.0, -4000.0};
-  std::vector<ChainRegisters> regs(NumRx);
-  for (int r = 0; r < NumRx; ++r) {
-    regs[r].fine = chain_fine(0x123, 0x11E63000, 8, 4);
-    regs[r].det_window = 32;
-    const AirInterface air = chain_air(128, 32, 32, 16, 16, "", 0, seed * 7 + r);
-    chain_prepare(bench, r,
-                  {.n = 128, .cp = 32, .smooth = 2, .carrier_hz = carriers[r], .snr_db = 22.0,
-                   .ready_probability = 0.8, .stall_max = 6, .lengths = std::vector<int>(Packets, 3),
-                   .lead_in = 600.0 + 7.7 * r, .gap = 400, .loop_gain = 64},
-                  air, chain_paths(2.0, 6, Packets, seed * 23 + r), seed);
-    bench.rx[r].scoreboard.max_extra_records = 1000;
-  }
-  return run_span_packets(bench, "lts_span_row128", Packets, regs);
+  return run_kept_lts(seed, "lts_span_row128",
+                      {.span = 0x123, .thresh = 0x11E63000, .depth = 8, .n = 128, .cp = 32, .guard = 32,
+                       .lag = 16, .periods = 16});
 }
 
 // Angle of the lag-L products of the samples fed from first + 1 to last, in turns per sample
