@@ -85,7 +85,7 @@ struct ModelPacket {
   std::vector<int> coarse_kept;      // peaks whose leaving segment departed on clipped samples and was added
   std::vector<int> lts_periodic;     // positions of LTS results above their threshold refused for periodic flags
   int chain_closed = -1;             // result that closed the chain of peaks with TRACK
-  bool chain_quiet = false;          // closed on the detector's aperiodic run, not at SEARCH_TIMEOUT
+  bool chain_on_run = false;         // closed on the detector's aperiodic run, not at SEARCH_TIMEOUT
   double lts_rho2 = 0.0;  // its squared normalized correlation
   double sp_best_rho2 = 0.0;  // largest short-preamble rho^2 of the last detection
   int edge = -1;      // position of the leading edge
@@ -258,7 +258,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   packet.coarse_kept.clear();
   packet.lts_periodic.clear();
   packet.chain_closed = -1;
-  packet.chain_quiet = false;
+  packet.chain_on_run = false;
   packet.sp_best_rho2 = 0.0;
   const int line_first = first + ModelScaleSamples;
   packet.scale_point = line_first;
@@ -311,7 +311,7 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
   const int flag_reach = std::clamp(lag, 16, 128) + std::clamp(config.window, 1, 128) - 1;
   const int aperiodic_limit = (std::clamp(config.window, 1, 128) + 1) / 2;
   bool chain_open = false;
-  int aperiodic_run = 0, chain_closed = -1;
+  int aperiodic_run = 0;
   bool aperiodic_seen = false;  // a known aperiodic result since the last accepted peak
   int last_periodic = -(1 << 30), last_aperiodic = -(1 << 30);
   struct Pending {
@@ -408,9 +408,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     // Close the chain on the detector's aperiodic run or at SEARCH_TIMEOUT
     if (chain_open && (aperiodic_run >= aperiodic_limit || k - e_first >= config.search_timeout)) {
       chain_open = false;
-      chain_closed = k;
       packet.chain_closed = k;
-      packet.chain_quiet = aperiodic_run >= aperiodic_limit;
+      packet.chain_on_run = aperiodic_run >= aperiodic_limit;
     }
 
     // Later short-preamble peaks on the period, at least half the previous normalized magnitude
@@ -582,7 +581,8 @@ inline ModelOutcome model_acquire(const std::vector<cplx>& r, int first, double 
     }
     // NO_LTS, held after a hidden result and with TRACK until the chain has closed
     if (!pending.valid && (since >= config.search_timeout || position - n_last >= lag + n - 8) &&
-        k - last_hidden >= hold && (!config.track || (chain_closed >= 0 && k > chain_closed))) {
+        k - last_hidden >= hold &&
+        (!config.track || (packet.chain_closed >= 0 && k > packet.chain_closed))) {
       packet.ended = k;
       return ModelNoLts;
     }

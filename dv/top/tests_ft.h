@@ -219,7 +219,7 @@ bool ft_trace_model(const RxAgent& a, size_t j, const ModelPacket& model, double
   }
   if (model.chain_closed >= 0)
     std::printf("chain closed at %+.1f %s; ", model.chain_closed - preamble_end,
-                model.chain_quiet ? "on the aperiodic run" : "at SEARCH_TIMEOUT");
+                model.chain_on_run ? "on the aperiodic run" : "at SEARCH_TIMEOUT");
   if (!model.lts_periodic.empty())
     std::printf("%zu LTS results above the threshold refused on periodic flags, from %+d to %+d; ",
                 model.lts_periodic.size(), int(std::lround(model.lts_periodic.front() - lts1)),

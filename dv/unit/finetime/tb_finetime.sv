@@ -1605,13 +1605,11 @@ module tb_finetime;
   endfunction
 
   // Result at which the tracked chain closes: a run of ceil(W/2) aperiodic results with known flags,
-  // or SEARCH_TIMEOUT results after the confirming one. A run that ends on the last of them counts
-  // as a close on the run.
-  function automatic int chain_close(int first_peak, output bit on_run);
+  // or SEARCH_TIMEOUT results after the confirming one
+  function automatic int chain_close(int first_peak);
     int run;
     int timeout;
     run = 0;
-    on_run = 1'b1;
     timeout = int'(cfg_ft.search_timeout);
     for (int result = first_peak + 1; result < first_peak + timeout; result++) begin
       if (job_flags != FlagsNone && tested(result, lag + job_window - 1)) begin
@@ -1619,8 +1617,20 @@ module tb_finetime;
         if (run >= (job_window + 1) / 2) return result;
       end
     end
-    on_run = 1'b0;
     return first_peak + timeout - 1;
+  endfunction
+
+  // Result after which NO_LTS comes, r >= B from the last peak, and with tracking no sooner than
+  // after the chain's close
+  function automatic int no_lts_after(job_t job);
+    int timeout;
+    int range;
+    int expected;
+    timeout = int'(cfg_ft.search_timeout);
+    range = lag + size_n - 8 + job.lts_taps - job.sp_taps;
+    expected = peak_index[peak_index.size()-1] + ((timeout < range) ? timeout : range);
+    if (job.track && expected < chain_close(peak_index[0]) + 1) expected = chain_close(peak_index[0]) + 1;
+    return expected;
   endfunction
 
   // A known aperiodic result has followed the last peak before a result
@@ -1649,13 +1659,12 @@ module tb_finetime;
   // Check the LTS results that became the best and the later peaks against the aperiodic flags, and
   // report the head results refused
   function automatic void check_refusals(job_t job);
-    bit on_run;
     int close;
     int head;
     int refused;
     string closed;
     if (!job.track || peak_index.size() == 0) return;
-    close = chain_close(peak_index[0], on_run);
+    close = chain_close(peak_index[0]);
     foreach (best_results[index]) begin
       check(!lts_refused(job, best_results[index]), $sformatf(
             "%s: LTS result %0d became the best on periodic flags with no aperiodic result after the last peak",
@@ -1681,7 +1690,7 @@ module tb_finetime;
       head = job_lts1 + lts_count - 1;
       refused = 0;
       for (int result = head; result <= head + 20; result++) refused += lts_refused(job, result);
-      closed = on_run ? "on the run" : "at SEARCH_TIMEOUT";
+      closed = (close < peak_index[0] + int'(cfg_ft.search_timeout) - 1) ? "on the run" : "at SEARCH_TIMEOUT";
       $display("finetime: %s chain closes at result %0d %s, LTS1 head result %0d, %0d of positions 0 to +20 refused",
                job.label, close, closed, head, refused);
     end
@@ -1691,7 +1700,6 @@ module tb_finetime;
   function automatic void check_chain(job_t job);
     int sp_reach;
     int close;
-    bit on_run;
     sp_reach = job.sp_taps + (1 << job.sp_span_log2) - 1;
     foreach (peak_index[index]) begin
       check(tested(peak_index[index], sp_reach), $sformatf(
@@ -1704,7 +1712,7 @@ module tb_finetime;
       end
     end
     if (job.track && peak_index.size() != 0) begin
-      close = chain_close(peak_index[0], on_run);
+      close = chain_close(peak_index[0]);
       $display("finetime: %s chain closes at result %0d, preamble ends at %0d, last peak %0d",
                job.label, close, job_preamble_end, peak_index[peak_index.size()-1]);
       foreach (peak_index[index]) begin
@@ -1772,19 +1780,10 @@ module tb_finetime;
                  refresh_worst_latency);
         check(confirm_count == 1, $sformatf("%s: %0d confirms", job.label, confirm_count));
         if (job.expect_no_lts) begin
-          int range;
           int expected;
-          // Without tracking, NO_LTS at r >= B from the last peak, and 2L + 2 after the last hidden result
-          timeout = int'(cfg_ft.search_timeout);
-          range = lag + size_n - 8 + job.lts_taps - job.sp_taps;
-          expected = peak_index[peak_index.size()-1] + ((timeout < range) ? timeout : range);
+          // NO_LTS at the search bound, and 2L + 2 after the last hidden result
+          expected = no_lts_after(job);
           if (expected < last_hidden(job) + 2 * lag + 2) expected = last_hidden(job) + 2 * lag + 2;
-          if (job.track) begin
-            bit on_run;
-            int close;
-            close = chain_close(peak_index[0], on_run);
-            if (expected < close + 1) expected = close + 1;
-          end
           $display("finetime: %s NO_LTS after %0d samples, expected at result %0d", job.label,
                    abort_sample, expected);
           check(window_count == 0 && abort_count == 1 && abort_cause == CauseNoLts, $sformatf(
@@ -1929,15 +1928,9 @@ module tb_finetime;
         check(window_count == 0, "no LTS: window decided");
         check(abort_count == 1 && abort_cause == CauseNoLts, "no LTS: no abort");
         if (job.track && peak_index.size() != 0) begin
-          int close;
-          int range;
           int expected;
-          bit on_run;
           // After the close, at r >= SEARCH_TIMEOUT or at the end of the LTS range
-          close = chain_close(peak_index[0], on_run);
-          range = lag + size_n - 8 + job.lts_taps - job.sp_taps;
-          expected = peak_index[peak_index.size()-1] + ((timeout < range) ? timeout : range);
-          if (expected < close + 1) expected = close + 1;
+          expected = no_lts_after(job);
           $display("finetime: %s NO_LTS after %0d samples, expected at result %0d", job.label,
                    abort_sample, expected);
           check(abort_sample >= expected + 1 && abort_sample <= expected + 5, $sformatf(
